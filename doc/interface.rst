@@ -1,0 +1,423 @@
+Arrowroot-CAE interface specification
+=====================================
+
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block. Software posts
+64-byte descriptors on up to 64 rings in host memory and writes one doorbell per ring.
+The block fetches the descriptors, runs each job and writes one 16-byte completion
+record per job into the ring's completion queue, in submission order. This document
+gives everything that can be seen at the ports, in the registers and in host memory.
+
+All multi-byte integers in host memory and in registers are little-endian. Byte strings
+(keys, IVs, salts, templates, packets) are stored in wire order, first byte at the lowest
+address. The include file ``include/arr_regs.h`` carries the same offsets and fields for
+software, and the testbench reads its offsets from that file.
+
+Ports
+-----
+
+The block has one clock and one active-low asynchronous reset.
+
+================================  =========  ===========================================
+Port                              Direction  Function
+================================  =========  ===========================================
+``clk``                           in         480 MHz clock for the whole block
+``rst_n``                         in         asynchronous reset, released synchronously
+``s_axil_*``                      sub        AXI4-Lite register port, 16-bit address,
+                                             32-bit data
+``m_axi_*``                       man        AXI4 memory port, 256-bit data, 64-bit
+                                             address, 4-bit ID, INCR bursts of at most
+                                             16 beats of 32 bytes, never crossing 4 KB
+``entropy_valid/ready/data[7:0]`` in/out     raw noise samples for the DRBG
+``device_key[255:0]``,            in         device key from OTP, latched by a register
+``device_key_valid``                         command, never readable
+================================  =========  ===========================================
+
+``s_axil_awprot`` and ``s_axil_arprot`` are accepted and ignored. The memory port drives
+``AWSIZE``/``ARSIZE`` to 5 (32 bytes), ``AWBURST``/``ARBURST`` to INCR, ``AWCACHE`` and
+``ARCACHE`` to 0011 and ``AWPROT``/``ARPROT`` to 000.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low no port accepts or offers a transfer: every ready and valid output
+is low. The release of ``rst_n`` passes a two-stage synchronizer, so the register port
+and the memory port stay idle for the first two rising edges after ``rst_n`` rises and
+the ready outputs of the register port rise on the third edge. A register request held
+from the first cycle after reset is accepted then and completes normally. Every register
+then holds its reset value, every ring is stopped and empty, and no device key is loaded.
+
+``rst_n`` resets the memory path too: it must be asserted only together with a reset of
+the memory system (interconnect and memory controller), because the block forgets any
+burst it had in flight. To recover from a fatal error without resetting the memory
+system, software uses the soft reset (``CTRL.SOFT_RESET``). The soft reset holds every
+unit except the register port and the AXI front end of the DMA in reset. The front end
+completes every write burst whose address was accepted, sending the missing beats with
+all strobes low, and waits for and discards every outstanding read and write response.
+``STATUS.SOFT_RESET_BUSY`` reads 1 until then. When it clears, all registers other than
+``CTRL`` and ``STATUS`` hold their reset values, and a new ring may be set up.
+
+A reset (either kind) loses the SA state cached on chip. Because every SA that can
+change state is marked open in its host record before its state first changes (see SA
+records), a later fill of such an SA finds the mark and the SA is poisoned: its jobs
+complete with uncorrectable memory error until ``sa_add`` replaces it. No outbound
+sequence number is ever reused across a reset.
+
+Registers
+---------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ===================  ======  ==========================================================
+Offset   Name                 Access  Contents
+=======  ===================  ======  ==========================================================
+0x0000   ``ID``               RO      0x41525243
+0x0004   ``CONFIG``           RO      bit 0 PKA present, bit 1 ChaCha present, bits 15:8 ring
+                                      count, bits 24:16 job count
+0x0008   ``CTRL``             RW      bit 0 ``SOFT_RESET``: write 1 to start a soft reset
+                                      (self-clearing)
+0x000C   ``STATUS``           RO      bit 0 soft reset busy, bit 1 fatal error captured
+0x0010   ``SA_BASE_LO/HI``    RW      host address of the SA table (65,536 records of 512 bytes,
+0x0014                                512-byte aligned)
+0x0018   ``KEY_CMD``          WO      bit 0 load the device key from ``device_key`` (taken when
+                                      ``device_key_valid`` is high), bit 1 zeroize
+0x001C   ``KEY_STATUS``       RO      bit 0 device key loaded, bit 1 zeroize busy
+0x0020   ``ERR_STATUS``       RW1C    bit 0 valid, bit 1 overflow (a second error arrived),
+                                      bits 7:4 unit, bits 15:8 status code; writing 1 to bit 0
+                                      clears the capture
+0x0024   ``ERR_INFO``         RO      bits 7:0 job slot, bits 13:8 ring
+0x0028   ``ERR_ADDR_LO/HI``   RO      memory address involved, where there is one
+0x002C
+0x0030   ``ERR_IRQ_ADDR_LO``  RW      error interrupt message address (0 disables)
+0x0034   ``ERR_IRQ_ADDR_HI``  RW
+0x0038   ``ERR_IRQ_DATA``     RW      error interrupt message data
+0x0040   ``SA_IRQ_ADDR_LO``   RW      SA interrupt message address (0 disables)
+0x0044   ``SA_IRQ_ADDR_HI``   RW
+0x0048   ``SA_IRQ_DATA``      RW      SA interrupt data, bits 31:16 (bits 15:0 carry the SA index)
+0x004C   ``SCRATCH``          RW      no function
+=======  ===================  ======  ==========================================================
+
+Reads of unmapped offsets return 0 with OKAY. Writes to read-only registers are ignored.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring ``r`` occupies 0x2000 + 0x80 × r to 0x2000 + 0x80 × r + 0x7F.
+
+======  ===================  ======  ===========================================================
+Offset  Name                 Access  Contents
+======  ===================  ======  ===========================================================
+0x00    ``BASE_LO``          RW      descriptor ring address (64-byte aligned)
+0x04    ``BASE_HI``          RW
+0x08    ``SIZE``             RW      log2 of the ring's entry count, 2 to 16
+0x0C    ``HEAD``             RO      index of the next descriptor the block will fetch
+0x10    ``TAIL``             RW      doorbell: index one past the last posted descriptor
+0x14    ``CQ_BASE_LO``       RW      completion queue address (64-byte aligned)
+0x18    ``CQ_BASE_HI``       RW
+0x1C    ``CQ_SIZE``          RW      log2 of the completion queue's entry count, 2 to 16
+0x20    ``CQ_HEAD``          RW      index of the next record software will consume
+0x24    ``CQ_TAIL``          RO      index one past the last record written and acknowledged
+0x28    ``CMD``              WO      bit 0 start, bit 1 stop, bit 2 reset
+0x2C    ``STATUS``           RO      bit 0 started, bit 1 reset busy, bit 2 halted,
+                                     bits 24:16 jobs in flight
+0x30    ``CFG``              RW      bits 7:0 weight (0 counts as 1), bits 24:16 in-flight limit
+                                     (reset value 32, 0 counts as 1, at most 256)
+0x34    ``IRQ_ADDR_LO``      RW      completion interrupt message address
+0x38    ``IRQ_ADDR_HI``      RW
+0x3C    ``IRQ_DATA``         RW      completion interrupt message data
+0x40    ``IRQ_CFG``          RW      bits 7:0 record count threshold (reset value 32, 0 counts
+                                     as 1), bit 31 enable
+0x44    ``IRQ_TIMER``        RW      cycles from the first unsignalled record to the interrupt
+                                     (0 disables the timer)
+0x48    ``ERROR``            RO      bit 0 valid, bits 31:16 index of the first undelivered
+                                     descriptor
+======  ===================  ======  ===========================================================
+
+``BASE``, ``SIZE``, ``CQ_BASE`` and ``CQ_SIZE`` can be written only while the ring is
+stopped and has no job in flight; other writes to them are ignored. A ring is empty when
+``HEAD`` equals ``TAIL``. Software keeps at least one entry free, so a ring of 2^n entries
+holds at most 2^n − 1 descriptors. Indices wrap at the ring size.
+
+Descriptor fetch
+~~~~~~~~~~~~~~~~
+
+A started ring is eligible for fetch when it has descriptors posted, has fewer jobs in
+flight than its limit, has a free completion-queue entry for each job it fetches, and a
+job slot is available. The block keeps 256 job slots. Each ring owns two, and the rest
+are shared among the rings. A completion-queue entry is free when it is neither holding
+an unconsumed record nor reserved by a job in flight. The arbiter serves eligible rings
+in weighted round robin: a ring with weight ``w`` may take up to ``w`` descriptors per
+round. It reads up to four consecutive descriptors of one ring in one burst.
+
+Completion queue and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each job writes one record to the entry its fetch reserved, and records of a ring are
+written in descriptor order. ``CQ_TAIL`` advances when a record's write is acknowledged,
+up to four records at a time. Each record carries a phase flag, which is 1 for records
+written during odd passes through the queue since the ring was last reset (the first
+pass is pass 1) and 0 during even passes, so software can poll memory instead of
+``CQ_TAIL``.
+
+With ``IRQ_CFG.ENABLE`` set, the ring counts records written since its last interrupt.
+When the count reaches the threshold, or ``IRQ_TIMER`` cycles after the first counted
+record, the block writes the 4-byte ``IRQ_DATA`` to ``IRQ_ADDR`` on the memory port and
+clears the count. Under continuous load a ring sends at most one interrupt per threshold
+records.
+
+Ring commands
+~~~~~~~~~~~~~
+
+``start`` resumes fetch. ``stop`` ends fetch. Jobs already fetched run to completion and
+write their records. ``reset`` stops the ring, waits until it has no job in flight and
+every record of its jobs is written, then clears ``HEAD``, ``TAIL``, ``CQ_HEAD``,
+``CQ_TAIL``, the phase, the interrupt count and timer, ``ERROR`` and the halted state.
+Configuration registers keep their values. ``STATUS.RESET_BUSY`` is 1 until the reset is
+done, and no write of the ring's jobs reaches memory after it clears. Commands written
+while a reset is busy are ignored.
+
+A bus error on a completion-record write halts the ring. Its later records are dropped
+and ``CQ_TAIL`` stays where it was. ``ERROR`` holds the index of the first descriptor
+whose record was not delivered, ``ERR_STATUS`` captures the error, and the error
+interrupt is sent. A reset of a halted ring waits only for the data writes of its jobs.
+
+Descriptors
+-----------
+
+Every descriptor is 64 bytes.
+
+=====  =====  ==============================================================
+Bytes  Field  Meaning
+=====  =====  ==============================================================
+0      opcode see the table below
+1      flags  bit 0 ``IV_DRBG``, bit 1 ``FLUSH_ALL``, other bits must be 0
+2-3    —      must be 0
+4-7    cookie copied into the completion record
+8-63   body   per opcode
+=====  =====  ==============================================================
+
+======  =============  ==========================================================
+Opcode  Name           Body
+======  =============  ==========================================================
+0x01    ``esp_out``    ESP body
+0x02    ``esp_in``     ESP body
+0x10    ``sa_add``     SA body, ``record_addr`` is the staged record
+0x11    ``sa_delete``  SA body, ``record_addr`` must be 0
+0x12    ``sa_flush``   SA body, ``record_addr`` must be 0; ``FLUSH_ALL`` ignores
+                       ``sa_index``
+0x20    ``pk_rsa``     PK body
+0x21    ``pk_ecdsa``   PK body
+0x22    ``pk_ecdh``    PK body
+0x30    ``drbg``       DRBG body
+======  =============  ==========================================================
+
+ESP body:
+
+=====  ================  ==========================================================
+Bytes  Field             Meaning
+=====  ================  ==========================================================
+8-11   ``sa_index``      SA table index, below 65,536
+12-15  ``src_len``       input bytes, 1 to 65,535
+16-23  ``src_addr``      input buffer, or its SG list when ``src_sg_count`` is not 0
+24-31  ``dst_addr``      output buffer, or its SG list when ``dst_sg_count`` is not 0
+32-35  ``dst_len``       output capacity in bytes, at least 1
+36     ``src_sg_count``  0 for a flat buffer, else 1 to 16 SG entries
+37     ``dst_sg_count``  0 for a flat buffer, else 1 to 16 SG entries
+38-39  —                 must be 0
+40-55  ``iv``            CBC IV, used when the SA is CBC and ``IV_DRBG`` is clear
+56-63  —                 must be 0
+=====  ================  ==========================================================
+
+SA body: bytes 8-11 ``sa_index``, bytes 12-15 must be 0, bytes 16-23 ``record_addr``
+(64-byte aligned), bytes 24-63 must be 0.
+
+PK body: byte 8 ``operation``, byte 9 ``curve``, bytes 10-11 ``size_bits``, bytes 12-15
+must be 0, bytes 16-23 ``key_addr``, bytes 24-31 ``src_addr``, bytes 32-39 ``dst_addr``,
+bytes 40-63 must be 0.
+
+DRBG body: bytes 8-11 ``byte_count``, bytes 12-15 must be 0, bytes 16-23 ``dst_addr``,
+bytes 24-63 must be 0.
+
+SG entries are 16 bytes: bytes 0-7 address, bytes 8-11 length, bytes 12-15 must be 0.
+Entries are used in order and may start and end at any byte. Entries of length 0 are
+skipped. If the entries hold fewer bytes than the transfer needs, the job completes
+with bus error.
+
+A descriptor is malformed, and completes at once with malformed descriptor without
+touching anything else, when any of these holds: an unknown opcode, a reserved bit or
+byte not 0, ``sa_index`` of 65,536 or more, ``src_len`` 0 or above 65,535, ``dst_len``
+0, an SG count above 16. In this build the opcodes ``pk_rsa``, ``pk_ecdsa``,
+``pk_ecdh`` and ``drbg`` also complete with malformed descriptor, because their engines
+are not present.
+
+Completion record
+-----------------
+
+=====  ==============  =================================================================
+Bytes  Field           Meaning
+=====  ==============  =================================================================
+0-3    ``cookie``      from the descriptor
+4-5    ``desc_index``  ring index of the descriptor
+6      ``status``      status code
+7      ``flags``       bit 0 phase, bit 1 soft lifetime reached
+8-11   ``out_len``     bytes written to the output buffer (0 on failure)
+12-15  ``info``        ESP: low 32 bits of the packet's sequence number; otherwise 0
+=====  ==============  =================================================================
+
+Status codes
+~~~~~~~~~~~~
+
+====  ==========================  =====================================================
+Code  Status                      Raised by
+====  ==========================  =====================================================
+0     success
+1     ICV mismatch                inbound tag or ICV compare; inbound commit when the
+                                  inferred high word changed
+2     replay reject               inbound replay check
+3     bad padding                 inbound trailer: a pad byte is not its position (1, 2,
+                                  3, …) or the pad length exceeds the payload
+4     sequence exhausted          outbound: the next number would pass 2^32 − 1 (ESN
+                                  off) or 2^64 − 1 (ESN on); no number is assigned
+5     lifetime expired            a hard byte or packet limit would be passed
+6     key unwrap failure          ``sa_add`` key wrap integrity check, a fill whose
+                                  sealed blob fails its check, or no device key loaded
+7     bus error                   SLVERR or DECERR on any read or write of the job, or
+                                  an SG list shorter than the transfer
+8     malformed descriptor        descriptor validation, a packet that cannot be
+                                  parsed, an output larger than ``dst_len``, a staged
+                                  SA record with an unsupported or invalid field
+9     timeout                     a unit watchdog
+10    uncorrectable memory error  double-bit error in the SA entry or job slot, or a
+                                  poisoned SA
+11    fault-check failure         PKA result check, DRBG health test
+====  ==========================  =====================================================
+
+A job failing with anything but success writes no output unless noted (a bus error on
+a write may leave part of the output written).
+
+SA records
+----------
+
+The SA table holds 65,536 records of 512 bytes at ``SA_BASE``. Record ``i`` is at
+``SA_BASE + 512 × i``. The table belongs to the block: software changes it only with SA
+commands. A staged record for ``sa_add`` has the same layout with a wrapped key blob.
+
+=======  ==================  ==============================================================
+Bytes    Field               Meaning
+=======  ==================  ==============================================================
+0-1      ``flags``           bit 0 valid, bit 1 inbound, bit 2 tunnel, bit 3 ESN, bit 4
+                             anti-replay, bit 5 IPv6 outer header
+2        ``cipher``          0 NULL, 1 AES-GCM, 2 AES-CBC, 3 AES-CTR, 4 ChaCha20-Poly1305
+3        ``auth``            0 none, 1 HMAC-SHA1-96, 2 HMAC-SHA-256-128, 3 HMAC-SHA-384-192,
+                             4 HMAC-SHA-512-256
+4        ``key_size``        0 AES-128, 1 AES-192, 2 AES-256
+5-7      —                   0
+8-11     ``spi``             SPI as an integer (sent big-endian on the wire)
+12-15    ``salt``            4 salt bytes of the GCM, CTR or ChaCha nonce, in wire order
+16-19    ``sa_index``        the record's own index
+20-31    —                   0
+32-39    ``soft_bytes``      soft byte limit (0 none)
+40-47    ``hard_bytes``      hard byte limit (0 none)
+48-55    ``soft_packets``    soft packet limit (0 none)
+56-63    ``hard_packets``    hard packet limit (0 none)
+64-71    ``seq``             outbound: last sequence number assigned (0 for a new SA);
+                             inbound: highest authenticated sequence number (window top)
+72-79    ``bytes``           bytes counted against the lifetime
+80-87    ``packets``         packets counted against the lifetime
+88-91    ``state_flags``     bit 0 open, bit 1 poisoned, bit 2 soft limit reached
+92-95    ``state_index``     copy of the record's index
+96-223   ``window``          1,024-bit replay window, bit ``k`` in byte 96 + k/8, bit k mod 8
+224-287  ``template``        outer header template in wire order: IPv4 (20 bytes) or IPv6
+                             (40 bytes), rest 0
+288-289  ``blob_length``     key blob length in bytes
+290-291  ``blob_format``     1 wrapped (staged records only), 2 sealed (table records only)
+292-295  —                   0
+296-511  ``blob``            key blob
+=======  ==================  ==============================================================
+
+Bytes 64-223 are the state. The block writes them back to the table when a dirty entry
+is evicted and on ``sa_flush``. Before an SA's cached state may first change after a
+fill, the block writes bytes 64-95 with ``open`` set and waits for the write to be
+acknowledged. The write-back of an evicted entry clears ``open``. ``sa_flush`` writes
+the state back with ``open`` still set, because the entry stays cached and may change
+again. A fill that finds ``open`` or ``poisoned`` set poisons the SA.
+
+Key material is 32 bytes: the AES key left-aligned (16, 24 or 32 bytes) and zero
+padding. The staged record carries it wrapped with AES Key Wrap with Padding (RFC 5649)
+under the device key as an AES-256 key: ``blob_length`` 40, ``blob_format`` 1. ``sa_add``
+unwraps it and writes the table record with the key material sealed by AES-SIV (RFC 5297)
+under the table key, with one associated-data string, the record's index as 4 bytes
+little-endian: ``blob`` is the 16-byte synthetic IV followed by the 32-byte ciphertext,
+``blob_length`` 48, ``blob_format`` 2. The table key is 64 bytes, the AES-256 encryption
+under the device key of the four 16-byte blocks whose values as big-endian integers are
+1, 2, 3 and 4, concatenated in that order. The first 32 bytes are the S2V (CMAC) key and
+the last 32 the CTR key, as the AES-SIV definition orders them.
+
+``sa_add`` copies bytes 0-287 of the staged record to the table, with ``state_index``
+set to the index, ``state_flags`` cleared and the new blob. ``sa_delete`` clears
+``flags.valid`` in the table record and drops the cached entry. ``sa_flush`` writes back
+the SA's state if it is dirty (or every dirty SA with ``FLUSH_ALL``). A job whose SA
+record is not valid completes with malformed descriptor.
+
+A staged record is rejected with malformed descriptor when ``flags.valid`` is clear,
+``blob_format`` is not 1, ``blob_length`` is not 40, the cipher is not AES-GCM, or the
+key size is above 2. It fails with key unwrap failure when the unwrap integrity check
+fails or no device key is loaded. In this build only AES-GCM SAs are accepted.
+
+ESP processing
+--------------
+
+Outbound (``esp_out``) takes an IP packet (``src``) and writes an ESP packet (``dst``).
+In tunnel mode the whole input packet is the ESP payload and the outer header comes from
+the template, with total length (IPv4) or payload length (IPv6), protocol or next header
+50 and the IPv4 header checksum filled in. In transport mode the input must be IPv4
+(options allowed) or IPv6 without extension headers. Its IP header is kept, with the
+protocol or next header set to 50, the lengths and the IPv4 checksum updated, and the
+rest becomes the ESP payload. The next header field of the trailer is 4 or 41 in tunnel
+mode (inner IPv4 or IPv6) and the original protocol in transport mode.
+
+The packet is the header followed by SPI (4 bytes), sequence number (low 32 bits, 4
+bytes), IV (8 bytes, the 64-bit sequence number big-endian), the encrypted payload,
+padding bytes 1, 2, 3, … so that payload, padding and the two trailer bytes fill a
+multiple of 4 bytes, the pad length byte, the next header byte, and the 16-byte ICV.
+For AES-GCM (RFC 4106) the nonce is the salt followed by the IV, and the associated data
+is SPI and low sequence word (8 bytes) or, with ESN, SPI, high word and low word (12
+bytes). The record's ``out_len`` is the packet length and ``info`` the low sequence word.
+
+Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.
+Before it does, the lifetimes are checked: a job fails with lifetime expired if its
+packet count or byte count (``src_len``) would pass a nonzero hard limit. It fails with
+sequence exhausted if the next number would pass the limit. A job that reaches or passes
+a nonzero soft limit sets flag bit 1 in its record, and the first such job raises the SA
+interrupt. Failed jobs take no number and count nothing.
+
+Inbound (``esp_in``) takes an ESP packet with its outer IP header. The block checks the
+SPI against the SA (a mismatch is malformed descriptor), decrypts and checks the ICV in
+constant time, then the padding. In tunnel mode it writes the inner packet. In transport
+mode it writes the IP header, with protocol or next header taken from the trailer and
+the lengths and checksum updated, followed by the payload, and the header is written
+last. ``out_len`` is the output length and ``info`` the low sequence word. In this build
+inbound SAs are processed without ESN high-word inference and without anti-replay; the
+``ESN`` and ``anti-replay`` flags of inbound SAs are ignored.
+
+Ordering
+--------
+
+* Records of one ring are written in descriptor order, exactly once each, whatever
+  order the engines finish in. A job never waits for a later job.
+* A record is written only after every write of its job is acknowledged, and its status
+  includes any write error.
+* Jobs of one SA from one ring dispatch in descriptor order. Between rings that share
+  an SA the order is free: each ring's jobs get increasing sequence numbers, the
+  numbers are unique, but which ring gets which is timing dependent.
+* An SA command is a barrier for its SA in the scheduler's lookup order (the order in
+  which descriptors arrive from fetch, across all rings). Jobs of that SA ahead of it
+  use the old entry and jobs behind it the new one. Jobs of other SAs are not held.
+* A ring reset with jobs in flight completes every fetched job exactly once before the
+  reset is reported done.
+* Zeroize waits for jobs that hold an SA entry to finish, writes back dirty state, then
+  clears the cached keys, the device key and the table key and invalidates the cache.
+  Jobs looked up after the zeroize started miss and complete with key unwrap failure
+  until the device key is loaded again.
+* The host SA table and the completion queues are written only by the block. Software
+  writes ``TAIL`` and ``CQ_HEAD`` and reads everything else.

@@ -1,0 +1,239 @@
+/* Arrowroot-CAE register map and memory layouts */
+#ifndef ARR_REGS_H
+#define ARR_REGS_H
+
+#include <stdint.h>
+
+/* Global registers */
+#define ARR_REG_ID               0x0000u
+#define ARR_REG_CONFIG           0x0004u
+#define ARR_REG_CTRL             0x0008u
+#define ARR_REG_STATUS           0x000Cu
+#define ARR_REG_SA_BASE_LO       0x0010u
+#define ARR_REG_SA_BASE_HI       0x0014u
+#define ARR_REG_KEY_CMD          0x0018u
+#define ARR_REG_KEY_STATUS       0x001Cu
+#define ARR_REG_ERR_STATUS       0x0020u
+#define ARR_REG_ERR_INFO         0x0024u
+#define ARR_REG_ERR_ADDR_LO      0x0028u
+#define ARR_REG_ERR_ADDR_HI      0x002Cu
+#define ARR_REG_ERR_IRQ_ADDR_LO  0x0030u
+#define ARR_REG_ERR_IRQ_ADDR_HI  0x0034u
+#define ARR_REG_ERR_IRQ_DATA     0x0038u
+#define ARR_REG_SA_IRQ_ADDR_LO   0x0040u
+#define ARR_REG_SA_IRQ_ADDR_HI   0x0044u
+#define ARR_REG_SA_IRQ_DATA      0x0048u
+#define ARR_REG_SCRATCH          0x004Cu
+
+#define ARR_BLOCK_ID             0x41525243u
+
+#define ARR_CTRL_SOFT_RESET            (1u << 0)
+#define ARR_STATUS_SOFT_RESET_BUSY     (1u << 0)
+#define ARR_STATUS_FATAL               (1u << 1)
+#define ARR_KEY_CMD_LOAD               (1u << 0)
+#define ARR_KEY_CMD_ZEROIZE            (1u << 1)
+#define ARR_KEY_STATUS_LOADED          (1u << 0)
+#define ARR_KEY_STATUS_ZEROIZE_BUSY    (1u << 1)
+
+/* ARR_REG_CONFIG fields */
+#define ARR_CONFIG_PKA_EN              (1u << 0)
+#define ARR_CONFIG_CHACHA_EN           (1u << 1)
+#define ARR_CONFIG_RINGS_SHIFT         8
+#define ARR_CONFIG_RINGS_MASK          0x0000FF00u
+#define ARR_CONFIG_JOBS_SHIFT          16
+#define ARR_CONFIG_JOBS_MASK           0x01FF0000u
+
+/* ARR_REG_ERR_STATUS fields (write 1 to bit 0 to clear the capture) */
+#define ARR_ERR_STATUS_VALID           (1u << 0)
+#define ARR_ERR_STATUS_OVERFLOW        (1u << 1)
+#define ARR_ERR_STATUS_UNIT_SHIFT      4
+#define ARR_ERR_STATUS_UNIT_MASK       0x000000F0u
+#define ARR_ERR_STATUS_CODE_SHIFT      8
+#define ARR_ERR_STATUS_CODE_MASK       0x0000FF00u
+
+/* ARR_REG_ERR_INFO fields */
+#define ARR_ERR_INFO_JOB_SHIFT         0
+#define ARR_ERR_INFO_JOB_MASK          0x000000FFu
+#define ARR_ERR_INFO_RING_SHIFT        8
+#define ARR_ERR_INFO_RING_MASK         0x00003F00u
+
+/* Per-ring registers */
+#define ARR_RING_REG_BASE        0x2000u
+#define ARR_RING_REG_STRIDE      0x0080u
+#define ARR_RING_REG(ring, reg)  (ARR_RING_REG_BASE + (ring) * ARR_RING_REG_STRIDE + (reg))
+
+#define ARR_RING_BASE_LO         0x00u
+#define ARR_RING_BASE_HI         0x04u
+#define ARR_RING_SIZE            0x08u
+#define ARR_RING_HEAD            0x0Cu
+#define ARR_RING_TAIL            0x10u
+#define ARR_RING_CQ_BASE_LO      0x14u
+#define ARR_RING_CQ_BASE_HI      0x18u
+#define ARR_RING_CQ_SIZE         0x1Cu
+#define ARR_RING_CQ_HEAD         0x20u
+#define ARR_RING_CQ_TAIL         0x24u
+#define ARR_RING_CMD             0x28u
+#define ARR_RING_STATUS          0x2Cu
+#define ARR_RING_CFG             0x30u
+#define ARR_RING_IRQ_ADDR_LO     0x34u
+#define ARR_RING_IRQ_ADDR_HI     0x38u
+#define ARR_RING_IRQ_DATA        0x3Cu
+#define ARR_RING_IRQ_CFG         0x40u
+#define ARR_RING_IRQ_TIMER       0x44u
+#define ARR_RING_ERROR           0x48u
+
+#define ARR_RING_CMD_START             (1u << 0)
+#define ARR_RING_CMD_STOP              (1u << 1)
+#define ARR_RING_CMD_RESET             (1u << 2)
+#define ARR_RING_STATUS_STARTED        (1u << 0)
+#define ARR_RING_STATUS_RESET_BUSY     (1u << 1)
+#define ARR_RING_STATUS_HALTED         (1u << 2)
+#define ARR_RING_STATUS_INFLIGHT_SHIFT 16
+#define ARR_RING_STATUS_INFLIGHT_MASK  0x01FF0000u
+
+/* ARR_RING_CFG fields */
+#define ARR_RING_CFG_WEIGHT_SHIFT      0
+#define ARR_RING_CFG_WEIGHT_MASK       0x000000FFu
+#define ARR_RING_CFG_LIMIT_SHIFT       16
+#define ARR_RING_CFG_LIMIT_MASK        0x01FF0000u
+
+/* ARR_RING_IRQ_CFG fields */
+#define ARR_RING_IRQ_CFG_COUNT_SHIFT   0
+#define ARR_RING_IRQ_CFG_COUNT_MASK    0x000000FFu
+#define ARR_RING_IRQ_CFG_ENABLE        (1u << 31)
+
+/* ARR_RING_ERROR fields */
+#define ARR_RING_ERROR_VALID           (1u << 0)
+#define ARR_RING_ERROR_INDEX_SHIFT     16
+#define ARR_RING_ERROR_INDEX_MASK      0xFFFF0000u
+
+/* Descriptor opcodes */
+#define ARR_OP_ESP_OUT           0x01u
+#define ARR_OP_ESP_IN            0x02u
+#define ARR_OP_SA_ADD            0x10u
+#define ARR_OP_SA_DELETE         0x11u
+#define ARR_OP_SA_FLUSH          0x12u
+#define ARR_OP_PK_RSA            0x20u
+#define ARR_OP_PK_ECDSA          0x21u
+#define ARR_OP_PK_ECDH           0x22u
+#define ARR_OP_DRBG              0x30u
+
+#define ARR_DESC_FLAG_IV_DRBG    (1u << 0)
+#define ARR_DESC_FLAG_FLUSH_ALL  (1u << 1)
+
+/* Completion status codes */
+#define ARR_ST_SUCCESS           0u
+#define ARR_ST_ICV_MISMATCH      1u
+#define ARR_ST_REPLAY_REJECT     2u
+#define ARR_ST_BAD_PADDING       3u
+#define ARR_ST_SEQ_EXHAUSTED     4u
+#define ARR_ST_LIFETIME_EXPIRED  5u
+#define ARR_ST_KEY_UNWRAP_FAIL   6u
+#define ARR_ST_BUS_ERROR         7u
+#define ARR_ST_MALFORMED         8u
+#define ARR_ST_TIMEOUT           9u
+#define ARR_ST_UNCORRECTABLE     10u
+#define ARR_ST_FAULT_CHECK       11u
+
+#define ARR_CQ_FLAG_PHASE          (1u << 0)
+#define ARR_CQ_FLAG_SOFT_LIFETIME  (1u << 1)
+
+/* SA record */
+#define ARR_SA_RECORD_BYTES      512u
+#define ARR_SA_FLAG_VALID        (1u << 0)
+#define ARR_SA_FLAG_INBOUND      (1u << 1)
+#define ARR_SA_FLAG_TUNNEL       (1u << 2)
+#define ARR_SA_FLAG_ESN          (1u << 3)
+#define ARR_SA_FLAG_REPLAY       (1u << 4)
+#define ARR_SA_FLAG_OUTER_IPV6   (1u << 5)
+#define ARR_SA_STATE_OPEN        (1u << 0)
+#define ARR_SA_STATE_POISONED    (1u << 1)
+#define ARR_SA_STATE_SOFT_FIRED  (1u << 2)
+
+#define ARR_CIPHER_NULL          0u
+#define ARR_CIPHER_AES_GCM       1u
+#define ARR_CIPHER_AES_CBC       2u
+#define ARR_CIPHER_AES_CTR       3u
+#define ARR_CIPHER_CHACHA        4u
+#define ARR_AUTH_NONE            0u
+#define ARR_AUTH_SHA1_96         1u
+#define ARR_AUTH_SHA256_128      2u
+#define ARR_AUTH_SHA384_192      3u
+#define ARR_AUTH_SHA512_256      4u
+#define ARR_KEY_128              0u
+#define ARR_KEY_192              1u
+#define ARR_KEY_256              2u
+#define ARR_BLOB_WRAPPED         1u
+#define ARR_BLOB_SEALED          2u
+
+/* 64-byte descriptor, little-endian */
+struct arr_desc_esp {
+    uint8_t  opcode;
+    uint8_t  flags;
+    uint16_t reserved_2;
+    uint32_t cookie;
+    uint32_t sa_index;
+    uint32_t src_len;
+    uint64_t src_addr;
+    uint64_t dst_addr;
+    uint32_t dst_len;
+    uint8_t  src_sg_count;
+    uint8_t  dst_sg_count;
+    uint16_t reserved_38;
+    uint8_t  iv[16];
+    uint64_t reserved_56;
+};
+
+struct arr_desc_sa {
+    uint8_t  opcode;
+    uint8_t  flags;
+    uint16_t reserved_2;
+    uint32_t cookie;
+    uint32_t sa_index;
+    uint32_t reserved_12;
+    uint64_t record_addr;
+    uint8_t  reserved_24[40];
+};
+
+struct arr_desc_pk {
+    uint8_t  opcode;
+    uint8_t  flags;
+    uint16_t reserved_2;
+    uint32_t cookie;
+    uint8_t  operation;
+    uint8_t  curve;
+    uint16_t size_bits;
+    uint32_t reserved_12;
+    uint64_t key_addr;
+    uint64_t src_addr;
+    uint64_t dst_addr;
+    uint8_t  reserved_40[24];
+};
+
+struct arr_desc_drbg {
+    uint8_t  opcode;
+    uint8_t  flags;
+    uint16_t reserved_2;
+    uint32_t cookie;
+    uint32_t byte_count;
+    uint32_t reserved_12;
+    uint64_t dst_addr;
+    uint8_t  reserved_24[40];
+};
+
+struct arr_sg_entry {
+    uint64_t addr;
+    uint32_t length;
+    uint32_t reserved_12;
+};
+
+struct arr_cq_record {
+    uint32_t cookie;
+    uint16_t desc_index;
+    uint8_t  status;
+    uint8_t  flags;
+    uint32_t out_len;
+    uint32_t info;
+};
+
+#endif /* ARR_REGS_H */

@@ -1,0 +1,28 @@
+// Two-port RAM wrapper, one read and one write port, one-cycle read latency
+module arr_ram_1r1w #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_addr,
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_addr,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  // Behavioural model. A read of the address being written returns the old word.
+  logic [WIDTH-1:0] memory[DEPTH]  /*verilator public*/;
+
+  always_ff @(posedge clk) begin
+    if (write_enable) begin
+      memory[write_addr] <= write_data;
+    end
+    if (read_enable) begin
+      read_data <= memory[read_addr];
+    end
+  end
+
+endmodule

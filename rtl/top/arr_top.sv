@@ -1,0 +1,595 @@
+// Arrowroot-CAE top level. Units talk over valid/ready streams defined in arr_pkg,
+// the DMA owns the one AXI4 manager, and every AXI channel leaves through a register
+// slice. A register command can hold the core in reset while the DMA front end and the
+// register port stay up, so accepted bursts finish cleanly before the core restarts.
+module arr_top
+  import arr_pkg::*;
+#(
+    parameter int unsigned NUM_RINGS = 64,
+    parameter int unsigned NUM_JOBS = 256,
+    parameter bit PKA_EN = 1'b1,
+    parameter bit CHACHA_EN = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register port
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    // Memory port
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [    ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [    ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // Entropy source
+    input  logic       entropy_valid,
+    output logic       entropy_ready,
+    input  logic [7:0] entropy_data,
+
+    // Device key
+    input logic [255:0] device_key,
+    input logic         device_key_valid
+);
+
+  // Resets
+  logic rst_n_sync;
+  logic core_rst_n_raw;
+  logic core_rst_n;
+  logic host_core_reset;
+  logic dma_host_idle;
+
+  arr_reset_sync block_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_sync)
+  );
+
+  assign core_rst_n_raw = rst_n_sync && !host_core_reset;
+
+  arr_reset_sync core_reset_sync (
+      .clk      (clk),
+      .rst_n_in (core_rst_n_raw),
+      .rst_n_out(core_rst_n)
+  );
+
+  // DMA stream arrays
+  logic         [NUM_STREAMS-1:0] rd_cmd_valid;
+  logic         [NUM_STREAMS-1:0] rd_cmd_ready;
+  dma_cmd_t     [NUM_STREAMS-1:0] rd_cmd;
+  logic         [NUM_STREAMS-1:0] rd_data_valid;
+  logic         [NUM_STREAMS-1:0] rd_data_ready;
+  dma_rd_beat_t [NUM_STREAMS-1:0] rd_data;
+  logic         [NUM_STREAMS-1:0] wr_cmd_valid;
+  logic         [NUM_STREAMS-1:0] wr_cmd_ready;
+  dma_cmd_t     [NUM_STREAMS-1:0] wr_cmd;
+  logic         [NUM_STREAMS-1:0] wr_data_valid;
+  logic         [NUM_STREAMS-1:0] wr_data_ready;
+  dma_wr_beat_t [NUM_STREAMS-1:0] wr_data;
+  logic         [NUM_STREAMS-1:0] wr_resp_valid;
+  logic         [NUM_STREAMS-1:0] wr_resp_ready;
+  dma_wr_resp_t [NUM_STREAMS-1:0] wr_resp;
+
+  // Unit links
+  logic host_sched_desc_valid;
+  logic sched_host_desc_ready;
+  fetch_desc_t host_sched_desc;
+  logic sched_host_retire_valid;
+  retire_t sched_host_retire;
+  logic host_sched_ring_clear_valid;
+  logic [RING_W-1:0] host_sched_ring_clear_ring;
+
+  logic [ADDR_W-1:0] host_sa_table_base;
+  logic host_sa_key_load;
+  logic host_sa_zeroize;
+  logic sa_host_key_loaded;
+  logic sa_host_zeroize_busy;
+
+  logic sched_sa_req_valid;
+  logic sa_sched_req_ready;
+  sa_req_t sched_sa_req;
+
+  logic sched_esp_job_valid;
+  logic [JOB_W-1:0] sched_esp_job_id;
+  esp_job_t sched_esp_job;
+
+  logic [NUM_DONE_SRC-1:0] engine_sched_done_valid;
+  logic [NUM_DONE_SRC-1:0] sched_engine_done_ready;
+  job_done_t [NUM_DONE_SRC-1:0] engine_sched_done;
+
+  logic sa_esp_hit_valid;
+  logic esp_sa_hit_ready;
+  sa_hit_t sa_esp_hit;
+
+  logic esp_sa_state_rd_valid;
+  logic [SA_ENTRY_W-1:0] esp_sa_state_rd_entry;
+  logic sa_esp_state_rd_valid;
+  sa_params_t sa_esp_params;
+  sa_state_t sa_esp_state;
+  logic esp_sa_state_wr_valid;
+  logic [SA_ENTRY_W-1:0] esp_sa_state_wr_entry;
+  sa_state_t esp_sa_state_wr;
+
+  logic [NUM_LANES-1:0] esp_sa_key_rd_valid;
+  logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry;
+  logic [NUM_LANES-1:0] sa_esp_key_valid;
+  sa_keys_t [NUM_LANES-1:0] sa_esp_keys;
+
+  logic esp_sa_unpin_valid;
+  logic [SA_ENTRY_W-1:0] esp_sa_unpin_entry;
+
+  logic esp_host_sa_irq_valid;
+  logic host_esp_sa_irq_ready;
+  logic [SA_IDX_W-1:0] esp_host_sa_irq_sa;
+
+  logic [NUM_LANES-1:0] esp_lane_valid;
+  logic [NUM_LANES-1:0] lane_esp_ready;
+  lane_in_t [NUM_LANES-1:0] esp_lane_block;
+  logic [NUM_LANES-1:0] lane_esp_valid;
+  logic [NUM_LANES-1:0] esp_lane_ready;
+  lane_out_t [NUM_LANES-1:0] lane_esp_block;
+
+  logic [NUM_ERR_SRC-1:0] unit_host_err_valid;
+  err_event_t [NUM_ERR_SRC-1:0] unit_host_err;
+
+  // DMA-side AXI channels, before the port slices
+  logic dma_aw_valid;
+  logic dma_aw_ready;
+  axi_ax_t dma_aw;
+  logic dma_w_valid;
+  logic dma_w_ready;
+  axi_w_t dma_w;
+  logic dma_b_valid;
+  logic dma_b_ready;
+  axi_b_t dma_b;
+  logic dma_ar_valid;
+  logic dma_ar_ready;
+  axi_ax_t dma_ar;
+  logic dma_r_valid;
+  logic dma_r_ready;
+  axi_r_t dma_r;
+
+  // Host and ring interface
+  arr_host #(
+      .NUM_RINGS(NUM_RINGS),
+      .NUM_JOBS (NUM_JOBS),
+      .PKA_EN   (PKA_EN),
+      .CHACHA_EN(CHACHA_EN)
+  ) host (
+      .clk                        (clk),
+      .rst_n                      (rst_n_sync),
+      .core_rst_n                 (core_rst_n),
+      .s_axil_awaddr              (s_axil_awaddr),
+      .s_axil_awvalid             (s_axil_awvalid),
+      .s_axil_awready             (s_axil_awready),
+      .s_axil_wdata               (s_axil_wdata),
+      .s_axil_wstrb               (s_axil_wstrb),
+      .s_axil_wvalid              (s_axil_wvalid),
+      .s_axil_wready              (s_axil_wready),
+      .s_axil_bresp               (s_axil_bresp),
+      .s_axil_bvalid              (s_axil_bvalid),
+      .s_axil_bready              (s_axil_bready),
+      .s_axil_araddr              (s_axil_araddr),
+      .s_axil_arvalid             (s_axil_arvalid),
+      .s_axil_arready             (s_axil_arready),
+      .s_axil_rdata               (s_axil_rdata),
+      .s_axil_rresp               (s_axil_rresp),
+      .s_axil_rvalid              (s_axil_rvalid),
+      .s_axil_rready              (s_axil_rready),
+      .host_core_reset            (host_core_reset),
+      .dma_host_idle              (dma_host_idle),
+      .host_dma_rd_cmd_valid      (rd_cmd_valid[STREAM_DESC]),
+      .dma_host_rd_cmd_ready      (rd_cmd_ready[STREAM_DESC]),
+      .host_dma_rd_cmd            (rd_cmd[STREAM_DESC]),
+      .dma_host_rd_data_valid     (rd_data_valid[STREAM_DESC]),
+      .host_dma_rd_data_ready     (rd_data_ready[STREAM_DESC]),
+      .dma_host_rd_data           (rd_data[STREAM_DESC]),
+      .host_dma_wr_cmd_valid      (wr_cmd_valid[STREAM_MSG]),
+      .dma_host_wr_cmd_ready      (wr_cmd_ready[STREAM_MSG]),
+      .host_dma_wr_cmd            (wr_cmd[STREAM_MSG]),
+      .host_dma_wr_data_valid     (wr_data_valid[STREAM_MSG]),
+      .dma_host_wr_data_ready     (wr_data_ready[STREAM_MSG]),
+      .host_dma_wr_data           (wr_data[STREAM_MSG]),
+      .dma_host_wr_resp_valid     (wr_resp_valid[STREAM_MSG]),
+      .host_dma_wr_resp_ready     (wr_resp_ready[STREAM_MSG]),
+      .dma_host_wr_resp           (wr_resp[STREAM_MSG]),
+      .host_sched_desc_valid      (host_sched_desc_valid),
+      .sched_host_desc_ready      (sched_host_desc_ready),
+      .host_sched_desc            (host_sched_desc),
+      .sched_host_retire_valid    (sched_host_retire_valid),
+      .sched_host_retire          (sched_host_retire),
+      .host_sched_ring_clear_valid(host_sched_ring_clear_valid),
+      .host_sched_ring_clear_ring (host_sched_ring_clear_ring),
+      .host_sa_table_base         (host_sa_table_base),
+      .host_sa_key_load           (host_sa_key_load),
+      .host_sa_zeroize            (host_sa_zeroize),
+      .sa_host_key_loaded         (sa_host_key_loaded),
+      .sa_host_zeroize_busy       (sa_host_zeroize_busy),
+      .esp_host_sa_irq_valid      (esp_host_sa_irq_valid),
+      .host_esp_sa_irq_ready      (host_esp_sa_irq_ready),
+      .esp_host_sa_irq_sa         (esp_host_sa_irq_sa),
+      .unit_host_err_valid        (unit_host_err_valid),
+      .unit_host_err              (unit_host_err)
+  );
+
+  // Job scheduler
+  arr_sched #(
+      .NUM_RINGS(NUM_RINGS),
+      .NUM_JOBS (NUM_JOBS)
+  ) sched (
+      .clk                        (clk),
+      .rst_n                      (core_rst_n),
+      .host_sched_desc_valid      (host_sched_desc_valid),
+      .sched_host_desc_ready      (sched_host_desc_ready),
+      .host_sched_desc            (host_sched_desc),
+      .sched_host_retire_valid    (sched_host_retire_valid),
+      .sched_host_retire          (sched_host_retire),
+      .host_sched_ring_clear_valid(host_sched_ring_clear_valid),
+      .host_sched_ring_clear_ring (host_sched_ring_clear_ring),
+      .sched_sa_req_valid         (sched_sa_req_valid),
+      .sa_sched_req_ready         (sa_sched_req_ready),
+      .sched_sa_req               (sched_sa_req),
+      .sched_esp_job_valid        (sched_esp_job_valid),
+      .sched_esp_job_id           (sched_esp_job_id),
+      .sched_esp_job              (sched_esp_job),
+      .engine_sched_done_valid    (engine_sched_done_valid),
+      .sched_engine_done_ready    (sched_engine_done_ready),
+      .engine_sched_done          (engine_sched_done),
+      .sched_dma_wr_cmd_valid     (wr_cmd_valid[STREAM_CQ]),
+      .dma_sched_wr_cmd_ready     (wr_cmd_ready[STREAM_CQ]),
+      .sched_dma_wr_cmd           (wr_cmd[STREAM_CQ]),
+      .sched_dma_wr_data_valid    (wr_data_valid[STREAM_CQ]),
+      .dma_sched_wr_data_ready    (wr_data_ready[STREAM_CQ]),
+      .sched_dma_wr_data          (wr_data[STREAM_CQ]),
+      .dma_sched_wr_resp_valid    (wr_resp_valid[STREAM_CQ]),
+      .sched_dma_wr_resp_ready    (wr_resp_ready[STREAM_CQ]),
+      .dma_sched_wr_resp          (wr_resp[STREAM_CQ]),
+      .sched_host_err_valid       (unit_host_err_valid[ERR_SRC_SCHED]),
+      .sched_host_err             (unit_host_err[ERR_SRC_SCHED])
+  );
+
+  // SA cache and key store
+  arr_sa sa (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .sched_sa_req_valid     (sched_sa_req_valid),
+      .sa_sched_req_ready     (sa_sched_req_ready),
+      .sched_sa_req           (sched_sa_req),
+      .sa_esp_hit_valid       (sa_esp_hit_valid),
+      .esp_sa_hit_ready       (esp_sa_hit_ready),
+      .sa_esp_hit             (sa_esp_hit),
+      .sa_sched_done_valid    (engine_sched_done_valid[DONE_SRC_SA]),
+      .sched_sa_done_ready    (sched_engine_done_ready[DONE_SRC_SA]),
+      .sa_sched_done          (engine_sched_done[DONE_SRC_SA]),
+      .esp_sa_state_rd_valid  (esp_sa_state_rd_valid),
+      .esp_sa_state_rd_entry  (esp_sa_state_rd_entry),
+      .sa_esp_state_rd_valid  (sa_esp_state_rd_valid),
+      .sa_esp_params          (sa_esp_params),
+      .sa_esp_state           (sa_esp_state),
+      .esp_sa_state_wr_valid  (esp_sa_state_wr_valid),
+      .esp_sa_state_wr_entry  (esp_sa_state_wr_entry),
+      .esp_sa_state_wr        (esp_sa_state_wr),
+      .esp_sa_key_rd_valid    (esp_sa_key_rd_valid),
+      .esp_sa_key_rd_entry    (esp_sa_key_rd_entry),
+      .sa_esp_key_valid       (sa_esp_key_valid),
+      .sa_esp_keys            (sa_esp_keys),
+      .esp_sa_unpin_valid     (esp_sa_unpin_valid),
+      .esp_sa_unpin_entry     (esp_sa_unpin_entry),
+      .host_sa_table_base     (host_sa_table_base),
+      .host_sa_key_load       (host_sa_key_load),
+      .host_sa_zeroize        (host_sa_zeroize),
+      .sa_host_key_loaded     (sa_host_key_loaded),
+      .sa_host_zeroize_busy   (sa_host_zeroize_busy),
+      .device_key             (device_key),
+      .device_key_valid       (device_key_valid),
+      .sa_dma_rd_cmd_valid    (rd_cmd_valid[STREAM_SA]),
+      .dma_sa_rd_cmd_ready    (rd_cmd_ready[STREAM_SA]),
+      .sa_dma_rd_cmd          (rd_cmd[STREAM_SA]),
+      .dma_sa_rd_data_valid   (rd_data_valid[STREAM_SA]),
+      .sa_dma_rd_data_ready   (rd_data_ready[STREAM_SA]),
+      .dma_sa_rd_data         (rd_data[STREAM_SA]),
+      .sa_dma_wr_cmd_valid    (wr_cmd_valid[STREAM_SA]),
+      .dma_sa_wr_cmd_ready    (wr_cmd_ready[STREAM_SA]),
+      .sa_dma_wr_cmd          (wr_cmd[STREAM_SA]),
+      .sa_dma_wr_data_valid   (wr_data_valid[STREAM_SA]),
+      .dma_sa_wr_data_ready   (wr_data_ready[STREAM_SA]),
+      .sa_dma_wr_data         (wr_data[STREAM_SA]),
+      .dma_sa_wr_resp_valid   (wr_resp_valid[STREAM_SA]),
+      .sa_dma_wr_resp_ready   (wr_resp_ready[STREAM_SA]),
+      .dma_sa_wr_resp         (wr_resp[STREAM_SA]),
+      .sa_host_err_valid      (unit_host_err_valid[ERR_SRC_SA]),
+      .sa_host_err            (unit_host_err[ERR_SRC_SA])
+  );
+
+  // ESP engine
+  arr_esp esp (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .sched_esp_job_valid   (sched_esp_job_valid),
+      .sched_esp_job_id      (sched_esp_job_id),
+      .sched_esp_job         (sched_esp_job),
+      .sa_esp_hit_valid      (sa_esp_hit_valid),
+      .esp_sa_hit_ready      (esp_sa_hit_ready),
+      .sa_esp_hit            (sa_esp_hit),
+      .esp_sa_state_rd_valid (esp_sa_state_rd_valid),
+      .esp_sa_state_rd_entry (esp_sa_state_rd_entry),
+      .sa_esp_state_rd_valid (sa_esp_state_rd_valid),
+      .sa_esp_params         (sa_esp_params),
+      .sa_esp_state          (sa_esp_state),
+      .esp_sa_state_wr_valid (esp_sa_state_wr_valid),
+      .esp_sa_state_wr_entry (esp_sa_state_wr_entry),
+      .esp_sa_state_wr       (esp_sa_state_wr),
+      .esp_sa_key_rd_valid   (esp_sa_key_rd_valid),
+      .esp_sa_key_rd_entry   (esp_sa_key_rd_entry),
+      .sa_esp_key_valid      (sa_esp_key_valid),
+      .sa_esp_keys           (sa_esp_keys),
+      .esp_sa_unpin_valid    (esp_sa_unpin_valid),
+      .esp_sa_unpin_entry    (esp_sa_unpin_entry),
+      .esp_lane_valid        (esp_lane_valid),
+      .lane_esp_ready        (lane_esp_ready),
+      .esp_lane_block        (esp_lane_block),
+      .lane_esp_valid        (lane_esp_valid),
+      .esp_lane_ready        (esp_lane_ready),
+      .lane_esp_block        (lane_esp_block),
+      .esp_dma_hdr_cmd_valid (rd_cmd_valid[STREAM_HDR]),
+      .dma_esp_hdr_cmd_ready (rd_cmd_ready[STREAM_HDR]),
+      .esp_dma_hdr_cmd       (rd_cmd[STREAM_HDR]),
+      .dma_esp_hdr_data_valid(rd_data_valid[STREAM_HDR]),
+      .esp_dma_hdr_data_ready(rd_data_ready[STREAM_HDR]),
+      .dma_esp_hdr_data      (rd_data[STREAM_HDR]),
+      .esp_dma_rd_cmd_valid  (rd_cmd_valid[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_rd_cmd_ready  (rd_cmd_ready[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_rd_cmd        (rd_cmd[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_rd_data_valid (rd_data_valid[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_rd_data_ready (rd_data_ready[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_rd_data       (rd_data[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_wr_cmd_valid  (wr_cmd_valid[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_wr_cmd_ready  (wr_cmd_ready[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_wr_cmd        (wr_cmd[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_wr_data_valid (wr_data_valid[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_wr_data_ready (wr_data_ready[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_wr_data       (wr_data[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_wr_resp_valid (wr_resp_valid[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_wr_resp_ready (wr_resp_ready[STREAM_LANE1:STREAM_LANE0]),
+      .dma_esp_wr_resp       (wr_resp[STREAM_LANE1:STREAM_LANE0]),
+      .esp_sched_done_valid  (engine_sched_done_valid[DONE_SRC_ESP]),
+      .sched_esp_done_ready  (sched_engine_done_ready[DONE_SRC_ESP]),
+      .esp_sched_done        (engine_sched_done[DONE_SRC_ESP]),
+      .esp_host_sa_irq_valid (esp_host_sa_irq_valid),
+      .host_esp_sa_irq_ready (host_esp_sa_irq_ready),
+      .esp_host_sa_irq_sa    (esp_host_sa_irq_sa),
+      .esp_host_err_valid    (unit_host_err_valid[ERR_SRC_ESP]),
+      .esp_host_err          (unit_host_err[ERR_SRC_ESP])
+  );
+
+  // AES lanes
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_lane
+    arr_aes_lane aes_lane (
+        .clk           (clk),
+        .rst_n         (core_rst_n),
+        .esp_lane_valid(esp_lane_valid[lane]),
+        .lane_esp_ready(lane_esp_ready[lane]),
+        .esp_lane_block(esp_lane_block[lane]),
+        .lane_esp_valid(lane_esp_valid[lane]),
+        .esp_lane_ready(esp_lane_ready[lane]),
+        .lane_esp_block(lane_esp_block[lane])
+    );
+  end
+
+  // Engines not in this build: their streams and done ports stay idle
+  assign engine_sched_done_valid[DONE_SRC_PKA] = 1'b0;
+  assign engine_sched_done[DONE_SRC_PKA] = '0;
+  assign engine_sched_done_valid[DONE_SRC_DRBG] = 1'b0;
+  assign engine_sched_done[DONE_SRC_DRBG] = '0;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : gen_idle_stream
+    if (stream == STREAM_LANE2 || stream == STREAM_PKA || stream == STREAM_DRBG) begin : gen_idle
+      assign rd_cmd_valid[stream]  = 1'b0;
+      assign rd_cmd[stream]        = '0;
+      assign rd_data_ready[stream] = 1'b1;
+      assign wr_cmd_valid[stream]  = 1'b0;
+      assign wr_cmd[stream]        = '0;
+      assign wr_data_valid[stream] = 1'b0;
+      assign wr_data[stream]       = '0;
+      assign wr_resp_ready[stream] = 1'b1;
+    end
+    if (stream == STREAM_CQ || stream == STREAM_MSG) begin : gen_write_only
+      assign rd_cmd_valid[stream]  = 1'b0;
+      assign rd_cmd[stream]        = '0;
+      assign rd_data_ready[stream] = 1'b1;
+    end
+    if (stream == STREAM_DESC || stream == STREAM_HDR) begin : gen_read_only
+      assign wr_cmd_valid[stream]  = 1'b0;
+      assign wr_cmd[stream]        = '0;
+      assign wr_data_valid[stream] = 1'b0;
+      assign wr_data[stream]       = '0;
+      assign wr_resp_ready[stream] = 1'b1;
+    end
+  end
+
+  assign entropy_ready = 1'b0;
+
+  // DMA
+  arr_dma dma (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .core_rst_n   (core_rst_n),
+      .rd_cmd_valid (rd_cmd_valid),
+      .rd_cmd_ready (rd_cmd_ready),
+      .rd_cmd       (rd_cmd),
+      .rd_data_valid(rd_data_valid),
+      .rd_data_ready(rd_data_ready),
+      .rd_data      (rd_data),
+      .wr_cmd_valid (wr_cmd_valid),
+      .wr_cmd_ready (wr_cmd_ready),
+      .wr_cmd       (wr_cmd),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_resp_valid(wr_resp_valid),
+      .wr_resp_ready(wr_resp_ready),
+      .wr_resp      (wr_resp),
+      .m_aw_valid   (dma_aw_valid),
+      .m_aw_ready   (dma_aw_ready),
+      .m_aw         (dma_aw),
+      .m_w_valid    (dma_w_valid),
+      .m_w_ready    (dma_w_ready),
+      .m_w          (dma_w),
+      .m_b_valid    (dma_b_valid),
+      .m_b_ready    (dma_b_ready),
+      .m_b          (dma_b),
+      .m_ar_valid   (dma_ar_valid),
+      .m_ar_ready   (dma_ar_ready),
+      .m_ar         (dma_ar),
+      .m_r_valid    (dma_r_valid),
+      .m_r_ready    (dma_r_ready),
+      .m_r          (dma_r),
+      .dma_host_idle(dma_host_idle),
+      .dma_host_err_valid(unit_host_err_valid[ERR_SRC_DMA]),
+      .dma_host_err (unit_host_err[ERR_SRC_DMA])
+  );
+
+  // Memory port slices
+  axi_ax_t port_aw;
+  axi_w_t port_w;
+  axi_b_t port_b;
+  axi_ax_t port_ar;
+  axi_r_t port_r;
+
+  arr_reg_slice #(
+      .T(axi_ax_t)
+  ) aw_slice (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .in_valid (dma_aw_valid),
+      .in_ready (dma_aw_ready),
+      .in_data  (dma_aw),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data (port_aw)
+  );
+
+  arr_reg_slice #(
+      .T(axi_w_t)
+  ) w_slice (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .in_valid (dma_w_valid),
+      .in_ready (dma_w_ready),
+      .in_data  (dma_w),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data (port_w)
+  );
+
+  arr_reg_slice #(
+      .T(axi_b_t)
+  ) b_slice (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .in_valid (m_axi_bvalid),
+      .in_ready (m_axi_bready),
+      .in_data  (port_b),
+      .out_valid(dma_b_valid),
+      .out_ready(dma_b_ready),
+      .out_data (dma_b)
+  );
+
+  arr_reg_slice #(
+      .T(axi_ax_t)
+  ) ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .in_valid (dma_ar_valid),
+      .in_ready (dma_ar_ready),
+      .in_data  (dma_ar),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (port_ar)
+  );
+
+  arr_reg_slice #(
+      .T(axi_r_t)
+  ) r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .in_valid (m_axi_rvalid),
+      .in_ready (m_axi_rready),
+      .in_data  (port_r),
+      .out_valid(dma_r_valid),
+      .out_ready(dma_r_ready),
+      .out_data (dma_r)
+  );
+
+  assign m_axi_awid = port_aw.id;
+  assign m_axi_awaddr = port_aw.addr;
+  assign m_axi_awlen = port_aw.len;
+  assign m_axi_awsize = port_aw.size;
+  assign m_axi_awburst = port_aw.burst;
+  assign m_axi_awcache = port_aw.cache;
+  assign m_axi_awprot = port_aw.prot;
+  assign m_axi_wdata = port_w.data;
+  assign m_axi_wstrb = port_w.strb;
+  assign m_axi_wlast = port_w.last;
+  assign port_b.id = m_axi_bid;
+  assign port_b.resp = m_axi_bresp;
+  assign m_axi_arid = port_ar.id;
+  assign m_axi_araddr = port_ar.addr;
+  assign m_axi_arlen = port_ar.len;
+  assign m_axi_arsize = port_ar.size;
+  assign m_axi_arburst = port_ar.burst;
+  assign m_axi_arcache = port_ar.cache;
+  assign m_axi_arprot = port_ar.prot;
+  assign port_r.id = m_axi_rid;
+  assign port_r.data = m_axi_rdata;
+  assign port_r.resp = m_axi_rresp;
+  assign port_r.last = m_axi_rlast;
+
+endmodule

@@ -1,0 +1,8 @@
+-f rtl/common/common.f
+-f rtl/host/host.f
+-f rtl/sched/sched.f
+-f rtl/dma/dma.f
+-f rtl/sa/sa.f
+-f rtl/esp/esp.f
+-f rtl/aes/aes.f
+rtl/top/arr_top.sv
