@@ -1,0 +1,96 @@
+"""Verilator build and run helpers shared by every cocotb test."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+BUILD = Path(os.environ.get("ARR_BUILD", REPO / "build"))
+
+VERILATOR_BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+    "--output-split",
+    "20000",
+    "-CFLAGS",
+    "-O1",
+]
+
+
+def expand_file_list(path):
+    """Sources named by a .f list, recursively, as absolute paths."""
+    sources = []
+    for line in (REPO / path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += expand_file_list(line[3:].strip())
+        else:
+            sources.append(str(REPO / line))
+    return sources
+
+
+def run(
+    toplevel,
+    file_lists,
+    test_module,
+    build_name,
+    test_dir,
+    extra_sources=(),
+    parameters=None,
+    testcase=None,
+    seed=1,
+    extra_env=None,
+):
+    """Build toplevel with Verilator (cached per build_name) and run test_module."""
+    sources = []
+    for file_list in file_lists:
+        sources += expand_file_list(file_list)
+    sources += [str(Path(source).resolve()) for source in extra_sources]
+    build_dir = BUILD / build_name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        build_args=VERILATOR_BUILD_ARGS,
+        parameters=parameters or {},
+        timescale=("1ns", "1ps"),
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+" + str(seed)],
+        extra_env=env,
+    )
+    check_results(results)
+
+
+def check_results(results_xml):
+    """Fail unless the results file lists at least one test and no failure."""
+    import xml.etree.ElementTree as ElementTree
+
+    tree = ElementTree.parse(results_xml)
+    cases = list(tree.iter("testcase"))
+    assert cases, f"no test ran ({results_xml})"
+    failed = [
+        case.get("name")
+        for case in cases
+        if case.find("failure") is not None or case.find("error") is not None
+    ]
+    assert not failed, f"failing tests: {failed}"
