@@ -147,7 +147,9 @@ job slot is available. The block keeps 256 job slots. Each ring owns two, and th
 are shared among the rings. A completion-queue entry is free when it is neither holding
 an unconsumed record nor reserved by a job in flight. The arbiter serves eligible rings
 in weighted round robin: a ring with weight ``w`` may take up to ``w`` descriptors per
-round. It reads up to four consecutive descriptors of one ring in one burst.
+round. It reads up to four consecutive descriptors of one ring in one burst. A
+descriptor whose fetch gets a bus error still completes, with status bus error and
+cookie 0.
 
 Completion queue and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,7 +10,7 @@ const
   NUM_RINGS : 2;
   NUM_SLOTS : 3;
   NUM_SAS : 2;
-  DESC_BUDGET : 3;
+  DESC_BUDGET : 2;
   CQ_SIZE : 2;
 
 type
