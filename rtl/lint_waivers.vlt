@@ -1,1 +1,3 @@
 `verilator_config
+// The package holds every layout constant of the specification; some are used only by software and the testbench
+lint_off -rule UNUSEDPARAM -file "*rtl/common/arr_pkg.sv"
