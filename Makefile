@@ -3,7 +3,7 @@
 BUILD ?= build
 TOP_F := rtl/top/top.f
 PYTHON ?= python3
-VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top -f rtl/lint_waivers.vlt
+VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
 .PHONY: lint test elab model clean
 
