@@ -12,8 +12,11 @@ module arr_fifo_checker #(
     input logic [COUNT_W-1:0] count
 );
 
-  assert_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  // The bound is implied by the width when DEPTH fills it
+  if (DEPTH < (1 << COUNT_W) - 1) begin : gen_bound
+    assert_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  end
 
   assert_empty_not_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !out_valid);

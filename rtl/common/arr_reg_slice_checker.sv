@@ -1,12 +1,12 @@
 // Valid/ready protocol on both sides of a register slice
 module arr_reg_slice_checker #(
-    parameter type T = logic [7:0]
+    parameter int unsigned WIDTH = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic out_valid,
-    input logic out_ready,
-    input T     out_data
+    input logic             clk,
+    input logic             rst_n,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data
 );
 
   assert_out_valid_held :
@@ -19,7 +19,7 @@ module arr_reg_slice_checker #(
 endmodule
 
 bind arr_reg_slice arr_reg_slice_checker #(
-    .T(T)
+    .WIDTH($bits(T))
 ) checker_inst (
     .clk      (clk),
     .rst_n    (rst_n),

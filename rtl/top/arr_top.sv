@@ -197,11 +197,12 @@ module arr_top
   axi_r_t dma_r;
 
   // Host and ring interface
+  // CONFIG reports the engines present, and neither optional engine is in this build yet
   arr_host #(
       .NUM_RINGS(NUM_RINGS),
       .NUM_JOBS (NUM_JOBS),
-      .PKA_EN   (PKA_EN),
-      .CHACHA_EN(CHACHA_EN)
+      .PKA_EN   (1'b0),
+      .CHACHA_EN(1'b0)
   ) host (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
