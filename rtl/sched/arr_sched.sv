@@ -1,0 +1,344 @@
+// Job scheduler. Each fetched descriptor gets a slot from the free list, is decoded and
+// validated, is written into the job table and linked at the tail of its ring, and then
+// goes to its class queue: the ordered SA lookup stream, or the immediate path for jobs
+// that complete at once. Engine results are stored as they arrive, and the reorder and
+// completion writer retire each ring's jobs in fetch order as CQ writes.
+module arr_sched
+  import arr_pkg::*;
+  import arr_sched_pkg::*;
+#(
+    parameter int unsigned NUM_RINGS = 64,
+    parameter int unsigned NUM_JOBS  = 256
+) (
+    input  logic                            clk,
+    // The bound checkers use rst_n in disable iff, which Verilator counts as a
+    // synchronous use of the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                            rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                            host_sched_desc_valid,
+    output logic                            sched_host_desc_ready,
+    input  fetch_desc_t                     host_sched_desc,
+    output logic                            sched_host_retire_valid,
+    output retire_t                         sched_host_retire,
+    input  logic                            host_sched_ring_clear_valid,
+    input  logic         [      RING_W-1:0] host_sched_ring_clear_ring,
+    output logic                            sched_sa_req_valid,
+    input  logic                            sa_sched_req_ready,
+    output sa_req_t                         sched_sa_req,
+    output logic                            sched_esp_job_valid,
+    output logic         [       JOB_W-1:0] sched_esp_job_id,
+    output esp_job_t                        sched_esp_job,
+    input  logic         [NUM_DONE_SRC-1:0] engine_sched_done_valid,
+    output logic         [NUM_DONE_SRC-1:0] sched_engine_done_ready,
+    input  job_done_t    [NUM_DONE_SRC-1:0] engine_sched_done,
+    output logic                            sched_dma_wr_cmd_valid,
+    input  logic                            dma_sched_wr_cmd_ready,
+    output dma_cmd_t                        sched_dma_wr_cmd,
+    output logic                            sched_dma_wr_data_valid,
+    input  logic                            dma_sched_wr_data_ready,
+    output dma_wr_beat_t                    sched_dma_wr_data,
+    input  logic                            dma_sched_wr_resp_valid,
+    output logic                            sched_dma_wr_resp_ready,
+    input  dma_wr_resp_t                    dma_sched_wr_resp,
+    output logic                            sched_host_err_valid,
+    output err_event_t                      sched_host_err
+);
+
+  localparam int unsigned NUM_DONE_INPUTS = NUM_DONE_SRC + 1;
+  localparam int unsigned DONE_INDEX_W = $clog2(NUM_DONE_INPUTS);
+  localparam int unsigned FREE_COUNT_W = $clog2(NUM_JOBS + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_JOBS + 1);
+
+  // Descriptor intake
+  logic desc_accept;
+  logic free_init_done;
+  logic free_head_valid;
+  logic free_head_valid_next;
+  logic [JOB_W-1:0] free_head_job;
+  logic [FREE_COUNT_W-1:0] free_count;
+  logic free_valid;
+  logic [JOB_W-1:0] free_job;
+
+  // Decoded job
+  logic alloc_valid;
+  decoded_t alloc;
+  logic alloc_contiguous;
+
+  // Class queues
+  logic lookup_push;
+  logic lookup_pop_valid;
+  logic lookup_pop_ready;
+  sa_req_t lookup_pop;
+  logic [QUEUE_COUNT_W-1:0] lookup_count;
+  logic lookup_slice_ready;
+  logic immediate_push;
+  immediate_t immediate_in;
+  logic immediate_pop_valid;
+  logic immediate_pop_ready;
+  immediate_t immediate_pop;
+  logic [QUEUE_COUNT_W-1:0] immediate_count;
+
+  // Done inputs
+  logic [NUM_DONE_SRC-1:0] done_slice_valid;
+  job_done_t [NUM_DONE_SRC-1:0] done_slice;
+  logic [NUM_DONE_INPUTS-1:0] done_request;
+  logic [NUM_DONE_INPUTS-1:0] done_grant;
+  logic [DONE_INDEX_W-1:0] done_grant_index;
+  logic done_grant_valid;
+  job_done_t [NUM_DONE_INPUTS-1:0] done_inputs;
+  logic done_valid_d1;
+  logic [JOB_W-1:0] done_job_d1;
+  job_result_t done_result_d1;
+
+  // Retirement
+  logic batch_valid;
+  logic batch_ready;
+  batch_t batch;
+  logic table_read_valid;
+  logic [JOB_W-1:0] table_read_job;
+  job_info_t table_info;
+  logic table_info_error;
+  job_result_t table_result;
+  logic table_result_error;
+  logic resume_valid;
+  logic [RING_W-1:0] resume_ring;
+
+  // Intake, at most one descriptor every other cycle
+  assign desc_accept = host_sched_desc_valid && sched_host_desc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_host_desc_ready <= 1'b0;
+    end else begin
+      sched_host_desc_ready <= free_init_done && !desc_accept && free_head_valid_next;
+    end
+  end
+
+  arr_sched_free_list #(
+      .NUM_JOBS(NUM_JOBS)
+  ) free_list (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (free_init_done),
+      .alloc          (desc_accept),
+      .head_valid     (free_head_valid),
+      .head_job       (free_head_job),
+      .head_valid_next(free_head_valid_next),
+      .free_valid     (free_valid),
+      .free_job       (free_job),
+      .free_count     (free_count)
+  );
+
+  arr_sched_decode #(
+      .NUM_RINGS(NUM_RINGS)
+  ) decode (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (desc_accept),
+      .in_desc       (host_sched_desc),
+      .in_job        (free_head_job),
+      .out_valid     (alloc_valid),
+      .out_decoded   (alloc),
+      .out_contiguous(alloc_contiguous)
+  );
+
+  // ESP job parameters, out before the lookup request can leave its queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_esp_job_valid <= 1'b0;
+    end else begin
+      sched_esp_job_valid <= alloc_valid && (alloc.route == ROUTE_LOOKUP)
+          && (alloc.sa_req.op inside {SA_OP_ESP_OUT, SA_OP_ESP_IN});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      sched_esp_job_id <= alloc.job;
+      sched_esp_job <= alloc.esp_job;
+    end
+  end
+
+  // SA lookup stream in arrival order
+  assign lookup_push = alloc_valid && (alloc.route == ROUTE_LOOKUP);
+
+  arr_sched_queue #(
+      .T    (sa_req_t),
+      .DEPTH(NUM_JOBS)
+  ) lookup_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(lookup_push),
+      .push_data (alloc.sa_req),
+      .pop_valid (lookup_pop_valid),
+      .pop_ready (lookup_pop_ready),
+      .pop_data  (lookup_pop),
+      .count     (lookup_count)
+  );
+
+  arr_reg_slice #(
+      .T(sa_req_t)
+  ) lookup_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_pop_valid),
+      .in_ready (lookup_slice_ready),
+      .in_data  (lookup_pop),
+      .out_valid(sched_sa_req_valid),
+      .out_ready(sa_sched_req_ready),
+      .out_data (sched_sa_req)
+  );
+
+  assign lookup_pop_ready = lookup_slice_ready;
+
+  // Jobs that complete at once
+  assign immediate_push = alloc_valid && (alloc.route == ROUTE_IMMEDIATE);
+  assign immediate_in.job = alloc.job;
+  assign immediate_in.status = alloc.status;
+
+  arr_sched_queue #(
+      .T    (immediate_t),
+      .DEPTH(NUM_JOBS)
+  ) immediate_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(immediate_push),
+      .push_data (immediate_in),
+      .pop_valid (immediate_pop_valid),
+      .pop_ready (immediate_pop_ready),
+      .pop_data  (immediate_pop),
+      .count     (immediate_count)
+  );
+
+  // Done inputs, registered per source
+  for (genvar source = 0; source < NUM_DONE_SRC; source++) begin : g_done_slice
+    arr_reg_slice #(
+        .T(job_done_t)
+    ) done_slice_inst (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (engine_sched_done_valid[source]),
+        .in_ready (sched_engine_done_ready[source]),
+        .in_data  (engine_sched_done[source]),
+        .out_valid(done_slice_valid[source]),
+        .out_ready(done_grant[source]),
+        .out_data (done_slice[source])
+    );
+  end
+
+  always_comb begin
+    done_inputs = '0;
+    done_inputs[NUM_DONE_SRC-1:0] = done_slice;
+    done_inputs[NUM_DONE_SRC].job = immediate_pop.job;
+    done_inputs[NUM_DONE_SRC].status = immediate_pop.status;
+  end
+
+  assign done_request = {immediate_pop_valid, done_slice_valid};
+  assign immediate_pop_ready = done_grant[NUM_DONE_SRC];
+
+  arr_rr_arb #(
+      .N(NUM_DONE_INPUTS)
+  ) done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (done_request),
+      .advance    (1'b1),
+      .grant      (done_grant),
+      .grant_index(done_grant_index),
+      .grant_valid(done_grant_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_d1 <= 1'b0;
+    end else begin
+      done_valid_d1 <= done_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_grant_valid) begin
+      done_job_d1 <= done_inputs[done_grant_index].job;
+      done_result_d1.status <= done_inputs[done_grant_index].status;
+      done_result_d1.soft_lifetime <= done_inputs[done_grant_index].soft_lifetime;
+      done_result_d1.out_len <= done_inputs[done_grant_index].out_len;
+      done_result_d1.info <= done_inputs[done_grant_index].info;
+    end
+  end
+
+  // Job table
+  arr_sched_job_table #(
+      .NUM_JOBS(NUM_JOBS)
+  ) job_table (
+      .clk              (clk),
+      .alloc_valid      (alloc_valid),
+      .alloc_job        (alloc.job),
+      .alloc_info       (alloc.info),
+      .done_valid       (done_valid_d1),
+      .done_job         (done_job_d1),
+      .done_result      (done_result_d1),
+      .read_valid       (table_read_valid),
+      .read_job         (table_read_job),
+      .read_info        (table_info),
+      .read_info_error  (table_info_error),
+      .read_result      (table_result),
+      .read_result_error(table_result_error)
+  );
+
+  // Per-ring order
+  arr_sched_reorder #(
+      .NUM_RINGS(NUM_RINGS),
+      .NUM_JOBS (NUM_JOBS)
+  ) reorder (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .append_valid     (alloc_valid),
+      .append_ring      (alloc.ring),
+      .append_job       (alloc.job),
+      .append_contiguous(alloc_contiguous),
+      .done_valid       (done_valid_d1),
+      .done_job         (done_job_d1),
+      .resume_valid     (resume_valid),
+      .resume_ring      (resume_ring),
+      .batch_valid      (batch_valid),
+      .batch_ready      (batch_ready),
+      .batch            (batch)
+  );
+
+  arr_sched_cq_writer #(
+      .NUM_RINGS(NUM_RINGS)
+  ) cq_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .batch_valid       (batch_valid),
+      .batch_ready       (batch_ready),
+      .batch             (batch),
+      .table_read_valid  (table_read_valid),
+      .table_read_job    (table_read_job),
+      .table_info        (table_info),
+      .table_info_error  (table_info_error),
+      .table_result      (table_result),
+      .table_result_error(table_result_error),
+      .ring_clear_valid  (host_sched_ring_clear_valid),
+      .ring_clear_ring   (host_sched_ring_clear_ring),
+      .wr_cmd_valid      (sched_dma_wr_cmd_valid),
+      .wr_cmd_ready      (dma_sched_wr_cmd_ready),
+      .wr_cmd            (sched_dma_wr_cmd),
+      .wr_data_valid     (sched_dma_wr_data_valid),
+      .wr_data_ready     (dma_sched_wr_data_ready),
+      .wr_data           (sched_dma_wr_data),
+      .wr_resp_valid     (dma_sched_wr_resp_valid),
+      .wr_resp_ready     (sched_dma_wr_resp_ready),
+      .wr_resp           (dma_sched_wr_resp),
+      .retire_valid      (sched_host_retire_valid),
+      .retire            (sched_host_retire),
+      .free_valid        (free_valid),
+      .free_job          (free_job),
+      .resume_valid      (resume_valid),
+      .resume_ring       (resume_ring),
+      .err_valid         (sched_host_err_valid),
+      .err               (sched_host_err)
+  );
+
+endmodule
