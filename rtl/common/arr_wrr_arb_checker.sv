@@ -1,0 +1,53 @@
+// Weighted arbiter invariants
+module arr_wrr_arb_checker #(
+    parameter int unsigned N = 4,
+    parameter int unsigned WEIGHT_W = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [       N-1:0] request,
+    input logic [       N-1:0] grant,
+    input logic [WEIGHT_W-1:0] grant_credit,
+    input logic                advance,
+    input logic [WEIGHT_W-1:0] advance_credit,
+    input logic [WEIGHT_W-1:0] advance_count,
+    input logic                holder_valid,
+    input logic [WEIGHT_W-1:0] holder_credit
+);
+
+  assert_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  assert_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+
+  assert_grant_when_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant != '0));
+
+  assert_credit_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant_credit != '0));
+
+  assert_advance_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> (advance_count != '0 && advance_count <= advance_credit));
+
+  assert_holder_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) holder_valid |-> (holder_credit != '0));
+
+endmodule
+
+bind arr_wrr_arb arr_wrr_arb_checker #(
+    .N       (N),
+    .WEIGHT_W(WEIGHT_W)
+) checker_inst (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .request       (request),
+    .grant         (grant),
+    .grant_credit  (grant_credit),
+    .advance       (advance),
+    .advance_credit(advance_credit),
+    .advance_count (advance_count),
+    .holder_valid  (holder_valid),
+    .holder_credit (holder_credit)
+);
