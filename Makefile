@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint test elab model clean
+.PHONY: lint test elab model synth perf clean
 
 lint:
 	$(VERILATOR_LINT) -f $(TOP_F)
@@ -18,11 +18,23 @@ test:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null
-	@grep -A3 "Printing statistics" $(BUILD)/elab/yosys.log | head -4
+	$(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); from common.sim import expand_file_list as e; print('\n'.join(f for f in e('$(TOP_F)') if not f.endswith('_checker.sv')))" > $(BUILD)/elab/design.f
+	cd $(BUILD)/elab && yosys -l yosys.log -s $(CURDIR)/syn/elab.ys > /dev/null
+	@grep -E "Found and reported|Number of cells" $(BUILD)/elab/yosys.log | tail -2
 
 model:
 	dv/murphi/run $(BUILD)/murphi
+
+# One unit through the OpenROAD flow up to floorplan timing (outside CI): make synth UNIT=arr_aes_round
+UNIT ?= arr_aes_round
+UNIT_F ?= $(TOP_F)
+FLOW_TARGET ?= floorplan
+synth:
+	TMPDIR=/tmp syn/run $(UNIT) $(UNIT_F) $(BUILD)/syn/$(UNIT) $(FLOW_TARGET)
+	@grep -E "^(tns|wns|worst slack)" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
+
+perf:
+	ARR_PERF=1 $(PYTHON) -m pytest -q -s dv/tb -k perf
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,6 @@
 # Whole-design elaboration check: no latch, loop, undriven or multiply driven net
-read_slang -f rtl/top/top.f --top arr_top
+# Checker modules carry concurrent SVA, which this reader does not take, so design.f leaves them out
+read_slang -f design.f --top arr_top
 hierarchy -check -top arr_top
 proc
 flatten
