@@ -1,0 +1,349 @@
+"""Byte-exact AXI memory model and stream drivers for the DMA unit tests."""
+
+import random
+from collections import deque
+
+from cocotb.triggers import RisingEdge
+
+NUM_STREAMS = 10
+BEAT = 32
+STREAM_DESC, STREAM_HDR, STREAM_SA, STREAM_LANE0, STREAM_LANE1 = 0, 1, 2, 3, 4
+STREAM_LANE2, STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG = 5, 6, 7, 8, 9
+READ_STREAMS = [0, 1, 2, 3, 4, 5, 6]
+WRITE_STREAMS = [2, 3, 4, 5, 6, 7, 8, 9]
+SG_STREAMS = [1, 3, 4, 5]
+OKAY, SLVERR, DECERR = 0, 2, 3
+
+CMD_W = 116
+RD_BEAT_W = 277
+WR_BEAT_W = 263
+RESP_W = 14
+
+
+def pack_cmd(job, slot, sg_count, addr, offset, length):
+    value = job
+    value = (value << 5) | slot
+    value = (value << 5) | sg_count
+    value = (value << 64) | addr
+    value = (value << 17) | offset
+    value = (value << 17) | length
+    return value
+
+
+def unpack_rd_beat(value):
+    return {
+        "slot": value & 0x1F,
+        "job": (value >> 5) & 0xFF,
+        "error": (value >> 13) & 1,
+        "last": (value >> 14) & 1,
+        "bytes": (value >> 15) & 0x3F,
+        "data": (value >> 21).to_bytes(32, "little"),
+    }
+
+
+def pack_wr_beat(data, last):
+    return (int.from_bytes(data.ljust(32, b"\0"), "little") << 7) | (len(data) << 1) | int(last)
+
+
+def unpack_resp(value):
+    return {"error": value & 1, "slot": (value >> 1) & 0x1F, "job": (value >> 6) & 0xFF}
+
+
+def field(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+class Memory:
+    """Sparse byte memory in 4 KB pages."""
+
+    def __init__(self):
+        self.pages = {}
+
+    def read(self, addr, length):
+        out = bytearray()
+        while length:
+            page = self.pages.get(addr >> 12)
+            chunk = min(length, 4096 - (addr & 0xFFF))
+            if page is None:
+                out += bytes(chunk)
+            else:
+                out += page[addr & 0xFFF : (addr & 0xFFF) + chunk]
+            addr += chunk
+            length -= chunk
+        return bytes(out)
+
+    def write(self, addr, data):
+        for index, value in enumerate(data):
+            self.write_byte(addr + index, value)
+
+    def write_byte(self, addr, value):
+        page = self.pages.setdefault(addr >> 12, bytearray(4096))
+        page[addr & 0xFFF] = value
+
+    def read_byte(self, addr):
+        page = self.pages.get(addr >> 12)
+        return 0 if page is None else page[addr & 0xFFF]
+
+    def copy(self):
+        other = Memory()
+        other.pages = {key: bytearray(page) for key, page in self.pages.items()}
+        return other
+
+
+class AxiMemoryModel:
+    """AXI4 subordinate with read latency, ready drops, error injection and held B."""
+
+    def __init__(self, dut, latency=200, drop=0.0, seed=1):
+        self.dut = dut
+        self.memory = Memory()
+        self.latency = latency
+        self.drop = drop
+        self.rng = random.Random(seed)
+        self.read_errors = {}
+        self.write_errors = {}
+        self.b_delay = (1, 4)
+        self.w_block = False
+        self.reset_state()
+        self.stats_reset()
+
+    def reset_state(self):
+        self.ar_queue = deque()
+        self.r_burst = None
+        self.aw_queue = deque()
+        self.w_pending = deque()
+        self.w_burst = None
+        self.b_queue = []
+        self.cycle = 0
+        self.writes_seen = []
+
+    def stats_reset(self):
+        self.r_beats = 0
+        self.w_beats = 0
+        self.w_ready_cycles = 0
+        self.w_empty_beats = 0
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("m_axi_arready", "m_axi_awready", "m_axi_wready", "m_axi_rvalid", "m_axi_bvalid"):
+            getattr(dut, name).value = 0
+        dut.m_axi_rid.value = 0
+        dut.m_axi_rdata.value = 0
+        dut.m_axi_rresp.value = 0
+        dut.m_axi_rlast.value = 0
+        dut.m_axi_bid.value = 0
+        dut.m_axi_bresp.value = 0
+
+    async def run(self):
+        dut = self.dut
+        self.drive_idle()
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                self.drive_idle()
+                continue
+            self.sample()
+            self.drive()
+
+    def sample(self):
+        dut = self.dut
+        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+            addr = int(dut.m_axi_araddr.value)
+            length = int(dut.m_axi_arlen.value)
+            assert length < 16 and addr % BEAT == 0
+            assert (addr >> 12) == ((addr + length * BEAT) >> 12), "read crosses 4 KB"
+            self.ar_queue.append((self.cycle + self.latency, int(dut.m_axi_arid.value), addr, length))
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+            self.r_beats += 1
+            burst = self.r_burst
+            burst[3] += 1
+            if burst[3] > burst[2]:
+                self.r_burst = None
+        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+            addr = int(dut.m_axi_awaddr.value)
+            length = int(dut.m_axi_awlen.value)
+            assert length < 16 and addr % BEAT == 0
+            assert (addr >> 12) == ((addr + length * BEAT) >> 12), "write crosses 4 KB"
+            self.aw_queue.append([int(dut.m_axi_awid.value), addr, length, 0, OKAY])
+        if int(dut.m_axi_wready.value):
+            self.w_ready_cycles += 1
+        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+            self.w_beats += 1
+            self.w_empty_beats += int(dut.m_axi_wstrb.value) == 0
+            self.w_pending.append(
+                (int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value))
+            )
+        while self.w_pending and self.aw_queue:
+            data, strb, last = self.w_pending.popleft()
+            burst = self.aw_queue[0]
+            stream, addr, length, beat, resp = burst
+            beat_addr = addr + beat * BEAT
+            assert bool(last) == (beat == length), f"WLAST on beat {beat} of len {length}"
+            error = self.write_errors.get(beat_addr, OKAY)
+            if error:
+                burst[4] = error
+            else:
+                raw = data.to_bytes(32, "little")
+                for lane in range(32):
+                    if (strb >> lane) & 1:
+                        self.memory.write_byte(beat_addr + lane, raw[lane])
+                        self.writes_seen.append(beat_addr + lane)
+            burst[3] += 1
+            if last:
+                self.aw_queue.popleft()
+                delay = self.rng.randint(*self.b_delay)
+                self.b_queue.append((self.cycle + delay, stream, burst[4]))
+        if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+            self.b_queue.pop(self.b_index)
+
+    def drive(self):
+        dut = self.dut
+        drop = self.drop
+        dut.m_axi_arready.value = int(self.rng.random() >= drop)
+        dut.m_axi_awready.value = int(self.rng.random() >= drop)
+        dut.m_axi_wready.value = int(not self.w_block and self.rng.random() >= drop)
+        if self.r_burst is None and self.ar_queue and self.ar_queue[0][0] <= self.cycle:
+            _, stream, addr, length = self.ar_queue.popleft()
+            self.r_burst = [stream, addr, length, 0]
+        if self.r_burst is not None:
+            stream, addr, length, beat = self.r_burst
+            beat_addr = addr + beat * BEAT
+            resp = self.read_errors.get(beat_addr, OKAY)
+            data = self.memory.read(beat_addr, BEAT)
+            if resp:
+                data = bytes(self.rng.getrandbits(8) for _ in range(BEAT))
+            dut.m_axi_rvalid.value = 1
+            dut.m_axi_rid.value = stream
+            dut.m_axi_rdata.value = int.from_bytes(data, "little")
+            dut.m_axi_rresp.value = resp
+            dut.m_axi_rlast.value = int(beat == length)
+        else:
+            dut.m_axi_rvalid.value = 0
+        # B responses of different IDs may pass each other; one ID stays in order
+        self.b_index = None
+        seen = set()
+        for index, (ready, stream, resp) in enumerate(self.b_queue):
+            if stream in seen:
+                continue
+            seen.add(stream)
+            if ready <= self.cycle:
+                self.b_index = index
+                break
+        if self.b_index is not None:
+            _, stream, resp = self.b_queue[self.b_index]
+            dut.m_axi_bvalid.value = 1
+            dut.m_axi_bid.value = stream
+            dut.m_axi_bresp.value = resp
+        else:
+            dut.m_axi_bvalid.value = 0
+
+
+def logical_layout(memory, addr, sg_count, offset, length):
+    """Physical address of every byte of a command, or None past an SG underrun."""
+    if sg_count == 0:
+        return [addr + offset + index for index in range(length)], False
+    segments = []
+    for entry in range(sg_count):
+        raw = memory.read(addr + 16 * entry, 16)
+        segments.append((int.from_bytes(raw[0:8], "little"), int.from_bytes(raw[8:12], "little")))
+    addresses = []
+    skip = offset
+    for base, seg_len in segments:
+        if skip >= seg_len:
+            skip -= seg_len
+            continue
+        for index in range(skip, seg_len):
+            addresses.append(base + index)
+            if len(addresses) == length:
+                return addresses, False
+        skip = 0
+    return addresses, True
+
+
+class Streams:
+    """Flat-vector drivers for the engine side of every stream."""
+
+    def __init__(self, dut, seed=2):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.shadow = {name: 0 for name in ("rd_cmd", "wr_cmd", "wr_data")}
+        self.bits = {
+            "rd_cmd_valid": 0,
+            "wr_cmd_valid": 0,
+            "wr_data_valid": 0,
+            "rd_data_ready": 0,
+            "wr_resp_ready": 0,
+        }
+
+    def clear(self):
+        for name in self.shadow:
+            self.shadow[name] = 0
+            getattr(self.dut, name).value = 0
+        for name in self.bits:
+            self.bits[name] = 0
+            getattr(self.dut, name).value = 0
+
+    def set_field(self, name, index, width, value):
+        mask = ((1 << width) - 1) << (index * width)
+        self.shadow[name] = (self.shadow[name] & ~mask) | (value << (index * width))
+        getattr(self.dut, name).value = self.shadow[name]
+
+    def set_bit(self, name, index, value):
+        if value:
+            self.bits[name] |= 1 << index
+        else:
+            self.bits[name] &= ~(1 << index)
+        getattr(self.dut, name).value = self.bits[name]
+
+    async def send_cmd(self, kind, stream, cmd):
+        dut = self.dut
+        self.set_field(kind + "_cmd", stream, CMD_W, pack_cmd(*cmd))
+        self.set_bit(kind + "_cmd_valid", stream, 1)
+        while True:
+            await RisingEdge(dut.clk)
+            if (int(getattr(dut, kind + "_cmd_ready").value) >> stream) & 1:
+                break
+        self.set_bit(kind + "_cmd_valid", stream, 0)
+
+    async def send_data(self, stream, data, idle=0.0):
+        dut = self.dut
+        chunks = [data[index : index + BEAT] for index in range(0, len(data), BEAT)]
+        for number, chunk in enumerate(chunks):
+            while idle and self.rng.random() < idle:
+                self.set_bit("wr_data_valid", stream, 0)
+                await RisingEdge(dut.clk)
+            self.set_field("wr_data", stream, WR_BEAT_W, pack_wr_beat(chunk, number == len(chunks) - 1))
+            self.set_bit("wr_data_valid", stream, 1)
+            while True:
+                await RisingEdge(dut.clk)
+                if (int(dut.wr_data_ready.value) >> stream) & 1:
+                    break
+        self.set_bit("wr_data_valid", stream, 0)
+
+    async def receive_beats(self, stream, count, stall=0.0, timeout=200000):
+        dut = self.dut
+        beats = []
+        waited = 0
+        while len(beats) < count:
+            ready = int(not stall or self.rng.random() >= stall)
+            self.set_bit("rd_data_ready", stream, ready)
+            await RisingEdge(dut.clk)
+            waited += 1
+            assert waited < timeout, f"stream {stream}: {len(beats)} of {count} beats after {waited} cycles"
+            if ready and (int(dut.rd_data_valid.value) >> stream) & 1:
+                beats.append(unpack_rd_beat(field(int(dut.rd_data.value), stream, RD_BEAT_W)))
+        self.set_bit("rd_data_ready", stream, 0)
+        return beats
+
+    async def receive_resp(self, stream, timeout=200000):
+        dut = self.dut
+        self.set_bit("wr_resp_ready", stream, 1)
+        waited = 0
+        while True:
+            await RisingEdge(dut.clk)
+            waited += 1
+            assert waited < timeout, f"stream {stream}: no write response after {waited} cycles"
+            if (int(dut.wr_resp_valid.value) >> stream) & 1:
+                break
+        self.set_bit("wr_resp_ready", stream, 0)
+        return unpack_resp(field(int(dut.wr_resp.value), stream, RESP_W))

@@ -1,0 +1,120 @@
+// DMA-internal burst, routing and buffer formats
+package arr_dma_pkg;
+  import arr_pkg::*;
+
+  // Sizes
+  localparam int unsigned SEQ_W = 6;
+  localparam int unsigned BURST_BYTES_W = 10;
+  localparam int unsigned BEAT_LANE_W = 5;
+  localparam int unsigned BURST_BEAT_W = 4;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BURST_MAX_BYTES = AXI_MAX_BEATS * BEAT_BYTES;
+  localparam int unsigned OUTSTANDING_W = 6;
+  localparam int unsigned CONTROL_CAP = 2;
+  localparam int unsigned BULK_CAP = 16;
+  localparam int unsigned BULK_LIMIT = 26;
+  localparam int unsigned WRITE_ORDER_DEPTH = 32;
+  localparam int unsigned RESP_DEPTH = 4;
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned STREAM_W = 4;
+
+  // One AXI burst, or a phantom burst that only pads or consumes stream bytes
+  typedef struct packed {
+    logic [ADDR_W-1:0]        addr;
+    logic [BURST_BEAT_W-1:0]  beats_m1;
+    logic [BURST_BYTES_W-1:0] bytes;
+    logic                     phantom;
+    logic                     error;
+    logic                     cmd_last;
+    logic [SEQ_W-1:0]         seq;
+    logic [JOB_W-1:0]         job;
+    logic [DMA_CONTEXT_W-1:0] slot;
+  } dma_burst_t;
+
+  // Where the R beats of one read burst go
+  typedef enum logic [1:0] {
+    ROUTE_DATA  = 2'd0,
+    ROUTE_RD_SG = 2'd1,
+    ROUTE_WR_SG = 2'd2
+  } route_e;
+
+  typedef struct packed {
+    route_e            route;
+    logic [SEQ_W-1:0]  seq;
+    logic [JOB_W-1:0]  job;
+    logic [ADDR_W-1:0] addr;
+  } dma_route_t;
+
+  // Expected write response, or a virtual one for a burst that was never issued
+  typedef struct packed {
+    logic                     issued;
+    logic                     error;
+    logic                     cmd_last;
+    logic [SEQ_W-1:0]         seq;
+    logic [JOB_W-1:0]         job;
+    logic [DMA_CONTEXT_W-1:0] slot;
+    logic [ADDR_W-1:0]        addr;
+  } dma_bexp_t;
+
+  typedef enum logic [1:0] {
+    WRITE_ISSUE   = 2'd0,
+    WRITE_DISCARD = 2'd1,
+    WRITE_SKIP    = 2'd2
+  } write_kind_e;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0]     stream;
+    logic [BURST_BEAT_W-1:0] beats_m1;
+    logic                    discard;
+  } dma_worder_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } dma_wbuf_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  error;
+  } dma_rbuf_t;
+
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [ADDR_W-1:0] addr;
+  } dma_err_t;
+
+  // Stream roles
+  function automatic bit stream_reads(stream_e stream);
+    return stream inside {STREAM_DESC, STREAM_HDR, STREAM_SA, STREAM_LANE0,
+                                     STREAM_LANE1, STREAM_LANE2, STREAM_PKA};
+  endfunction
+
+  function automatic bit stream_writes(stream_e stream);
+    return stream inside {STREAM_SA, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2,
+                                     STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG};
+  endfunction
+
+  function automatic bit stream_sg(stream_e stream);
+    return stream inside {STREAM_HDR, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2};
+  endfunction
+
+  function automatic bit stream_bulk(stream_e stream);
+    return stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_PKA, STREAM_DRBG};
+  endfunction
+
+  function automatic int unsigned stream_cap(stream_e stream);
+    return stream_bulk(stream) ? BULK_CAP : CONTROL_CAP;
+  endfunction
+
+  function automatic int unsigned read_buffer_depth(stream_e stream);
+    if (stream inside {STREAM_LANE0, STREAM_LANE1}) return 256;
+    if (stream inside {STREAM_LANE2, STREAM_PKA}) return 64;
+    return 32;
+  endfunction
+
+  function automatic int unsigned write_buffer_depth(stream_e stream);
+    if (stream inside {STREAM_LANE0, STREAM_LANE1}) return 64;
+    return 32;
+  endfunction
+
+endpackage
