@@ -50,8 +50,9 @@ module arr_axi_checker
   ));
 
   // Quiet in reset
+  // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
   assert_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_ar_valid && !m_aw_valid && !m_w_valid
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_ar_valid && !m_aw_valid && !m_w_valid
       && !m_r_ready && !m_b_ready);
 
   // Burst shape

@@ -48,13 +48,14 @@ module arr_dma_checker
     ));
 
     // Nothing is accepted or offered while the logic behind the port is in reset
+    // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
     assert_stream_quiet :
-    assert property (@(posedge clk) in_reset |-> !rd_cmd_ready[stream] && !rd_data_valid[stream]
+    assert property (@(posedge clk) in_reset ##1 in_reset |-> !rd_cmd_ready[stream] && !rd_data_valid[stream]
         && !wr_cmd_ready[stream] && !wr_data_ready[stream] && !wr_resp_valid[stream]);
   end
 
   assert_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !dma_host_idle);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !dma_host_idle);
 
 endmodule
 

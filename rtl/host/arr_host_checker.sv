@@ -45,8 +45,9 @@ module arr_host_checker
 );
 
   // Nothing is offered or accepted in reset
+  // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
   assert_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   assert_core_quiet_in_reset :
