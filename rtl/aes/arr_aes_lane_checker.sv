@@ -1,0 +1,93 @@
+// AES lane handshakes and flow-control invariants
+module arr_aes_lane_checker #(
+    parameter int unsigned OUT_DEPTH = 64,
+    parameter int unsigned CREDIT_W = 7,
+    parameter int unsigned POWERS_DEPTH = 16,
+    parameter int unsigned POWERS_W = 5
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              esp_lane_valid,
+    input logic                              lane_esp_ready,
+    input arr_pkg::lane_in_t                 esp_lane_block,
+    input logic                              lane_esp_valid,
+    input logic                              esp_lane_ready,
+    input arr_pkg::lane_out_t                lane_esp_block,
+    input logic               [CREDIT_W-1:0] credit_count,
+    input logic               [CREDIT_W-1:0] out_ram_count,
+    input logic                              merge_valid,
+    input logic                              ghash_tag_valid,
+    input logic                              beat_delayed_valid,
+    input logic                              powers_push_valid,
+    input logic                              powers_read,
+    input logic               [POWERS_W-1:0] powers_count
+);
+
+  // Reset
+  // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
+  assert_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lane_esp_ready && !lane_esp_valid);
+
+  // Handshakes
+  logic input_stalled;
+  logic output_stalled;
+
+  assign input_stalled  = esp_lane_valid && !lane_esp_ready;
+  assign output_stalled = lane_esp_valid && !esp_lane_ready;
+
+  assert_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) input_stalled |=> esp_lane_valid);
+
+  assert_input_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) input_stalled |=> $stable(esp_lane_block));
+
+  assert_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> lane_esp_valid);
+
+  assert_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> $stable(lane_esp_block));
+
+  // Output reservation
+  assert_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_count <= CREDIT_W'(OUT_DEPTH));
+
+  assert_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |-> out_ram_count < CREDIT_W'(OUT_DEPTH));
+
+  assert_tag_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ghash_tag_valid && beat_delayed_valid));
+
+  // H power queue
+  assert_powers_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      powers_push_valid |-> powers_count < POWERS_W'(POWERS_DEPTH));
+
+  assert_powers_present :
+  assert property (@(posedge clk) disable iff (!rst_n) powers_read |-> powers_count != '0);
+
+endmodule
+
+bind arr_aes_lane arr_aes_lane_checker #(
+    .OUT_DEPTH   (arr_aes_pkg::OUT_FIFO_DEPTH),
+    .CREDIT_W    (CREDIT_W),
+    .POWERS_DEPTH(arr_aes_pkg::POWERS_DEPTH),
+    .POWERS_W    (POWERS_COUNT_W)
+) checker_inst (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .esp_lane_valid    (esp_lane_valid),
+    .lane_esp_ready    (lane_esp_ready),
+    .esp_lane_block    (esp_lane_block),
+    .lane_esp_valid    (lane_esp_valid),
+    .esp_lane_ready    (esp_lane_ready),
+    .lane_esp_block    (lane_esp_block),
+    .credit_count      (credit_count),
+    .out_ram_count     (out_ram_count),
+    .merge_valid       (merge_valid),
+    .ghash_tag_valid   (ghash_tag_valid),
+    .beat_delayed_valid(delay_valid[FINISH_DELAY]),
+    .powers_push_valid (powers_push_valid),
+    .powers_read       (powers_read),
+    .powers_count      (powers_count)
+);
