@@ -1,0 +1,297 @@
+"""Port layouts, a GCM lane model and memory models for the ESP engine testbench."""
+
+import random
+from collections import deque
+
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+
+
+class Struct:
+    """A packed struct: fields listed in declaration order, the first one in the top bits."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(self._width(kind) for _, kind in fields)
+
+    @staticmethod
+    def _width(kind):
+        return kind.width if isinstance(kind, Struct) else kind
+
+    def pack(self, values=None, **named):
+        values = dict(values or {}, **named)
+        packed = 0
+        for name, kind in self.fields:
+            width = self._width(kind)
+            value = values.get(name, 0)
+            if isinstance(kind, Struct) and isinstance(value, dict):
+                value = kind.pack(value)
+            packed = (packed << width) | (int(value) & ((1 << width) - 1))
+        return packed
+
+    def unpack(self, packed):
+        values = {}
+        for name, kind in reversed(self.fields):
+            width = self._width(kind)
+            value = packed & ((1 << width) - 1)
+            packed >>= width
+            values[name] = kind.unpack(value) if isinstance(kind, Struct) else value
+        return values
+
+
+ESP_JOB = Struct(
+    ("src_addr", 64), ("src_len", 17), ("src_sg_count", 5), ("dst_addr", 64), ("dst_len", 17),
+    ("dst_sg_count", 5), ("iv", 128), ("iv_drbg", 1), ("ring", 6),
+)
+SA_HIT = Struct(("job", 8), ("inbound", 1), ("sa_index", 16), ("entry", 10))
+SA_PARAMS = Struct(
+    ("inbound", 1), ("tunnel", 1), ("esn", 1), ("replay_enable", 1), ("outer_ipv6", 1),
+    ("cipher", 8), ("auth", 8), ("key_size", 2), ("spi", 32), ("salt", 32), ("soft_bytes", 64),
+    ("hard_bytes", 64), ("soft_packets", 64), ("hard_packets", 64), ("tunnel_template", 512),
+)
+SA_STATE = Struct(("seq", 64), ("bytes", 64), ("packets", 64), ("soft_fired", 1))
+SA_KEYS = Struct(
+    ("cipher_key", 256), ("decrypt_key", 256), ("hash_h1", 128), ("hash_h2", 128),
+    ("hash_h3", 128), ("hash_h4", 128),
+)
+DMA_CMD = Struct(("job", 8), ("slot", 5), ("sg_count", 5), ("addr", 64), ("offset", 17), ("length", 17))
+DMA_RD_BEAT = Struct(("data", 256), ("bytes", 6), ("last", 1), ("error", 1), ("job", 8), ("slot", 5))
+DMA_WR_BEAT = Struct(("data", 256), ("bytes", 6), ("last", 1))
+DMA_WR_RESP = Struct(("job", 8), ("slot", 5), ("error", 1))
+LANE_IN = Struct(
+    ("op", 3), ("first", 1), ("last", 1), ("inbound", 1), ("bytes", 5), ("data", 128),
+    ("counter", 128), ("key", 256), ("key_size", 2), ("hash_h1", 128), ("hash_h2", 128),
+    ("hash_h3", 128), ("hash_h4", 128), ("icv", 128), ("packet", 4),
+)
+LANE_OUT = Struct(("tag_beat", 1), ("last", 1), ("bytes", 5), ("data", 128), ("icv_match", 1), ("packet", 4))
+JOB_DONE = Struct(("job", 8), ("status", 8), ("soft_lifetime", 1), ("out_len", 32), ("info", 32))
+
+LANE_OP_J0, LANE_OP_AAD, LANE_OP_DATA, LANE_OP_LEN = 0, 1, 2, 3
+KEY_BYTES = {0: 16, 1: 24, 2: 32}
+
+ST_SUCCESS = 0
+ST_ICV_MISMATCH = 1
+ST_BAD_PADDING = 3
+ST_SEQ_EXHAUSTED = 4
+ST_LIFETIME_EXPIRED = 5
+ST_BUS_ERROR = 7
+ST_MALFORMED = 8
+
+
+def get_array(signal, index, width):
+    return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
+
+
+class PortArray:
+    """Collects per-lane values of one packed-array input and drives them together."""
+
+    def __init__(self, signal, count, width):
+        self.signal = signal
+        self.width = width
+        self.values = [0] * count
+
+    def set(self, index, value):
+        self.values[index] = value
+
+    def drive(self):
+        packed = 0
+        for index, value in enumerate(self.values):
+            packed |= (value & ((1 << self.width) - 1)) << (index * self.width)
+        self.signal.value = packed
+
+
+def aes_block(key, block):
+    encryptor = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+    return encryptor.update(block) + encryptor.finalize()
+
+
+def gf_multiply(x, y):
+    """GHASH multiply in GF(2^128), bit 0 being the top bit of the block."""
+    result = 0
+    for bit in range(128):
+        if (x >> (127 - bit)) & 1:
+            result ^= y
+        y = (y >> 1) ^ (0xE1 << 120) if y & 1 else y >> 1
+    return result
+
+
+class LaneModel:
+    """Block semantics of the AES-GCM lane, written from the lane description."""
+
+    def __init__(self, rng, latency=12, in_ready_rate=1.0, out_valid_rate=1.0):
+        self.rng = rng
+        self.latency = latency
+        self.in_ready_rate = in_ready_rate
+        self.out_valid_rate = out_valid_rate
+        self.packets = {}
+        self.output = deque()
+        self.in_ready = 0
+        self.out_valid = 0
+        self.errors = []
+
+    def accept(self, cycle, block):
+        packet = self.packets.get(block["packet"])
+        key = block["key"].to_bytes(32, "big")[: KEY_BYTES[block["key_size"]]]
+        if block["op"] == LANE_OP_J0:
+            if not block["first"]:
+                self.errors.append("J0 block without first")
+            hash_key = int.from_bytes(aes_block(key, bytes(16)), "big")
+            if block["hash_h1"] != hash_key:
+                self.errors.append("hash_h1 is not E(K, 0)")
+            mask = int.from_bytes(aes_block(key, block["counter"].to_bytes(16, "big")), "big")
+            self.packets[block["packet"]] = {"key": key, "h": hash_key, "mask": mask, "ghash": 0,
+                                             "inbound": block["inbound"]}
+            return
+        if packet is None:
+            self.errors.append(f"block op {block['op']} before J0 of packet {block['packet']}")
+            return
+        if packet["key"] != key:
+            self.errors.append("key changed inside a packet")
+        count = block["bytes"]
+        if block["op"] == LANE_OP_AAD:
+            padded = block["data"] >> (8 * (16 - count)) << (8 * (16 - count))
+            packet["ghash"] = gf_multiply(packet["ghash"] ^ padded, packet["h"])
+        elif block["op"] == LANE_OP_DATA:
+            if not 1 <= count <= 16:
+                self.errors.append(f"data block of {count} bytes")
+            stream = int.from_bytes(aes_block(key, block["counter"].to_bytes(16, "big")), "big")
+            keep = ((1 << (8 * count)) - 1) << (8 * (16 - count))
+            result = (block["data"] ^ stream) & keep
+            cipher = (block["data"] & keep) if block["inbound"] else result
+            packet["ghash"] = gf_multiply(packet["ghash"] ^ cipher, packet["h"])
+            self.output.append((cycle + self.latency, LANE_OUT.pack(
+                bytes=count, data=result, packet=block["packet"])))
+        elif block["op"] == LANE_OP_LEN:
+            if not block["last"]:
+                self.errors.append("length block without last")
+            packet["ghash"] = gf_multiply(packet["ghash"] ^ block["data"], packet["h"])
+            tag = packet["ghash"] ^ packet["mask"]
+            match = int(packet["inbound"] and tag == block["icv"])
+            self.output.append((cycle + self.latency, LANE_OUT.pack(
+                tag_beat=1, last=1, bytes=16, data=tag, icv_match=match, packet=block["packet"])))
+            del self.packets[block["packet"]]
+        else:
+            self.errors.append(f"unexpected lane op {block['op']}")
+
+    def plan(self, cycle):
+        self.in_ready = int(len(self.output) < 48 and self.rng.random() < self.in_ready_rate)
+        self.out_valid = int(bool(self.output) and self.output[0][0] <= cycle
+                             and self.rng.random() < self.out_valid_rate)
+        return self.out_valid, (self.output[0][1] if self.output else 0)
+
+
+class Memory:
+    """Flat byte memory with address ranges that answer with bus errors."""
+
+    def __init__(self, size):
+        self.data = bytearray(size)
+        self.read_errors = []
+        self.write_errors = []
+
+    def write(self, address, payload):
+        self.data[address:address + len(payload)] = payload
+
+    def read(self, address, length):
+        return bytes(self.data[address:address + length])
+
+    @staticmethod
+    def _hits(ranges, address, length):
+        return any(address < end and start < address + length for start, end in ranges)
+
+    def read_error(self, address, length):
+        return self._hits(self.read_errors, address, length)
+
+    def write_error(self, address, length):
+        return self._hits(self.write_errors, address, length)
+
+
+class ReadStream:
+    """DMA read stream: dense beats, in command order, poisoned from the first failing beat."""
+
+    def __init__(self, memory, rng, latency=20, ready_rate=1.0, valid_rate=1.0):
+        self.memory = memory
+        self.rng = rng
+        self.latency = latency
+        self.ready_rate = ready_rate
+        self.valid_rate = valid_rate
+        self.beats = deque()
+        self.cmd_ready = 0
+        self.data_valid = 0
+        self.commands = []
+
+    def accept(self, cycle, command):
+        self.commands.append(command)
+        if command["sg_count"] != 0:
+            raise AssertionError("testbench memory holds flat buffers only")
+        if command["length"] == 0:
+            raise AssertionError("read command of zero length")
+        start = command["addr"] + command["offset"]
+        poisoned = False
+        for first in range(0, command["length"], 32):
+            count = min(32, command["length"] - first)
+            poisoned = poisoned or self.memory.read_error(start + first, count)
+            payload = self.memory.read(start + first, count)
+            self.beats.append((cycle + self.latency, DMA_RD_BEAT.pack(
+                data=int.from_bytes(payload, "little"), bytes=count,
+                last=int(first + count == command["length"]), error=int(poisoned),
+                job=command["job"], slot=command["slot"])))
+
+    def plan(self, cycle):
+        self.cmd_ready = int(self.rng.random() < self.ready_rate)
+        self.data_valid = int(bool(self.beats) and self.beats[0][0] <= cycle
+                              and self.rng.random() < self.valid_rate)
+        return self.data_valid, (self.beats[0][1] if self.beats else 0)
+
+
+class WriteStream:
+    """DMA write stream: one response per command once all its bytes have arrived."""
+
+    def __init__(self, memory, rng, latency=10, ready_rate=1.0):
+        self.memory = memory
+        self.rng = rng
+        self.latency = latency
+        self.ready_rate = ready_rate
+        self.commands = deque()
+        self.current = None
+        self.received = bytearray()
+        self.responses = deque()
+        self.cmd_ready = 0
+        self.data_ready = 0
+        self.resp_valid = 0
+        self.errors = []
+        self.log = []
+
+    def accept_command(self, command):
+        if command["sg_count"] != 0:
+            raise AssertionError("testbench memory holds flat buffers only")
+        self.commands.append(command)
+
+    def accept_beat(self, cycle, beat):
+        if self.current is None:
+            if not self.commands:
+                self.errors.append("write beat before its command")
+                return
+            self.current = self.commands.popleft()
+            self.received = bytearray()
+        data = beat["data"].to_bytes(32, "little")[: beat["bytes"]]
+        if not beat["last"] and beat["bytes"] != 32:
+            self.errors.append(f"sparse write beat of {beat['bytes']} bytes inside a command")
+        self.received += data
+        if beat["last"]:
+            command = self.current
+            self.current = None
+            if len(self.received) != command["length"]:
+                self.errors.append(
+                    f"write of {len(self.received)} bytes for a command of {command['length']}")
+            start = command["addr"] + command["offset"]
+            error = self.memory.write_error(start, len(self.received))
+            if not error:
+                self.memory.write(start, self.received)
+            self.log.append((command, bytes(self.received)))
+            self.responses.append((cycle + self.latency, DMA_WR_RESP.pack(
+                job=command["job"], slot=command["slot"], error=int(error))))
+
+    def plan(self, cycle):
+        self.cmd_ready = int(self.rng.random() < self.ready_rate)
+        self.data_ready = int(self.rng.random() < self.ready_rate)
+        self.resp_valid = int(bool(self.responses) and self.responses[0][0] <= cycle)
+        return self.resp_valid, (self.responses[0][1] if self.responses else 0)

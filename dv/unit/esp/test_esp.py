@@ -1,0 +1,40 @@
+import os
+from pathlib import Path
+
+import pytest
+
+from common import sim
+
+HERE = Path(__file__).parent
+TESTS = ["outbound_modes", "inbound_modes", "inbound_errors", "inbound_lifetimes",
+         "outbound_limits", "bus_errors", "reset_mid_traffic", "random_traffic",
+         "outbound_throughput"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_esp(testcase):
+    sim.run(
+        toplevel="arr_esp",
+        file_lists=["rtl/common/common.f", "rtl/esp/esp.f"],
+        test_module="esp_tests",
+        build_name="unit_esp",
+        test_dir=HERE,
+        testcase=testcase,
+    )
+
+
+# The lane RTL takes minutes to build, so these runs join only the long stage (ARR_LONG=1)
+if os.environ.get("ARR_LONG") == "1":
+
+    @pytest.mark.parametrize("testcase", TESTS)
+    def test_esp_with_lanes(testcase):
+        sim.run(
+            toplevel="esp_lane_tb",
+            file_lists=["rtl/common/common.f", "rtl/aes/aes.f", "rtl/esp/esp.f"],
+            extra_sources=[HERE / "esp_lane_tb.sv"],
+            test_module="esp_tests",
+            build_name="unit_esp_lanes",
+            test_dir=HERE,
+            testcase=testcase,
+            extra_env={"ESP_LANE_RTL": "1"},
+        )

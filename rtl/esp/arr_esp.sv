@@ -1,0 +1,403 @@
+// ESP engine for the AES-GCM path. Pinned hits fetch their packet headers, pass the per-SA
+// dispatch (sequence numbers, lifetimes, state write-back) and go to the AES lane with less
+// queued work, whose ingress and egress build or strip the ESP framing. Inbound results come
+// back through dispatch to count against their SA, and every job completes once.
+module arr_esp
+  import arr_pkg::*;
+  import arr_esp_pkg::*;
+#(
+    parameter int unsigned NUM_JOBS = NUM_JOBS_MAX
+) (
+    input  logic                                          clk,
+    // The bound checkers use rst_n in disable iff, which Verilator counts as a
+    // synchronous use of the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                          sched_esp_job_valid,
+    input  logic         [     JOB_W-1:0]                 sched_esp_job_id,
+    input  esp_job_t                                      sched_esp_job,
+    input  logic                                          sa_esp_hit_valid,
+    output logic                                          esp_sa_hit_ready,
+    input  sa_hit_t                                       sa_esp_hit,
+    output logic                                          esp_sa_state_rd_valid,
+    output logic         [SA_ENTRY_W-1:0]                 esp_sa_state_rd_entry,
+    input  logic                                          sa_esp_state_rd_valid,
+    input  sa_params_t                                    sa_esp_params,
+    input  sa_state_t                                     sa_esp_state,
+    output logic                                          esp_sa_state_wr_valid,
+    output logic         [SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
+    output sa_state_t                                     esp_sa_state_wr,
+    output logic         [ NUM_LANES-1:0]                 esp_sa_key_rd_valid,
+    output logic         [ NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
+    input  logic         [ NUM_LANES-1:0]                 sa_esp_key_valid,
+    input  sa_keys_t     [ NUM_LANES-1:0]                 sa_esp_keys,
+    output logic                                          esp_sa_unpin_valid,
+    output logic         [SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
+    output logic         [ NUM_LANES-1:0]                 esp_lane_valid,
+    input  logic         [ NUM_LANES-1:0]                 lane_esp_ready,
+    output lane_in_t     [ NUM_LANES-1:0]                 esp_lane_block,
+    input  logic         [ NUM_LANES-1:0]                 lane_esp_valid,
+    output logic         [ NUM_LANES-1:0]                 esp_lane_ready,
+    input  lane_out_t    [ NUM_LANES-1:0]                 lane_esp_block,
+    output logic                                          esp_dma_hdr_cmd_valid,
+    input  logic                                          dma_esp_hdr_cmd_ready,
+    output dma_cmd_t                                      esp_dma_hdr_cmd,
+    input  logic                                          dma_esp_hdr_data_valid,
+    output logic                                          esp_dma_hdr_data_ready,
+    input  dma_rd_beat_t                                  dma_esp_hdr_data,
+    output logic         [ NUM_LANES-1:0]                 esp_dma_rd_cmd_valid,
+    input  logic         [ NUM_LANES-1:0]                 dma_esp_rd_cmd_ready,
+    output dma_cmd_t     [ NUM_LANES-1:0]                 esp_dma_rd_cmd,
+    input  logic         [ NUM_LANES-1:0]                 dma_esp_rd_data_valid,
+    output logic         [ NUM_LANES-1:0]                 esp_dma_rd_data_ready,
+    input  dma_rd_beat_t [ NUM_LANES-1:0]                 dma_esp_rd_data,
+    output logic         [ NUM_LANES-1:0]                 esp_dma_wr_cmd_valid,
+    input  logic         [ NUM_LANES-1:0]                 dma_esp_wr_cmd_ready,
+    output dma_cmd_t     [ NUM_LANES-1:0]                 esp_dma_wr_cmd,
+    output logic         [ NUM_LANES-1:0]                 esp_dma_wr_data_valid,
+    input  logic         [ NUM_LANES-1:0]                 dma_esp_wr_data_ready,
+    output dma_wr_beat_t [ NUM_LANES-1:0]                 esp_dma_wr_data,
+    input  logic         [ NUM_LANES-1:0]                 dma_esp_wr_resp_valid,
+    output logic         [ NUM_LANES-1:0]                 esp_dma_wr_resp_ready,
+    input  dma_wr_resp_t [ NUM_LANES-1:0]                 dma_esp_wr_resp,
+    output logic                                          esp_sched_done_valid,
+    input  logic                                          sched_esp_done_ready,
+    output job_done_t                                     esp_sched_done,
+    output logic                                          esp_host_sa_irq_valid,
+    input  logic                                          host_esp_sa_irq_ready,
+    output logic         [  SA_IDX_W-1:0]                 esp_host_sa_irq_sa,
+    output logic                                          esp_host_err_valid,
+    output err_event_t                                    esp_host_err
+);
+
+  // Header fetch and parse
+  logic fetch_parse_valid;
+  logic parse_fetch_ready;
+  esp_fetched_t fetch_parse_job;
+  logic parse_dispatch_valid;
+  logic dispatch_parse_ready;
+  esp_parsed_t parse_dispatch_job;
+
+  arr_esp_hdr_fetch #(
+      .NUM_JOBS(NUM_JOBS)
+  ) hdr_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_esp_job_valid   (sched_esp_job_valid),
+      .sched_esp_job_id      (sched_esp_job_id),
+      .sched_esp_job         (sched_esp_job),
+      .sa_esp_hit_valid      (sa_esp_hit_valid),
+      .esp_sa_hit_ready      (esp_sa_hit_ready),
+      .sa_esp_hit            (sa_esp_hit),
+      .esp_dma_hdr_cmd_valid (esp_dma_hdr_cmd_valid),
+      .dma_esp_hdr_cmd_ready (dma_esp_hdr_cmd_ready),
+      .esp_dma_hdr_cmd       (esp_dma_hdr_cmd),
+      .dma_esp_hdr_data_valid(dma_esp_hdr_data_valid),
+      .esp_dma_hdr_data_ready(esp_dma_hdr_data_ready),
+      .dma_esp_hdr_data      (dma_esp_hdr_data),
+      .fetch_parse_valid     (fetch_parse_valid),
+      .parse_fetch_ready     (parse_fetch_ready),
+      .fetch_parse_job       (fetch_parse_job)
+  );
+
+  arr_esp_parse parse (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fetch_parse_valid   (fetch_parse_valid),
+      .parse_fetch_ready   (parse_fetch_ready),
+      .fetch_parse_job     (fetch_parse_job),
+      .parse_dispatch_valid(parse_dispatch_valid),
+      .dispatch_parse_ready(dispatch_parse_ready),
+      .parse_dispatch_job  (parse_dispatch_job)
+  );
+
+  // Dispatch
+  logic commit_dispatch_valid;
+  logic dispatch_commit_ready;
+  esp_parsed_t commit_dispatch_job;
+  logic dispatch_select_valid;
+  logic select_dispatch_ready;
+  esp_dispatched_t dispatch_select_job;
+  logic dispatch_finish_valid;
+  logic finish_dispatch_ready;
+  esp_lane_done_t dispatch_finish_job;
+
+  arr_esp_dispatch dispatch (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .parse_dispatch_valid (parse_dispatch_valid),
+      .dispatch_parse_ready (dispatch_parse_ready),
+      .parse_dispatch_job   (parse_dispatch_job),
+      .commit_dispatch_valid(commit_dispatch_valid),
+      .dispatch_commit_ready(dispatch_commit_ready),
+      .commit_dispatch_job  (commit_dispatch_job),
+      .esp_sa_state_rd_valid(esp_sa_state_rd_valid),
+      .esp_sa_state_rd_entry(esp_sa_state_rd_entry),
+      .sa_esp_state_rd_valid(sa_esp_state_rd_valid),
+      .sa_esp_params        (sa_esp_params),
+      .sa_esp_state         (sa_esp_state),
+      .esp_sa_state_wr_valid(esp_sa_state_wr_valid),
+      .esp_sa_state_wr_entry(esp_sa_state_wr_entry),
+      .esp_sa_state_wr      (esp_sa_state_wr),
+      .dispatch_select_valid(dispatch_select_valid),
+      .select_dispatch_ready(select_dispatch_ready),
+      .dispatch_select_job  (dispatch_select_job),
+      .dispatch_finish_valid(dispatch_finish_valid),
+      .finish_dispatch_ready(finish_dispatch_ready),
+      .dispatch_finish_job  (dispatch_finish_job),
+      .esp_host_sa_irq_valid(esp_host_sa_irq_valid),
+      .host_esp_sa_irq_ready(host_esp_sa_irq_ready),
+      .esp_host_sa_irq_sa   (esp_host_sa_irq_sa)
+  );
+
+  // Lane selection by queued bytes
+  logic [NUM_LANES-1:0][QUEUE_BYTES_W-1:0] queued_bytes;
+  logic [NUM_LANES-1:0] select_ingress_valid;
+  logic [NUM_LANES-1:0] ingress_select_ready;
+  logic [NUM_LANES-1:0] dequeue_valid;
+  logic [NUM_LANES-1:0][LEN_W-1:0] dequeue_bytes;
+  logic [LANE_W-1:0] lane_choice;
+
+  always_comb begin
+    lane_choice = (queued_bytes[1] < queued_bytes[0]) ? LANE_W'(1) : LANE_W'(0);
+    if (!ingress_select_ready[lane_choice]) begin
+      lane_choice = ~lane_choice;
+    end
+    select_ingress_valid = '0;
+    select_ingress_valid[lane_choice] = dispatch_select_valid;
+  end
+
+  assign select_dispatch_ready = ingress_select_ready[lane_choice];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_bytes <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        queued_bytes[lane] <= queued_bytes[lane] +
+            ((select_ingress_valid[lane] && ingress_select_ready[lane]) ?
+             QUEUE_BYTES_W'(dispatch_select_job.text_len) : '0) -
+            (dequeue_valid[lane] ? QUEUE_BYTES_W'(dequeue_bytes[lane]) : '0);
+      end
+    end
+  end
+
+  // Framer pair per lane
+  logic [NUM_LANES-1:0] egress_done_valid;
+  logic [NUM_LANES-1:0] done_egress_ready;
+  esp_lane_done_t [NUM_LANES-1:0] egress_done_job;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_lane
+    logic ingress_egress_valid;
+    logic egress_ingress_ready;
+    esp_dispatched_t ingress_egress_job;
+    logic [LANE_PACKET_W-1:0] ingress_egress_packet;
+    logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
+
+    arr_esp_ingress ingress (
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .select_ingress_valid        (select_ingress_valid[lane]),
+        .ingress_select_ready        (ingress_select_ready[lane]),
+        .select_ingress_job          (dispatch_select_job),
+        .ingress_select_dequeue_valid(dequeue_valid[lane]),
+        .ingress_select_dequeue_bytes(dequeue_bytes[lane]),
+        .esp_dma_rd_cmd_valid        (esp_dma_rd_cmd_valid[lane]),
+        .dma_esp_rd_cmd_ready        (dma_esp_rd_cmd_ready[lane]),
+        .esp_dma_rd_cmd              (esp_dma_rd_cmd[lane]),
+        .dma_esp_rd_data_valid       (dma_esp_rd_data_valid[lane]),
+        .esp_dma_rd_data_ready       (esp_dma_rd_data_ready[lane]),
+        .dma_esp_rd_data             (dma_esp_rd_data[lane]),
+        .esp_sa_key_rd_valid         (esp_sa_key_rd_valid[lane]),
+        .esp_sa_key_rd_entry         (esp_sa_key_rd_entry[lane]),
+        .sa_esp_key_valid            (sa_esp_key_valid[lane]),
+        .sa_esp_keys                 (sa_esp_keys[lane]),
+        .esp_lane_valid              (esp_lane_valid[lane]),
+        .lane_esp_ready              (lane_esp_ready[lane]),
+        .esp_lane_block              (esp_lane_block[lane]),
+        .ingress_egress_valid        (ingress_egress_valid),
+        .egress_ingress_ready        (egress_ingress_ready),
+        .ingress_egress_job          (ingress_egress_job),
+        .ingress_egress_packet       (ingress_egress_packet),
+        .ingress_egress_read_error   (ingress_egress_read_error)
+    );
+
+    arr_esp_egress egress (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .ingress_egress_valid     (ingress_egress_valid),
+        .egress_ingress_ready     (egress_ingress_ready),
+        .ingress_egress_job       (ingress_egress_job),
+        .ingress_egress_packet    (ingress_egress_packet),
+        .ingress_egress_read_error(ingress_egress_read_error),
+        .lane_esp_valid           (lane_esp_valid[lane]),
+        .esp_lane_ready           (esp_lane_ready[lane]),
+        .lane_esp_block           (lane_esp_block[lane]),
+        .esp_dma_wr_cmd_valid     (esp_dma_wr_cmd_valid[lane]),
+        .dma_esp_wr_cmd_ready     (dma_esp_wr_cmd_ready[lane]),
+        .esp_dma_wr_cmd           (esp_dma_wr_cmd[lane]),
+        .esp_dma_wr_data_valid    (esp_dma_wr_data_valid[lane]),
+        .dma_esp_wr_data_ready    (dma_esp_wr_data_ready[lane]),
+        .esp_dma_wr_data          (esp_dma_wr_data[lane]),
+        .dma_esp_wr_resp_valid    (dma_esp_wr_resp_valid[lane]),
+        .esp_dma_wr_resp_ready    (esp_dma_wr_resp_ready[lane]),
+        .dma_esp_wr_resp          (dma_esp_wr_resp[lane]),
+        .egress_done_valid        (egress_done_valid[lane]),
+        .done_egress_ready        (done_egress_ready[lane]),
+        .egress_done_job          (egress_done_job[lane])
+    );
+  end
+
+  // Inbound results go back through dispatch to count against their SA
+  logic [NUM_LANES-1:0] lane_inbound;
+  logic commit_turn;
+  logic [NUM_LANES-1:0] commit_grant;
+  logic commit_in_ready;
+  esp_lane_done_t commit_in;
+  // Occupancy is only seen by the FIFO checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] commit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The soft flag of an inbound result is decided again at its commit
+  /* verilator lint_off UNUSEDSIGNAL */
+  esp_lane_done_t commit_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_inbound[lane] = egress_done_valid[lane] && egress_done_job[lane].hit.inbound;
+    end
+    commit_grant = '0;
+    if (lane_inbound[commit_turn]) begin
+      commit_grant[commit_turn] = commit_in_ready;
+    end else if (lane_inbound[!commit_turn]) begin
+      commit_grant[!commit_turn] = commit_in_ready;
+    end
+    commit_in = commit_grant[1] ? egress_done_job[1] : egress_done_job[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_turn <= 1'b0;
+    end else if (commit_grant != '0) begin
+      commit_turn <= commit_grant[0];
+    end
+  end
+
+  arr_fifo #(
+      .T    (esp_lane_done_t),
+      .DEPTH(4)
+  ) commit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (commit_grant != '0),
+      .in_ready (commit_in_ready),
+      .in_data  (commit_in),
+      .out_valid(commit_dispatch_valid),
+      .out_ready(dispatch_commit_ready),
+      .out_data (commit_head),
+      .count    (commit_count)
+  );
+
+  always_comb begin
+    commit_dispatch_job = '0;
+    commit_dispatch_job.commit = 1'b1;
+    commit_dispatch_job.hit = commit_head.hit;
+    commit_dispatch_job.ring = commit_head.ring;
+    commit_dispatch_job.src_len = commit_head.src_len;
+    commit_dispatch_job.seq_lo = commit_head.info;
+    commit_dispatch_job.commit_status = commit_head.status;
+    commit_dispatch_job.commit_out_len = commit_head.out_len;
+  end
+
+  // Completion merge: dispatch results and outbound lane results
+  localparam int unsigned DONE_SOURCES = NUM_LANES + 1;
+
+  logic [DONE_SOURCES-1:0] done_request;
+  logic [DONE_SOURCES-1:0] done_grant;
+  logic [$clog2(DONE_SOURCES)-1:0] done_index;
+  logic done_any;
+  logic done_in_ready;
+  esp_lane_done_t [DONE_SOURCES-1:0] done_candidate;
+  // The input length only matters to the commit
+  /* verilator lint_off UNUSEDSIGNAL */
+  esp_lane_done_t done_chosen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_done_t done_record;
+
+  always_comb begin
+    done_request[0]   = dispatch_finish_valid;
+    done_candidate[0] = dispatch_finish_job;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      done_request[lane+1]   = egress_done_valid[lane] && !egress_done_job[lane].hit.inbound;
+      done_candidate[lane+1] = egress_done_job[lane];
+    end
+  end
+
+  arr_rr_arb #(
+      .N(DONE_SOURCES)
+  ) done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (done_request),
+      .advance    (done_any && done_in_ready),
+      .grant      (done_grant),
+      .grant_index(done_index),
+      .grant_valid(done_any)
+  );
+
+  assign finish_dispatch_ready = done_grant[0] && done_in_ready;
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_done_ready
+    assign done_egress_ready[lane] = egress_done_job[lane].hit.inbound ? commit_grant[lane] :
+        (done_grant[lane+1] && done_in_ready);
+  end
+
+  always_comb begin
+    done_chosen = done_candidate[done_index];
+    done_record = '0;
+    done_record.job = done_chosen.hit.job;
+    done_record.status = done_chosen.status;
+    done_record.soft_lifetime = done_chosen.soft_lifetime;
+    done_record.out_len = done_chosen.out_len;
+    done_record.info = done_chosen.info;
+  end
+
+  arr_reg_slice #(
+      .T(job_done_t)
+  ) done_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_any),
+      .in_ready (done_in_ready),
+      .in_data  (done_record),
+      .out_valid(esp_sched_done_valid),
+      .out_ready(sched_esp_done_ready),
+      .out_data (esp_sched_done)
+  );
+
+  // Unpin and bus-error report with each completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      esp_sa_unpin_valid <= 1'b0;
+      esp_host_err_valid <= 1'b0;
+    end else begin
+      esp_sa_unpin_valid <= done_any && done_in_ready;
+      esp_host_err_valid <= done_any && done_in_ready && (done_chosen.status == ST_BUS_ERROR);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_any && done_in_ready) begin
+      esp_sa_unpin_entry <= done_chosen.hit.entry;
+      esp_host_err <= '{
+          unit: UNIT_ESP,
+          code: ST_BUS_ERROR,
+          ring: done_chosen.ring,
+          job: done_chosen.hit.job,
+          addr: '0
+      };
+    end
+  end
+
+endmodule

@@ -1,0 +1,481 @@
+// Per-SA dispatch of ESP jobs through the SA state port. Every job, and every inbound result
+// that must count against the SA, reads its SA state, is checked over two cycles and writes
+// the state back. Results of the last four writes are forwarded because a read does not see
+// a write issued in the same or a later cycle, and an entry is never issued twice in a row,
+// so the two-cycle check still sees the previous result of its own SA.
+module arr_esp_dispatch
+  import arr_pkg::*;
+  import arr_esp_pkg::*;
+#(
+    parameter int unsigned DISPATCH_DEPTH = 8,
+    parameter int unsigned FINISH_DEPTH = 8,
+    parameter int unsigned IRQ_DEPTH = 16
+) (
+    input  logic                             clk,
+    // The bound checkers use rst_n in disable iff, which Verilator counts as a
+    // synchronous use of the reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                             rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                             parse_dispatch_valid,
+    output logic                             dispatch_parse_ready,
+    input  esp_parsed_t                      parse_dispatch_job,
+    input  logic                             commit_dispatch_valid,
+    output logic                             dispatch_commit_ready,
+    input  esp_parsed_t                      commit_dispatch_job,
+    output logic                             esp_sa_state_rd_valid,
+    output logic            [SA_ENTRY_W-1:0] esp_sa_state_rd_entry,
+    // The fixed port latency is asserted by the checker, not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                             sa_esp_state_rd_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Anti-replay and the authentication algorithm belong to later paths
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sa_params_t                       sa_esp_params,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sa_state_t                        sa_esp_state,
+    output logic                             esp_sa_state_wr_valid,
+    output logic            [SA_ENTRY_W-1:0] esp_sa_state_wr_entry,
+    output sa_state_t                        esp_sa_state_wr,
+    output logic                             dispatch_select_valid,
+    input  logic                             select_dispatch_ready,
+    output esp_dispatched_t                  dispatch_select_job,
+    output logic                             dispatch_finish_valid,
+    input  logic                             finish_dispatch_ready,
+    output esp_lane_done_t                   dispatch_finish_job,
+    output logic                             esp_host_sa_irq_valid,
+    input  logic                             host_esp_sa_irq_ready,
+    output logic            [  SA_IDX_W-1:0] esp_host_sa_irq_sa
+);
+
+  localparam int unsigned STAGES = 9;
+  localparam int unsigned INFLIGHT_W = $clog2(STAGES + 1);
+  localparam int unsigned FORWARDS = 4;
+  localparam int unsigned TEMPLATE_BYTES = 40;
+
+  // Issue
+  logic [INFLIGHT_W-1:0] inflight;
+  logic [$clog2(DISPATCH_DEPTH+1)-1:0] dispatch_count;
+  logic [$clog2(FINISH_DEPTH+1)-1:0] finish_count;
+  logic [$clog2(IRQ_DEPTH+1)-1:0] irq_count;
+  logic commit_room;
+  logic job_room;
+  logic valid_s1;
+  esp_parsed_t op_s1;
+  logic pick_commit;
+  logic pick_job;
+  logic issue;
+  logic retire;
+
+  // A commit never needs the lane queue. Letting it wait for one would deadlock when the
+  // lanes are blocked behind inbound results that have not been committed yet.
+  assign commit_room = (32'(finish_count) + 32'(inflight) < FINISH_DEPTH) &&
+      (32'(irq_count) + 32'(inflight) < IRQ_DEPTH);
+  assign job_room = commit_room && (32'(dispatch_count) + 32'(inflight) < DISPATCH_DEPTH);
+  assign pick_commit = commit_room && commit_dispatch_valid &&
+      !(valid_s1 && op_s1.hit.entry == commit_dispatch_job.hit.entry);
+  assign pick_job = job_room && !pick_commit && parse_dispatch_valid &&
+      !(valid_s1 && op_s1.hit.entry == parse_dispatch_job.hit.entry);
+  assign issue = pick_commit || pick_job;
+  assign dispatch_commit_ready = pick_commit;
+  assign dispatch_parse_ready = pick_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight <= '0;
+    end else if (issue != retire) begin
+      inflight <= issue ? inflight + 1'b1 : inflight - 1'b1;
+    end
+  end
+
+  // Read stages: the state arrives with the op in stage 4
+  logic valid_s2;
+  logic valid_s3;
+  logic valid_s4;
+  esp_parsed_t op_s2;
+  esp_parsed_t op_s3;
+  esp_parsed_t op_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s1 <= issue;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      op_s1 <= pick_commit ? commit_dispatch_job : parse_dispatch_job;
+    end
+    if (valid_s1) begin
+      op_s2 <= op_s1;
+    end
+    if (valid_s2) begin
+      op_s3 <= op_s2;
+    end
+    if (valid_s3) begin
+      op_s4 <= op_s3;
+    end
+  end
+
+  assign esp_sa_state_rd_valid = valid_s1;
+  assign esp_sa_state_rd_entry = op_s1.hit.entry;
+
+  // Forwarding history: stage 6 is the write, stages 7 to 9 its shadows
+  logic [FORWARDS-1:0] history_valid;
+  logic [FORWARDS-1:0][SA_ENTRY_W-1:0] history_entry;
+  sa_state_t [FORWARDS-1:0] history_state;
+  sa_state_t state_current;
+
+  always_comb begin
+    state_current = sa_esp_state;
+    for (int index = FORWARDS - 1; index >= 0; index--) begin
+      if (history_valid[index] && history_entry[index] == op_s4.hit.entry) begin
+        state_current = history_state[index];
+      end
+    end
+  end
+
+  // Check stage A: limits that need no sum, and the sums
+  typedef struct packed {
+    esp_parsed_t                 op;
+    logic                        malformed;
+    logic                        exhausted;
+    logic                        hard_packets_hit;
+    logic                        tunnel;
+    logic                        esn;
+    logic                        outer_ipv6;
+    key_size_e                   key_size;
+    logic [31:0]                 spi;
+    logic [31:0]                 salt;
+    logic [63:0]                 hard_bytes;
+    logic [63:0]                 soft_bytes;
+    logic [63:0]                 soft_packets;
+    logic [TEMPLATE_BYTES*8-1:0] template_bytes;
+    sa_state_t                   state_old;
+    logic [63:0]                 seq_next;
+    logic [63:0]                 bytes_next;
+    logic [63:0]                 packets_next;
+  } checked_t;
+
+  checked_t checked;
+  logic valid_s5;
+  checked_t checked_s5;
+  logic mode_bad;
+  logic mode_fit;
+
+  always_comb begin
+    checked = '0;
+    checked.op = op_s4;
+    checked.tunnel = sa_esp_params.tunnel;
+    checked.esn = sa_esp_params.esn;
+    checked.outer_ipv6 = sa_esp_params.outer_ipv6;
+    checked.key_size = sa_esp_params.key_size;
+    checked.spi = sa_esp_params.spi;
+    checked.salt = sa_esp_params.salt;
+    checked.hard_bytes = sa_esp_params.hard_bytes;
+    checked.soft_bytes = sa_esp_params.soft_bytes;
+    checked.soft_packets = sa_esp_params.soft_packets;
+    checked.template_bytes = sa_esp_params.tunnel_template[TEMPLATE_BYTES*8-1:0];
+    checked.state_old = state_current;
+
+    mode_bad = sa_esp_params.tunnel ? op_s4.tunnel_bad : op_s4.transport_bad;
+    if (sa_esp_params.tunnel) begin
+      mode_fit = (sa_esp_params.outer_ipv6 && !op_s4.hit.inbound) ? op_s4.fit_tunnel6 :
+          op_s4.fit_tunnel4;
+    end else begin
+      mode_fit = op_s4.fit_transport;
+    end
+    checked.malformed = mode_bad || !mode_fit || (op_s4.hit.inbound != sa_esp_params.inbound) ||
+        (sa_esp_params.cipher != CIPHER_AES_GCM) ||
+        (op_s4.hit.inbound && op_s4.spi != sa_esp_params.spi);
+    checked.exhausted = sa_esp_params.esn ? (&state_current.seq) :
+        ((state_current.seq[63:32] != '0) || (&state_current.seq[31:0]));
+    checked.hard_packets_hit = (sa_esp_params.hard_packets != '0) &&
+        (state_current.packets >= sa_esp_params.hard_packets);
+    checked.seq_next = state_current.seq + 64'd1;
+    checked.packets_next = state_current.packets + 64'd1;
+    checked.bytes_next = state_current.bytes + 64'(op_s4.src_len);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4) begin
+      checked_s5 <= checked;
+    end
+  end
+
+  // Check stage B: byte limits, status, new state and the dispatched record
+  // Parse results of the other direction are carried but not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  esp_parsed_t op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic hard_bytes_hit;
+  logic soft_reached;
+  logic outbound;
+  logic update;
+  status_e status;
+  sa_state_t state_new;
+  esp_dispatched_t record;
+  logic [FRAME_LEN_W-1:0] ip_len_out;
+  logic [FRAME_BYTES*8-1:0] frame;
+  logic [127:0] esp_header;
+  logic [LEN_W-1:0] payload_len;
+  logic [1:0] pad_len;
+
+  always_comb begin
+    op = checked_s5.op;
+    outbound = !op.hit.inbound && !op.commit;
+    hard_bytes_hit = (checked_s5.hard_bytes != '0) &&
+        (checked_s5.bytes_next > checked_s5.hard_bytes);
+    soft_reached = ((checked_s5.soft_bytes != '0) &&
+                    (checked_s5.bytes_next >= checked_s5.soft_bytes)) ||
+        ((checked_s5.soft_packets != '0) &&
+         (checked_s5.packets_next >= checked_s5.soft_packets));
+
+    if (op.commit) begin
+      if (op.commit_status != ST_SUCCESS) begin
+        status = op.commit_status;
+      end else if (checked_s5.hard_packets_hit || hard_bytes_hit) begin
+        status = ST_LIFETIME_EXPIRED;
+      end else begin
+        status = ST_SUCCESS;
+      end
+    end else if (op.bus_error) begin
+      status = ST_BUS_ERROR;
+    end else if (checked_s5.malformed) begin
+      status = ST_MALFORMED;
+    end else if (checked_s5.hard_packets_hit || hard_bytes_hit) begin
+      status = ST_LIFETIME_EXPIRED;
+    end else if (outbound && checked_s5.exhausted) begin
+      status = ST_SEQ_EXHAUSTED;
+    end else begin
+      status = ST_SUCCESS;
+    end
+    update = (status == ST_SUCCESS) && (outbound || op.commit);
+
+    state_new = checked_s5.state_old;
+    if (outbound) begin
+      state_new.seq = checked_s5.seq_next;
+    end
+    state_new.bytes = checked_s5.bytes_next;
+    state_new.packets = checked_s5.packets_next;
+    state_new.soft_fired = checked_s5.state_old.soft_fired || soft_reached;
+
+    // Outbound frame: IP header, SPI, low sequence word and the 8-byte IV
+    payload_len = checked_s5.tunnel ? op.src_len : op.body_len_transport;
+    pad_len = 2'd2 - payload_len[1:0];
+    ip_len_out = op.ip_len;
+    if (outbound && checked_s5.tunnel) begin
+      ip_len_out = checked_s5.outer_ipv6 ? FRAME_LEN_W'(40) : FRAME_LEN_W'(20);
+    end
+    esp_header = swap_block({checked_s5.spi, checked_s5.seq_next[31:0], checked_s5.seq_next});
+    frame = '0;
+    for (int index = 0; index < IP_MAX_BYTES; index++) begin
+      if (FRAME_LEN_W'(index) < ip_len_out) begin
+        frame[8*index+:8] = (checked_s5.tunnel && outbound) ?
+            ((index < TEMPLATE_BYTES) ? checked_s5.template_bytes[8*index+:8] : 8'd0) :
+            op.ip_header[8*index+:8];
+      end
+    end
+    if (outbound) begin
+      for (int words = 5; words <= 15; words++) begin
+        if (ip_len_out == FRAME_LEN_W'(4 * words)) begin
+          frame[32*words+:128] = esp_header;
+        end
+      end
+    end
+
+    record = '0;
+    record.commit = op.commit;
+    record.hit = op.hit;
+    record.ring = op.ring;
+    record.status = status;
+    record.soft_lifetime = update && soft_reached;
+    record.tunnel = checked_s5.tunnel;
+    record.esn = checked_s5.esn && outbound;
+    record.key_size = checked_s5.key_size;
+    record.spi = checked_s5.spi;
+    record.salt = checked_s5.salt;
+    record.src_addr = op.src_addr;
+    record.src_sg_count = op.src_sg_count;
+    record.dst_addr = op.dst_addr;
+    record.dst_sg_count = op.dst_sg_count;
+    record.src_len = op.src_len;
+    record.frame = frame;
+    if (outbound) begin
+      record.seq = checked_s5.seq_next;
+      record.iv = checked_s5.seq_next;
+      record.read_offset = checked_s5.tunnel ? '0 : LEN_W'(op.ip_len);
+      record.read_len = payload_len;
+      record.payload_len = payload_len;
+      record.pad_len = pad_len;
+      record.text_len = payload_len + LEN_W'(pad_len) + LEN_W'(2);
+      record.next_header = checked_s5.tunnel ? (op.ipv6 ? IP_PROTO_IPV6 : IP_PROTO_IPV4) :
+          op.protocol;
+      record.out_len = checked_s5.tunnel ?
+          (checked_s5.outer_ipv6 ? op.out_len_tunnel6 : op.out_len_tunnel4) : op.out_len_transport;
+      record.ipv6 = checked_s5.tunnel ? checked_s5.outer_ipv6 : op.ipv6;
+      record.ip_len = ip_len_out;
+      record.frame_len = ip_len_out + FRAME_LEN_W'(ESP_HDR_IV_BYTES);
+    end else begin
+      record.seq = {32'd0, op.seq_lo};
+      record.iv = op.iv;
+      record.read_offset = LEN_W'(op.ip_len) + LEN_W'(ESP_HDR_IV_BYTES);
+      record.read_len = op.cipher_len + LEN_W'(ICV_BYTES);
+      record.payload_len = op.cipher_len;
+      record.text_len = op.cipher_len;
+      record.out_len = op.commit ? LEN_W'(op.commit_out_len) : op.cipher_len;
+      record.ipv6 = op.ipv6;
+      record.ip_len = op.ip_len;
+      record.frame_len = op.ip_len;
+    end
+  end
+
+  // Write stage
+  logic valid_s6;
+  logic irq_s6;
+  esp_dispatched_t record_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+      esp_sa_state_wr_valid <= 1'b0;
+      irq_s6 <= 1'b0;
+      history_valid <= '0;
+    end else begin
+      valid_s6 <= valid_s5;
+      esp_sa_state_wr_valid <= valid_s5 && update;
+      irq_s6 <= valid_s5 && update && soft_reached && !checked_s5.state_old.soft_fired;
+      history_valid <= {history_valid[FORWARDS-2:0], valid_s5 && update};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      record_s6 <= record;
+      esp_sa_state_wr_entry <= op.hit.entry;
+      esp_sa_state_wr <= state_new;
+    end
+    history_entry <= {history_entry[FORWARDS-2:0], op.hit.entry};
+    history_state <= {history_state[FORWARDS-2:0], state_new};
+  end
+
+  // Outer header lengths and checksum
+  logic fixed_valid;
+  logic [FRAME_BYTES*8-1:0] fixed_frame;
+  esp_dispatched_t fixed_record;
+  esp_dispatched_t finished;
+
+  arr_esp_ip_fixup #(
+      .T(esp_dispatched_t)
+  ) header_fixup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (valid_s6),
+      .in_frame    (record_s6.frame),
+      .in_ipv6     (record_s6.ipv6),
+      .in_ip_len   (record_s6.ip_len),
+      .in_total_len(record_s6.out_len),
+      .in_protocol (IP_PROTO_ESP),
+      .in_side     (record_s6),
+      .out_valid   (fixed_valid),
+      .out_frame   (fixed_frame),
+      .out_side    (fixed_record)
+  );
+
+  assign retire = fixed_valid;
+
+  always_comb begin
+    finished = fixed_record;
+    if (!fixed_record.commit && !fixed_record.hit.inbound) begin
+      finished.frame = fixed_frame;
+    end
+  end
+
+  // Output queues. Issue reserved a place in each, so their ready outputs are only checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dispatch_in_ready;
+  logic finish_in_ready;
+  logic irq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic to_lane;
+  esp_lane_done_t finish_record;
+
+  assign to_lane = !fixed_record.commit && (fixed_record.status == ST_SUCCESS);
+
+  always_comb begin
+    finish_record = '0;
+    finish_record.hit = fixed_record.hit;
+    finish_record.ring = fixed_record.ring;
+    finish_record.status = fixed_record.status;
+    finish_record.soft_lifetime = fixed_record.soft_lifetime;
+    finish_record.src_len = fixed_record.src_len;
+    if (fixed_record.commit) begin
+      finish_record.info = fixed_record.seq[31:0];
+      finish_record.out_len = (fixed_record.status == ST_SUCCESS) ? 32'(fixed_record.out_len) :
+          32'd0;
+    end
+  end
+
+  arr_fifo #(
+      .T    (esp_dispatched_t),
+      .DEPTH(DISPATCH_DEPTH)
+  ) dispatch_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fixed_valid && to_lane),
+      .in_ready (dispatch_in_ready),
+      .in_data  (finished),
+      .out_valid(dispatch_select_valid),
+      .out_ready(select_dispatch_ready),
+      .out_data (dispatch_select_job),
+      .count    (dispatch_count)
+  );
+
+  arr_fifo #(
+      .T    (esp_lane_done_t),
+      .DEPTH(FINISH_DEPTH)
+  ) finish_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fixed_valid && !to_lane),
+      .in_ready (finish_in_ready),
+      .in_data  (finish_record),
+      .out_valid(dispatch_finish_valid),
+      .out_ready(finish_dispatch_ready),
+      .out_data (dispatch_finish_job),
+      .count    (finish_count)
+  );
+
+  // Soft-lifetime interrupts, once per SA
+  arr_fifo #(
+      .T    (logic [SA_IDX_W-1:0]),
+      .DEPTH(IRQ_DEPTH)
+  ) irq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (irq_s6),
+      .in_ready (irq_in_ready),
+      .in_data  (record_s6.hit.sa_index),
+      .out_valid(esp_host_sa_irq_valid),
+      .out_ready(host_esp_sa_irq_ready),
+      .out_data (esp_host_sa_irq_sa),
+      .count    (irq_count)
+  );
+
+endmodule

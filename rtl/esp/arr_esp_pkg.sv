@@ -1,0 +1,119 @@
+// Records passed between the stages of the ESP engine
+package arr_esp_pkg;
+
+  import arr_pkg::*;
+
+  // Header fetch and output frame sizes in bytes
+  localparam int unsigned FETCH_BYTES = HDR_FETCH_BYTES;
+  localparam int unsigned FETCH_BEATS = FETCH_BYTES / BEAT_BYTES;
+  localparam int unsigned FETCH_OUT_BYTES = 64;
+  localparam int unsigned FRAME_BYTES = 80;
+  localparam int unsigned IP_MAX_BYTES = 60;
+  localparam int unsigned ESP_HDR_IV_BYTES = 16;
+  localparam int unsigned ICV_BYTES = 16;
+  localparam int unsigned MIN_CIPHERTEXT = 4;
+  localparam int unsigned FRAME_LEN_W = 7;
+  localparam int unsigned QUEUE_BYTES_W = 24;
+
+  localparam logic [7:0] IP_PROTO_ESP = 8'd50;
+  localparam logic [7:0] IP_PROTO_IPV4 = 8'd4;
+  localparam logic [7:0] IP_PROTO_IPV6 = 8'd41;
+
+  // Job after its header fetch
+  typedef struct packed {
+    sa_hit_t                  hit;
+    esp_job_t                 params;
+    logic [FETCH_BYTES*8-1:0] header;
+    logic                     bus_error;
+  } esp_fetched_t;
+
+  // Job after the header parse, or a commit request from a lane
+  typedef struct packed {
+    logic                      commit;
+    sa_hit_t                   hit;
+    logic [RING_W-1:0]         ring;
+    logic [ADDR_W-1:0]         src_addr;
+    logic [SG_COUNT_W-1:0]     src_sg_count;
+    logic [ADDR_W-1:0]         dst_addr;
+    logic [SG_COUNT_W-1:0]     dst_sg_count;
+    logic [LEN_W-1:0]          src_len;
+    logic [LEN_W-1:0]          dst_len;
+    logic [IP_MAX_BYTES*8-1:0] ip_header;
+    logic                      ipv6;
+    logic [FRAME_LEN_W-1:0]    ip_len;
+    logic [7:0]                protocol;
+    logic [31:0]               spi;
+    logic [31:0]               seq_lo;
+    logic [63:0]               iv;
+    logic                      bus_error;
+    logic                      tunnel_bad;
+    logic                      transport_bad;
+    logic                      fit_tunnel4;
+    logic                      fit_tunnel6;
+    logic                      fit_transport;
+    logic [LEN_W-1:0]          out_len_tunnel4;
+    logic [LEN_W-1:0]          out_len_tunnel6;
+    logic [LEN_W-1:0]          out_len_transport;
+    logic [LEN_W-1:0]          body_len_transport;
+    logic [LEN_W-1:0]          cipher_len;
+    status_e                   commit_status;
+    logic [31:0]               commit_out_len;
+  } esp_parsed_t;
+
+  // Job leaving dispatch, to a lane or straight to completion
+  typedef struct packed {
+    logic                     commit;
+    sa_hit_t                  hit;
+    logic [RING_W-1:0]        ring;
+    status_e                  status;
+    logic                     soft_lifetime;
+    logic                     tunnel;
+    logic                     esn;
+    key_size_e                key_size;
+    logic [31:0]              spi;
+    logic [31:0]              salt;
+    logic [63:0]              seq;
+    logic [63:0]              iv;
+    logic [ADDR_W-1:0]        src_addr;
+    logic [SG_COUNT_W-1:0]    src_sg_count;
+    logic [ADDR_W-1:0]        dst_addr;
+    logic [SG_COUNT_W-1:0]    dst_sg_count;
+    logic [LEN_W-1:0]         src_len;
+    logic [LEN_W-1:0]         read_offset;
+    logic [LEN_W-1:0]         read_len;
+    logic [LEN_W-1:0]         payload_len;
+    logic [LEN_W-1:0]         text_len;
+    logic [1:0]               pad_len;
+    logic [7:0]               next_header;
+    logic [LEN_W-1:0]         out_len;
+    logic                     ipv6;
+    logic [FRAME_LEN_W-1:0]   ip_len;
+    logic [FRAME_LEN_W-1:0]   frame_len;
+    logic [FRAME_BYTES*8-1:0] frame;
+  } esp_dispatched_t;
+
+  // Lane result of one job
+  typedef struct packed {
+    sa_hit_t           hit;
+    logic [RING_W-1:0] ring;
+    status_e           status;
+    logic              soft_lifetime;
+    logic [31:0]       out_len;
+    logic [31:0]       info;
+    logic [LEN_W-1:0]  src_len;
+  } esp_lane_done_t;
+
+  // Reverse the byte order of a 16-byte block
+  function automatic logic [127:0] swap_block(input logic [127:0] block);
+    logic [127:0] swapped;
+    for (int index = 0; index < 16; index++) begin
+      swapped[8*index+:8] = block[8*(15-index)+:8];
+    end
+    return swapped;
+  endfunction
+
+  function automatic logic [31:0] swap_word(input logic [31:0] word);
+    return {word[7:0], word[15:8], word[23:16], word[31:24]};
+  endfunction
+
+endpackage

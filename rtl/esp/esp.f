@@ -1,0 +1,11 @@
+rtl/esp/arr_esp_pkg.sv
+rtl/esp/arr_esp_ip_fixup.sv
+rtl/esp/arr_esp_hdr_fetch.sv
+rtl/esp/arr_esp_parse.sv
+rtl/esp/arr_esp_dispatch.sv
+rtl/esp/arr_esp_packer.sv
+rtl/esp/arr_esp_ingress.sv
+rtl/esp/arr_esp_egress.sv
+rtl/esp/arr_esp_egress_checker.sv
+rtl/esp/arr_esp.sv
+rtl/esp/arr_esp_checker.sv
