@@ -74,8 +74,8 @@ Offset   Name                 Access  Contents
 0x0000   ``ID``               RO      0x41525243
 0x0004   ``CONFIG``           RO      bit 0 PKA present, bit 1 ChaCha present, bits 15:8 ring
                                       count, bits 24:16 job count
-0x0008   ``CTRL``             RW      bit 0 ``SOFT_RESET``: write 1 to start a soft reset
-                                      (self-clearing)
+0x0008   ``CTRL``             RW      bit 0 ``SOFT_RESET``: write 1 to start a soft reset;
+                                      reads 1 while it is busy
 0x000C   ``STATUS``           RO      bit 0 soft reset busy, bit 1 fatal error captured
 0x0010   ``SA_BASE_LO/HI``    RW      host address of the SA table (65,536 records of 512 bytes,
 0x0014                                512-byte aligned)
@@ -84,7 +84,7 @@ Offset   Name                 Access  Contents
 0x001C   ``KEY_STATUS``       RO      bit 0 device key loaded, bit 1 zeroize busy
 0x0020   ``ERR_STATUS``       RW1C    bit 0 valid, bit 1 overflow (a second error arrived),
                                       bits 7:4 unit, bits 15:8 status code; writing 1 to bit 0
-                                      clears the capture
+                                      clears the capture, writing 1 to bit 1 clears overflow
 0x0024   ``ERR_INFO``         RO      bits 7:0 job slot, bits 13:8 ring
 0x0028   ``ERR_ADDR_LO/HI``   RO      memory address involved, where there is one
 0x002C
@@ -99,6 +99,15 @@ Offset   Name                 Access  Contents
 
 Reads of unmapped offsets return 0 with OKAY. Writes to read-only registers are ignored.
 
+The first error reported by any unit is captured in ``ERR_STATUS``, ``ERR_INFO`` and
+``ERR_ADDR``. When two arrive in one cycle the lower source wins: scheduler, DMA, SA
+cache, ESP engine, then the descriptor fetch (unit DMA, address of the descriptor), a
+completion-record write (unit scheduler) and an interrupt message write (unit host).
+``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
+error, and clears with the capture or a soft reset. The error interrupt is sent on each
+capture when ``ERR_IRQ_ADDR`` is not 0. An SA interrupt is dropped while
+``SA_IRQ_ADDR`` is 0.
+
 Ring registers
 ~~~~~~~~~~~~~~
 
@@ -109,12 +118,14 @@ Offset  Name                 Access  Contents
 ======  ===================  ======  ===========================================================
 0x00    ``BASE_LO``          RW      descriptor ring address (64-byte aligned)
 0x04    ``BASE_HI``          RW
-0x08    ``SIZE``             RW      log2 of the ring's entry count, 2 to 16
+0x08    ``SIZE``             RW      bits 4:0, log2 of the ring's entry count; values
+                                     outside 2 to 16 are used as the nearest of the two
 0x0C    ``HEAD``             RO      index of the next descriptor the block will fetch
 0x10    ``TAIL``             RW      doorbell: index one past the last posted descriptor
 0x14    ``CQ_BASE_LO``       RW      completion queue address (64-byte aligned)
 0x18    ``CQ_BASE_HI``       RW
-0x1C    ``CQ_SIZE``          RW      log2 of the completion queue's entry count, 2 to 16
+0x1C    ``CQ_SIZE``          RW      bits 4:0, log2 of the completion queue's entry count,
+                                     used as ``SIZE``
 0x20    ``CQ_HEAD``          RW      index of the next record software will consume
 0x24    ``CQ_TAIL``          RO      index one past the last record written and acknowledged
 0x28    ``CMD``              WO      bit 0 start, bit 1 stop, bit 2 reset
@@ -136,7 +147,8 @@ Offset  Name                 Access  Contents
 ``BASE``, ``SIZE``, ``CQ_BASE`` and ``CQ_SIZE`` can be written only while the ring is
 stopped and has no job in flight; other writes to them are ignored. A ring is empty when
 ``HEAD`` equals ``TAIL``. Software keeps at least one entry free, so a ring of 2^n entries
-holds at most 2^n − 1 descriptors. Indices wrap at the ring size.
+holds at most 2^n − 1 descriptors. Indices wrap at the ring size, and writes to ``TAIL``
+and ``CQ_HEAD`` keep only the index bits.
 
 Descriptor fetch
 ~~~~~~~~~~~~~~~~
@@ -192,7 +204,9 @@ Every descriptor is 64 bytes.
 Bytes  Field  Meaning
 =====  =====  ==============================================================
 0      opcode see the table below
-1      flags  bit 0 ``IV_DRBG``, bit 1 ``FLUSH_ALL``, other bits must be 0
+1      flags  bit 0 ``IV_DRBG``, bit 1 ``FLUSH_ALL``, other bits must be 0; the two
+              defined bits are accepted on every opcode and ignored where they
+              have no meaning
 2-3    —      must be 0
 4-7    cookie copied into the completion record
 8-63   body   per opcode
@@ -231,7 +245,7 @@ Bytes  Field             Meaning
 =====  ================  ==========================================================
 
 SA body: bytes 8-11 ``sa_index``, bytes 12-15 must be 0, bytes 16-23 ``record_addr``
-(64-byte aligned), bytes 24-63 must be 0.
+(any alignment), bytes 24-63 must be 0.
 
 PK body: byte 8 ``operation``, byte 9 ``curve``, bytes 10-11 ``size_bits``, bytes 12-15
 must be 0, bytes 16-23 ``key_addr``, bytes 24-31 ``src_addr``, bytes 32-39 ``dst_addr``,
@@ -241,9 +255,9 @@ DRBG body: bytes 8-11 ``byte_count``, bytes 12-15 must be 0, bytes 16-23 ``dst_a
 bytes 24-63 must be 0.
 
 SG entries are 16 bytes: bytes 0-7 address, bytes 8-11 length, bytes 12-15 must be 0.
-Entries are used in order and may start and end at any byte. Entries of length 0 are
-skipped. If the entries hold fewer bytes than the transfer needs, the job completes
-with bus error.
+The list itself must be 16-byte aligned. Entries are used in order and may start and
+end at any byte. Entries of length 0 are skipped. If the list is misaligned or its
+entries hold fewer bytes than the transfer needs, the job completes with bus error.
 
 A descriptor is malformed, and completes at once with malformed descriptor without
 touching anything else, when any of these holds: an unknown opcode, a reserved bit or
@@ -294,8 +308,11 @@ Code  Status                      Raised by
 11    fault-check failure         PKA result check, DRBG health test
 ====  ==========================  =====================================================
 
-A job failing with anything but success writes no output unless noted (a bus error on
-a write may leave part of the output written).
+A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
+would not fit) writes nothing and has ``info`` 0. Inbound jobs write their output while
+the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave
+undefined bytes in its output buffer, and its ``out_len`` is 0. An inbound job may also
+write the bytes past ``out_len`` up to the ciphertext length (the decrypted trailer).
 
 SA records
 ----------
@@ -386,9 +403,12 @@ For AES-GCM (RFC 4106) the nonce is the salt followed by the IV, and the associa
 is SPI and low sequence word (8 bytes) or, with ESN, SPI, high word and low word (12
 bytes). The record's ``out_len`` is the packet length and ``info`` the low sequence word.
 
+An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.
 Before it does, the lifetimes are checked: a job fails with lifetime expired if its
-packet count or byte count (``src_len``) would pass a nonzero hard limit. It fails with
+packet count or byte count (``src_len``) would pass a nonzero hard limit. Inbound jobs
+count ``src_len`` (the whole ESP packet with its outer header) and one packet when they
+succeed, and are checked against the hard limits again at that point. It fails with
 sequence exhausted if the next number would pass the limit. A job that reaches or passes
 a nonzero soft limit sets flag bit 1 in its record, and the first such job raises the SA
 interrupt. Failed jobs take no number and count nothing.
