@@ -1,3 +1,5 @@
 `verilator_config
 // The package holds every layout constant of the specification; some are used only by software and the testbench
 lint_off -rule UNUSEDPARAM -file "*rtl/common/arr_pkg.sv"
+// The synchronizer chain is cleared asynchronously and shifts synchronously by design
+lint_off -rule SYNCASYNCNET -file "*rtl/common/arr_reset_sync.sv"

@@ -7,15 +7,21 @@ module arr_top
 #(
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS = 256,
+    // Neither optional engine is in this build yet, so both switches have no effect
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit PKA_EN = 1'b1,
     parameter bit CHACHA_EN = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
 
     // Register port
     input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    // Protection attributes are accepted and ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [            2:0] s_axil_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_axil_awvalid,
     output logic                   s_axil_awready,
     input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
@@ -26,7 +32,9 @@ module arr_top
     output logic                   s_axil_bvalid,
     input  logic                   s_axil_bready,
     input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [            2:0] s_axil_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   s_axil_arvalid,
     output logic                   s_axil_arready,
     output logic [AXIL_DATA_W-1:0] s_axil_rdata,
@@ -69,10 +77,12 @@ module arr_top
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
-    // Entropy source
+    // Entropy source, unused until the DRBG is in the build
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       entropy_valid,
     output logic       entropy_ready,
     input  logic [7:0] entropy_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Device key
     input logic [255:0] device_key,
@@ -100,7 +110,8 @@ module arr_top
       .rst_n_out(core_rst_n)
   );
 
-  // DMA stream arrays
+  // DMA stream arrays. Streams of engines not in this build leave some bits unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [NUM_STREAMS-1:0] rd_cmd_valid;
   logic         [NUM_STREAMS-1:0] rd_cmd_ready;
   dma_cmd_t     [NUM_STREAMS-1:0] rd_cmd;
@@ -116,6 +127,7 @@ module arr_top
   logic         [NUM_STREAMS-1:0] wr_resp_valid;
   logic         [NUM_STREAMS-1:0] wr_resp_ready;
   dma_wr_resp_t [NUM_STREAMS-1:0] wr_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Unit links
   logic host_sched_desc_valid;
