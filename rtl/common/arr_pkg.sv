@@ -373,8 +373,9 @@ package arr_pkg;
   localparam int unsigned ERR_SRC_SA = 2;
   localparam int unsigned ERR_SRC_ESP = 3;
 
-  // Host to scheduler: one fetched descriptor
+  // Host to scheduler: one fetched descriptor; a failed fetch still delivers its place
   typedef struct packed {
+    logic              fetch_error;
     desc_t             desc;
     logic [RING_W-1:0] ring;
     logic [15:0]       desc_index;

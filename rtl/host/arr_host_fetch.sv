@@ -319,6 +319,7 @@ module arr_host_fetch
   end
 
   always_comb begin
+    r1_out.fetch_error = r1_error;
     r1_out.desc = r1_desc;
     r1_out.ring = r1_ring;
     r1_out.desc_index = r1_desc_index;

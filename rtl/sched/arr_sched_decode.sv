@@ -117,9 +117,6 @@ module arr_sched_decode
     status = ST_MALFORMED;
     sa_op  = SA_OP_ESP_OUT;
     unique case (desc.opcode)
-      8'h00: begin
-        status = ST_BUS_ERROR;
-      end
       OP_ESP_OUT: begin
         sa_op = SA_OP_ESP_OUT;
         if (header_ok && esp_ok) route = ROUTE_LOOKUP;
@@ -153,6 +150,12 @@ module arr_sched_decode
       default: begin
       end
     endcase
+
+    // A descriptor whose fetch failed completes with bus error, whatever its bytes
+    if (s1_desc.fetch_error) begin
+      route  = ROUTE_IMMEDIATE;
+      status = ST_BUS_ERROR;
+    end
   end
 
   // Outputs of the decode

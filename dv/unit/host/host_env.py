@@ -236,6 +236,8 @@ class HostEnv:
         want_index = model.expected.popleft()
         assert index == want_index, f"ring {ring} delivered {index}, expected {want_index}"
         desc_addr = model.base + 64 * index
+        fetch_error = int(dut.desc_fetch_error.value)
+        assert fetch_error == (desc_addr in self.poisoned), f"ring {ring} index {index} fetch error flag"
         if desc_addr in self.poisoned:
             assert data == bytes(64), f"ring {ring} index {index} poisoned but not zero"
         else:

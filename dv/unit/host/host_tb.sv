@@ -66,6 +66,7 @@ module host_tb
     output logic [ 15:0] desc_index,
     output logic [ 63:0] desc_cq_addr,
     output logic         desc_cq_phase,
+    output logic         desc_fetch_error,
 
     input  logic        retire_valid,
     input  logic [ 5:0] retire_ring,
@@ -148,6 +149,7 @@ module host_tb
   assign desc_index = desc.desc_index;
   assign desc_cq_addr = desc.cq_addr;
   assign desc_cq_phase = desc.cq_phase;
+  assign desc_fetch_error = desc.fetch_error;
 
   assign retire.ring = retire_ring;
   assign retire.count = retire_count;

@@ -58,7 +58,7 @@ class Layout:
         return {name: (word >> position) & ((1 << width) - 1) for name, (position, width) in self.offsets.items()}
 
 
-FETCH_DESC = Layout([("desc", 512), ("ring", 6), ("desc_index", 16), ("cq_addr", 64), ("cq_phase", 1)])
+FETCH_DESC = Layout([("fetch_error", 1), ("desc", 512), ("ring", 6), ("desc_index", 16), ("cq_addr", 64), ("cq_phase", 1)])
 RETIRE = Layout([("ring", 6), ("count", 3), ("cq_error", 1), ("dropped", 1), ("desc_index", 16)])
 SA_REQ = Layout([("job", 8), ("op", 3), ("sa_index", 16), ("record_addr", 64)])
 ESP_JOB = Layout(
@@ -105,12 +105,12 @@ def descriptor(opcode, cookie, body, flags=0, reserved2=0):
     return data
 
 
-def classify(data):
+def classify(data, fetch_error=False):
     """Expected handling of a descriptor, from the validation rules of the specification.
 
     Returns ("lookup", op, sa_index or None, record_addr) or ("immediate", status)."""
     opcode, flags, reserved2, _cookie = struct.unpack_from("<BBHI", data, 0)
-    if opcode == 0x00:
+    if fetch_error:
         return ("immediate", ST_BUS_ERROR)
     if opcode not in OPCODES:
         return ("immediate", ST_MALFORMED)
@@ -162,7 +162,7 @@ def _set(data, offset, raw):
 
 
 FAULTS = {
-    "unknown_opcode": (None, lambda d, rng: _set(d, 0, bytes([rng.choice([0x03, 0x13, 0x23, 0x31, 0xFF])]))),
+    "unknown_opcode": (None, lambda d, rng: _set(d, 0, bytes([rng.choice([0x00, 0x03, 0x13, 0x23, 0x31, 0xFF])]))),
     "flag_bit": (None, lambda d, rng: _set(d, 1, bytes([d[1] | (4 << rng.randrange(6))]))),
     "reserved_2": (None, lambda d, rng: _set(d, 2, struct.pack("<H", 1 << rng.randrange(16)))),
     "esp_sa_index": (ESP_OPCODES, lambda d, rng: _set(d, 8, struct.pack("<I", rng.randrange(65536, 1 << 32)))),

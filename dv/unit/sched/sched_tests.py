@@ -179,7 +179,7 @@ class Env:
         fault = None
         if data is None:
             data, fault = model.random_descriptor(rng, cookie, self.knobs["fault_rate"], self.make_job_weights)
-        handling = model.classify(data)
+        handling = model.classify(data, fault == "fetch_error")
         if fault is not None:
             assert handling == ("immediate", model.ST_MALFORMED) or fault == "fetch_error", (fault, handling)
             self.stats["fault_" + fault] += 1
@@ -217,7 +217,12 @@ class Env:
             job = self.host_current
             word = int.from_bytes(job.data, "little")
             dut.host_sched_desc.value = model.FETCH_DESC.pack(
-                desc=word, ring=job.ring, desc_index=job.desc_index, cq_addr=job.cq_addr, cq_phase=job.phase
+                desc=word,
+                ring=job.ring,
+                desc_index=job.desc_index,
+                cq_addr=job.cq_addr,
+                cq_phase=job.phase,
+                fetch_error=int(job.handling == ("immediate", model.ST_BUS_ERROR)),
             )
             dut.host_sched_desc_valid.value = 1
             if ready:
