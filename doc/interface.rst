@@ -193,7 +193,10 @@ while a reset is busy are ignored.
 A bus error on a completion-record write halts the ring. Its later records are dropped
 and ``CQ_TAIL`` stays where it was. ``ERROR`` holds the index of the first descriptor
 whose record was not delivered, ``ERR_STATUS`` captures the error, and the error
-interrupt is sent. A reset of a halted ring waits only for the data writes of its jobs.
+interrupt is sent. A reset of a halted ring waits until every job of the ring has
+finished (its data writes acknowledged and, for inbound jobs, its commit passed) and any
+completion write already issued has been answered, then drops the undelivered records.
+No write of the ring lands after the reset is reported done.
 
 Descriptors
 -----------

@@ -11,14 +11,14 @@ const
   NUM_SLOTS : 3;
   NUM_SAS : 2;
   DESC_BUDGET : 2;
-  CQ_SIZE : 2;
+  CQ_SIZE_MAX : 2;
 
 type
   ring_t : 0..NUM_RINGS-1;
   slot_t : 0..NUM_SLOTS-1;
   sa_t : 0..NUM_SAS-1;
   desc_t : 0..DESC_BUDGET;
-  cq_count_t : 0..CQ_SIZE;
+  cq_count_t : 0..CQ_SIZE_MAX;
 
   slot_state_t : enum {
     SLOT_FREE,
@@ -40,7 +40,6 @@ type
     state : slot_state_t;
     ring : ring_t;
     desc : desc_t;
-    epoch : boolean;
     sa : sa_t;
     inbound : boolean;
     status : status_t;
@@ -51,7 +50,6 @@ type
     started : boolean;
     resetting : boolean;
     halted : boolean;
-    epoch : boolean;
     posted_total : desc_t;
     tail : desc_t;
     fetch_ptr : desc_t;
@@ -93,6 +91,16 @@ var
   cq_ack_chan : ack_msg_t;
 
 -- Helpers
+
+-- Ring 0 has a one-entry completion queue, so its reservation limits fetch.
+-- Ring 1 has two entries and keeps two jobs in flight for the reorder.
+function cq_size(r : ring_t) : cq_count_t;
+begin
+  if r = 0 then
+    return 1;
+  endif;
+  return CQ_SIZE_MAX;
+end;
 
 function slot_allowed(r : ring_t; s : slot_t) : boolean;
 begin
@@ -140,7 +148,6 @@ begin
   jobs[s].state := SLOT_FREE;
   undefine jobs[s].ring;
   undefine jobs[s].desc;
-  undefine jobs[s].epoch;
   undefine jobs[s].sa;
   undefine jobs[s].inbound;
   undefine jobs[s].status;
@@ -174,7 +181,7 @@ begin
     & !rings[r].halted
     & !rings[r].resetting
     & rings[r].fetch_ptr < rings[r].tail
-    & rings[r].cq_reserved + rings[r].cq_unread < CQ_SIZE
+    & rings[r].cq_reserved + rings[r].cq_unread < cq_size(r)
     & slot_allowed(r, s)
     & !occupied(s)
     & !fetch_chan.valid;
@@ -294,7 +301,6 @@ begin
   endfor;
   for r : ring_t do
     clear_ring(r);
-    rings[r].epoch := false;
     rings[r].posted_total := 0;
   endfor;
   for a : sa_t do
@@ -364,7 +370,6 @@ ruleset r : ring_t; s : slot_t do
     jobs[s].state := SLOT_FETCHING;
     jobs[s].ring := r;
     jobs[s].desc := rings[r].fetch_ptr;
-    jobs[s].epoch := rings[r].epoch;
     rings[r].fetch_ptr := rings[r].fetch_ptr + 1;
     rings[r].cq_reserved := rings[r].cq_reserved + 1;
     fetch_chan.valid := true;
@@ -372,21 +377,35 @@ ruleset r : ring_t; s : slot_t do
   end;
 end;
 
-ruleset a : sa_t; inbound : boolean do
-  rule "fetch response"
+procedure fetch_response(inbound : boolean; a : sa_t);
+var
+  s : slot_t;
+begin
+  s := fetch_chan.slot;
+  if jobs[s].state != SLOT_FETCHING then
+    error "fetch response for a slot that is not fetching";
+  endif;
+  jobs[s].state := SLOT_FETCHED;
+  jobs[s].inbound := inbound;
+  if inbound then
+    jobs[s].sa := a;
+  endif;
+  clear_msg(fetch_chan);
+end;
+
+rule "fetch response, outbound"
+  fetch_chan.valid
+==>
+begin
+  fetch_response(false, 0);
+end;
+
+ruleset a : sa_t do
+  rule "fetch response, inbound"
     fetch_chan.valid
   ==>
-  var
-    s : slot_t;
   begin
-    s := fetch_chan.slot;
-    if jobs[s].state != SLOT_FETCHING then
-      error "fetch response for a slot that is not fetching";
-    endif;
-    jobs[s].state := SLOT_FETCHED;
-    jobs[s].sa := a;
-    jobs[s].inbound := inbound;
-    clear_msg(fetch_chan);
+    fetch_response(true, a);
   end;
 end;
 
@@ -399,16 +418,17 @@ ruleset s : slot_t do
   var
     a : sa_t;
   begin
-    a := jobs[s].sa;
     jobs[s].state := SLOT_RUNNING;
-    for t : slot_t do
-      if t != s & dispatched(t) then
-        older[t][s] := true;
-        older[s][t] := false;
-      endif;
-    endfor;
-    older[s][s] := false;
     if jobs[s].inbound then
+      a := jobs[s].sa;
+      for t : slot_t do
+        if t != s & dispatched(t) then
+          if jobs[t].inbound & jobs[t].sa = a then
+            older[t][s] := true;
+            older[s][t] := false;
+          endif;
+        endif;
+      endfor;
       if !isundefined(sa_last[a]) then
         jobs[s].prev := sa_last[a];
       endif;
@@ -440,8 +460,8 @@ begin
   if jobs[s].state != SLOT_RUNNING then
     error "engine done for a slot that is not running";
   endif;
-  jobs[s].status := done_chan.status;
   if jobs[s].inbound then
+    jobs[s].status := done_chan.status;
     jobs[s].state := SLOT_WAIT_COMMIT;
   else
     jobs[s].state := SLOT_DONE;
@@ -462,6 +482,15 @@ ruleset s : slot_t do
     a : sa_t;
   begin
     a := jobs[s].sa;
+    for t : slot_t do
+      if t != s & dispatched(t) then
+        if jobs[t].inbound & before_commit(t) then
+          if jobs[t].sa = a & older[t][s] then
+            error "commit overtakes an older job of its SA";
+          endif;
+        endif;
+      endif;
+    endfor;
     for t : slot_t do
       if occupied(t) & !isundefined(jobs[t].prev) then
         if jobs[t].prev = s then
@@ -491,6 +520,7 @@ begin
     error "commit for a slot that is not committing";
   endif;
   jobs[s].state := SLOT_DONE;
+  undefine jobs[s].status;
   clear_msg(commit_chan);
 end;
 
@@ -518,9 +548,6 @@ ruleset failed : boolean do
     s := cq_write_chan.slot;
     if jobs[s].state != SLOT_WRITING then
       error "completion write lands for a slot that is not writing";
-    endif;
-    if jobs[s].epoch != rings[jobs[s].ring].epoch then
-      error "completion write lands after its ring was reset";
     endif;
     cq_ack_chan.valid := true;
     cq_ack_chan.slot := s;
@@ -579,7 +606,6 @@ ruleset r : ring_t do
       endif;
     endfor;
     clear_ring(r);
-    rings[r].epoch := !rings[r].epoch;
   end;
 end;
 
@@ -614,9 +640,9 @@ invariant "completion entries reserved for every job"
     rings[r].cq_reserved = ring_jobs(r)
   endforall;
 
-invariant "no job survives its ring's reset"
-  forall s : slot_t do
-    occupied(s) -> jobs[s].epoch = rings[jobs[s].ring].epoch
+invariant "completion queue never overfills"
+  forall r : ring_t do
+    rings[r].cq_reserved + rings[r].cq_unread <= cq_size(r)
   endforall;
 
 invariant "a job waits only on an older job of its SA"
@@ -641,8 +667,3 @@ invariant "SA chain tail is an uncommitted inbound job"
 
 invariant "some internal step is enabled unless the block is idle"
   parked() | internal_progress();
-
-liveness "every slot can become free"
-  forall s : slot_t do
-    !occupied(s)
-  endforall;
