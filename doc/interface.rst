@@ -85,7 +85,8 @@ Offset   Name                 Access  Contents
 0x0020   ``ERR_STATUS``       RW1C    bit 0 valid, bit 1 overflow (a second error arrived),
                                       bits 7:4 unit, bits 15:8 status code; writing 1 to bit 0
                                       clears the capture, writing 1 to bit 1 clears overflow
-0x0024   ``ERR_INFO``         RO      bits 7:0 job slot, bits 13:8 ring
+0x0024   ``ERR_INFO``         RO      bits 7:0 job slot, bits 13:8 ring (0 for errors on a
+                                      job's data streams, whose reporter does not know it)
 0x0028   ``ERR_ADDR_LO/HI``   RO      memory address involved, where there is one
 0x002C
 0x0030   ``ERR_IRQ_ADDR_LO``  RW      error interrupt message address (0 disables)

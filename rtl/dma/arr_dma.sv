@@ -291,7 +291,17 @@ module arr_dma
   logic [$clog2(ERR_SOURCES)-1:0] err_index;
   logic err_any;
 
-  assign err_valid = {wr_list_err_valid, rd_list_err_valid, wr_err_valid, rd_err_valid};
+  // The host reports errors of the descriptor, completion and message streams itself,
+  // because it knows their ring
+  localparam logic [NUM_STREAMS-1:0] ERR_REPORTED = ~(NUM_STREAMS'(1) << STREAM_DESC |
+      NUM_STREAMS'(1) << STREAM_CQ | NUM_STREAMS'(1) << STREAM_MSG);
+
+  assign err_valid = {
+    wr_list_err_valid & ERR_REPORTED,
+    rd_list_err_valid & ERR_REPORTED,
+    wr_err_valid & ERR_REPORTED,
+    rd_err_valid & ERR_REPORTED
+  };
   assign err_in = {wr_list_err, rd_list_err, wr_err, rd_err};
 
   arr_rr_arb #(

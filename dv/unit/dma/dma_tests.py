@@ -416,7 +416,11 @@ async def write_error_case(bench, stream, position, resp):
     expect = {base + 0x2000 + index: value for index, value in enumerate(payloads[1])}
     check_memory(bench, before, expect, dont_care=range(addr, addr + length))
     await ClockCycles(bench.dut.clk, 10)
-    assert any(job == 5 for job, _ in bench.errors), f"write bus error not reported {bench.errors}"
+    if stream == STREAM_CQ:
+        # The host reports completion-queue errors with their ring
+        assert not bench.errors, f"completion-queue error reported by the DMA {bench.errors}"
+    else:
+        assert any(job == 5 for job, _ in bench.errors), f"write bus error not reported {bench.errors}"
 
 
 @cocotb.test()
