@@ -1,0 +1,138 @@
+# Arrowroot-CAE
+
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each ESP job on one of two AES-GCM lanes and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build contains the AES-GCM ESP path from descriptor to completion record. The public-key, DRBG, ChaCha20-Poly1305 and hash engines are not built yet (see Known issues).
+
+```
+       s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
+              |                                               |
+     +--------v---------+         DESC, MSG          +--------+--------+
+     |     arr_host     |<-------------------------->|                 |
+     +---+----------^---+                            |                 |
+         | desc     | retire                         |                 |
+     +---v----------+---+             CQ             |                 |
+     |    arr_sched     |--------------------------->|                 |
+     +---+----------^---+                            |     arr_dma     |
+         | lookup   | done                           |                 |
+     +---v----------+---+             SA             |                 |
+     |      arr_sa      |<-------------------------->|                 |
+     +---+----------^---+                            |                 |
+         | hit      | state, keys, unpin             |                 |
+     +---v----------+---+     HDR, LANE0, LANE1      |                 |
+     |     arr_esp      |<-------------------------->|                 |
+     +---+----------+---+                            +-----------------+
+         |          |
+  +------v----+  +--v--------+
+  | aes_lane 0|  | aes_lane 1|
+  +-----------+  +-----------+
+```
+
+The ESP engine also takes job parameters from the scheduler and returns its results to it, and the scheduler, DMA, SA cache and ESP engine report errors to the host unit. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Verible, Yosys and Python 3 with the packages in `dv/requirements.txt` (cocotb 2.1.0, cocotbext-axi 0.1.28, cryptography, scapy 2.8.0, pytest).
+
+```
+pip install -r dv/requirements.txt
+make lint elab test
+```
+
+This is the CI command, and `.ci/run` runs it on a fresh machine. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets. `test` runs all unit and top-level cocotb tests from random initial state with assertions on. Set `ARR_LONG=1` for the longer random runs.
+
+These targets run outside CI:
+
+| Command | What it does |
+|---|---|
+| `make model` | builds and runs the Murphi protocol models with rumur |
+| `make synth UNIT=arr_aes_round` | one unit through the OpenROAD flow on ASAP7 up to floorplan timing (`FLOW_HOME` must point to the flow) |
+| `make perf` | the top-level throughput measurements (`ARR_PERF=1`) |
+
+## Repository layout
+
+| Path | Contents |
+|---|---|
+| `rtl/` | one folder per unit (`common`, `host`, `sched`, `dma`, `sa`, `esp`, `aes`, `top`), each with its `.f` file list. `rtl/top/top.f` lists the whole design. `rtl/lint_waivers.vlt` holds the Verilator waivers |
+| `dv/` | `common/sim.py` (Verilator runner), `unit/` (one testbench per unit), `tb/` (top-level testbench), `model/` (job-level Python model), `murphi/` (protocol models) |
+| `doc/` | interface specification, architecture, design review, protocol models (reStructuredText) |
+| `syn/` | OpenROAD config, SDC, Yosys elaboration script, unit synthesis script |
+| `include/arr_regs.h` | register map and memory layouts for software |
+
+## Features in this build
+
+Each of these is shown by the unit tests under `make test`:
+
+- AXI4-Lite register port with 64 rings, weighted round-robin descriptor fetch, completion-queue and job-slot reservation, interrupt coalescing with message writes, first-error capture and soft reset
+- 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table
+- a ring halted by a failed completion write, with its later records dropped and the other rings unaffected
+- one AXI4 manager with 32 outstanding reads and 32 outstanding writes, byte-aligned scatter-gather of up to 16 segments, 4 KB splits, and a bus error confined to the command that got it
+- two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
+- AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off outbound), soft and hard lifetimes and the padding check
+
+## Measured results
+
+| Figure | Result | Measured by |
+|---|---|---|
+| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings) | pending | `make perf` |
+| ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
+| Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
+| AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
+| DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
+| DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
+| DMA write, 0% / 10% drops | 0.993 / 0.893 beats per cycle | `make test` (`dv/unit/dma`) |
+| DMA write, W-ready cycles that carry a beat | 99.3% | `make test` (`dv/unit/dma`) |
+| Descriptor fetch | 0.50 descriptors per cycle | `make test` (`dv/unit/host`) |
+| Fetch fairness, weights 1 to 8 over 8 rounds | exact | `make test` (`dv/unit/host`) |
+| Scheduler intake | 2.00 cycles per descriptor | `make test` (`dv/unit/sched`) |
+| Retirement, all jobs done, 64 rings x 4 jobs | 0.856 records per cycle | `make test` (`dv/unit/sched`) |
+| Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
+| `arr_aes_round` at the WC corner, 2,083 ps clock, 60% port budget | 16,506 cells, worst setup slack +68 ps | `make synth UNIT=arr_aes_round` |
+| Job flow protocol model | 2,468,178 states, no error | `make model` |
+| Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
+
+The throughput runs use a memory model with 200-cycle read latency.
+
+## Requirement targets
+
+| Target | Requirement | Status |
+|---|---|---|
+| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | measured at unit level only so far (ESP engine with a lane model, 108.8 Gb/s with 10% backpressure) |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
+
+## Units for place and route
+
+Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`. Units too large to route whole are placed and routed as their repeated blocks. Place and route has not been run in this build.
+
+| Unit | Placed and routed as |
+|---|---|
+| `arr_host` | whole unit |
+| `arr_sched` | whole unit |
+| `arr_dma` | whole unit |
+| `arr_esp` | whole unit |
+| `arr_sa` | SA cache bank (the unit is not yet split into bank modules) |
+| `arr_aes_lane` | AES round pair (`arr_aes_round`) and GHASH multiplier (`arr_aes_ghash_mul`) |
+
+## Known issues
+
+- PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
+- DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
+- ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
+- Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
+- Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
+- Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
+- Third lane stream (LANE2) is tied off, because the third lane is later work.
+- SA cache and key store has no reported unit results yet, so none of its features are listed above.
+- Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor).
+- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip.
+- After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
+- Inbound results are counted against their SA in lane completion order rather than per-SA order, because the per-SA commit is missing.
+- Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet.
+- Only one GCM packet can be open in a lane at a time.
+- Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
+- The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet.
+- The whole block has not been synthesized. 480 MHz is shown only for `arr_aes_round`, up to floorplan.
+
+### Top-level test failures
+
+- (to be filled in from the top-level test run)
