@@ -10,49 +10,27 @@ module arr_secded_dec #(
     output logic              double_error
 );
 
-  localparam int unsigned HAMMING_W = DATA_W + PARITY_W;
-
-  logic [HAMMING_W:1] hamming;
-  logic [HAMMING_W:1] corrected;
+  logic [DATA_W-1:0] stored_data;
+  logic [PARITY_W-1:0] stored_check;
   logic [PARITY_W-1:0] syndrome;
   logic overall;
 
-  assign hamming = code[HAMMING_W-1:0];
+  assign stored_data = code[DATA_W-1:0];
+  assign stored_check = code[DATA_W+:PARITY_W];
   assign overall = ^code;
 
-  always_comb begin
-    syndrome = '0;
-    for (int unsigned bit_index = 0; bit_index < PARITY_W; bit_index++) begin
-      for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-        if (((position >> bit_index) & 1) != 0) begin
-          syndrome[bit_index] ^= hamming[position];
-        end
-      end
+  for (genvar bit_index = 0; bit_index < PARITY_W; bit_index++) begin : gen_syndrome
+    logic [DATA_W-1:0] mask;
+    for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_mask
+      assign mask[data_index] = 1'(arr_secded_pkg::data_position(data_index) >> bit_index);
     end
+    assign syndrome[bit_index] = ^(stored_data & mask) ^ stored_check[bit_index];
   end
 
-  // Flip the addressed bit on a single error
-  always_comb begin
-    corrected = hamming;
-    if (overall) begin
-      for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-        if (syndrome == PARITY_W'(position)) begin
-          corrected[position] = ~hamming[position];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    int unsigned data_index;
-    data = '0;
-    data_index = 0;
-    for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-      if ((position & (position - 1)) != 0) begin
-        data[data_index] = corrected[position];
-        data_index++;
-      end
-    end
+  // Flip the data bit the syndrome points at; a check-bit error needs no repair
+  for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_correct
+    localparam logic [PARITY_W-1:0] POSITION = PARITY_W'(arr_secded_pkg::data_position(data_index));
+    assign data[data_index] = stored_data[data_index] ^ (overall && (syndrome == POSITION));
   end
 
   assign single_error = overall;

@@ -1,4 +1,4 @@
-// Extended Hamming SECDED encoder
+// Extended Hamming SECDED encoder, code = {overall parity, check bits, data}
 module arr_secded_enc #(
     parameter int unsigned DATA_W = 64,
     localparam int unsigned PARITY_W = arr_secded_pkg::parity_bits(DATA_W),
@@ -8,30 +8,16 @@ module arr_secded_enc #(
     output logic [CODE_W-1:0] code
 );
 
-  localparam int unsigned HAMMING_W = DATA_W + PARITY_W;
+  logic [PARITY_W-1:0] check;
 
-  logic [HAMMING_W:1] hamming;
-
-  // Data into the non-power-of-two positions, then the parity bits
-  always_comb begin
-    int unsigned data_index;
-    hamming = '0;
-    data_index = 0;
-    for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-      if ((position & (position - 1)) != 0) begin
-        hamming[position] = data[data_index];
-        data_index++;
-      end
+  for (genvar bit_index = 0; bit_index < PARITY_W; bit_index++) begin : gen_check
+    logic [DATA_W-1:0] mask;
+    for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_mask
+      assign mask[data_index] = 1'(arr_secded_pkg::data_position(data_index) >> bit_index);
     end
-    for (int unsigned bit_index = 0; bit_index < PARITY_W; bit_index++) begin
-      for (int unsigned position = 1; position <= HAMMING_W; position++) begin
-        if (((position >> bit_index) & 1) != 0 && position != (1 << bit_index)) begin
-          hamming[1<<bit_index] ^= hamming[position];
-        end
-      end
-    end
+    assign check[bit_index] = ^(data & mask);
   end
 
-  assign code = {^hamming, hamming};
+  assign code = {^{check, data}, check, data};
 
 endmodule
