@@ -11,3 +11,7 @@ rtl/common/arr_reg_slice_checker.sv
 rtl/common/arr_rr_arb_checker.sv
 rtl/common/arr_secded_enc.sv
 rtl/common/arr_secded_dec.sv
+rtl/common/arr_aes_iter.sv
+rtl/common/arr_wrr_arb.sv
+rtl/common/arr_wrr_arb_checker.sv
+rtl/common/arr_aes_iter_checker.sv

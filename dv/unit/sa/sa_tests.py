@@ -1,0 +1,434 @@
+"""SA cache and key store against models built from the interface specification."""
+
+import os
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+from cryptography.hazmat.primitives.ciphers.aead import AESSIV
+from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
+
+from sa_env import (
+    OP_ADD, OP_DELETE, OP_ESP_IN, OP_FLUSH, OP_FLUSH_ALL, OP_ESP_OUT, STAGE_BASE, ST_BUS_ERROR, ST_KEY_UNWRAP_FAIL, ST_MALFORMED,
+    ST_SUCCESS, ST_UNCORRECTABLE, STATE_OPEN, TABLE_BASE, UNIT_SA, Bench, SaRecord, set_of, table_key,
+)
+
+
+def state_of(record_bytes):
+    return {
+        "seq": int.from_bytes(record_bytes[64:72], "little"),
+        "bytes": int.from_bytes(record_bytes[72:80], "little"),
+        "packets": int.from_bytes(record_bytes[80:88], "little"),
+        "flags": int.from_bytes(record_bytes[88:92], "little"),
+        "index": int.from_bytes(record_bytes[92:96], "little"),
+    }
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def fill_then_hits(dut):
+    """Misses fill from the table, open the sealed keys and mark the record open; repeats hit."""
+    bench = Bench(dut, seed=1)
+    await bench.reset()
+    await bench.load_key()
+    records = [SaRecord(index) for index in (3, 4097, 300, 65535)]
+    for record in records:
+        bench.add_table_sa(record)
+
+    jobs = []
+    for _ in range(3):
+        for record in records:
+            jobs.append(bench.sched.submit(OP_ESP_OUT, record.index))
+    await bench.wait_quiet(jobs)
+    await bench.drain_pins()
+    bench.check_clean()
+
+    assert all(job in bench.esp.hit_jobs for job in jobs), bench.sched.done
+    fills = [cmd for _, cmd in bench.memory.read_log]
+    assert len(fills) == len(records), f"{len(fills)} record reads"
+    for record in records:
+        hits = [h for h in bench.esp.hits if h["sa_index"] == record.index]
+        assert len(hits) == 3
+        assert len({h["entry"] for h in hits}) == 1
+        assert hits[0]["entry"] >> 2 == set_of(record.index)
+        host = state_of(bench.memory.record(record.index))
+        assert host["flags"] & STATE_OPEN, "open mark missing"
+        assert host["seq"] == record.seq, "open mark must carry the state as read"
+    assert bench.esp.state_reads == len(jobs) and bench.esp.key_reads == len(jobs)
+
+    # Hits come back in request order for each SA
+    order = [h["job"] for h in bench.esp.hits]
+    for record in records:
+        mine = [j for j in jobs if j in order and bench.esp.hit_jobs[j]["sa_index"] == record.index]
+        assert mine == [j for j in order if bench.esp.hit_jobs[j]["sa_index"] == record.index]
+
+
+def same_set(set_index, count, start=1):
+    """SA indices that hash to one set."""
+    return [(high << 8) | (set_index ^ high) for high in range(start, start + count)]
+
+
+async def wait_for(dut, condition, limit, what):
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        if condition():
+            return
+    raise AssertionError(f"timed out waiting for {what}")
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def eviction_writes_back(dut):
+    """Six SAs in one set: evictions write back the dirty state with open cleared, and a
+    later miss sees the written-back counters."""
+    bench = Bench(dut, seed=2)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(9, 6)
+    records = [SaRecord(index) for index in indices]
+    for record in records:
+        bench.add_table_sa(record)
+
+    for round_index in range(3):
+        jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in indices]
+        await bench.wait_quiet(jobs)
+        await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+
+    writebacks = [(cmd, data) for _, cmd, data, error in bench.memory.write_log if cmd["length"] == 160]
+    assert writebacks, "no write-back seen"
+    for cmd, data in writebacks:
+        assert cmd["offset"] == 64
+        index = (cmd["addr"] - TABLE_BASE) // 512
+        assert int.from_bytes(data[24:28], "little") & STATE_OPEN == 0, "eviction must clear open"
+        assert int.from_bytes(data[28:32], "little") == index
+        assert data[32:160] == bench.expect[index]["record"].window, "window changed on the way back"
+    # Every SA went through three jobs, so its counters moved three times in total
+    for record in records:
+        assert bench.expect[record.index]["state"]["seq"] == record.seq + 3
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def hit_under_miss(dut):
+    """A slow fill on one SA does not hold hits of an SA already cached."""
+    bench = Bench(dut, seed=3, read_latency=(400, 400))
+    await bench.reset()
+    await bench.load_key()
+    fast, slow = SaRecord(10), SaRecord(11)
+    bench.add_table_sa(fast)
+    bench.add_table_sa(slow)
+    first = bench.sched.submit(OP_ESP_OUT, fast.index)
+    await bench.wait_quiet([first])
+    slow_jobs = [bench.sched.submit(OP_ESP_OUT, slow.index) for _ in range(3)]
+    fast_jobs = [bench.sched.submit(OP_ESP_OUT, fast.index) for _ in range(6)]
+    await bench.wait_quiet(slow_jobs + fast_jobs)
+    await bench.drain_pins()
+    bench.check_clean()
+    order = [h["job"] for h in bench.esp.hits]
+    assert max(order.index(j) for j in fast_jobs) < min(order.index(j) for j in slow_jobs), order
+    assert [j for j in order if j in slow_jobs] == slow_jobs
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def open_mark_poisons(dut):
+    """A fill that finds open or poisoned set fails uncorrectable and poisons the SA."""
+    bench = Bench(dut, seed=4)
+    await bench.reset()
+    await bench.load_key()
+    opened = SaRecord(20)
+    opened.state_flags = STATE_OPEN
+    poisoned = SaRecord(21)
+    poisoned.state_flags = 2
+    good = SaRecord(22)
+    for record in (opened, poisoned, good):
+        bench.add_table_sa(record)
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in (20, 21, 22, 20, 21, 22)]
+    await bench.wait_quiet(jobs)
+    await bench.drain_pins()
+    reads_before = len(bench.memory.read_log)
+    again = [bench.sched.submit(OP_ESP_OUT, 20), bench.sched.submit(OP_ESP_IN, 21)]
+    await bench.wait_quiet(again)
+    bench.check_clean()
+    for job, index in zip(jobs + again, (20, 21, 22, 20, 21, 22, 20, 21)):
+        if index == 22:
+            assert job in bench.esp.hit_jobs
+        else:
+            assert bench.sched.done.get(job) == ST_UNCORRECTABLE, (job, bench.sched.done.get(job))
+    assert len(bench.memory.read_log) == reads_before, "a poisoned SA must not fill again"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def victim_wait_on_held_writeback(dut):
+    """DR-2: an evicted dirty SA that misses again while its write-back is held is not
+    refetched until the write-back lands, and then sees the written-back counters."""
+    bench = Bench(dut, seed=5)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(33, 5)
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    target = indices[0]
+    first = bench.sched.submit(OP_ESP_OUT, target)
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    lo = TABLE_BASE + 512 * target
+    bench.memory.hold.add((lo, lo + 512))
+    others = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:4]]
+    await bench.wait_quiet(others)
+    await bench.drain_pins()
+    # The fifth SA evicts the target; write responses return in order, so everything
+    # on the SA stream behind the held write-back waits with it
+    evictor = bench.sched.submit(OP_ESP_OUT, indices[4])
+    await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
+                                    for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
+    again = bench.sched.submit(OP_ESP_OUT, target)
+    await ClockCycles(dut.clk, 600)
+    reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
+    assert len(reads) == 1, "record read again while its write-back was held"
+    assert again not in bench.esp.hit_jobs
+    bench.memory.hold.clear()
+    await bench.wait_quiet([evictor, again])
+    await bench.drain_pins()
+    bench.check_clean()
+    assert again in bench.esp.hit_jobs
+    assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + 2
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def writeback_slverr_poisons(dut):
+    """A write-back that gets SLVERR poisons its SA and frees the way; other SAs flow."""
+    bench = Bench(dut, seed=6)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(50, 6)
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    bad = indices[0]
+    lo = TABLE_BASE + 512 * bad + 64
+    first = bench.sched.submit(OP_ESP_OUT, bad)
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    assert first in bench.esp.hit_jobs
+    bench.memory.write_error.add((lo, lo + 160))
+    rest = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:]]
+    await bench.wait_quiet(rest)
+    await bench.drain_pins()
+    assert all(job in bench.esp.hit_jobs for job in rest)
+    again = bench.sched.submit(OP_ESP_OUT, bad)
+    await bench.wait_quiet([again])
+    assert bench.sched.done.get(again) == ST_UNCORRECTABLE
+    more = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:5]]
+    await bench.wait_quiet(more)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in more)
+    events = [e for e in bench.errors.events if e["code"] == ST_BUS_ERROR]
+    assert events and events[0]["unit"] == UNIT_SA and events[0]["addr"] == lo
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def sa_add_delete_and_key_failures(dut):
+    """sa_add unwraps, seals and writes the table record; the next job uses the new key.
+    A corrupted wrap, a tampered sealed blob and a missing device key give key unwrap
+    failure, and sa_delete leaves a record whose jobs are malformed."""
+    bench = Bench(dut, seed=7)
+    await bench.reset()
+
+    # No device key yet
+    plain = SaRecord(70)
+    bench.add_table_sa(plain)
+    nokey = bench.sched.submit(OP_ESP_OUT, 70)
+    await bench.wait_quiet([nokey])
+    assert bench.sched.done.get(nokey) == ST_KEY_UNWRAP_FAIL
+
+    await bench.load_key()
+    fresh = SaRecord(4097, key=bytes(range(32)))
+    bench.memory.write(STAGE_BASE, fresh.staged_record(bench.device_key))
+    add = bench.sched.submit(OP_ADD, 4097, STAGE_BASE)
+    await bench.wait_quiet([add])
+    assert bench.sched.done.get(add) == ST_SUCCESS
+    table = bench.memory.record(4097)
+    assert table[0:64] == fresh.head()[0:64]
+    assert table[96:288] == fresh.head()[96:288]
+    assert int.from_bytes(table[88:92], "little") == 0
+    assert int.from_bytes(table[92:96], "little") == 4097
+    assert table[288:292] == bytes([48, 0, 2, 0])
+    opened = AESSIV(table_key(bench.device_key)).decrypt(bytes(table[296:344]), [(4097).to_bytes(4, "little")])
+    assert opened == fresh.material()
+    bench.model(fresh)
+    use = bench.sched.submit(OP_ESP_OUT, 4097)
+    await bench.wait_quiet([use])
+    assert use in bench.esp.hit_jobs
+
+    # Corrupted wrap
+    broken = SaRecord(5000)
+    wrapped = bytearray(aes_key_wrap_with_padding(bench.device_key, broken.material()))
+    wrapped[7] ^= 1
+    bench.memory.write(STAGE_BASE + 0x1000, broken.staged_record(bench.device_key, bytes(wrapped)))
+    bad_add = bench.sched.submit(OP_ADD, 5000, STAGE_BASE + 0x1000)
+    await bench.wait_quiet([bad_add])
+    assert bench.sched.done.get(bad_add) == ST_KEY_UNWRAP_FAIL
+
+    # Tampered sealed blob in the table
+    tampered = SaRecord(6000)
+    record = tampered.table_record(bench.device_key)
+    record[330] ^= 0x40
+    bench.memory.put_record(6000, record)
+    tamper_job = bench.sched.submit(OP_ESP_IN, 6000)
+    await bench.wait_quiet([tamper_job])
+    assert bench.sched.done.get(tamper_job) == ST_KEY_UNWRAP_FAIL
+
+    # Delete with the entry cached and pinned jobs draining
+    await bench.drain_pins()
+    delete = bench.sched.submit(OP_DELETE, 4097)
+    after = bench.sched.submit(OP_ESP_OUT, 4097)
+    await bench.wait_quiet([delete, after])
+    assert bench.sched.done.get(delete) == ST_SUCCESS
+    assert bench.memory.record(4097)[0] & 1 == 0
+    assert bench.sched.done.get(after) == ST_MALFORMED
+    await bench.drain_pins()
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def rekey_under_traffic(dut):
+    """Jobs ahead of sa_add use the old key and jobs behind it the new one."""
+    bench = Bench(dut, seed=8, unpin_delay=(100, 200))
+    await bench.reset()
+    await bench.load_key()
+    old = SaRecord(4097, key=bytes(16))
+    bench.add_table_sa(old)
+    new = SaRecord(4097, key=bytes(range(100, 132)))
+    bench.memory.write(STAGE_BASE, new.staged_record(bench.device_key))
+    before = [bench.sched.submit(OP_ESP_OUT, 4097) for _ in range(3)]
+    add = bench.sched.submit(OP_ADD, 4097, STAGE_BASE)
+    behind = [bench.sched.submit(OP_ESP_OUT, 4097) for _ in range(3)]
+    await bench.wait_quiet(before)
+    await ClockCycles(dut.clk, 30)
+    old_hits = {bench.esp.hit_jobs[j]["entry"] for j in before}
+    assert add not in bench.sched.done, "sa_add finished while old jobs were pinned"
+    bench.model(new)
+    await bench.wait_quiet([add] + behind)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert bench.sched.done.get(add) == ST_SUCCESS
+    order = [h["job"] for h in bench.esp.hits]
+    assert all(order.index(b) > order.index(a) for a in before for b in behind)
+    assert old_hits
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def zeroize_with_pins(dut):
+    """Zeroize waits for pinned jobs, writes state back, and later fills fail until a key
+    is loaded again."""
+    bench = Bench(dut, seed=10)
+    await bench.reset()
+    await bench.load_key()
+    records = [SaRecord(index) for index in (1, 2, 3)]
+    for record in records:
+        bench.add_table_sa(record)
+    bench.esp.hold_pins = True
+    jobs = [bench.sched.submit(OP_ESP_OUT, r.index) for r in records]
+    await bench.wait_quiet(jobs)
+    await ClockCycles(dut.clk, 20)
+    await FallingEdge(dut.clk)
+    dut.host_sa_zeroize.value = 1
+    await FallingEdge(dut.clk)
+    dut.host_sa_zeroize.value = 0
+    await ClockCycles(dut.clk, 300)
+    assert int(dut.sa_host_zeroize_busy.value) == 1, "zeroize finished with pins held"
+    assert int(dut.sa_host_key_loaded.value) == 1
+    bench.esp.release()
+    await wait_for(dut, lambda: int(dut.sa_host_zeroize_busy.value) == 0, 30000, "zeroize")
+    assert int(dut.sa_host_key_loaded.value) == 0
+    for record in records:
+        host = state_of(bench.memory.record(record.index))
+        assert host["flags"] & STATE_OPEN == 0
+        assert host["seq"] == record.seq + 1
+    late = bench.sched.submit(OP_ESP_OUT, 1)
+    await bench.wait_quiet([late])
+    assert bench.sched.done.get(late) == ST_KEY_UNWRAP_FAIL
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def ecc_tag_and_keys(dut):
+    """A single-bit flip in a tag and in a key word is corrected; a double-bit flip in a
+    tag poisons the SA named by its state word."""
+    bench = Bench(dut, seed=11)
+    await bench.reset()
+    await bench.load_key()
+    record = SaRecord(77)
+    bench.add_table_sa(record)
+    first = bench.sched.submit(OP_ESP_OUT, 77)
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    entry = bench.esp.hit_jobs[first]["entry"]
+    way, set_index = entry & 3, entry >> 2
+    tag_ram = getattr(dut.lookup, "g_tag[%d]" % way).tag_ram.memory[set_index]
+    tag_ram.value = int(tag_ram.value) ^ (1 << 5)
+    keys_ram = dut.store.g_keys[0].keys_ram.ram.memory[entry]
+    keys_ram.value = int(keys_ram.value) ^ (1 << 100)
+    second = bench.sched.submit(OP_ESP_OUT, 77)
+    await bench.wait_quiet([second])
+    await bench.drain_pins()
+    assert second in bench.esp.hit_jobs
+    bench.check_clean()
+    tag_ram.value = int(tag_ram.value) ^ (1 << 5) ^ (1 << 2) ^ (1 << 9)
+    third = bench.sched.submit(OP_ESP_OUT, 77)
+    await bench.wait_quiet([third])
+    assert bench.sched.done.get(third) == ST_UNCORRECTABLE
+    assert any(e["code"] == ST_UNCORRECTABLE for e in bench.errors.events)
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1")
+async def thrash_fill_rate(dut):
+    """More SAs than ways in a handful of sets: every job still answers, and the fill
+    rate is measured with a 200-cycle read latency."""
+    bench = Bench(dut, seed=12, read_latency=(200, 200), unpin_delay=(2, 10))
+    await bench.reset()
+    await bench.load_key()
+    indices = [i for s in (1, 2, 3, 4) for i in same_set(s, 6)]
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    rng = bench.rng
+    start_reads = len(bench.memory.read_log)
+    start_cycle = bench.memory.cycle
+    jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(120)]
+    await bench.wait_quiet(jobs, limit=200000)
+    cycles = bench.memory.cycle - start_cycle
+    fills = len(bench.memory.read_log) - start_reads
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+    rate = fills * 480e6 / cycles
+    dut._log.info("thrash: %d fills in %d cycles, %.2f million fills per second at 480 MHz", fills, cycles, rate / 1e6)
+    assert fills > 40
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def flush_keeps_open(dut):
+    """sa_flush and flush-all write dirty state back with the open mark still set."""
+    bench = Bench(dut, seed=13)
+    await bench.reset()
+    await bench.load_key()
+    records = [SaRecord(index) for index in (40, 41)]
+    for record in records:
+        bench.add_table_sa(record)
+    jobs = [bench.sched.submit(OP_ESP_OUT, r.index) for r in records]
+    await bench.wait_quiet(jobs)
+    await bench.drain_pins()
+    flush = bench.sched.submit(OP_FLUSH, 40)
+    await bench.wait_quiet([flush])
+    assert bench.sched.done.get(flush) == ST_SUCCESS
+    host = state_of(bench.memory.record(40))
+    assert host["seq"] == records[0].seq + 1 and host["flags"] & STATE_OPEN
+    assert state_of(bench.memory.record(41))["seq"] == records[1].seq
+    flush_all = bench.sched.submit(OP_FLUSH_ALL, 0)
+    await bench.wait_quiet([flush_all], limit=40000)
+    assert bench.sched.done.get(flush_all) == ST_SUCCESS
+    host = state_of(bench.memory.record(41))
+    assert host["seq"] == records[1].seq + 1 and host["flags"] & STATE_OPEN
+    again = bench.sched.submit(OP_ESP_OUT, 41)
+    await bench.wait_quiet([again])
+    await bench.drain_pins()
+    bench.check_clean()
+    assert again in bench.esp.hit_jobs

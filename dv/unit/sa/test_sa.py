@@ -1,0 +1,27 @@
+import os
+from pathlib import Path
+
+from common import sim
+
+HERE = Path(__file__).parent
+
+
+def test_aes_iter():
+    sim.run(
+        toplevel="arr_aes_iter",
+        file_lists=["rtl/common/common.f"],
+        test_module="aes_iter_tests",
+        build_name="unit_sa/aes_iter",
+        test_dir=HERE,
+    )
+
+
+def test_sa():
+    sim.run(
+        toplevel="arr_sa",
+        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        test_module="sa_tests",
+        build_name="unit_sa/sa",
+        test_dir=HERE,
+        testcase=os.environ.get("ARR_SA_TEST"),
+    )

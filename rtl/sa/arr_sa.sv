@@ -1,0 +1,543 @@
+// SA cache and key store
+//
+// Lookups run in request order through a hashed 4-way, 256-set cache over the host SA
+// table. Hits pin their entry and go to the ESP, misses and SA commands are worked by one
+// engine that fills, evicts through a victim buffer and talks to the key engine, and
+// failures complete straight to the scheduler. Every port is registered at this level.
+module arr_sa
+  import arr_pkg::*;
+  import arr_sa_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          sched_sa_req_valid,
+    output logic                                          sa_sched_req_ready,
+    input  sa_req_t                                       sched_sa_req,
+    output logic                                          sa_esp_hit_valid,
+    input  logic                                          esp_sa_hit_ready,
+    output sa_hit_t                                       sa_esp_hit,
+    output logic                                          sa_sched_done_valid,
+    input  logic                                          sched_sa_done_ready,
+    output job_done_t                                     sa_sched_done,
+    input  logic                                          esp_sa_state_rd_valid,
+    input  logic         [SA_ENTRY_W-1:0]                 esp_sa_state_rd_entry,
+    output logic                                          sa_esp_state_rd_valid,
+    output sa_params_t                                    sa_esp_params,
+    output sa_state_t                                     sa_esp_state,
+    input  logic                                          esp_sa_state_wr_valid,
+    input  logic         [SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
+    input  sa_state_t                                     esp_sa_state_wr,
+    input  logic         [ NUM_LANES-1:0]                 esp_sa_key_rd_valid,
+    input  logic         [ NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
+    output logic         [ NUM_LANES-1:0]                 sa_esp_key_valid,
+    output sa_keys_t     [ NUM_LANES-1:0]                 sa_esp_keys,
+    input  logic                                          esp_sa_unpin_valid,
+    input  logic         [SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
+    input  logic         [    ADDR_W-1:0]                 host_sa_table_base,
+    input  logic                                          host_sa_key_load,
+    input  logic                                          host_sa_zeroize,
+    output logic                                          sa_host_key_loaded,
+    output logic                                          sa_host_zeroize_busy,
+    input  logic         [         255:0]                 device_key,
+    input  logic                                          device_key_valid,
+    output logic                                          sa_dma_rd_cmd_valid,
+    input  logic                                          dma_sa_rd_cmd_ready,
+    output dma_cmd_t                                      sa_dma_rd_cmd,
+    input  logic                                          dma_sa_rd_data_valid,
+    output logic                                          sa_dma_rd_data_ready,
+    input  dma_rd_beat_t                                  dma_sa_rd_data,
+    output logic                                          sa_dma_wr_cmd_valid,
+    input  logic                                          dma_sa_wr_cmd_ready,
+    output dma_cmd_t                                      sa_dma_wr_cmd,
+    output logic                                          sa_dma_wr_data_valid,
+    input  logic                                          dma_sa_wr_data_ready,
+    output dma_wr_beat_t                                  sa_dma_wr_data,
+    input  logic                                          dma_sa_wr_resp_valid,
+    output logic                                          sa_dma_wr_resp_ready,
+    input  dma_wr_resp_t                                  dma_sa_wr_resp,
+    output logic                                          sa_host_err_valid,
+    output err_event_t                                    sa_host_err
+);
+
+  // Request slice
+  logic req_valid;
+  logic req_ready;
+  sa_req_t req;
+
+  // Lookup and engine
+  logic lookup_hit_valid;
+  logic lookup_hit_ready;
+  sa_hit_t lookup_hit;
+  logic lookup_done_valid;
+  logic lookup_done_ready;
+  job_done_t lookup_done;
+  logic miss_valid;
+  sa_miss_t miss;
+  logic complete_valid;
+  logic [MISS_W-1:0] complete_id;
+  logic complete_replay;
+  logic tag_write_valid;
+  logic [SA_ENTRY_W-1:0] tag_write_entry;
+  sa_tag_t tag_write_tag;
+  logic poison_valid;
+  logic poison_ready;
+  logic [SA_IDX_W-1:0] poison_index;
+  logic poison_value;
+  logic [SA_ENTRY_W-1:0] pin_query_entry;
+  logic pin_query_zero;
+  logic pins_all_zero;
+  logic lookup_idle;
+  logic lookup_poison_busy;
+  logic repair_valid;
+  logic [SA_ENTRY_W-1:0] repair_entry;
+  logic repair_done;
+  logic lookup_error_valid;
+  logic [SA_IDX_W-1:0] lookup_error_sa;
+  logic lookup_stop;
+  logic engine_done_valid;
+  logic engine_done_ready;
+  job_done_t engine_done;
+
+  // Store
+  logic install_valid;
+  logic install_ready;
+  logic [SA_ENTRY_W-1:0] install_entry;
+  sa_params_t install_params;
+  sa_state_word_t install_word;
+  sa_keys_t install_keys;
+  logic state_read_valid;
+  logic state_read_ready;
+  logic [SA_ENTRY_W-1:0] state_read_entry;
+  logic state_result_valid;
+  sa_state_word_t state_result;
+  logic state_result_error;
+  logic window_write_valid;
+  logic [WINDOW_ADDR_W-1:0] window_write_addr;
+  logic [AXI_DATA_W-1:0] window_write_data;
+  logic window_read_valid;
+  logic [WINDOW_ADDR_W-1:0] window_read_addr;
+  logic window_result_valid;
+  logic [AXI_DATA_W-1:0] window_result;
+  logic window_result_error;
+  logic store_error_valid;
+  logic [SA_ENTRY_W-1:0] store_error_entry;
+
+  // Key engine
+  logic key_loaded;
+  logic key_zeroize;
+  logic key_request_valid;
+  logic key_request_ready;
+  logic key_request_seal;
+  logic [SA_IDX_W-1:0] key_request_index;
+  key_size_e key_request_key_size;
+  logic [383:0] key_request_blob;
+  logic key_result_valid;
+  logic key_result_ok;
+  logic [383:0] key_result_blob;
+  sa_keys_t key_result_keys;
+
+  // Victim buffer and write port
+  logic push_valid;
+  logic push_ready;
+  logic [SA_IDX_W-1:0] push_sa;
+  logic [AXI_DATA_W-1:0] push_data;
+  logic push_last;
+  logic push_drop;
+  logic [SA_IDX_W-1:0] match_sa;
+  logic match_pending;
+  logic victim_empty;
+  logic wb_done_valid;
+  logic [SA_IDX_W-1:0] wb_done_sa;
+  logic wb_done_error;
+  logic eng_cmd_valid;
+  logic eng_cmd_ready;
+  dma_cmd_t eng_cmd;
+  logic eng_beat_valid;
+  logic eng_beat_ready;
+  dma_wr_beat_t eng_beat;
+  logic eng_resp_valid;
+  logic eng_resp_error;
+
+  // DMA slices
+  logic rd_cmd_valid;
+  logic rd_cmd_ready;
+  dma_cmd_t rd_cmd;
+  logic rd_data_valid;
+  logic rd_data_ready;
+  dma_rd_beat_t rd_data;
+  logic wr_cmd_valid;
+  logic wr_cmd_ready;
+  dma_cmd_t wr_cmd;
+  logic wr_data_valid;
+  logic wr_data_ready;
+  dma_wr_beat_t wr_data;
+  logic wr_resp_valid;
+  logic wr_resp_ready;
+  dma_wr_resp_t wr_resp;
+  logic error_valid;
+  logic error_ready;
+  err_event_t error;
+  logic done_valid;
+  logic done_ready;
+  job_done_t done;
+
+  arr_reg_slice #(
+      .T(sa_req_t)
+  ) req_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_sa_req_valid),
+      .in_ready (sa_sched_req_ready),
+      .in_data  (sched_sa_req),
+      .out_valid(req_valid),
+      .out_ready(req_ready),
+      .out_data (req)
+  );
+
+  arr_sa_lookup lookup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req            (req),
+      .stop           (lookup_stop),
+      .hit_valid      (lookup_hit_valid),
+      .hit_ready      (lookup_hit_ready),
+      .hit            (lookup_hit),
+      .done_valid     (lookup_done_valid),
+      .done_ready     (lookup_done_ready),
+      .done           (lookup_done),
+      .unpin_valid    (esp_sa_unpin_valid),
+      .unpin_entry    (esp_sa_unpin_entry),
+      .miss_valid     (miss_valid),
+      .miss           (miss),
+      .complete_valid (complete_valid),
+      .complete_id    (complete_id),
+      .complete_replay(complete_replay),
+      .tag_write_valid(tag_write_valid),
+      .tag_write_entry(tag_write_entry),
+      .tag_write_tag  (tag_write_tag),
+      .poison_valid   (poison_valid),
+      .poison_ready   (poison_ready),
+      .poison_index   (poison_index),
+      .poison_value   (poison_value),
+      .pin_query_entry(pin_query_entry),
+      .pin_query_zero (pin_query_zero),
+      .pins_all_zero  (pins_all_zero),
+      .idle           (lookup_idle),
+      .poison_busy    (lookup_poison_busy),
+      .repair_valid   (repair_valid),
+      .repair_entry   (repair_entry),
+      .repair_done    (repair_done),
+      .error_valid    (lookup_error_valid),
+      .error_sa       (lookup_error_sa)
+  );
+
+  arr_sa_engine engine (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .table_base          (host_sa_table_base),
+      .miss_valid          (miss_valid),
+      .miss                (miss),
+      .complete_valid      (complete_valid),
+      .complete_id         (complete_id),
+      .complete_replay     (complete_replay),
+      .tag_write_valid     (tag_write_valid),
+      .tag_write_entry     (tag_write_entry),
+      .tag_write_tag       (tag_write_tag),
+      .poison_valid        (poison_valid),
+      .poison_ready        (poison_ready),
+      .poison_index        (poison_index),
+      .poison_value        (poison_value),
+      .pin_query_entry     (pin_query_entry),
+      .pin_query_zero      (pin_query_zero),
+      .pins_all_zero       (pins_all_zero),
+      .lookup_idle         (lookup_idle),
+      .lookup_poison_busy  (lookup_poison_busy),
+      .repair_valid        (repair_valid),
+      .repair_entry        (repair_entry),
+      .repair_done         (repair_done),
+      .install_valid       (install_valid),
+      .install_ready       (install_ready),
+      .install_entry       (install_entry),
+      .install_params      (install_params),
+      .install_word        (install_word),
+      .install_keys        (install_keys),
+      .state_read_valid    (state_read_valid),
+      .state_read_ready    (state_read_ready),
+      .state_read_entry    (state_read_entry),
+      .state_result_valid  (state_result_valid),
+      .state_result        (state_result),
+      .state_result_error  (state_result_error),
+      .window_write_valid  (window_write_valid),
+      .window_write_addr   (window_write_addr),
+      .window_write_data   (window_write_data),
+      .window_read_valid   (window_read_valid),
+      .window_read_addr    (window_read_addr),
+      .window_result_valid (window_result_valid),
+      .window_result       (window_result),
+      .window_result_error (window_result_error),
+      .store_error_valid   (store_error_valid),
+      .store_error_entry   (store_error_entry),
+      .key_loaded          (key_loaded),
+      .key_request_valid   (key_request_valid),
+      .key_request_ready   (key_request_ready),
+      .key_request_seal    (key_request_seal),
+      .key_request_index   (key_request_index),
+      .key_request_key_size(key_request_key_size),
+      .key_request_blob    (key_request_blob),
+      .key_result_valid    (key_result_valid),
+      .key_result_ok       (key_result_ok),
+      .key_result_blob     (key_result_blob),
+      .key_result_keys     (key_result_keys),
+      .key_zeroize         (key_zeroize),
+      .push_valid          (push_valid),
+      .push_ready          (push_ready),
+      .push_sa             (push_sa),
+      .push_data           (push_data),
+      .push_last           (push_last),
+      .push_drop           (push_drop),
+      .match_sa            (match_sa),
+      .match_pending       (match_pending),
+      .victim_empty        (victim_empty),
+      .wb_done_valid       (wb_done_valid),
+      .wb_done_sa          (wb_done_sa),
+      .wb_done_error       (wb_done_error),
+      .eng_cmd_valid       (eng_cmd_valid),
+      .eng_cmd_ready       (eng_cmd_ready),
+      .eng_cmd             (eng_cmd),
+      .eng_beat_valid      (eng_beat_valid),
+      .eng_beat_ready      (eng_beat_ready),
+      .eng_beat            (eng_beat),
+      .eng_resp_valid      (eng_resp_valid),
+      .eng_resp_error      (eng_resp_error),
+      .rd_cmd_valid        (rd_cmd_valid),
+      .rd_cmd_ready        (rd_cmd_ready),
+      .rd_cmd              (rd_cmd),
+      .rd_data_valid       (rd_data_valid),
+      .rd_data_ready       (rd_data_ready),
+      .rd_data             (rd_data),
+      .done_valid          (engine_done_valid),
+      .done_ready          (engine_done_ready),
+      .done                (engine_done),
+      .zeroize             (host_sa_zeroize),
+      .zeroize_busy        (sa_host_zeroize_busy),
+      .lookup_stop         (lookup_stop),
+      .lookup_error_valid  (lookup_error_valid),
+      .lookup_error_sa     (lookup_error_sa),
+      .error_valid         (error_valid),
+      .error_ready         (error_ready),
+      .error               (error)
+  );
+
+  arr_sa_store store (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .esp_sa_state_rd_valid(esp_sa_state_rd_valid),
+      .esp_sa_state_rd_entry(esp_sa_state_rd_entry),
+      .sa_esp_state_rd_valid(sa_esp_state_rd_valid),
+      .sa_esp_params        (sa_esp_params),
+      .sa_esp_state         (sa_esp_state),
+      .esp_sa_state_wr_valid(esp_sa_state_wr_valid),
+      .esp_sa_state_wr_entry(esp_sa_state_wr_entry),
+      .esp_sa_state_wr      (esp_sa_state_wr),
+      .esp_sa_key_rd_valid  (esp_sa_key_rd_valid),
+      .esp_sa_key_rd_entry  (esp_sa_key_rd_entry),
+      .sa_esp_key_valid     (sa_esp_key_valid),
+      .sa_esp_keys          (sa_esp_keys),
+      .install_valid        (install_valid),
+      .install_ready        (install_ready),
+      .install_entry        (install_entry),
+      .install_params       (install_params),
+      .install_word         (install_word),
+      .install_keys         (install_keys),
+      .state_read_valid     (state_read_valid),
+      .state_read_ready     (state_read_ready),
+      .state_read_entry     (state_read_entry),
+      .state_result_valid   (state_result_valid),
+      .state_result         (state_result),
+      .state_result_error   (state_result_error),
+      .window_write_valid   (window_write_valid),
+      .window_write_addr    (window_write_addr),
+      .window_write_data    (window_write_data),
+      .window_read_valid    (window_read_valid),
+      .window_read_addr     (window_read_addr),
+      .window_result_valid  (window_result_valid),
+      .window_result        (window_result),
+      .window_result_error  (window_result_error),
+      .store_error_valid    (store_error_valid),
+      .store_error_entry    (store_error_entry)
+  );
+
+  arr_sa_keys keys (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load            (host_sa_key_load && device_key_valid),
+      .device_key      (device_key),
+      .zeroize         (key_zeroize),
+      .key_loaded      (key_loaded),
+      .request_valid   (key_request_valid),
+      .request_ready   (key_request_ready),
+      .request_seal    (key_request_seal),
+      .request_index   (key_request_index),
+      .request_key_size(key_request_key_size),
+      .request_blob    (key_request_blob),
+      .result_valid    (key_result_valid),
+      .result_ok       (key_result_ok),
+      .result_blob     (key_result_blob),
+      .result_keys     (key_result_keys)
+  );
+
+  arr_sa_victim victim (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .table_base    (host_sa_table_base),
+      .push_valid    (push_valid),
+      .push_ready    (push_ready),
+      .push_sa       (push_sa),
+      .push_data     (push_data),
+      .push_last     (push_last),
+      .push_drop     (push_drop),
+      .match_sa      (match_sa),
+      .match_pending (match_pending),
+      .empty         (victim_empty),
+      .wb_done_valid (wb_done_valid),
+      .wb_done_sa    (wb_done_sa),
+      .wb_done_error (wb_done_error),
+      .eng_cmd_valid (eng_cmd_valid),
+      .eng_cmd_ready (eng_cmd_ready),
+      .eng_cmd       (eng_cmd),
+      .eng_beat_valid(eng_beat_valid),
+      .eng_beat_ready(eng_beat_ready),
+      .eng_beat      (eng_beat),
+      .eng_resp_valid(eng_resp_valid),
+      .eng_resp_error(eng_resp_error),
+      .wr_cmd_valid  (wr_cmd_valid),
+      .wr_cmd_ready  (wr_cmd_ready),
+      .wr_cmd        (wr_cmd),
+      .wr_data_valid (wr_data_valid),
+      .wr_data_ready (wr_data_ready),
+      .wr_data       (wr_data),
+      .wr_resp_valid (wr_resp_valid),
+      .wr_resp_ready (wr_resp_ready),
+      .wr_resp       (wr_resp)
+  );
+
+  assign sa_host_key_loaded = key_loaded;
+
+  // Engine completions go first; lookup failures are rare and never starve it
+  assign done_valid = engine_done_valid || lookup_done_valid;
+  assign done = engine_done_valid ? engine_done : lookup_done;
+  assign engine_done_ready = done_ready;
+  assign lookup_done_ready = done_ready && !engine_done_valid;
+
+  // Port slices
+  arr_reg_slice #(
+      .T(sa_hit_t)
+  ) hit_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_hit_valid),
+      .in_ready (lookup_hit_ready),
+      .in_data  (lookup_hit),
+      .out_valid(sa_esp_hit_valid),
+      .out_ready(esp_sa_hit_ready),
+      .out_data (sa_esp_hit)
+  );
+
+  arr_reg_slice #(
+      .T(job_done_t)
+  ) done_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (done_valid),
+      .in_ready (done_ready),
+      .in_data  (done),
+      .out_valid(sa_sched_done_valid),
+      .out_ready(sched_sa_done_ready),
+      .out_data (sa_sched_done)
+  );
+
+  arr_reg_slice #(
+      .T(dma_cmd_t)
+  ) rd_cmd_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_cmd_valid),
+      .in_ready (rd_cmd_ready),
+      .in_data  (rd_cmd),
+      .out_valid(sa_dma_rd_cmd_valid),
+      .out_ready(dma_sa_rd_cmd_ready),
+      .out_data (sa_dma_rd_cmd)
+  );
+
+  arr_reg_slice #(
+      .T(dma_rd_beat_t)
+  ) rd_data_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_sa_rd_data_valid),
+      .in_ready (sa_dma_rd_data_ready),
+      .in_data  (dma_sa_rd_data),
+      .out_valid(rd_data_valid),
+      .out_ready(rd_data_ready),
+      .out_data (rd_data)
+  );
+
+  arr_reg_slice #(
+      .T(dma_cmd_t)
+  ) wr_cmd_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_cmd_valid),
+      .in_ready (wr_cmd_ready),
+      .in_data  (wr_cmd),
+      .out_valid(sa_dma_wr_cmd_valid),
+      .out_ready(dma_sa_wr_cmd_ready),
+      .out_data (sa_dma_wr_cmd)
+  );
+
+  arr_reg_slice #(
+      .T(dma_wr_beat_t)
+  ) wr_data_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_data_valid),
+      .in_ready (wr_data_ready),
+      .in_data  (wr_data),
+      .out_valid(sa_dma_wr_data_valid),
+      .out_ready(dma_sa_wr_data_ready),
+      .out_data (sa_dma_wr_data)
+  );
+
+  arr_reg_slice #(
+      .T(dma_wr_resp_t)
+  ) wr_resp_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_sa_wr_resp_valid),
+      .in_ready (sa_dma_wr_resp_ready),
+      .in_data  (dma_sa_wr_resp),
+      .out_valid(wr_resp_valid),
+      .out_ready(wr_resp_ready),
+      .out_data (wr_resp)
+  );
+
+  // The error port has no ready, so events leave one per cycle from a flop
+  assign error_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_host_err_valid <= 1'b0;
+    end else begin
+      sa_host_err_valid <= error_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (error_valid) begin
+      sa_host_err <= error;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1065 @@
+// SA miss, fill and command engine
+//
+// The engine takes miss-table entries in allocation order and runs each to completion:
+// a fill evicts the reserved way to the victim buffer, waits for any write-back of its
+// own SA, reads and checks the table record, opens the sealed keys, marks the record
+// open and installs the entry. SA commands drain their SA's pins first and then add,
+// delete or flush it. Flush-all, zeroize and error repair run here too, so every change
+// to tags, entries and the host table has one writer.
+module arr_sa_engine
+  import arr_pkg::*;
+  import arr_sa_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic           [       ADDR_W-1:0] table_base,
+    input  logic                               miss_valid,
+    input  sa_miss_t                           miss,
+    output logic                               complete_valid,
+    output logic           [       MISS_W-1:0] complete_id,
+    output logic                               complete_replay,
+    output logic                               tag_write_valid,
+    output logic           [   SA_ENTRY_W-1:0] tag_write_entry,
+    output sa_tag_t                            tag_write_tag,
+    output logic                               poison_valid,
+    input  logic                               poison_ready,
+    output logic           [     SA_IDX_W-1:0] poison_index,
+    output logic                               poison_value,
+    output logic           [   SA_ENTRY_W-1:0] pin_query_entry,
+    input  logic                               pin_query_zero,
+    input  logic                               pins_all_zero,
+    input  logic                               lookup_idle,
+    input  logic                               lookup_poison_busy,
+    input  logic                               repair_valid,
+    input  logic           [   SA_ENTRY_W-1:0] repair_entry,
+    output logic                               repair_done,
+    output logic                               install_valid,
+    input  logic                               install_ready,
+    output logic           [   SA_ENTRY_W-1:0] install_entry,
+    output sa_params_t                         install_params,
+    output sa_state_word_t                     install_word,
+    output sa_keys_t                           install_keys,
+    output logic                               state_read_valid,
+    input  logic                               state_read_ready,
+    output logic           [   SA_ENTRY_W-1:0] state_read_entry,
+    input  logic                               state_result_valid,
+    input  sa_state_word_t                     state_result,
+    input  logic                               state_result_error,
+    output logic                               window_write_valid,
+    output logic           [WINDOW_ADDR_W-1:0] window_write_addr,
+    output logic           [   AXI_DATA_W-1:0] window_write_data,
+    output logic                               window_read_valid,
+    output logic           [WINDOW_ADDR_W-1:0] window_read_addr,
+    input  logic                               window_result_valid,
+    input  logic           [   AXI_DATA_W-1:0] window_result,
+    input  logic                               window_result_error,
+    input  logic                               store_error_valid,
+    input  logic           [   SA_ENTRY_W-1:0] store_error_entry,
+    input  logic                               key_loaded,
+    output logic                               key_request_valid,
+    input  logic                               key_request_ready,
+    output logic                               key_request_seal,
+    output logic           [     SA_IDX_W-1:0] key_request_index,
+    output key_size_e                          key_request_key_size,
+    output logic           [            383:0] key_request_blob,
+    input  logic                               key_result_valid,
+    input  logic                               key_result_ok,
+    input  logic           [            383:0] key_result_blob,
+    input  sa_keys_t                           key_result_keys,
+    output logic                               key_zeroize,
+    output logic                               push_valid,
+    input  logic                               push_ready,
+    output logic           [     SA_IDX_W-1:0] push_sa,
+    output logic           [   AXI_DATA_W-1:0] push_data,
+    output logic                               push_last,
+    output logic                               push_drop,
+    output logic           [     SA_IDX_W-1:0] match_sa,
+    input  logic                               match_pending,
+    input  logic                               victim_empty,
+    input  logic                               wb_done_valid,
+    input  logic           [     SA_IDX_W-1:0] wb_done_sa,
+    input  logic                               wb_done_error,
+    output logic                               eng_cmd_valid,
+    input  logic                               eng_cmd_ready,
+    output dma_cmd_t                           eng_cmd,
+    output logic                               eng_beat_valid,
+    input  logic                               eng_beat_ready,
+    output dma_wr_beat_t                       eng_beat,
+    input  logic                               eng_resp_valid,
+    input  logic                               eng_resp_error,
+    output logic                               rd_cmd_valid,
+    input  logic                               rd_cmd_ready,
+    output dma_cmd_t                           rd_cmd,
+    input  logic                               rd_data_valid,
+    output logic                               rd_data_ready,
+    // Only data, last and error matter; the stream carries one command at a time
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_rd_beat_t                       rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                               done_valid,
+    input  logic                               done_ready,
+    output job_done_t                          done,
+    input  logic                               zeroize,
+    output logic                               zeroize_busy,
+    output logic                               lookup_stop,
+    input  logic                               lookup_error_valid,
+    input  logic           [     SA_IDX_W-1:0] lookup_error_sa,
+    output logic                               error_valid,
+    input  logic                               error_ready,
+    output err_event_t                         error
+);
+
+  // FIFO occupancy and single-bit correction flags are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  typedef enum logic [5:0] {
+    S_INIT,
+    S_IDLE,
+    S_DISPATCH,
+    S_PINS,
+    S_DROP,
+    S_EVICT_STATE,
+    S_EVICT_STATE_WAIT,
+    S_EVICT_PUSH,
+    S_EVICT_WINDOW,
+    S_EVICT_POISON,
+    S_VICTIM_WAIT,
+    S_READ_CMD,
+    S_READ_DATA,
+    S_CHECK,
+    S_KEY_REQUEST,
+    S_KEY_WAIT,
+    S_MARK_CMD,
+    S_MARK_BEAT,
+    S_RESP_WAIT,
+    S_INSTALL,
+    S_TABLE_CMD,
+    S_TABLE_READ,
+    S_TABLE_BEAT,
+    S_DELETE_CMD,
+    S_DELETE_BEAT,
+    S_UNPOISON,
+    S_POISON,
+    S_FINISH,
+    S_FLUSH_WAIT,
+    S_SCAN,
+    S_SCAN_NEXT,
+    S_SCAN_DRAIN,
+    S_ZERO_PINS,
+    S_ZERO_KEYS,
+    S_REPAIR_READ,
+    S_REPAIR_WAIT,
+    S_REPAIR_POISON,
+    S_REPAIR_TAG
+  } step_e;
+
+  step_e step_q;
+  step_e return_q;
+  step_e resp_next_q;
+
+  // Current entry
+  sa_miss_t job_q;
+  status_e status_q;
+  logic send_done_q;
+  logic replay_q;
+  logic wb_error_q;
+
+  // Eviction context
+  logic [SA_ENTRY_W-1:0] evict_entry_q;
+  logic [SA_IDX_W-1:0] evict_sa_q;
+  logic evict_sa_known_q;
+  logic evict_keep_open_q;
+  logic evict_drop_q;
+  logic evict_only_dirty_q;
+  logic evict_error_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sa_state_word_t evict_word_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] window_issued_q;
+  logic [2:0] window_received_q;
+
+  // Record
+  logic [3:0] beat_q;
+  logic read_error_q;
+  // Reserved record bytes are copied, not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  sa_rec_control_t control_q;
+  sa_rec_lifetime_t lifetime_q;
+  sa_rec_state_t record_state_q;
+  logic [511:0] template_q;
+  sa_rec_blob_head_t blob_head_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [191:0] blob_tail_q;
+  logic [383:0] sealed_q;
+  sa_keys_t keys_q;
+
+  // Scans, zeroize and repair
+  logic [SA_ENTRY_W-1:0] scan_entry_q;
+  logic scan_zeroize_q;
+  logic zeroize_pending_q;
+  logic repair_store_q;
+  logic [SA_ENTRY_W-1:0] repair_entry_q;
+
+  // Staged record for sa_add
+  logic stage_write;
+  logic [3:0] stage_read_addr;
+  logic stage_read;
+  logic [AXI_DATA_W-1:0] stage_data;
+  logic table_beat_valid_q;
+  logic [3:0] table_read_q;
+
+  logic miss_fifo_valid;
+  logic miss_fifo_pop;
+  sa_miss_t miss_head;
+  logic store_error_pending;
+  logic [SA_ENTRY_W-1:0] store_error_head;
+  logic store_error_pop;
+
+  logic done_fifo_ready;
+  logic poison_fifo_ready;
+  logic engine_poison;
+  logic [SA_IDX_W-1:0] engine_poison_index;
+  logic engine_poison_value;
+  logic error_fifo_ready;
+  logic error_push;
+  err_event_t error_next;
+  logic engine_error_q;
+  err_event_t engine_error_event_q;
+
+  logic [ADDR_W-1:0] record_addr;
+  logic [383:0] blob_le;
+  logic [AXI_DATA_W-1:0] evict_beat0;
+  sa_params_t params_next;
+  logic record_valid;
+  logic record_malformed;
+  logic record_open;
+  logic staged_malformed;
+
+  function automatic logic [383:0] reverse48(logic [383:0] value);
+    logic [383:0] result;
+    for (int i = 0; i < 48; i++) begin
+      result[8*i+:8] = value[383-8*i-:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [319:0] reverse40(logic [319:0] value);
+    logic [319:0] result;
+    for (int i = 0; i < 40; i++) begin
+      result[8*i+:8] = value[319-8*i-:8];
+    end
+    return result;
+  endfunction
+
+  // Queues into the engine
+  arr_fifo #(
+      .T    (sa_miss_t),
+      .DEPTH(MISS_ENTRIES)
+  ) miss_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (miss_valid),
+      .in_ready (),
+      .in_data  (miss),
+      .out_valid(miss_fifo_valid),
+      .out_ready(miss_fifo_pop),
+      .out_data (miss_head),
+      .count    ()
+  );
+
+  arr_fifo #(
+      .T    (logic [SA_ENTRY_W-1:0]),
+      .DEPTH(4)
+  ) store_error_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (store_error_valid),
+      .in_ready (),
+      .in_data  (store_error_entry),
+      .out_valid(store_error_pending),
+      .out_ready(store_error_pop),
+      .out_data (store_error_head),
+      .count    ()
+  );
+
+  assign record_addr = table_base + ADDR_W'({job_q.sa_index, 9'h0});
+  assign blob_le = {blob_tail_q, blob_head_q.data_head};
+  assign match_sa = job_q.sa_index;
+  assign pin_query_entry = job_q.entry;
+
+  // Record checks
+  assign record_valid = control_q.flags[SA_FLAG_VALID];
+  assign record_malformed = (control_q.sa_index != 32'(job_q.sa_index)) ||
+                            (record_state_q.sa_index != 32'(job_q.sa_index)) ||
+                            (blob_head_q.format != BLOB_SEALED) ||
+                            (blob_head_q.length != 16'(SEALED_BLOB_BYTES)) ||
+                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
+  assign record_open = record_state_q.state_flags[SA_STATE_OPEN] ||
+                       record_state_q.state_flags[SA_STATE_POISONED];
+  assign staged_malformed = !record_valid || (blob_head_q.format != BLOB_WRAPPED) ||
+                            (blob_head_q.length != 16'(WRAPPED_BLOB_BYTES)) ||
+                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
+
+  always_comb begin
+    params_next = '{
+        inbound: control_q.flags[SA_FLAG_INBOUND],
+        tunnel: control_q.flags[SA_FLAG_TUNNEL],
+        esn: control_q.flags[SA_FLAG_ESN],
+        replay_enable: control_q.flags[SA_FLAG_REPLAY],
+        outer_ipv6: control_q.flags[SA_FLAG_OUTER_IPV6],
+        cipher: cipher_e'(control_q.cipher),
+        auth: auth_e'(control_q.auth),
+        key_size: key_size_e'(control_q.key_size[1:0]),
+        spi: control_q.spi,
+        salt: control_q.salt,
+        soft_bytes: lifetime_q.soft_bytes,
+        hard_bytes: lifetime_q.hard_bytes,
+        soft_packets: lifetime_q.soft_packets,
+        hard_packets: lifetime_q.hard_packets,
+        tunnel_template: template_q
+    };
+  end
+
+  // Record bytes 64-95 of an evicted or flushed entry
+  always_comb begin
+    sa_rec_state_t beat;
+    beat = '{
+        sa_index: 32'(evict_word_q.sa_index),
+        state_flags: {29'h0, evict_word_q.state.soft_fired, 1'b0, evict_keep_open_q},
+        packets: evict_word_q.state.packets,
+        bytes: evict_word_q.state.bytes,
+        seq: evict_word_q.state.seq
+    };
+    evict_beat0 = beat;
+  end
+
+  // Staged record beats 0-8 for the table copy
+  assign stage_write = (step_q == S_READ_DATA) && rd_data_valid && (job_q.op == SA_OP_ADD) &&
+                       (beat_q < 4'd9);
+
+  arr_sa_ecc_ram #(
+      .DATA_W(AXI_DATA_W),
+      .DEPTH (16)
+  ) stage_ram (
+      .clk         (clk),
+      .write_enable(stage_write),
+      .write_addr  (beat_q),
+      .write_data  (rd_data.data),
+      .read_enable (stage_read),
+      .read_addr   (stage_read_addr),
+      .read_data   (stage_data),
+      .single_error(),
+      .double_error()
+  );
+
+  // Port drives
+  assign miss_fifo_pop = (step_q == S_IDLE) && miss_fifo_valid && !repair_valid && !store_error_pending &&
+                         !zeroize_pending_q;
+  assign store_error_pop = (step_q == S_REPAIR_TAG) && repair_store_q;
+  assign state_read_valid = (step_q == S_EVICT_STATE) || (step_q == S_REPAIR_READ);
+  assign state_read_entry = (step_q == S_REPAIR_READ) ? repair_entry_q : evict_entry_q;
+
+  assign window_write_valid = (step_q == S_READ_DATA) && rd_data_valid && job_q.has_way &&
+                              (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
+                              (beat_q >= 4'd3) && (beat_q < 4'd7);
+  assign window_write_addr = {job_q.entry, 2'(beat_q - 4'd3)};
+  assign window_write_data = rd_data.data;
+  assign window_read_valid = (step_q == S_EVICT_WINDOW) && (window_issued_q < 3'd4);
+  assign window_read_addr = {evict_entry_q, window_issued_q[1:0]};
+
+  always_comb begin
+    push_valid = 1'b0;
+    push_data  = evict_beat0;
+    push_last  = 1'b0;
+    push_drop  = 1'b0;
+    if (step_q == S_EVICT_PUSH) begin
+      push_valid = 1'b1;
+    end else if (step_q == S_EVICT_WINDOW && window_result_valid) begin
+      push_valid = 1'b1;
+      push_data  = window_result;
+      push_last  = (window_received_q == 3'd3);
+      push_drop  = evict_error_q || window_result_error;
+    end
+  end
+  assign push_sa = evict_word_q.sa_index;
+
+  assign rd_cmd_valid = (step_q == S_READ_CMD);
+  always_comb begin
+    rd_cmd = '{
+        job: job_q.job,
+        slot: '0,
+        sg_count: '0,
+        addr: record_addr,
+        offset: '0,
+        length: LEN_W'(FILL_READ_BYTES)
+    };
+    if (job_q.op == SA_OP_ADD) begin
+      rd_cmd.addr   = job_q.record_addr;
+      rd_cmd.length = LEN_W'(STAGED_READ_BYTES);
+    end else if (job_q.op == SA_OP_DELETE) begin
+      rd_cmd.length = LEN_W'(BEAT_BYTES);
+    end
+  end
+  assign rd_data_ready = (step_q == S_READ_DATA);
+
+  assign eng_cmd_valid = (step_q == S_MARK_CMD) || (step_q == S_TABLE_CMD) || (step_q == S_DELETE_CMD);
+  always_comb begin
+    eng_cmd = '{
+        job: job_q.job,
+        slot: '0,
+        sg_count: '0,
+        addr: record_addr,
+        offset: LEN_W'(SA_STATE_OFFSET),
+        length: LEN_W'(BEAT_BYTES)
+    };
+    if (step_q == S_TABLE_CMD) begin
+      eng_cmd.offset = '0;
+      eng_cmd.length = LEN_W'(FILL_READ_BYTES);
+    end else if (step_q == S_DELETE_CMD) begin
+      eng_cmd.offset = '0;
+      eng_cmd.length = LEN_W'(2);
+    end
+  end
+
+  always_comb begin
+    sa_rec_state_t state_beat;
+    sa_rec_blob_head_t head_beat;
+    eng_beat_valid = 1'b0;
+    eng_beat = '{data: '0, bytes: BEAT_COUNT_W'(32), last: 1'b1};
+    state_beat = record_state_q;
+    state_beat.state_flags[SA_STATE_OPEN] = 1'b1;
+    head_beat = '{
+        data_head: sealed_q[191:0],
+        reserved_292: '0,
+        format: BLOB_SEALED,
+        length: 16'(SEALED_BLOB_BYTES)
+    };
+    unique case (step_q)
+      S_MARK_BEAT: begin
+        eng_beat_valid = 1'b1;
+        eng_beat.data  = state_beat;
+      end
+      S_DELETE_BEAT: begin
+        eng_beat_valid = 1'b1;
+        eng_beat.bytes = BEAT_COUNT_W'(2);
+        eng_beat.data  = AXI_DATA_W'({control_q.flags[15:1], 1'b0});
+      end
+      S_TABLE_BEAT: begin
+        eng_beat_valid = table_beat_valid_q || (table_read_q >= 4'd9);
+        eng_beat.last  = (table_read_q == 4'd10);
+        if (table_read_q == 4'd9) begin
+          eng_beat.data = head_beat;
+        end else if (table_read_q == 4'd10) begin
+          eng_beat.data  = {64'h0, sealed_q[383:192]};
+          eng_beat.bytes = BEAT_COUNT_W'(24);
+        end else if (table_read_q == 4'd2) begin
+          state_beat = stage_data;
+          state_beat.state_flags = '0;
+          state_beat.sa_index = 32'(job_q.sa_index);
+          eng_beat.data = state_beat;
+        end else begin
+          eng_beat.data = stage_data;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Staging RAM reads run one beat ahead of the write port
+  assign stage_read = (step_q == S_TABLE_READ) ||
+                      ((step_q == S_TABLE_BEAT) && eng_beat_ready && eng_beat_valid && table_read_q < 4'd8);
+  assign stage_read_addr = (step_q == S_TABLE_READ) ? 4'd0 : table_read_q + 4'd1;
+
+  assign key_request_valid = (step_q == S_KEY_REQUEST);
+  assign key_request_seal = (job_q.op == SA_OP_ADD);
+  assign key_request_index = job_q.sa_index;
+  assign key_request_key_size = key_size_e'(control_q.key_size[1:0]);
+  assign key_request_blob = (job_q.op == SA_OP_ADD) ? {reverse40(
+      blob_le[319:0]
+  ), 64'h0} : reverse48(
+      blob_le
+  );
+
+  always_comb begin
+    install_valid = 1'b0;
+    install_entry = job_q.entry;
+    install_params = params_next;
+    install_keys = keys_q;
+    install_word = '{
+        state: '{
+            seq: record_state_q.seq,
+            bytes: record_state_q.bytes,
+            packets: record_state_q.packets,
+            soft_fired: record_state_q.state_flags[SA_STATE_SOFT_FIRED]
+        },
+        sa_index: job_q.sa_index,
+        valid: 1'b1,
+        dirty: 1'b0
+    };
+    if (step_q == S_INSTALL) begin
+      install_valid = 1'b1;
+    end else if (step_q == S_INIT) begin
+      install_valid  = 1'b1;
+      install_entry  = scan_entry_q;
+      install_params = '0;
+      install_keys   = '0;
+      install_word   = '0;
+    end else if (step_q == S_DROP) begin
+      install_valid  = 1'b1;
+      install_entry  = evict_entry_q;
+      install_params = '0;
+      install_keys   = '0;
+      install_word   = '0;
+    end
+  end
+
+  always_comb begin
+    tag_write_valid = 1'b0;
+    tag_write_entry = job_q.entry;
+    tag_write_tag   = '{valid: 1'b1, sa_index: job_q.sa_index};
+    if (step_q == S_INSTALL && install_ready) begin
+      tag_write_valid = 1'b1;
+    end else if (step_q == S_DROP && install_ready) begin
+      tag_write_valid = 1'b1;
+      tag_write_entry = evict_entry_q;
+      tag_write_tag   = '0;
+    end else if (step_q == S_INIT && install_ready) begin
+      tag_write_valid = 1'b1;
+      tag_write_entry = scan_entry_q;
+      tag_write_tag   = '0;
+    end else if (step_q == S_REPAIR_TAG) begin
+      tag_write_valid = !repair_store_q;
+      tag_write_entry = repair_entry_q;
+      tag_write_tag   = '0;
+    end
+  end
+
+  // Poison updates: write-back failures first, the engine's own when the port is free
+  assign engine_poison = (step_q == S_POISON) || (step_q == S_UNPOISON) || (step_q == S_EVICT_POISON) ||
+                         (step_q == S_REPAIR_POISON);
+  always_comb begin
+    engine_poison_index = job_q.sa_index;
+    engine_poison_value = (step_q != S_UNPOISON);
+    if (step_q == S_EVICT_POISON) begin
+      engine_poison_index = evict_sa_q;
+    end else if (step_q == S_REPAIR_POISON) begin
+      engine_poison_index = evict_word_q.sa_index;
+    end
+  end
+
+  arr_fifo #(
+      .T    (logic [SA_IDX_W:0]),
+      .DEPTH(VICTIM_ENTRIES + 2)
+  ) poison_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid((wb_done_valid && wb_done_error) || engine_poison),
+      .in_ready(poison_fifo_ready),
+      .in_data  ((wb_done_valid && wb_done_error) ? {wb_done_sa, 1'b1}
+                                                  : {engine_poison_index, engine_poison_value}),
+      .out_valid(poison_valid),
+      .out_ready(poison_ready),
+      .out_data({poison_index, poison_value}),
+      .count()
+  );
+
+  logic engine_poison_taken;
+  assign engine_poison_taken = engine_poison && poison_fifo_ready && !(wb_done_valid && wb_done_error);
+
+  // Error events: lookup and write-back reports win a shared cycle; the engine retries
+  always_comb begin
+    error_push = 1'b0;
+    error_next = engine_error_event_q;
+    if (lookup_error_valid) begin
+      error_push = 1'b1;
+      error_next = '{
+          unit: UNIT_SA,
+          code: ST_UNCORRECTABLE,
+          ring: '0,
+          job: '0,
+          addr: table_base + ADDR_W'({lookup_error_sa, 9'h0})
+      };
+    end else if (wb_done_valid && wb_done_error) begin
+      error_push = 1'b1;
+      error_next = '{
+          unit: UNIT_SA,
+          code: ST_BUS_ERROR,
+          ring: '0,
+          job: '0,
+          addr: table_base + ADDR_W'({wb_done_sa, 9'h0}) + ADDR_W'(SA_STATE_OFFSET)
+      };
+    end else if (engine_error_q) begin
+      error_push = 1'b1;
+    end
+  end
+
+  arr_fifo #(
+      .T    (err_event_t),
+      .DEPTH(4)
+  ) error_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (error_push),
+      .in_ready (error_fifo_ready),
+      .in_data  (error_next),
+      .out_valid(error_valid),
+      .out_ready(error_ready),
+      .out_data (error),
+      .count    ()
+  );
+
+  arr_fifo #(
+      .T    (job_done_t),
+      .DEPTH(2)
+  ) done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ((step_q == S_FINISH) && send_done_q),
+      .in_ready (done_fifo_ready),
+      .in_data  ('{job: job_q.job, status: status_q, soft_lifetime: 1'b0, out_len: '0, info: '0}),
+      .out_valid(done_valid),
+      .out_ready(done_ready),
+      .out_data (done),
+      .count    ()
+  );
+
+  assign key_zeroize  = (step_q == S_ZERO_KEYS);
+  assign zeroize_busy = zeroize_pending_q;
+  assign lookup_stop  = zeroize_pending_q || (step_q == S_INIT);
+  assign repair_done  = (step_q == S_REPAIR_TAG) && !repair_store_q;
+
+  // Sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= S_INIT;
+      scan_entry_q <= '0;
+      return_q <= S_IDLE;
+      resp_next_q <= S_IDLE;
+      complete_valid <= 1'b0;
+      complete_replay <= 1'b0;
+      complete_id <= '0;
+      zeroize_pending_q <= 1'b0;
+      engine_error_q <= 1'b0;
+      send_done_q <= 1'b0;
+      scan_zeroize_q <= 1'b0;
+      wb_error_q <= 1'b0;
+    end else begin
+      complete_valid <= 1'b0;
+      if (zeroize) begin
+        zeroize_pending_q <= 1'b1;
+      end
+      if (engine_error_q && !lookup_error_valid && !(wb_done_valid && wb_done_error) &&
+          error_fifo_ready) begin
+        engine_error_q <= 1'b0;
+      end
+      if (wb_done_valid && wb_done_error && wb_done_sa == job_q.sa_index) begin
+        wb_error_q <= 1'b1;
+      end
+
+      unique case (step_q)
+        // Tags and entries come up with random contents, so every entry is cleared first
+        S_INIT: begin
+          if (install_ready) begin
+            scan_entry_q <= scan_entry_q + 1'b1;
+            if (scan_entry_q == '1) begin
+              step_q <= S_IDLE;
+            end
+          end
+        end
+
+        S_IDLE: begin
+          if (repair_valid) begin
+            repair_store_q <= 1'b0;
+            repair_entry_q <= repair_entry;
+            step_q <= S_REPAIR_READ;
+          end else if (store_error_pending) begin
+            repair_store_q <= 1'b1;
+            repair_entry_q <= store_error_head;
+            step_q <= S_REPAIR_READ;
+          end else if (zeroize_pending_q) begin
+            if (lookup_idle && !miss_fifo_valid) begin
+              step_q <= S_ZERO_PINS;
+            end
+          end else if (miss_fifo_valid) begin
+            job_q  <= miss_head;
+            step_q <= S_DISPATCH;
+          end
+        end
+
+        S_DISPATCH: begin
+          status_q <= ST_SUCCESS;
+          send_done_q <= 1'b1;
+          replay_q <= 1'b0;
+          wb_error_q <= 1'b0;
+          read_error_q <= 1'b0;
+          beat_q <= '0;
+          evict_entry_q <= job_q.entry;
+          evict_sa_q <= job_q.victim_sa;
+          evict_sa_known_q <= 1'b1;
+          evict_keep_open_q <= 1'b0;
+          evict_drop_q <= 1'b1;
+          evict_only_dirty_q <= 1'b0;
+          unique case (job_q.op)
+            SA_OP_ESP_OUT, SA_OP_ESP_IN: begin
+              if (job_q.victim_valid) begin
+                return_q <= S_VICTIM_WAIT;
+                step_q   <= S_EVICT_STATE;
+              end else begin
+                step_q <= S_VICTIM_WAIT;
+              end
+            end
+            SA_OP_FLUSH_ALL: begin
+              scan_zeroize_q <= 1'b0;
+              scan_entry_q <= '0;
+              step_q <= S_SCAN;
+            end
+            default: begin
+              if (job_q.has_way) begin
+                step_q <= S_PINS;
+              end else if (job_q.op == SA_OP_FLUSH) begin
+                step_q <= S_FINISH;
+              end else begin
+                step_q <= S_VICTIM_WAIT;
+              end
+            end
+          endcase
+        end
+
+        S_PINS: begin
+          if (pin_query_zero) begin
+            if (job_q.op == SA_OP_FLUSH) begin
+              evict_keep_open_q <= 1'b1;
+              evict_drop_q <= 1'b0;
+              evict_only_dirty_q <= 1'b1;
+              evict_sa_q <= job_q.sa_index;
+              return_q <= S_FLUSH_WAIT;
+              step_q <= S_EVICT_STATE;
+            end else begin
+              return_q <= S_VICTIM_WAIT;
+              step_q   <= S_DROP;
+            end
+          end
+        end
+
+        S_DROP: begin
+          if (install_ready) begin
+            step_q <= return_q;
+          end
+        end
+
+        // Eviction of one entry into the victim buffer
+        S_EVICT_STATE: begin
+          if (state_read_ready) begin
+            step_q <= S_EVICT_STATE_WAIT;
+          end
+        end
+        S_EVICT_STATE_WAIT: begin
+          if (state_result_valid) begin
+            evict_word_q <= state_result;
+            evict_error_q <= state_result_error;
+            window_issued_q <= '0;
+            window_received_q <= '0;
+            if (!evict_sa_known_q) begin
+              evict_sa_q <= state_result.sa_index;
+            end
+            if (state_result_error) begin
+              step_q <= (evict_sa_known_q) ? S_EVICT_POISON : (evict_drop_q ? S_DROP : return_q);
+              engine_error_q <= 1'b1;
+              engine_error_event_q <= '{
+                  unit: UNIT_SA,
+                  code: ST_UNCORRECTABLE,
+                  ring: '0,
+                  job: '0,
+                  addr: ADDR_W'(evict_entry_q)
+              };
+            end else if (!state_result.valid || (evict_only_dirty_q && !state_result.dirty)) begin
+              step_q <= evict_drop_q ? S_DROP : return_q;
+            end else begin
+              step_q <= S_EVICT_PUSH;
+            end
+          end
+        end
+        S_EVICT_PUSH: begin
+          if (push_ready) begin
+            step_q <= S_EVICT_WINDOW;
+          end
+        end
+        S_EVICT_WINDOW: begin
+          if (window_read_valid) begin
+            window_issued_q <= window_issued_q + 3'd1;
+          end
+          if (window_result_valid) begin
+            window_received_q <= window_received_q + 3'd1;
+            if (window_result_error) begin
+              evict_error_q <= 1'b1;
+            end
+            if (window_received_q == 3'd3) begin
+              if (evict_error_q || window_result_error) begin
+                evict_sa_q <= evict_word_q.sa_index;
+                step_q <= S_EVICT_POISON;
+                engine_error_q <= 1'b1;
+                engine_error_event_q <= '{
+                    unit: UNIT_SA,
+                    code: ST_UNCORRECTABLE,
+                    ring: '0,
+                    job: '0,
+                    addr: ADDR_W'(evict_entry_q)
+                };
+              end else begin
+                step_q <= evict_drop_q ? S_DROP : return_q;
+              end
+            end
+          end
+        end
+        S_EVICT_POISON: begin
+          if (engine_poison_taken) begin
+            step_q <= evict_drop_q ? S_DROP : return_q;
+          end
+        end
+
+        // A write-back of the same SA must land before its record is read or replaced
+        S_VICTIM_WAIT: begin
+          if (!match_pending && !wb_done_valid) begin
+            if (wb_error_q) begin
+              status_q <= ST_UNCORRECTABLE;
+              step_q   <= S_FINISH;
+            end else begin
+              step_q <= S_READ_CMD;
+            end
+          end
+        end
+
+        S_READ_CMD: begin
+          if (rd_cmd_ready) begin
+            beat_q <= '0;
+            step_q <= S_READ_DATA;
+          end
+        end
+        S_READ_DATA: begin
+          if (rd_data_valid) begin
+            beat_q <= beat_q + 4'd1;
+            if (rd_data.error) begin
+              read_error_q <= 1'b1;
+            end
+            unique case (beat_q)
+              4'd0: control_q <= rd_data.data;
+              4'd1: lifetime_q <= rd_data.data;
+              4'd2: record_state_q <= rd_data.data;
+              4'd7: template_q[255:0] <= rd_data.data;
+              4'd8: template_q[511:256] <= rd_data.data;
+              4'd9: blob_head_q <= rd_data.data;
+              4'd10: blob_tail_q <= rd_data.data[191:0];
+              default: ;
+            endcase
+            if (rd_data.last) begin
+              step_q <= S_CHECK;
+            end
+          end
+        end
+
+        S_CHECK: begin
+          step_q <= S_FINISH;
+          if (read_error_q) begin
+            status_q <= ST_BUS_ERROR;
+          end else if (job_q.op == SA_OP_DELETE) begin
+            step_q <= S_DELETE_CMD;
+          end else if (job_q.op == SA_OP_ADD) begin
+            if (staged_malformed) begin
+              status_q <= ST_MALFORMED;
+            end else if (!key_loaded) begin
+              status_q <= ST_KEY_UNWRAP_FAIL;
+            end else begin
+              step_q <= S_KEY_REQUEST;
+            end
+          end else if (!record_valid || record_malformed) begin
+            status_q <= ST_MALFORMED;
+          end else if (record_open) begin
+            status_q <= ST_UNCORRECTABLE;
+            step_q   <= S_POISON;
+          end else if (!key_loaded) begin
+            status_q <= ST_KEY_UNWRAP_FAIL;
+          end else begin
+            step_q <= S_KEY_REQUEST;
+          end
+        end
+
+        S_KEY_REQUEST: begin
+          if (key_request_ready) begin
+            step_q <= S_KEY_WAIT;
+          end
+        end
+        S_KEY_WAIT: begin
+          if (key_result_valid) begin
+            keys_q   <= key_result_keys;
+            sealed_q <= reverse48(key_result_blob);
+            if (!key_result_ok) begin
+              status_q <= ST_KEY_UNWRAP_FAIL;
+              step_q   <= S_FINISH;
+            end else if (job_q.op == SA_OP_ADD) begin
+              step_q <= S_TABLE_CMD;
+            end else begin
+              step_q <= S_MARK_CMD;
+            end
+          end
+        end
+
+        // Open mark before the entry can be used
+        S_MARK_CMD: begin
+          if (eng_cmd_ready) begin
+            step_q <= S_MARK_BEAT;
+          end
+        end
+        S_MARK_BEAT: begin
+          if (eng_beat_ready) begin
+            resp_next_q <= S_INSTALL;
+            step_q <= S_RESP_WAIT;
+          end
+        end
+        S_RESP_WAIT: begin
+          if (eng_resp_valid) begin
+            if (eng_resp_error) begin
+              status_q <= ST_BUS_ERROR;
+              step_q   <= S_FINISH;
+            end else begin
+              step_q <= resp_next_q;
+            end
+          end
+        end
+        S_INSTALL: begin
+          if (install_ready) begin
+            send_done_q <= 1'b0;
+            replay_q <= 1'b1;
+            step_q <= S_FINISH;
+          end
+        end
+
+        // sa_add: copy the staged record with the sealed blob into the table
+        S_TABLE_CMD: begin
+          if (eng_cmd_ready) begin
+            step_q <= S_TABLE_READ;
+          end
+        end
+        S_TABLE_READ: begin
+          table_read_q <= '0;
+          table_beat_valid_q <= 1'b1;
+          step_q <= S_TABLE_BEAT;
+        end
+        S_TABLE_BEAT: begin
+          if (eng_beat_valid && eng_beat_ready) begin
+            table_read_q <= table_read_q + 4'd1;
+            if (eng_beat.last) begin
+              table_beat_valid_q <= 1'b0;
+              resp_next_q <= S_UNPOISON;
+              step_q <= S_RESP_WAIT;
+            end
+          end
+        end
+        S_UNPOISON: begin
+          if (engine_poison_taken) begin
+            step_q <= S_FINISH;
+          end
+        end
+
+        S_DELETE_CMD: begin
+          if (eng_cmd_ready) begin
+            step_q <= S_DELETE_BEAT;
+          end
+        end
+        S_DELETE_BEAT: begin
+          if (eng_beat_ready) begin
+            resp_next_q <= S_FINISH;
+            step_q <= S_RESP_WAIT;
+          end
+        end
+
+        S_POISON: begin
+          if (engine_poison_taken) begin
+            step_q <= S_FINISH;
+          end
+        end
+
+        S_FLUSH_WAIT: begin
+          if (!match_pending && !wb_done_valid) begin
+            status_q <= wb_error_q ? ST_BUS_ERROR : ST_SUCCESS;
+            step_q   <= S_FINISH;
+          end
+        end
+
+        // Poison updates land before the parked jobs replay
+        S_FINISH: begin
+          if ((!send_done_q || done_fifo_ready) && !poison_valid && !lookup_poison_busy) begin
+            complete_valid <= 1'b1;
+            complete_id <= job_q.id;
+            complete_replay <= replay_q;
+            step_q <= S_IDLE;
+          end
+        end
+
+        // Flush-all and zeroize walk every entry
+        S_SCAN: begin
+          evict_entry_q <= scan_entry_q;
+          evict_sa_known_q <= 1'b0;
+          evict_keep_open_q <= !scan_zeroize_q;
+          evict_drop_q <= scan_zeroize_q;
+          evict_only_dirty_q <= !scan_zeroize_q;
+          return_q <= S_SCAN_NEXT;
+          step_q <= S_EVICT_STATE;
+        end
+        S_SCAN_NEXT: begin
+          scan_entry_q <= scan_entry_q + 1'b1;
+          step_q <= (scan_entry_q == '1) ? S_SCAN_DRAIN : S_SCAN;
+        end
+        S_SCAN_DRAIN: begin
+          if (victim_empty && !wb_done_valid) begin
+            step_q <= scan_zeroize_q ? S_ZERO_KEYS : S_FINISH;
+          end
+        end
+
+        S_ZERO_PINS: begin
+          if (pins_all_zero) begin
+            scan_zeroize_q <= 1'b1;
+            scan_entry_q <= '0;
+            step_q <= S_SCAN;
+          end
+        end
+        S_ZERO_KEYS: begin
+          zeroize_pending_q <= 1'b0;
+          scan_zeroize_q <= 1'b0;
+          step_q <= S_IDLE;
+        end
+
+        // Uncorrectable tag or entry: name the SA from its state word and poison it
+        S_REPAIR_READ: begin
+          if (state_read_ready) begin
+            step_q <= S_REPAIR_WAIT;
+          end
+        end
+        S_REPAIR_WAIT: begin
+          if (state_result_valid) begin
+            evict_word_q <= state_result;
+            engine_error_q <= 1'b1;
+            engine_error_event_q <= '{
+                unit: UNIT_SA,
+                code: ST_UNCORRECTABLE,
+                ring: '0,
+                job: '0,
+                addr: ADDR_W'(repair_entry_q)
+            };
+            step_q <= (!state_result_error && state_result.valid) ? S_REPAIR_POISON : S_REPAIR_TAG;
+          end
+        end
+        S_REPAIR_POISON: begin
+          if (engine_poison_taken) begin
+            step_q <= S_REPAIR_TAG;
+          end
+        end
+        S_REPAIR_TAG: begin
+          step_q <= S_IDLE;
+        end
+
+        default: step_q <= S_IDLE;
+      endcase
+    end
+  end
+
+endmodule

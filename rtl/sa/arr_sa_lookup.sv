@@ -1,0 +1,720 @@
+// SA lookup pipeline, pin counts, miss table and parked jobs
+//
+// Requests read the four tags of their hashed set and a poison bitmap word in one cycle
+// and are decided in the next. A hit pins its entry and goes to the ESP, a miss takes a
+// miss entry and reserves an unpinned victim way at once, and a request whose SA already
+// has a miss or command in flight is parked on that entry. When the engine completes an
+// entry its parked requests are replayed through the pipeline ahead of new requests, so
+// each SA keeps request order while other SAs pass.
+module arr_sa_lookup
+  import arr_pkg::*;
+  import arr_sa_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       req_valid,
+    output logic                       req_ready,
+    input  sa_req_t                    req,
+    input  logic                       stop,
+    output logic                       hit_valid,
+    input  logic                       hit_ready,
+    output sa_hit_t                    hit,
+    output logic                       done_valid,
+    input  logic                       done_ready,
+    output job_done_t                  done,
+    input  logic                       unpin_valid,
+    input  logic      [SA_ENTRY_W-1:0] unpin_entry,
+    output logic                       miss_valid,
+    output sa_miss_t                   miss,
+    input  logic                       complete_valid,
+    input  logic      [    MISS_W-1:0] complete_id,
+    input  logic                       complete_replay,
+    input  logic                       tag_write_valid,
+    input  logic      [SA_ENTRY_W-1:0] tag_write_entry,
+    input  sa_tag_t                    tag_write_tag,
+    input  logic                       poison_valid,
+    output logic                       poison_ready,
+    input  logic      [  SA_IDX_W-1:0] poison_index,
+    input  logic                       poison_value,
+    input  logic      [SA_ENTRY_W-1:0] pin_query_entry,
+    output logic                       pin_query_zero,
+    output logic                       pins_all_zero,
+    output logic                       idle,
+    output logic                       poison_busy,
+    output logic                       repair_valid,
+    output logic      [SA_ENTRY_W-1:0] repair_entry,
+    input  logic                       repair_done,
+    output logic                       error_valid,
+    output logic      [  SA_IDX_W-1:0] error_sa
+);
+
+  // FIFO occupancy and single-bit correction flags are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned TAG_W = $bits(sa_tag_t);
+  localparam int unsigned TAG_CODE_W = arr_secded_pkg::code_bits(TAG_W);
+  localparam int unsigned PIN_W = JOB_W + 1;
+
+  typedef struct packed {
+    logic [SA_IDX_W-1:0] index;
+    logic                value;
+  } poison_update_t;
+
+  // Miss table
+  logic [MISS_ENTRIES-1:0] entry_active_q;
+  logic [MISS_ENTRIES-1:0] entry_filling_q;
+  logic [MISS_ENTRIES-1:0] entry_youngest_q;
+  logic [MISS_ENTRIES-1:0] entry_self_q;
+  logic [MISS_ENTRIES-1:0] entry_has_way_q;
+  sa_req_t [MISS_ENTRIES-1:0] entry_req_q;
+  logic [MISS_ENTRIES-1:0][SA_ENTRY_W-1:0] entry_way_q;
+
+  // Stage B
+  logic b_valid_q;
+  logic b_fresh_q;
+  sa_lookup_req_t b_q;
+  logic b_complete;
+
+  // Stage A
+  sa_lookup_req_t a_req;
+  logic a_valid;
+  logic a_take;
+  logic replay_valid;
+  logic [MISS_W-1:0] replay_id;
+  logic replay_candidate;
+  logic replay_end;
+  logic b_yield;
+  logic b_stay;
+  logic hold_valid_q;
+  sa_req_t hold_q;
+
+  // Tags and poison bitmap
+  logic read_set_valid;
+  logic [SA_SET_W-1:0] read_set;
+  logic [SA_WAYS-1:0][TAG_CODE_W-1:0] tag_write_code;
+  logic [SA_WAYS-1:0][TAG_CODE_W-1:0] tag_read_code;
+  sa_tag_t [SA_WAYS-1:0] tag_decoded;
+  logic [SA_WAYS-1:0] tag_double;
+  sa_tag_t [SA_WAYS-1:0] tag_view;
+  logic [SA_WAYS-1:0] tag_error;
+  logic tag_write_prev_q;
+  logic [SA_ENTRY_W-1:0] tag_write_prev_entry_q;
+  sa_tag_t tag_write_prev_tag_q;
+
+  logic poison_steal_q;
+  logic poison_write_pending;
+  logic poison_written_q;
+  logic init_q;
+  logic [9:0] init_word_q;
+  logic poison_ram_write;
+  logic [9:0] poison_ram_addr;
+  logic poison_write_q;
+  logic [9:0] poison_word_addr;
+  logic [POISON_WORD_W-1:0] poison_read_word;
+  logic poison_double;
+  logic [POISON_WORD_W-1:0] poison_view;
+  logic [POISON_WORD_W-1:0] poison_write_word;
+  logic [9:0] poison_write_addr_q;
+  logic [POISON_WORD_W-1:0] poison_write_word_q;
+  logic poison_update_valid;
+  poison_update_t poison_update;
+  logic poison_update_pop;
+
+  // Decision
+  logic [SA_SET_W-1:0] b_set;
+  logic [MISS_ENTRIES-1:0] lock_match;
+  logic locked;
+  logic [MISS_W-1:0] lock_id;
+  logic [SA_WAYS-1:0] way_reserved_other;
+  logic [SA_WAYS-1:0] way_filling;
+  logic [SA_WAYS-1:0] way_match;
+  logic [SA_WAYS-1:0] way_hit;
+  logic [SA_WAYS-1:0] way_candidate;
+  logic hit_any;
+  logic [WAY_W-1:0] hit_way;
+  logic victim_found;
+  logic [WAY_W-1:0] victim_way;
+  logic [WAY_W-1:0] victim_pointer_q;
+  logic free_found;
+  logic [MISS_W-1:0] free_id;
+  logic poisoned;
+  logic is_command;
+  logic is_flush_all;
+
+  logic do_park;
+  logic do_done;
+  logic do_hit;
+  logic do_allocate;
+  logic allocate_has_way;
+  logic [WAY_W-1:0] allocate_way;
+  logic [MISS_ENTRIES-1:0] park_push;
+  logic [MISS_ENTRIES-1:0] park_pop;
+  logic [MISS_ENTRIES-1:0] park_in_ready;
+  logic [MISS_ENTRIES-1:0] park_out_valid;
+  sa_req_t [MISS_ENTRIES-1:0] park_out;
+  logic hit_fifo_ready;
+  logic done_fifo_ready;
+  sa_hit_t hit_next;
+  job_done_t done_next;
+  logic repair_valid_q;
+  logic [SA_ENTRY_W-1:0] repair_entry_q;
+
+  // Pins
+  logic [PIN_W-1:0] pins_q[SA_ENTRIES];
+  logic [PIN_W-1:0] total_pins_q;
+  logic unpin_valid_q;
+  logic [SA_ENTRY_W-1:0] unpin_entry_q;
+  logic [SA_ENTRY_W-1:0] hit_entry;
+
+
+  // Stage A: replays of a completed entry go ahead of new requests
+  assign replay_candidate = replay_valid && (entry_self_q[replay_id] || park_out_valid[replay_id]);
+
+  always_comb begin
+    a_req   = '{is_replay: 1'b0, replay_id: '0, req: req};
+    a_valid = req_valid && !stop;
+    if (hold_valid_q) begin
+      a_valid   = 1'b1;
+      a_req.req = hold_q;
+    end
+    if (replay_candidate) begin
+      a_valid = 1'b1;
+      a_req.is_replay = 1'b1;
+      a_req.replay_id = replay_id;
+      a_req.req = entry_self_q[replay_id] ? entry_req_q[replay_id] : park_out[replay_id];
+    end
+  end
+
+  // A new request stalled in stage B steps aside into the hold register while replays
+  // run, because the victim ways it waits for are held by the entries being replayed.
+  // Its SA has no miss in flight, so no replay can be of the same SA.
+  assign b_yield = b_valid_q && !b_complete && !b_q.is_replay && replay_candidate && !hold_valid_q;
+  assign a_take = a_valid && (!b_valid_q || b_complete || b_yield) && !poison_steal_q && !init_q;
+  assign b_stay = b_valid_q && !b_complete && !(b_yield && a_take);
+  assign req_ready = a_take && !replay_candidate && !hold_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (b_yield && a_take) begin
+      hold_valid_q <= 1'b1;
+    end else if (a_take && !replay_candidate) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_yield && a_take) begin
+      hold_q <= b_q.req;
+    end
+  end
+
+  always_comb begin
+    park_pop = '0;
+    if (a_take && replay_candidate && !entry_self_q[replay_id]) begin
+      park_pop[replay_id] = 1'b1;
+    end
+  end
+
+  // RAM reads: a stalled request reads again, so its view is never older than a cycle
+  assign read_set_valid = b_stay || a_take;
+  assign read_set = b_stay ? set_of(b_q.req.sa_index) : set_of(a_req.req.sa_index);
+
+  for (genvar way = 0; way < SA_WAYS; way++) begin : g_tag
+    arr_secded_enc #(
+        .DATA_W(TAG_W)
+    ) encoder (
+        .data(tag_write_tag),
+        .code(tag_write_code[way])
+    );
+
+    arr_ram_1r1w #(
+        .WIDTH(TAG_CODE_W),
+        .DEPTH(SA_SETS)
+    ) tag_ram (
+        .clk         (clk),
+        .write_enable(tag_write_valid && (tag_write_entry[WAY_W-1:0] == WAY_W'(way))),
+        .write_addr  (tag_write_entry[SA_ENTRY_W-1:WAY_W]),
+        .write_data  (tag_write_code[way]),
+        .read_enable (read_set_valid),
+        .read_addr   (read_set),
+        .read_data   (tag_read_code[way])
+    );
+
+    arr_secded_dec #(
+        .DATA_W(TAG_W)
+    ) decoder (
+        .code        (tag_read_code[way]),
+        .data        (tag_decoded[way]),
+        .single_error(),
+        .double_error(tag_double[way])
+    );
+  end
+
+  // Poison bitmap, 64 SAs per word
+  assign poison_word_addr = poison_steal_q ? poison_update.index[15:6] :
+                            b_stay ? b_q.req.sa_index[15:6] : a_req.req.sa_index[15:6];
+
+  arr_sa_ecc_ram #(
+      .DATA_W(POISON_WORD_W),
+      .DEPTH (POISON_WORDS)
+  ) poison_ram (
+      .clk         (clk),
+      .write_enable(poison_ram_write),
+      .write_addr  (poison_ram_addr),
+      .write_data  (init_q ? '0 : poison_write_word_q),
+      .read_enable (read_set_valid || poison_steal_q),
+      .read_addr   (poison_word_addr),
+      .read_data   (poison_read_word),
+      .single_error(),
+      .double_error(poison_double)
+  );
+
+  arr_fifo #(
+      .T    (poison_update_t),
+      .DEPTH(4)
+  ) poison_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (poison_valid),
+      .in_ready (poison_ready),
+      .in_data  ('{index: poison_index, value: poison_value}),
+      .out_valid(poison_update_valid),
+      .out_ready(poison_update_pop),
+      .out_data (poison_update),
+      .count    ()
+  );
+
+  // Read in one cycle, merge and write in the next
+  assign poison_update_pop = poison_write_pending;
+
+  // The bitmap comes up with random contents and is cleared word by word after reset
+
+  assign poison_ram_write  = poison_write_q || init_q;
+  assign poison_ram_addr   = init_q ? init_word_q : poison_write_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b1;
+      init_word_q <= '0;
+    end else if (init_q) begin
+      init_word_q <= init_word_q + 1'b1;
+      if (init_word_q == '1) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_steal_q <= 1'b0;
+      poison_write_pending <= 1'b0;
+      poison_write_q <= 1'b0;
+      poison_written_q <= 1'b0;
+    end else begin
+      poison_steal_q <= poison_update_valid && !poison_steal_q && !poison_write_pending && !init_q;
+      poison_write_pending <= poison_steal_q;
+      poison_write_q <= poison_write_pending;
+      poison_written_q <= poison_write_q;
+    end
+  end
+
+  always_comb begin
+    poison_write_word = poison_read_word;
+    if (poison_write_q && poison_write_addr_q == poison_update.index[15:6]) begin
+      poison_write_word = poison_write_word_q;
+    end
+    poison_write_word[poison_update.index[5:0]] = poison_update.value;
+  end
+
+  always_ff @(posedge clk) begin
+    if (poison_write_pending) begin
+      poison_write_addr_q <= poison_update.index[15:6];
+      poison_write_word_q <= poison_write_word;
+    end
+  end
+
+  // Stage B views with last cycle's writes folded in
+  assign b_set = set_of(b_q.req.sa_index);
+
+  always_comb begin
+    for (int way = 0; way < SA_WAYS; way++) begin
+      tag_view[way]  = tag_decoded[way];
+      tag_error[way] = tag_double[way];
+      if (tag_write_prev_q && tag_write_prev_entry_q == {b_set, WAY_W'(way)}) begin
+        tag_view[way]  = tag_write_prev_tag_q;
+        tag_error[way] = 1'b0;
+      end
+    end
+    poison_view = poison_read_word;
+    if (poison_written_q && poison_write_addr_q == b_q.req.sa_index[15:6]) begin
+      poison_view = poison_write_word_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write_prev_q <= 1'b0;
+    end else begin
+      tag_write_prev_q <= tag_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_write_valid) begin
+      tag_write_prev_entry_q <= tag_write_entry;
+      tag_write_prev_tag_q   <= tag_write_tag;
+    end
+  end
+
+  // Locks: the youngest active entry of the SA, skipping the entry being replayed
+  always_comb begin
+    locked  = 1'b0;
+    lock_id = '0;
+    for (int m = 0; m < MISS_ENTRIES; m++) begin
+      lock_match[m] = entry_active_q[m] && entry_youngest_q[m] &&
+                      (entry_req_q[m].op != SA_OP_FLUSH_ALL) &&
+                      (entry_req_q[m].sa_index == b_q.req.sa_index) &&
+                      !(b_q.is_replay && b_q.replay_id == MISS_W'(m));
+      if (lock_match[m]) begin
+        locked  = 1'b1;
+        lock_id = MISS_W'(m);
+      end
+    end
+  end
+
+  // Way status
+  always_comb begin
+    for (int way = 0; way < SA_WAYS; way++) begin
+      way_filling[way] = 1'b0;
+      way_reserved_other[way] = 1'b0;
+      for (int m = 0; m < MISS_ENTRIES; m++) begin
+        if (entry_active_q[m] && entry_has_way_q[m] && entry_way_q[m] == {b_set, WAY_W'(way)}) begin
+          way_filling[way] = way_filling[way] || entry_filling_q[m];
+          if (!(b_q.is_replay && b_q.replay_id == MISS_W'(m))) begin
+            way_reserved_other[way] = 1'b1;
+          end
+        end
+      end
+      way_match[way] = !tag_error[way] && tag_view[way].valid &&
+                       (tag_view[way].sa_index == b_q.req.sa_index);
+      way_hit[way] = way_match[way] && !way_filling[way];
+      way_candidate[way] = !way_reserved_other[way] && !tag_error[way] &&
+                           (pins_q[{b_set, WAY_W'(way)}] == '0);
+    end
+  end
+
+  always_comb begin
+    hit_any = 1'b0;
+    hit_way = '0;
+    for (int way = SA_WAYS - 1; way >= 0; way--) begin
+      if (way_hit[way]) begin
+        hit_any = 1'b1;
+        hit_way = WAY_W'(way);
+      end
+    end
+  end
+
+  // Victim: an empty way first, else the next candidate from a rotating start
+  always_comb begin
+    logic [WAY_W-1:0] way_index;
+    victim_found = 1'b0;
+    victim_way   = '0;
+    for (int step = SA_WAYS - 1; step >= 0; step--) begin
+      way_index = victim_pointer_q + WAY_W'(step);
+      if (way_candidate[way_index]) begin
+        victim_found = 1'b1;
+        victim_way   = way_index;
+      end
+    end
+    for (int way = SA_WAYS - 1; way >= 0; way--) begin
+      if (way_candidate[way] && !tag_view[way].valid) begin
+        victim_way = WAY_W'(way);
+      end
+    end
+  end
+
+  always_comb begin
+    free_found = 1'b0;
+    free_id = '0;
+    for (int m = MISS_ENTRIES - 1; m >= 0; m--) begin
+      if (!entry_active_q[m]) begin
+        free_found = 1'b1;
+        free_id = MISS_W'(m);
+      end
+    end
+  end
+
+  assign is_flush_all = (b_q.req.op == SA_OP_FLUSH_ALL);
+  assign is_command = (b_q.req.op == SA_OP_ADD) || (b_q.req.op == SA_OP_DELETE) ||
+                      (b_q.req.op == SA_OP_FLUSH);
+  assign poisoned = poison_view[b_q.req.sa_index[5:0]] || poison_double;
+
+  // Decision
+  always_comb begin
+    do_park = 1'b0;
+    do_done = 1'b0;
+    do_hit = 1'b0;
+    do_allocate = 1'b0;
+    allocate_has_way = 1'b0;
+    allocate_way = victim_way;
+    if (b_valid_q && b_fresh_q && (tag_error == '0)) begin
+      if (is_flush_all) begin
+        do_allocate = free_found;
+      end else if (locked) begin
+        do_park = park_in_ready[lock_id];
+      end else if (is_command) begin
+        do_allocate = free_found;
+        allocate_has_way = hit_any;
+        allocate_way = hit_way;
+      end else if (poisoned) begin
+        do_done = done_fifo_ready;
+      end else if (hit_any) begin
+        do_hit = hit_fifo_ready;
+      end else begin
+        do_allocate = free_found && victim_found;
+        allocate_has_way = 1'b1;
+      end
+    end
+  end
+
+  assign b_complete = do_park || do_done || do_hit || do_allocate;
+
+  always_comb begin
+    park_push = '0;
+    if (do_park) begin
+      park_push[lock_id] = 1'b1;
+    end
+  end
+
+  assign hit_entry = {b_set, hit_way};
+  assign hit_next = '{
+          job: b_q.req.job,
+          inbound: (b_q.req.op == SA_OP_ESP_IN),
+          sa_index: b_q.req.sa_index,
+          entry: hit_entry
+      };
+  assign done_next = '{
+          job: b_q.req.job,
+          status: ST_UNCORRECTABLE,
+          soft_lifetime: 1'b0,
+          out_len: '0,
+          info: '0
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_fresh_q <= 1'b0;
+    end else begin
+      if (a_take) begin
+        b_valid_q <= 1'b1;
+      end else if (b_complete) begin
+        b_valid_q <= 1'b0;
+      end
+      b_fresh_q <= !poison_steal_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_take) begin
+      b_q <= a_req;
+    end
+  end
+
+  // Parked requests, one queue per miss entry
+  for (genvar m = 0; m < MISS_ENTRIES; m++) begin : g_park
+    arr_fifo #(
+        .T    (sa_req_t),
+        .DEPTH(PARK_DEPTH)
+    ) park_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (park_push[m]),
+        .in_ready (park_in_ready[m]),
+        .in_data  (b_q.req),
+        .out_valid(park_out_valid[m]),
+        .out_ready(park_pop[m]),
+        .out_data (park_out[m]),
+        .count    ()
+    );
+  end
+
+  // Completed entries wait here for their replay turn
+  arr_fifo #(
+      .T    (logic [MISS_W-1:0]),
+      .DEPTH(MISS_ENTRIES)
+  ) replay_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (complete_valid),
+      .in_ready (),
+      .in_data  (complete_id),
+      .out_valid(replay_valid),
+      .out_ready(replay_end),
+      .out_data (replay_id),
+      .count    ()
+  );
+
+  assign replay_end = replay_valid && !entry_self_q[replay_id] && !park_out_valid[replay_id] &&
+                      !park_push[replay_id];
+
+  // Miss table updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_active_q <= '0;
+      entry_filling_q <= '0;
+      entry_youngest_q <= '0;
+      entry_self_q <= '0;
+      entry_has_way_q <= '0;
+      victim_pointer_q <= '0;
+      miss_valid <= 1'b0;
+    end else begin
+      miss_valid <= do_allocate;
+      if (replay_end) begin
+        entry_active_q[replay_id]   <= 1'b0;
+        entry_youngest_q[replay_id] <= 1'b0;
+      end
+      if (a_take && replay_candidate && entry_self_q[replay_id]) begin
+        entry_self_q[replay_id] <= 1'b0;
+      end
+      if (complete_valid) begin
+        entry_filling_q[complete_id] <= 1'b0;
+        entry_self_q[complete_id] <= complete_replay;
+      end
+      if (do_allocate) begin
+        for (int m = 0; m < MISS_ENTRIES; m++) begin
+          if (entry_req_q[m].sa_index == b_q.req.sa_index && !is_flush_all) begin
+            entry_youngest_q[m] <= 1'b0;
+          end
+        end
+        entry_active_q[free_id]   <= 1'b1;
+        entry_filling_q[free_id]  <= 1'b1;
+        entry_youngest_q[free_id] <= !is_flush_all;
+        entry_has_way_q[free_id]  <= allocate_has_way;
+        if (allocate_has_way && !is_command) begin
+          victim_pointer_q <= victim_pointer_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_allocate) begin
+      entry_req_q[free_id] <= b_q.req;
+      entry_way_q[free_id] <= {b_set, allocate_way};
+      miss <= '{
+          id: free_id,
+          op: b_q.req.op,
+          job: b_q.req.job,
+          sa_index: b_q.req.sa_index,
+          record_addr: b_q.req.record_addr,
+          has_way: allocate_has_way,
+          entry: {b_set, allocate_way},
+          victim_valid: !is_command && tag_view[allocate_way].valid,
+          victim_sa: tag_view[allocate_way].sa_index
+      };
+    end
+  end
+
+  // Pin counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpin_valid_q <= 1'b0;
+      total_pins_q  <= '0;
+      for (int e = 0; e < SA_ENTRIES; e++) begin
+        pins_q[e] <= '0;
+      end
+    end else begin
+      unpin_valid_q <= unpin_valid;
+      if (do_hit != unpin_valid_q) begin
+        total_pins_q <= do_hit ? total_pins_q + 1'b1 : total_pins_q - 1'b1;
+      end
+      for (int e = 0; e < SA_ENTRIES; e++) begin
+        if (do_hit && hit_entry == SA_ENTRY_W'(e) &&
+            !(unpin_valid_q && unpin_entry_q == SA_ENTRY_W'(e))) begin
+          pins_q[e] <= pins_q[e] + 1'b1;
+        end else if (!(do_hit && hit_entry == SA_ENTRY_W'(e)) && unpin_valid_q &&
+                     unpin_entry_q == SA_ENTRY_W'(e)) begin
+          pins_q[e] <= pins_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unpin_valid) begin
+      unpin_entry_q <= unpin_entry;
+    end
+  end
+
+  assign pin_query_zero = (pins_q[pin_query_entry] == '0);
+  assign pins_all_zero  = (total_pins_q == '0);
+
+  // Outputs
+  arr_fifo #(
+      .T    (sa_hit_t),
+      .DEPTH(2)
+  ) hit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (do_hit),
+      .in_ready (hit_fifo_ready),
+      .in_data  (hit_next),
+      .out_valid(hit_valid),
+      .out_ready(hit_ready),
+      .out_data (hit),
+      .count    ()
+  );
+
+  arr_fifo #(
+      .T    (job_done_t),
+      .DEPTH(2)
+  ) done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (do_done),
+      .in_ready (done_fifo_ready),
+      .in_data  (done_next),
+      .out_valid(done_valid),
+      .out_ready(done_ready),
+      .out_data (done),
+      .count    ()
+  );
+
+  // A tag that cannot be decoded holds the pipeline until the engine has named and
+  // poisoned its SA from the state word and cleared the way
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_valid_q <= 1'b0;
+      error_valid <= 1'b0;
+    end else begin
+      error_valid <= do_done && poison_double;
+      if (repair_done) begin
+        repair_valid_q <= 1'b0;
+      end else if (!repair_valid_q && b_valid_q && b_fresh_q && (tag_error != '0)) begin
+        repair_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!repair_valid_q && b_valid_q && b_fresh_q && (tag_error != '0)) begin
+      for (int way = SA_WAYS - 1; way >= 0; way--) begin
+        if (tag_error[way]) begin
+          repair_entry_q <= {b_set, WAY_W'(way)};
+        end
+      end
+    end
+    if (do_done) begin
+      error_sa <= b_q.req.sa_index;
+    end
+  end
+
+  assign poison_busy = poison_update_valid || poison_steal_q || poison_write_pending || poison_write_q;
+  assign repair_valid = repair_valid_q;
+  assign repair_entry = repair_entry_q;
+  assign idle = !b_valid_q && !init_q && (entry_active_q == '0) && !replay_valid && !poison_update_valid &&
+                !poison_steal_q && !poison_write_pending && !poison_write_q;
+
+endmodule

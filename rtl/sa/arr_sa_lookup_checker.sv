@@ -1,0 +1,58 @@
+// Lookup invariants: one action per decision, pins never go negative, locks stay unique
+module arr_sa_lookup_checker
+  import arr_pkg::*;
+  import arr_sa_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    do_park,
+    input logic                    do_done,
+    input logic                    do_hit,
+    input logic                    do_allocate,
+    input logic                    free_found,
+    input logic                    unpin_valid,
+    input logic                    unpin_pinned,
+    input logic                    hit_reserved_filling,
+    input logic [MISS_ENTRIES-1:0] lock_match,
+    input logic                    replay_end,
+    input logic                    replay_park_empty
+);
+
+  assert_one_action :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {do_park, do_done, do_hit, do_allocate}
+  ));
+
+  assert_allocate_free :
+  assert property (@(posedge clk) disable iff (!rst_n) do_allocate |-> free_found);
+
+  assert_unpin_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) unpin_valid |-> unpin_pinned);
+
+  // A way reserved by a filling miss never takes a new pin
+  assert_no_hit_on_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) do_hit |-> !hit_reserved_filling);
+
+  assert_one_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lock_match));
+
+  assert_replay_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_end |-> replay_park_empty);
+
+endmodule
+
+bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .do_park             (do_park),
+    .do_done             (do_done),
+    .do_hit              (do_hit),
+    .do_allocate         (do_allocate),
+    .free_found          (free_found),
+    .unpin_valid         (unpin_valid_q),
+    .unpin_pinned        (pins_q[unpin_entry_q] != '0),
+    .hit_reserved_filling(way_filling[hit_way]),
+    .lock_match          (lock_match),
+    .replay_end          (replay_end),
+    .replay_park_empty   (!park_out_valid[replay_id])
+);

@@ -1,0 +1,68 @@
+// SA cache internal types
+package arr_sa_pkg;
+  import arr_pkg::*;
+
+  localparam int unsigned MISS_ENTRIES = 8;
+  localparam int unsigned MISS_W = 3;
+  localparam int unsigned PARK_DEPTH = 8;
+  localparam int unsigned VICTIM_ENTRIES = 8;
+  localparam int unsigned VICTIM_W = 3;
+  localparam int unsigned WAY_W = 2;
+  localparam int unsigned WINDOW_BEATS = 4;
+  localparam int unsigned WRITEBACK_BEATS = 5;
+  localparam int unsigned WINDOW_ADDR_W = SA_ENTRY_W + 2;
+  localparam int unsigned POISON_WORDS = 1024;
+  localparam int unsigned POISON_WORD_W = 64;
+
+  // Bytes read by a fill (up to the end of the sealed blob) and by sa_add
+  localparam int unsigned FILL_READ_BYTES = 344;
+  localparam int unsigned STAGED_READ_BYTES = 336;
+
+  // Key unwrap integrity value for 32 bytes of key material (RFC 5649)
+  localparam logic [63:0] KWP_CHECK = 64'ha659_59a6_0000_0020;
+
+  typedef struct packed {
+    logic                valid;
+    logic [SA_IDX_W-1:0] sa_index;
+  } sa_tag_t;
+
+  typedef struct packed {
+    sa_state_t           state;
+    logic [SA_IDX_W-1:0] sa_index;
+    logic                valid;
+    logic                dirty;
+  } sa_state_word_t;
+
+  typedef struct packed {
+    logic [MISS_W-1:0]     id;
+    sa_op_e                op;
+    logic [JOB_W-1:0]      job;
+    logic [SA_IDX_W-1:0]   sa_index;
+    logic [ADDR_W-1:0]     record_addr;
+    logic                  has_way;
+    logic [SA_ENTRY_W-1:0] entry;
+    logic                  victim_valid;
+    logic [SA_IDX_W-1:0]   victim_sa;
+  } sa_miss_t;
+
+  typedef struct packed {
+    logic              is_replay;
+    logic [MISS_W-1:0] replay_id;
+    sa_req_t           req;
+  } sa_lookup_req_t;
+
+  // Hashed set: fold the index so runs and power-of-two strides spread over the sets
+  function automatic logic [SA_SET_W-1:0] set_of(logic [SA_IDX_W-1:0] sa_index);
+    return sa_index[7:0] ^ sa_index[15:8];
+  endfunction
+
+  // Byte order change between DMA beats (byte 0 low) and AES blocks (byte 0 high)
+  function automatic logic [127:0] swap16(logic [127:0] value);
+    logic [127:0] result;
+    for (int i = 0; i < 16; i++) begin
+      result[8*i+:8] = value[127-8*i-:8];
+    end
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,280 @@
+// SA entry storage: parameters, state, keys and replay windows behind the ESP ports
+//
+// Every ESP port runs the same three-stage pipe (input register, RAM read, SECDED decode
+// into the output register), so reads never stall and a state read issued after a
+// state write sees the new value. The engine uses the state read port in cycles the ESP
+// leaves free and the write ports when the ESP is not writing.
+module arr_sa_store
+  import arr_pkg::*;
+  import arr_sa_pkg::*;
+(
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               esp_sa_state_rd_valid,
+    input  logic           [   SA_ENTRY_W-1:0]                 esp_sa_state_rd_entry,
+    output logic                                               sa_esp_state_rd_valid,
+    output sa_params_t                                         sa_esp_params,
+    output sa_state_t                                          sa_esp_state,
+    input  logic                                               esp_sa_state_wr_valid,
+    input  logic           [   SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
+    input  sa_state_t                                          esp_sa_state_wr,
+    input  logic           [    NUM_LANES-1:0]                 esp_sa_key_rd_valid,
+    input  logic           [    NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
+    output logic           [    NUM_LANES-1:0]                 sa_esp_key_valid,
+    output sa_keys_t       [    NUM_LANES-1:0]                 sa_esp_keys,
+    input  logic                                               install_valid,
+    output logic                                               install_ready,
+    input  logic           [   SA_ENTRY_W-1:0]                 install_entry,
+    input  sa_params_t                                         install_params,
+    input  sa_state_word_t                                     install_word,
+    input  sa_keys_t                                           install_keys,
+    input  logic                                               state_read_valid,
+    output logic                                               state_read_ready,
+    input  logic           [   SA_ENTRY_W-1:0]                 state_read_entry,
+    output logic                                               state_result_valid,
+    output sa_state_word_t                                     state_result,
+    output logic                                               state_result_error,
+    input  logic                                               window_write_valid,
+    input  logic           [WINDOW_ADDR_W-1:0]                 window_write_addr,
+    input  logic           [   AXI_DATA_W-1:0]                 window_write_data,
+    input  logic                                               window_read_valid,
+    input  logic           [WINDOW_ADDR_W-1:0]                 window_read_addr,
+    output logic                                               window_result_valid,
+    output logic           [   AXI_DATA_W-1:0]                 window_result,
+    output logic                                               window_result_error,
+    output logic                                               store_error_valid,
+    output logic           [   SA_ENTRY_W-1:0]                 store_error_entry
+);
+
+  localparam int unsigned WORD_W = $bits(sa_state_word_t);
+  localparam int unsigned PARAMS_W = $bits(sa_params_t);
+  localparam int unsigned KEYS_W = $bits(sa_keys_t);
+
+  // Input stage
+  logic rd_valid_s1;
+  logic [SA_ENTRY_W-1:0] rd_entry_s1;
+  logic wr_valid_s1;
+  logic [SA_ENTRY_W-1:0] wr_entry_s1;
+  sa_state_t wr_state_s1;
+  logic [NUM_LANES-1:0] key_valid_s1;
+  logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s1;
+
+  // RAM stage
+  logic rd_valid_s2;
+  logic [SA_ENTRY_W-1:0] rd_entry_s2;
+  logic engine_read_s2;
+  logic [NUM_LANES-1:0] key_valid_s2;
+  logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s2;
+  logic window_read_s2;
+
+  logic state_read_enable;
+  logic [SA_ENTRY_W-1:0] state_read_addr;
+  logic state_write_enable;
+  logic [SA_ENTRY_W-1:0] state_write_addr;
+  sa_state_word_t state_write_data;
+  sa_state_word_t state_read_word;
+  logic state_double;
+  sa_params_t params_read;
+  logic params_double;
+  logic [SA_IDX_W-1:0] index_read;
+  logic index_double;
+  logic [NUM_LANES-1:0][KEYS_W-1:0] keys_read;
+  logic [NUM_LANES-1:0] keys_double;
+  logic window_double;
+
+  // Single-bit errors are corrected on the way out; counting them is left to the scrubber
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic state_single;
+  logic params_single;
+  logic index_single;
+  logic [NUM_LANES-1:0] keys_single;
+  logic window_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AXI_DATA_W-1:0] window_read;
+
+  assign state_read_ready = !rd_valid_s1;
+  assign install_ready = !wr_valid_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s1 <= 1'b0;
+      wr_valid_s1 <= 1'b0;
+      key_valid_s1 <= '0;
+      rd_valid_s2 <= 1'b0;
+      engine_read_s2 <= 1'b0;
+      key_valid_s2 <= '0;
+      window_read_s2 <= 1'b0;
+    end else begin
+      rd_valid_s1 <= esp_sa_state_rd_valid;
+      wr_valid_s1 <= esp_sa_state_wr_valid;
+      key_valid_s1 <= esp_sa_key_rd_valid;
+      rd_valid_s2 <= rd_valid_s1;
+      engine_read_s2 <= state_read_valid && state_read_ready;
+      key_valid_s2 <= key_valid_s1;
+      window_read_s2 <= window_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (esp_sa_state_rd_valid) begin
+      rd_entry_s1 <= esp_sa_state_rd_entry;
+    end
+    if (esp_sa_state_wr_valid) begin
+      wr_entry_s1 <= esp_sa_state_wr_entry;
+      wr_state_s1 <= esp_sa_state_wr;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (esp_sa_key_rd_valid[lane]) begin
+        key_entry_s1[lane] <= esp_sa_key_rd_entry[lane];
+      end
+      if (key_valid_s1[lane]) begin
+        key_entry_s2[lane] <= key_entry_s1[lane];
+      end
+    end
+    if (rd_valid_s1) begin
+      rd_entry_s2 <= rd_entry_s1;
+    end
+  end
+
+  // State RAM ports: the ESP first, the engine in free cycles
+  assign state_read_enable = rd_valid_s1 || state_read_valid;
+  assign state_read_addr = rd_valid_s1 ? rd_entry_s1 : state_read_entry;
+  assign state_write_enable = wr_valid_s1 || install_valid;
+  assign state_write_addr = wr_valid_s1 ? wr_entry_s1 : install_entry;
+
+  always_comb begin
+    state_write_data = install_word;
+    if (wr_valid_s1) begin
+      state_write_data = '{state: wr_state_s1, sa_index: index_read, valid: 1'b1, dirty: 1'b1};
+    end
+  end
+
+  arr_sa_ecc_ram #(
+      .DATA_W(WORD_W),
+      .DEPTH (SA_ENTRIES)
+  ) state_ram (
+      .clk         (clk),
+      .write_enable(state_write_enable),
+      .write_addr  (state_write_addr),
+      .write_data  (state_write_data),
+      .read_enable (state_read_enable),
+      .read_addr   (state_read_addr),
+      .read_data   (state_read_word),
+      .single_error(state_single),
+      .double_error(state_double)
+  );
+
+  // The SA index copy is read as the ESP write arrives, so the write can keep it
+  arr_sa_ecc_ram #(
+      .DATA_W(SA_IDX_W),
+      .DEPTH (SA_ENTRIES)
+  ) index_ram (
+      .clk         (clk),
+      .write_enable(install_valid && install_ready),
+      .write_addr  (install_entry),
+      .write_data  (install_word.sa_index),
+      .read_enable (esp_sa_state_wr_valid),
+      .read_addr   (esp_sa_state_wr_entry),
+      .read_data   (index_read),
+      .single_error(index_single),
+      .double_error(index_double)
+  );
+
+  arr_sa_ecc_ram #(
+      .DATA_W(PARAMS_W),
+      .DEPTH (SA_ENTRIES)
+  ) params_ram (
+      .clk         (clk),
+      .write_enable(install_valid && install_ready),
+      .write_addr  (install_entry),
+      .write_data  (install_params),
+      .read_enable (rd_valid_s1),
+      .read_addr   (rd_entry_s1),
+      .read_data   (params_read),
+      .single_error(params_single),
+      .double_error(params_double)
+  );
+
+  // One key copy per lane, so both lanes read in the same cycle
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_keys
+    arr_sa_ecc_ram #(
+        .DATA_W(KEYS_W),
+        .DEPTH (SA_ENTRIES)
+    ) keys_ram (
+        .clk         (clk),
+        .write_enable(install_valid && install_ready),
+        .write_addr  (install_entry),
+        .write_data  (install_keys),
+        .read_enable (key_valid_s1[lane]),
+        .read_addr   (key_entry_s1[lane]),
+        .read_data   (keys_read[lane]),
+        .single_error(keys_single[lane]),
+        .double_error(keys_double[lane])
+    );
+  end
+
+  arr_sa_ecc_ram #(
+      .DATA_W(AXI_DATA_W),
+      .DEPTH (SA_ENTRIES * WINDOW_BEATS)
+  ) window_ram (
+      .clk         (clk),
+      .write_enable(window_write_valid),
+      .write_addr  (window_write_addr),
+      .write_data  (window_write_data),
+      .read_enable (window_read_valid),
+      .read_addr   (window_read_addr),
+      .read_data   (window_read),
+      .single_error(window_single),
+      .double_error(window_double)
+  );
+
+  // Output stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_esp_state_rd_valid <= 1'b0;
+      sa_esp_key_valid <= '0;
+      state_result_valid <= 1'b0;
+      window_result_valid <= 1'b0;
+      store_error_valid <= 1'b0;
+    end else begin
+      sa_esp_state_rd_valid <= rd_valid_s2;
+      sa_esp_key_valid <= key_valid_s2;
+      state_result_valid <= engine_read_s2;
+      window_result_valid <= window_read_s2;
+      store_error_valid <= (rd_valid_s2 && (state_double || params_double)) ||
+                           (key_valid_s2[0] && keys_double[0]) ||
+                           (key_valid_s2[1] && keys_double[1]) ||
+                           (wr_valid_s1 && index_double);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid_s2) begin
+      sa_esp_params <= params_read;
+      sa_esp_state  <= state_read_word.state;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (key_valid_s2[lane]) begin
+        sa_esp_keys[lane] <= keys_read[lane];
+      end
+    end
+    if (engine_read_s2) begin
+      state_result <= state_read_word;
+      state_result_error <= state_double;
+    end
+    if (window_read_s2) begin
+      window_result <= window_read;
+      window_result_error <= window_double;
+    end
+    if (rd_valid_s2 && (state_double || params_double)) begin
+      store_error_entry <= rd_entry_s2;
+    end else if (key_valid_s2[0] && keys_double[0]) begin
+      store_error_entry <= key_entry_s2[0];
+    end else if (key_valid_s2[1] && keys_double[1]) begin
+      store_error_entry <= key_entry_s2[1];
+    end else begin
+      store_error_entry <= wr_entry_s1;
+    end
+  end
+
+endmodule

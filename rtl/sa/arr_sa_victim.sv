@@ -1,0 +1,296 @@
+// Victim buffer, state write-back and the SA stream's write port
+//
+// Evicted and flushed state (record bytes 64-223) is pushed here as five beats and held
+// until the DMA acknowledges its write-back, so a later miss on the SA can wait for it
+// instead of reading a stale record. The engine's own writes share the write port, and
+// responses are routed back in command order. A write-back that fails poisons its SA.
+module arr_sa_victim
+  import arr_pkg::*;
+  import arr_sa_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic         [    ADDR_W-1:0] table_base,
+    input  logic                          push_valid,
+    output logic                          push_ready,
+    input  logic         [  SA_IDX_W-1:0] push_sa,
+    input  logic         [AXI_DATA_W-1:0] push_data,
+    input  logic                          push_last,
+    input  logic                          push_drop,
+    input  logic         [  SA_IDX_W-1:0] match_sa,
+    output logic                          match_pending,
+    output logic                          empty,
+    output logic                          wb_done_valid,
+    output logic         [  SA_IDX_W-1:0] wb_done_sa,
+    output logic                          wb_done_error,
+    input  logic                          eng_cmd_valid,
+    output logic                          eng_cmd_ready,
+    input  dma_cmd_t                      eng_cmd,
+    input  logic                          eng_beat_valid,
+    output logic                          eng_beat_ready,
+    input  dma_wr_beat_t                  eng_beat,
+    output logic                          eng_resp_valid,
+    output logic                          eng_resp_error,
+    output logic                          wr_cmd_valid,
+    input  logic                          wr_cmd_ready,
+    output dma_cmd_t                      wr_cmd,
+    output logic                          wr_data_valid,
+    input  logic                          wr_data_ready,
+    output dma_wr_beat_t                  wr_data,
+    input  logic                          wr_resp_valid,
+    output logic                          wr_resp_ready,
+    // Responses are matched by order, so job and slot are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_wr_resp_t                  wr_resp
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // FIFO occupancy and single-bit correction flags are not needed here
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int unsigned SLOT_BEATS_W = 3;
+
+  typedef struct packed {
+    logic                engine;
+    logic [VICTIM_W-1:0] slot;
+  } owner_t;
+
+  typedef enum logic [1:0] {
+    WRITE_IDLE,
+    WRITE_ENGINE,
+    WRITE_VICTIM
+  } write_e;
+
+  logic [VICTIM_ENTRIES-1:0] slot_used_q;
+  logic [VICTIM_ENTRIES-1:0] slot_error_q;
+  logic [VICTIM_ENTRIES-1:0][SA_IDX_W-1:0] slot_sa_q;
+  logic push_open_q;
+  logic [VICTIM_W-1:0] push_slot_q;
+  logic [SLOT_BEATS_W-1:0] push_beat_q;
+  logic free_found;
+  logic [VICTIM_W-1:0] free_slot;
+  logic [VICTIM_W-1:0] push_slot;
+
+  write_e write_q;
+  logic [VICTIM_W-1:0] write_slot_q;
+  logic [SLOT_BEATS_W-1:0] read_beat_q;
+  logic read_pending_q;
+  logic beat_valid_q;
+  logic beat_last_q;
+  logic [AXI_DATA_W-1:0] ram_read_data;
+  logic ram_double;
+  logic ram_read;
+
+  logic queue_valid;
+  logic [VICTIM_W-1:0] queue_slot;
+  logic queue_pop;
+  logic owner_push_ready;
+  logic owner_valid;
+  owner_t owner;
+  owner_t owner_next;
+  logic owner_push;
+
+  // Slot allocation on the first beat of a push
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int slot = VICTIM_ENTRIES - 1; slot >= 0; slot--) begin
+      if (!slot_used_q[slot]) begin
+        free_found = 1'b1;
+        free_slot  = VICTIM_W'(slot);
+      end
+    end
+  end
+
+  assign push_ready = push_open_q || free_found;
+  assign push_slot  = push_open_q ? push_slot_q : free_slot;
+
+  always_comb begin
+    match_pending = 1'b0;
+    for (int slot = 0; slot < VICTIM_ENTRIES; slot++) begin
+      if (slot_used_q[slot] && slot_sa_q[slot] == match_sa) begin
+        match_pending = 1'b1;
+      end
+    end
+  end
+
+  assign empty = (slot_used_q == '0);
+
+  arr_sa_ecc_ram #(
+      .DATA_W(AXI_DATA_W),
+      .DEPTH (VICTIM_ENTRIES * 8)
+  ) buffer_ram (
+      .clk         (clk),
+      .write_enable(push_valid && push_ready),
+      .write_addr  ({push_slot, push_beat_q}),
+      .write_data  (push_data),
+      .read_enable (ram_read),
+      .read_addr   ({write_slot_q, read_beat_q}),
+      .read_data   (ram_read_data),
+      .single_error(),
+      .double_error(ram_double)
+  );
+
+  arr_fifo #(
+      .T    (logic [VICTIM_W-1:0]),
+      .DEPTH(VICTIM_ENTRIES)
+  ) writeback_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid && push_ready && push_last && !push_drop),
+      .in_ready (),
+      .in_data  (push_slot),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_slot),
+      .count    ()
+  );
+
+  // Write port: one command and its beats at a time
+  assign eng_cmd_ready = (write_q == WRITE_IDLE) && wr_cmd_ready && owner_push_ready;
+  assign queue_pop = (write_q == WRITE_IDLE) && !eng_cmd_valid && queue_valid && wr_cmd_ready &&
+                     owner_push_ready;
+  assign owner_push = (eng_cmd_valid && eng_cmd_ready) || queue_pop;
+  assign owner_next = '{engine: eng_cmd_valid, slot: queue_slot};
+
+  always_comb begin
+    wr_cmd_valid = 1'b0;
+    wr_cmd = eng_cmd;
+    if (write_q == WRITE_IDLE && owner_push_ready) begin
+      if (eng_cmd_valid) begin
+        wr_cmd_valid = 1'b1;
+      end else if (queue_valid) begin
+        wr_cmd_valid = 1'b1;
+        wr_cmd = '{
+            job: '0,
+            slot: '0,
+            sg_count: '0,
+            addr: table_base + ADDR_W'({slot_sa_q[queue_slot], 9'h0}),
+            offset: LEN_W'(SA_STATE_OFFSET),
+            length: LEN_W'(SA_STATE_BYTES)
+        };
+      end
+    end
+  end
+
+  assign ram_read = (write_q == WRITE_VICTIM) && !read_pending_q && (!beat_valid_q || wr_data_ready) &&
+                    (read_beat_q != 3'(WRITEBACK_BEATS));
+  assign eng_beat_ready = (write_q == WRITE_ENGINE) && wr_data_ready;
+
+  always_comb begin
+    if (write_q == WRITE_ENGINE) begin
+      wr_data_valid = eng_beat_valid;
+      wr_data = eng_beat;
+    end else begin
+      wr_data_valid = beat_valid_q;
+      wr_data = '{data: ram_read_data, bytes: BEAT_COUNT_W'(32), last: beat_last_q};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= WRITE_IDLE;
+      read_pending_q <= 1'b0;
+      beat_valid_q <= 1'b0;
+      beat_last_q <= 1'b0;
+      read_beat_q <= '0;
+      write_slot_q <= '0;
+    end else begin
+      unique case (write_q)
+        WRITE_IDLE: begin
+          if (eng_cmd_valid && eng_cmd_ready) begin
+            write_q <= WRITE_ENGINE;
+          end else if (queue_pop) begin
+            write_q <= WRITE_VICTIM;
+            write_slot_q <= queue_slot;
+            read_beat_q <= '0;
+          end
+        end
+        WRITE_ENGINE: begin
+          if (eng_beat_valid && wr_data_ready && eng_beat.last) begin
+            write_q <= WRITE_IDLE;
+          end
+        end
+        default: begin
+          // The RAM output holds until the next read, so a beat waits there for ready
+          read_pending_q <= ram_read;
+          if (ram_read) begin
+            read_beat_q <= read_beat_q + 1'b1;
+          end
+          if (read_pending_q) begin
+            beat_valid_q <= 1'b1;
+            beat_last_q  <= (read_beat_q == 3'(WRITEBACK_BEATS));
+          end else if (wr_data_ready) begin
+            beat_valid_q <= 1'b0;
+            if (beat_valid_q && beat_last_q) begin
+              write_q <= WRITE_IDLE;
+              beat_last_q <= 1'b0;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Responses come back in command order
+  arr_fifo #(
+      .T    (owner_t),
+      .DEPTH(16)
+  ) owner_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (owner_push),
+      .in_ready (owner_push_ready),
+      .in_data  (owner_next),
+      .out_valid(owner_valid),
+      .out_ready(wr_resp_valid && wr_resp_ready),
+      .out_data (owner),
+      .count    ()
+  );
+
+  assign wr_resp_ready = owner_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_used_q <= '0;
+      slot_error_q <= '0;
+      push_open_q <= 1'b0;
+      push_beat_q <= '0;
+      eng_resp_valid <= 1'b0;
+      wb_done_valid <= 1'b0;
+    end else begin
+      eng_resp_valid <= wr_resp_valid && wr_resp_ready && owner.engine;
+      wb_done_valid  <= wr_resp_valid && wr_resp_ready && !owner.engine;
+      if (push_valid && push_ready) begin
+        push_open_q <= !push_last;
+        push_beat_q <= push_last ? '0 : push_beat_q + 1'b1;
+        if (!push_open_q) begin
+          slot_used_q[free_slot]  <= 1'b1;
+          slot_error_q[free_slot] <= 1'b0;
+        end
+        if (push_last && push_drop) begin
+          slot_used_q[push_slot] <= 1'b0;
+        end
+      end
+      if (read_pending_q && ram_double) begin
+        slot_error_q[write_slot_q] <= 1'b1;
+      end
+      if (wr_resp_valid && wr_resp_ready && !owner.engine) begin
+        slot_used_q[owner.slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && push_ready && !push_open_q) begin
+      slot_sa_q[free_slot] <= push_sa;
+      push_slot_q <= free_slot;
+    end
+    if (wr_resp_valid && wr_resp_ready) begin
+      eng_resp_error <= wr_resp.error;
+      wb_done_sa <= slot_sa_q[owner.slot];
+      wb_done_error <= wr_resp.error || slot_error_q[owner.slot];
+    end
+  end
+
+endmodule

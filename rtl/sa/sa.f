@@ -1,0 +1,11 @@
+rtl/sa/arr_sa_pkg.sv
+rtl/sa/arr_sa_ecc_ram.sv
+rtl/sa/arr_sa_gf_mul.sv
+rtl/sa/arr_sa_keys.sv
+rtl/sa/arr_sa_store.sv
+rtl/sa/arr_sa_lookup.sv
+rtl/sa/arr_sa_victim.sv
+rtl/sa/arr_sa_engine.sv
+rtl/sa/arr_sa.sv
+rtl/sa/arr_sa_checker.sv
+rtl/sa/arr_sa_lookup_checker.sv
