@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint test elab model synth perf clean
+.PHONY: lint test elab model synth perf mutants clean
 
 lint:
 	$(VERILATOR_LINT) -f $(TOP_F)
@@ -13,8 +13,10 @@ lint:
 	slang --top arr_top -f $(TOP_F)
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
 
+# Each test file builds its own model, so files run in parallel and the tests of one file in order
+JOBS ?= 4
 test:
-	$(PYTHON) -m pytest -q dv
+	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -35,6 +37,11 @@ synth:
 
 perf:
 	ARR_PERF=1 $(PYTHON) -m pytest -q -s dv/tb -k perf
+
+# Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
+MUTANT_JOBS ?= 8
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
