@@ -32,7 +32,9 @@ Port                              Direction  Function
 ``device_key_valid``                         command, never readable
 ================================  =========  ===========================================
 
-``s_axil_awprot`` and ``s_axil_arprot`` are accepted and ignored. The memory port drives
+``device_key[255:248]`` carries the first byte of the AES-256 device key, in the
+FIPS-197 order used for every AES key inside the block. ``s_axil_awprot`` and
+``s_axil_arprot`` are accepted and ignored. The memory port drives
 ``AWSIZE``/``ARSIZE`` to 5 (32 bytes), ``AWBURST``/``ARBURST`` to INCR, ``AWCACHE`` and
 ``ARCACHE`` to 0011 and ``AWPROT``/``ARPROT`` to 000.
 
@@ -414,8 +416,11 @@ packet count or byte count (``src_len``) would pass a nonzero hard limit. Inboun
 count ``src_len`` (the whole ESP packet with its outer header) and one packet when they
 succeed, and are checked against the hard limits again at that point. It fails with
 sequence exhausted if the next number would pass the limit. A job that reaches or passes
-a nonzero soft limit sets flag bit 1 in its record, and the first such job raises the SA
-interrupt. Failed jobs take no number and count nothing.
+a nonzero soft limit sets flag bit 1 in its record, and the first such job after the
+SA's ``sa_add`` raises the SA interrupt. Jobs failing at dispatch take no number and count
+nothing. Each outbound job first reads its packet's leading bytes, and a bus error there
+also fails the job before dispatch. A job that fails later (a bus error on its payload
+read or its output write) has used its number, which is never given out again.
 
 Inbound (``esp_in``) takes an ESP packet with its outer IP header. The block checks the
 SPI against the SA (a mismatch is malformed descriptor), decrypts and checks the ICV in
