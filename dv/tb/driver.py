@@ -103,7 +103,9 @@ class Env:
         await ClockCycles(self.dut.clk, 4)
 
     async def hold_inputs_in_reset(self):
-        """Assert rst_n before the first clock edge; the random initial state may have it high."""
+        """Assert rst_n before the first clock edge, with a falling edge the asynchronous resets see."""
+        self.dut.rst_n.value = 1
+        await Timer(1, unit="ps")
         self.dut.rst_n.value = 0
         self.dut.entropy_valid.value = 0
         self.dut.entropy_data.value = 0

@@ -17,6 +17,8 @@ module arr_reset_sync #(
     end
   end
 
-  assign rst_n_out = sync_chain[STAGES-1];
+  // The input gates the output too, so reset reaches every flop in the same cycle even when
+  // the chain powers up high, which simulation from random state relies on
+  assign rst_n_out = sync_chain[STAGES-1] && rst_n_in;
 
 endmodule
