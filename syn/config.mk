@@ -10,6 +10,11 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 
+# Memories over 4,096 bits are cut to one row, because arr_ram_1r1w and arr_ram_1rw do not map
+# to fakeram macros yet. Read data then starts at a flop and the address decode goes untimed,
+# and large arr_fifo arrays lose their read mux the same way.
+export SYNTH_MOCK_LARGE_MEMORIES ?= 1
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

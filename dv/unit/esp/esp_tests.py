@@ -633,6 +633,38 @@ async def outbound_limits(dut):
     assert bad_sa.state["seq"] == 1, "failed jobs must not take a number"
 
 
+async def count_state_writes(dut, entries):
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.rst_n.value) and int(dut.esp_sa_state_wr_valid.value):
+            entries.append(int(dut.esp_sa_state_wr_entry.value))
+
+
+@cocotb.test()
+async def state_write_per_packet(dut):
+    """One SA state write per outbound job that takes a number, none for expired jobs or when idle."""
+    env = await start(dut, seed=909)
+    rng = random.Random(12)
+    writes = []
+    cocotb.start_soon(count_state_writes(dut, writes))
+    sa = track(env.add_sa(SecurityAssociationModel(
+        0, 600, rng, False, True, False, 2, limits=dict(hard_packets=3))))
+
+    # Jobs go one at a time with idle cycles between them, so a write without a job shows up
+    jobs = []
+    for _ in range(5):
+        job = outbound_job(env, sa, inner_packet(rng, 4, 80))
+        await env.wait_all([job])
+        jobs.append(job)
+        for _ in range(50):
+            await RisingEdge(dut.clk)
+
+    for job in jobs:
+        check_job(env, job)
+    assert [job.done["status"] for job in jobs] == [ST_SUCCESS] * 3 + [ST_LIFETIME_EXPIRED] * 2
+    assert writes == [0, 0, 0], f"state writes to entries {writes}"
+
+
 @cocotb.test()
 async def bus_errors(dut):
     """Read errors on the header and payload streams and write errors complete with bus error."""

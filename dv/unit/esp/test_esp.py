@@ -8,7 +8,7 @@ from common import sim
 HERE = Path(__file__).parent
 TESTS = ["outbound_modes", "inbound_modes", "inbound_errors", "inbound_lifetimes",
          "outbound_limits", "bus_errors", "reset_mid_traffic", "random_traffic",
-         "outbound_throughput"]
+         "outbound_throughput", "state_write_per_packet"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)

@@ -1,0 +1,61 @@
+#!/usr/bin/env python3
+"""Check a surviving mutant against the original module with eqy."""
+
+import argparse
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from draw import REPO, read_table  # noqa: E402
+from run import WORK, plant  # noqa: E402
+
+sys.path.insert(0, str(REPO / "dv"))
+from common.sim import expand_file_list  # noqa: E402
+
+SCRIPT = """[gold]
+read_slang {gold} --top {top}{parameters}
+prep -flatten -top {top}
+memory_map
+
+[gate]
+read_slang {gate} --top {top}{parameters}
+prep -flatten -top {top}
+memory_map
+
+[strategy sat]
+use sat
+depth {depth}
+"""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("id")
+    parser.add_argument("--depth", type=int, default=5)
+    parser.add_argument("-G", dest="parameters", action="append", default=[], help="NAME=VALUE")
+    arguments = parser.parse_args()
+
+    row = next(row for row in read_table() if row["id"] == arguments.id)
+    copy = WORK / row["id"]
+    problem = plant(row, copy)
+    if problem:
+        sys.exit(f"{row['id']}: {problem}")
+
+    # Every list up to the mutated unit, without checkers because the reader takes no concurrent SVA
+    unit = Path(row["file"]).parent.name
+    lists = ["rtl/common/common.f"] + ([f"rtl/{unit}/{unit}.f"] if unit != "common" else [])
+    gold = [name for file_list in lists for name in expand_file_list(file_list)]
+    gold = [name for name in gold if not name.endswith("_checker.sv")]
+    gate = [name.replace(str(REPO), str(copy), 1) for name in gold]
+
+    config = copy / "equiv.eqy"
+    config.write_text(SCRIPT.format(gold=" ".join(gold), gate=" ".join(gate),
+                                    top=Path(row["file"]).stem, depth=arguments.depth,
+                                    parameters="".join(f" -G {item}" for item in arguments.parameters)))
+    result = subprocess.run(["eqy", "-f", config.name, "-j", "4"], cwd=copy, check=False)
+    sys.exit(result.returncode)
+
+
+if __name__ == "__main__":
+    main()

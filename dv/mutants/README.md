@@ -1,0 +1,68 @@
+# RTL mutants
+
+We plant one-line faults in the RTL to check that the unit tests notice them. Each fault is a
+deliberate test bug. It is applied to a copy of the tree under `build/mutants/<id>/` and is never
+present in the product files. The faults are kept in `mutants.tsv`, one row per fault, and the
+table is committed before any of its rows is run.
+
+## Running
+
+`make mutants` runs every row, eight at a time (`MUTANT_JOBS` changes that). A single row can be
+run with `python3 dv/mutants/run.py m07`. For each row the runner copies `rtl/`, `dv/` and
+`include/`, checks that the named line still holds the old text, replaces it with the new text and
+runs the row's pytest node in the copy. When the row names cocotb testcases, only those run
+(through `COCOTB_TEST_FILTER`). Because the copied `dv/common/sim.py` finds the tree from its own
+location, the copy builds from the mutated RTL into its own `build/` folder.
+
+The runner writes the outcome into the last column of the table and exits with an error unless
+every row is killed, equivalent or waived.
+
+| Result | Meaning |
+|---|---|
+| killed | at least one testcase failed, including a failure from the cocotb cycle watchdog or an assertion |
+| survived | every testcase passed |
+| no build | Verilator rejected the mutated RTL, so the row leaves the table |
+| line gone | the line no longer holds the old text, so the row leaves the table |
+| time-out | the wall-clock limit (30 minutes) ran out, which is not a kill |
+| no result | a named testcase did not run |
+| equivalent | eqy proved the mutated module equal to the original |
+| waived | accepted survivor with a written reason (two at most) |
+
+## Drawing rows
+
+`draw.py` lists the candidate lines of a unit's RTL files. It skips checkers, packages, comments,
+blank lines, declarations, port lists, instance connections and `for` loops. A line counts as
+control when it holds a condition or drives a signal named like a handshake, enable, state,
+pointer or counter, and as data otherwise. The lines are drawn with GNU `shuf`, whose random
+source is a SHA-256 stream of a fixed seed, so the same tree always gives the same draw. Lines
+already in the table are never drawn again and rows are only appended.
+
+The fault for a line is picked from a fixed list of operators by a hash of the file and line:
+negated condition, enable tied high, reset value flipped (control registers only), `&&`/`||`
+swapped, `==`/`!=` swapped, `<` to `<=`, `>` to `>=`, `>=` to `>`, `^` to `|`, `&`/`|` swapped,
+shift reversed, increment reversed or removed, lowest bit of a sized constant flipped, inversion
+removed, and a signal replaced by the next one declared with the same type.
+
+The 30 rows are shared by lines of RTL.
+
+| Unit | Control | Data |
+|---|---|---|
+| common | 1 | 0 |
+| host | 2 | 2 |
+| sched | 2 | 2 |
+| dma | 2 | 3 |
+| aes | 1 | 1 |
+| esp | 3 | 2 |
+| sa | 4 | 5 |
+
+The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
+draw, the SA entry of `UNIT_TESTS` in `draw.py` should name a focused pytest node. `arr_aes_iter`
+is only used by the SA key expansion, so its lines belong to the SA draw.
+
+## Survivors
+
+A survivor gets a new focused test in its unit's tests, and the row then names that test. A
+survivor that cannot change behaviour is checked with eqy against the original module, for example
+`python3 dv/mutants/equiv.py m02 -G NUM_RINGS=4`. The script reads both trees with `read_slang`
+without the checkers, flattens them and runs the `sat` strategy. The run folder is
+`build/mutants/<id>/equiv/`.
