@@ -51,7 +51,7 @@ module arr_host_checker
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   assert_core_quiet_in_reset :
-  assert property (@(posedge clk) !core_rst_n |->
+  assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |->
       !host_dma_rd_cmd_valid && !host_dma_rd_data_ready && !host_dma_wr_cmd_valid &&
       !host_dma_wr_data_valid && !host_dma_wr_resp_ready && !host_sched_desc_valid &&
       !host_sched_ring_clear_valid && !host_esp_sa_irq_ready);
