@@ -8,7 +8,10 @@ module arr_aes_iter
   import arr_pkg::*;
 (
     input  logic              clk,
+    // The bound checker samples rst_n in disable iff, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
     input  logic              rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic              start,
     input  logic              decrypt,
     input  key_size_e         key_size,

@@ -9,7 +9,10 @@ module arr_sa
   import arr_sa_pkg::*;
 (
     input  logic                                          clk,
+    // The bound checker samples rst_n in disable iff, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                                          rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                                          sched_sa_req_valid,
     output logic                                          sa_sched_req_ready,
     input  sa_req_t                                       sched_sa_req,

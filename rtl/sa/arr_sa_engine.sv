@@ -181,16 +181,6 @@ module arr_sa_engine
   // Record
   logic [3:0] beat_q;
   logic read_error_q;
-  // Reserved record bytes are copied, not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  sa_rec_control_t control_q;
-  sa_rec_lifetime_t lifetime_q;
-  sa_rec_state_t record_state_q;
-  logic [511:0] template_q;
-  sa_rec_blob_head_t blob_head_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [191:0] blob_tail_q;
-  logic [383:0] sealed_q;
   sa_keys_t keys_q;
 
   // Scans, zeroize and repair
@@ -201,10 +191,8 @@ module arr_sa_engine
   logic [SA_ENTRY_W-1:0] repair_entry_q;
 
   // Staged record for sa_add
-  logic stage_write;
   logic [3:0] stage_read_addr;
   logic stage_read;
-  logic [AXI_DATA_W-1:0] stage_data;
   logic table_beat_valid_q;
   logic [3:0] table_read_q;
 
@@ -216,40 +204,26 @@ module arr_sa_engine
   logic store_error_pop;
 
   logic done_fifo_ready;
-  logic poison_fifo_ready;
+  logic engine_poison_taken;
+  logic engine_error_taken;
   logic engine_poison;
   logic [SA_IDX_W-1:0] engine_poison_index;
   logic engine_poison_value;
-  logic error_fifo_ready;
-  logic error_push;
-  err_event_t error_next;
   logic engine_error_q;
   err_event_t engine_error_event_q;
 
   logic [ADDR_W-1:0] record_addr;
-  logic [383:0] blob_le;
   logic [AXI_DATA_W-1:0] evict_beat0;
+  logic [AXI_DATA_W-1:0] mark_beat;
+  logic [AXI_DATA_W-1:0] delete_beat;
+  logic [AXI_DATA_W-1:0] table_beat_data;
+  logic [BEAT_COUNT_W-1:0] table_beat_bytes;
   sa_params_t params_next;
+  sa_state_word_t record_word;
   logic record_valid;
   logic record_malformed;
   logic record_open;
   logic staged_malformed;
-
-  function automatic logic [383:0] reverse48(logic [383:0] value);
-    logic [383:0] result;
-    for (int i = 0; i < 48; i++) begin
-      result[8*i+:8] = value[383-8*i-:8];
-    end
-    return result;
-  endfunction
-
-  function automatic logic [319:0] reverse40(logic [319:0] value);
-    logic [319:0] result;
-    for (int i = 0; i < 40; i++) begin
-      result[8*i+:8] = value[319-8*i-:8];
-    end
-    return result;
-  endfunction
 
   // Queues into the engine
   arr_fifo #(
@@ -283,73 +257,38 @@ module arr_sa_engine
   );
 
   assign record_addr = table_base + ADDR_W'({job_q.sa_index, 9'h0});
-  assign blob_le = {blob_tail_q, blob_head_q.data_head};
   assign match_sa = job_q.sa_index;
   assign pin_query_entry = job_q.entry;
 
-  // Record checks
-  assign record_valid = control_q.flags[SA_FLAG_VALID];
-  assign record_malformed = (control_q.sa_index != 32'(job_q.sa_index)) ||
-                            (record_state_q.sa_index != 32'(job_q.sa_index)) ||
-                            (blob_head_q.format != BLOB_SEALED) ||
-                            (blob_head_q.length != 16'(SEALED_BLOB_BYTES)) ||
-                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
-  assign record_open = record_state_q.state_flags[SA_STATE_OPEN] ||
-                       record_state_q.state_flags[SA_STATE_POISONED];
-  assign staged_malformed = !record_valid || (blob_head_q.format != BLOB_WRAPPED) ||
-                            (blob_head_q.length != 16'(WRAPPED_BLOB_BYTES)) ||
-                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
-
-  always_comb begin
-    params_next = '{
-        inbound: control_q.flags[SA_FLAG_INBOUND],
-        tunnel: control_q.flags[SA_FLAG_TUNNEL],
-        esn: control_q.flags[SA_FLAG_ESN],
-        replay_enable: control_q.flags[SA_FLAG_REPLAY],
-        outer_ipv6: control_q.flags[SA_FLAG_OUTER_IPV6],
-        cipher: cipher_e'(control_q.cipher),
-        auth: auth_e'(control_q.auth),
-        key_size: key_size_e'(control_q.key_size[1:0]),
-        spi: control_q.spi,
-        salt: control_q.salt,
-        soft_bytes: lifetime_q.soft_bytes,
-        hard_bytes: lifetime_q.hard_bytes,
-        soft_packets: lifetime_q.soft_packets,
-        hard_packets: lifetime_q.hard_packets,
-        tunnel_template: template_q
-    };
-  end
-
-  // Record bytes 64-95 of an evicted or flushed entry
-  always_comb begin
-    sa_rec_state_t beat;
-    beat = '{
-        sa_index: 32'(evict_word_q.sa_index),
-        state_flags: {29'h0, evict_word_q.state.soft_fired, 1'b0, evict_keep_open_q},
-        packets: evict_word_q.state.packets,
-        bytes: evict_word_q.state.bytes,
-        seq: evict_word_q.state.seq
-    };
-    evict_beat0 = beat;
-  end
-
-  // Staged record beats 0-8 for the table copy
-  assign stage_write = (step_q == S_READ_DATA) && rd_data_valid && (job_q.op == SA_OP_ADD) &&
-                       (beat_q < 4'd9);
-
-  arr_sa_ecc_ram #(
-      .DATA_W(AXI_DATA_W),
-      .DEPTH (16)
-  ) stage_ram (
-      .clk         (clk),
-      .write_enable(stage_write),
-      .write_addr  (beat_q),
-      .write_data  (rd_data.data),
-      .read_enable (stage_read),
-      .read_addr   (stage_read_addr),
-      .read_data   (stage_data),
-      .single_error(),
-      .double_error()
+  arr_sa_record record (
+      .clk             (clk),
+      .capture_valid   ((step_q == S_READ_DATA) && rd_data_valid),
+      .capture_beat    (beat_q),
+      .capture_data    (rd_data.data),
+      .key_capture     ((step_q == S_KEY_WAIT) && key_result_valid),
+      .key_blob        (key_result_blob),
+      .key_keys        (key_result_keys),
+      .sa_index        (job_q.sa_index),
+      .op              (job_q.op),
+      .evict_word      (evict_word_q),
+      .evict_keep_open (evict_keep_open_q),
+      .stage_read      (stage_read),
+      .stage_read_addr (stage_read_addr),
+      .table_beat      (table_read_q),
+      .record_valid    (record_valid),
+      .record_malformed(record_malformed),
+      .record_open     (record_open),
+      .staged_malformed(staged_malformed),
+      .params          (params_next),
+      .install_word    (record_word),
+      .keys            (keys_q),
+      .key_size        (key_request_key_size),
+      .key_request_blob(key_request_blob),
+      .evict_beat      (evict_beat0),
+      .mark_beat       (mark_beat),
+      .delete_beat     (delete_beat),
+      .table_beat_data (table_beat_data),
+      .table_beat_bytes(table_beat_bytes)
   );
 
   // Port drives
@@ -422,44 +361,23 @@ module arr_sa_engine
   end
 
   always_comb begin
-    sa_rec_state_t state_beat;
-    sa_rec_blob_head_t head_beat;
     eng_beat_valid = 1'b0;
     eng_beat = '{data: '0, bytes: BEAT_COUNT_W'(32), last: 1'b1};
-    state_beat = record_state_q;
-    state_beat.state_flags[SA_STATE_OPEN] = 1'b1;
-    head_beat = '{
-        data_head: sealed_q[191:0],
-        reserved_292: '0,
-        format: BLOB_SEALED,
-        length: 16'(SEALED_BLOB_BYTES)
-    };
     unique case (step_q)
       S_MARK_BEAT: begin
         eng_beat_valid = 1'b1;
-        eng_beat.data  = state_beat;
+        eng_beat.data  = mark_beat;
       end
       S_DELETE_BEAT: begin
         eng_beat_valid = 1'b1;
         eng_beat.bytes = BEAT_COUNT_W'(2);
-        eng_beat.data  = AXI_DATA_W'({control_q.flags[15:1], 1'b0});
+        eng_beat.data  = delete_beat;
       end
       S_TABLE_BEAT: begin
         eng_beat_valid = table_beat_valid_q || (table_read_q >= 4'd9);
         eng_beat.last  = (table_read_q == 4'd10);
-        if (table_read_q == 4'd9) begin
-          eng_beat.data = head_beat;
-        end else if (table_read_q == 4'd10) begin
-          eng_beat.data  = {64'h0, sealed_q[383:192]};
-          eng_beat.bytes = BEAT_COUNT_W'(24);
-        end else if (table_read_q == 4'd2) begin
-          state_beat = stage_data;
-          state_beat.state_flags = '0;
-          state_beat.sa_index = 32'(job_q.sa_index);
-          eng_beat.data = state_beat;
-        end else begin
-          eng_beat.data = stage_data;
-        end
+        eng_beat.data  = table_beat_data;
+        eng_beat.bytes = table_beat_bytes;
       end
       default: ;
     endcase
@@ -473,29 +391,13 @@ module arr_sa_engine
   assign key_request_valid = (step_q == S_KEY_REQUEST);
   assign key_request_seal = (job_q.op == SA_OP_ADD);
   assign key_request_index = job_q.sa_index;
-  assign key_request_key_size = key_size_e'(control_q.key_size[1:0]);
-  assign key_request_blob = (job_q.op == SA_OP_ADD) ? {reverse40(
-      blob_le[319:0]
-  ), 64'h0} : reverse48(
-      blob_le
-  );
 
   always_comb begin
-    install_valid = 1'b0;
-    install_entry = job_q.entry;
+    install_valid  = 1'b0;
+    install_entry  = job_q.entry;
     install_params = params_next;
-    install_keys = keys_q;
-    install_word = '{
-        state: '{
-            seq: record_state_q.seq,
-            bytes: record_state_q.bytes,
-            packets: record_state_q.packets,
-            soft_fired: record_state_q.state_flags[SA_STATE_SOFT_FIRED]
-        },
-        sa_index: job_q.sa_index,
-        valid: 1'b1,
-        dirty: 1'b0
-    };
+    install_keys   = keys_q;
+    install_word   = record_word;
     if (step_q == S_INSTALL) begin
       install_valid = 1'b1;
     end else if (step_q == S_INIT) begin
@@ -528,7 +430,7 @@ module arr_sa_engine
       tag_write_entry = scan_entry_q;
       tag_write_tag   = '0;
     end else if (step_q == S_REPAIR_TAG) begin
-      tag_write_valid = !repair_store_q;
+      tag_write_valid = 1'b1;
       tag_write_entry = repair_entry_q;
       tag_write_tag   = '0;
     end
@@ -547,80 +449,37 @@ module arr_sa_engine
     end
   end
 
-  arr_fifo #(
-      .T    (logic [SA_IDX_W:0]),
-      .DEPTH(VICTIM_ENTRIES + 2)
-  ) poison_fifo (
+  arr_sa_events events (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid((wb_done_valid && wb_done_error) || engine_poison),
-      .in_ready(poison_fifo_ready),
-      .in_data  ((wb_done_valid && wb_done_error) ? {wb_done_sa, 1'b1}
-                                                  : {engine_poison_index, engine_poison_value}),
-      .out_valid(poison_valid),
-      .out_ready(poison_ready),
-      .out_data({poison_index, poison_value}),
-      .count()
-  );
-
-  logic engine_poison_taken;
-  assign engine_poison_taken = engine_poison && poison_fifo_ready && !(wb_done_valid && wb_done_error);
-
-  // Error events: lookup and write-back reports win a shared cycle; the engine retries
-  always_comb begin
-    error_push = 1'b0;
-    error_next = engine_error_event_q;
-    if (lookup_error_valid) begin
-      error_push = 1'b1;
-      error_next = '{
-          unit: UNIT_SA,
-          code: ST_UNCORRECTABLE,
-          ring: '0,
-          job: '0,
-          addr: table_base + ADDR_W'({lookup_error_sa, 9'h0})
-      };
-    end else if (wb_done_valid && wb_done_error) begin
-      error_push = 1'b1;
-      error_next = '{
-          unit: UNIT_SA,
-          code: ST_BUS_ERROR,
-          ring: '0,
-          job: '0,
-          addr: table_base + ADDR_W'({wb_done_sa, 9'h0}) + ADDR_W'(SA_STATE_OFFSET)
-      };
-    end else if (engine_error_q) begin
-      error_push = 1'b1;
-    end
-  end
-
-  arr_fifo #(
-      .T    (err_event_t),
-      .DEPTH(4)
-  ) error_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (error_push),
-      .in_ready (error_fifo_ready),
-      .in_data  (error_next),
-      .out_valid(error_valid),
-      .out_ready(error_ready),
-      .out_data (error),
-      .count    ()
-  );
-
-  arr_fifo #(
-      .T    (job_done_t),
-      .DEPTH(2)
-  ) done_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid ((step_q == S_FINISH) && send_done_q),
-      .in_ready (done_fifo_ready),
-      .in_data  ('{job: job_q.job, status: status_q, soft_lifetime: 1'b0, out_len: '0, info: '0}),
-      .out_valid(done_valid),
-      .out_ready(done_ready),
-      .out_data (done),
-      .count    ()
+      .table_base(table_base),
+      .wb_done_valid(wb_done_valid),
+      .wb_done_sa(wb_done_sa),
+      .wb_done_error(wb_done_error),
+      .engine_poison(engine_poison),
+      .engine_poison_index(engine_poison_index),
+      .engine_poison_value(engine_poison_value),
+      .engine_poison_taken(engine_poison_taken),
+      .poison_valid(poison_valid),
+      .poison_ready(poison_ready),
+      .poison_index(poison_index),
+      .poison_value(poison_value),
+      .lookup_error_valid(lookup_error_valid),
+      .lookup_error_sa(lookup_error_sa),
+      .engine_error(engine_error_q),
+      .engine_error_event(engine_error_event_q),
+      .engine_error_taken(engine_error_taken),
+      .error_valid(error_valid),
+      .error_ready(error_ready),
+      .error(error),
+      .done_push((step_q == S_FINISH) && send_done_q),
+      .done_next(
+      '{job: job_q.job, status: status_q, soft_lifetime: 1'b0, out_len: '0, info: '0}
+      ),
+      .done_push_ready(done_fifo_ready),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done(done)
   );
 
   assign key_zeroize  = (step_q == S_ZERO_KEYS);
@@ -648,11 +507,11 @@ module arr_sa_engine
       if (zeroize) begin
         zeroize_pending_q <= 1'b1;
       end
-      if (engine_error_q && !lookup_error_valid && !(wb_done_valid && wb_done_error) &&
-          error_fifo_ready) begin
+      if (engine_error_taken) begin
         engine_error_q <= 1'b0;
       end
-      if (wb_done_valid && wb_done_error && wb_done_sa == job_q.sa_index) begin
+      if (wb_done_valid && wb_done_error &&
+          (wb_done_sa == job_q.sa_index || (job_q.op == SA_OP_FLUSH_ALL && !scan_zeroize_q))) begin
         wb_error_q <= 1'b1;
       end
 
@@ -841,16 +700,6 @@ module arr_sa_engine
             if (rd_data.error) begin
               read_error_q <= 1'b1;
             end
-            unique case (beat_q)
-              4'd0: control_q <= rd_data.data;
-              4'd1: lifetime_q <= rd_data.data;
-              4'd2: record_state_q <= rd_data.data;
-              4'd7: template_q[255:0] <= rd_data.data;
-              4'd8: template_q[511:256] <= rd_data.data;
-              4'd9: blob_head_q <= rd_data.data;
-              4'd10: blob_tail_q <= rd_data.data[191:0];
-              default: ;
-            endcase
             if (rd_data.last) begin
               step_q <= S_CHECK;
             end
@@ -890,8 +739,6 @@ module arr_sa_engine
         end
         S_KEY_WAIT: begin
           if (key_result_valid) begin
-            keys_q   <= key_result_keys;
-            sealed_q <= reverse48(key_result_blob);
             if (!key_result_ok) begin
               status_q <= ST_KEY_UNWRAP_FAIL;
               step_q   <= S_FINISH;
@@ -1011,6 +858,9 @@ module arr_sa_engine
         end
         S_SCAN_DRAIN: begin
           if (victim_empty && !wb_done_valid) begin
+            if (wb_error_q) begin
+              status_q <= ST_BUS_ERROR;
+            end
             step_q <= scan_zeroize_q ? S_ZERO_KEYS : S_FINISH;
           end
         end

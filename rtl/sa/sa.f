@@ -5,6 +5,8 @@ rtl/sa/arr_sa_keys.sv
 rtl/sa/arr_sa_store.sv
 rtl/sa/arr_sa_lookup.sv
 rtl/sa/arr_sa_victim.sv
+rtl/sa/arr_sa_record.sv
+rtl/sa/arr_sa_events.sv
 rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv

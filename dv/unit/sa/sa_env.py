@@ -243,6 +243,15 @@ class HostMemory:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if not int(dut.rst_n.value):
+                # The memory path is reset with the block, so reads in flight are lost
+                self.read_queue.clear()
+                beats.clear()
+                current = None
+                data_taken = False
+                dut.dma_sa_rd_cmd_ready.value = 0
+                dut.dma_sa_rd_data_valid.value = 0
+                continue
             cmd_ready = int(self.rng.random() < self.ready_chance)
             dut.dma_sa_rd_cmd_ready.value = cmd_ready
             if int(dut.sa_dma_rd_cmd_valid.value) and cmd_ready:
@@ -285,6 +294,16 @@ class HostMemory:
         response_taken = False
         while True:
             await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                # Writes whose last beat arrived have landed; the rest and all responses are lost
+                self.write_queue.clear()
+                self.response_queue.clear()
+                response = None
+                response_taken = False
+                dut.dma_sa_wr_cmd_ready.value = 0
+                dut.dma_sa_wr_data_ready.value = 0
+                dut.dma_sa_wr_resp_valid.value = 0
+                continue
             cmd_ready = int(self.rng.random() < self.ready_chance)
             data_ready = int(bool(self.write_queue) and self.rng.random() < self.ready_chance)
             dut.dma_sa_wr_cmd_ready.value = cmd_ready
@@ -357,6 +376,12 @@ class Scheduler:
         current = None
         while True:
             await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                self.queue.clear()
+                current = None
+                self.last_ready = 0
+                dut.sched_sa_req_valid.value = 0
+                continue
             if current is not None and self.last_ready:
                 self.sent += 1
                 current = None
@@ -423,6 +448,14 @@ class Esp:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if not int(dut.rst_n.value):
+                work.clear()
+                self.pinned.clear()
+                self.checks.clear()
+                for name in ("esp_sa_hit_ready", "esp_sa_state_rd_valid", "esp_sa_state_wr_valid",
+                             "esp_sa_key_rd_valid", "esp_sa_unpin_valid"):
+                    getattr(dut, name).value = 0
+                continue
             # Port results due this cycle
             if int(dut.sa_esp_state_rd_valid.value):
                 self._check_state()
@@ -552,6 +585,17 @@ class Bench:
         self.sched.start()
         self.esp.start()
         self.errors.start()
+        await ClockCycles(dut.clk, 2)
+
+    async def reset_again(self, cycles=4):
+        """rst_n in mid-traffic. RAM contents stay as they were, as on silicon."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.device_key_valid.value = 0
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
 
     async def load_key(self, key=None):

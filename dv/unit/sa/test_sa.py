@@ -25,3 +25,14 @@ def test_sa():
         test_dir=HERE,
         testcase=os.environ.get("ARR_SA_TEST"),
     )
+
+
+def test_sa_recovery():
+    sim.run(
+        toplevel="arr_sa",
+        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        test_module="sa_recovery_tests",
+        build_name="unit_sa/sa",
+        test_dir=HERE,
+        testcase=os.environ.get("ARR_SA_TEST"),
+    )

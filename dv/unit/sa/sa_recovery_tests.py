@@ -1,0 +1,281 @@
+"""SA cache recovery cases: resets in mid-traffic, failing write-backs, memory errors and SA commands back to back."""
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from sa_env import (
+    OP_ADD, OP_DELETE, OP_ESP_OUT, OP_FLUSH_ALL, STAGE_BASE, ST_BUS_ERROR, ST_MALFORMED, ST_SUCCESS,
+    ST_UNCORRECTABLE, STATE_OPEN, STATE_POISONED, TABLE_BASE, UNIT_SA, Bench, SaRecord,
+)
+from sa_tests import same_set, state_of, wait_for
+
+
+def refused(flags):
+    return bool(flags & (STATE_OPEN | STATE_POISONED))
+
+
+async def use_all(bench, indices, rounds=1):
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for _ in range(rounds) for index in indices]
+    await bench.wait_quiet(jobs, limit=40000)
+    await bench.drain_pins()
+    return jobs
+
+
+async def check_after_reset(bench, indices):
+    """Every SA once after a reset: a record marked open or poisoned refuses, the rest
+    fill again from the table with the counters the table holds."""
+    before = len(bench.memory.read_log)
+    hits_before = len(bench.esp.hits)
+    flags = {index: state_of(bench.memory.record(index))["flags"] for index in indices}
+    for index in indices:
+        if not refused(flags[index]):
+            host = state_of(bench.memory.record(index))
+            model = bench.expect[index]["state"]
+            assert (host["seq"], host["packets"]) == (model["seq"], model["packets"]), \
+                f"SA {index}: table counters behind the last used value, numbers would repeat"
+    jobs = {index: bench.sched.submit(OP_ESP_OUT, index) for index in indices}
+    await bench.wait_quiet(list(jobs.values()), limit=40000)
+    await bench.drain_pins()
+    bench.check_clean()
+    fills = {(cmd["addr"] - TABLE_BASE) // 512 for _, cmd in bench.memory.read_log[before:]}
+    hits = {hit["job"] for hit in bench.esp.hits[hits_before:]}
+    for index, job in jobs.items():
+        if refused(flags[index]):
+            assert bench.sched.done.get(job) == ST_UNCORRECTABLE, (index, bench.sched.done.get(job))
+            assert job not in hits
+        else:
+            assert job in hits, (index, bench.sched.done.get(job))
+            assert index in fills, f"SA {index} hit an entry left from before the reset"
+    return [index for index in indices if refused(flags[index])]
+
+
+async def replace(bench, indices, seq):
+    """sa_add for each SA, as software recovers a poisoned SA."""
+    jobs = []
+    for number, index in enumerate(indices):
+        record = SaRecord(index, seq=seq, rng=bench.rng)
+        staged = STAGE_BASE + 0x1000 * number
+        bench.memory.write(staged, record.staged_record(bench.device_key))
+        jobs.append(bench.sched.submit(OP_ADD, index, staged))
+        bench.model(record)
+    await bench.wait_quiet(jobs, limit=40000)
+    assert all(bench.sched.done.get(job) == ST_SUCCESS for job in jobs)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def reset_mid_traffic(dut):
+    """rst_n with fills, pins and write-backs in flight and the RAMs left as they were. No
+    entry from before the reset may hit afterwards, and every SA whose record is open or
+    poisoned refuses its next job."""
+    bench = Bench(dut, seed=21, unpin_delay=(10, 60))
+    await bench.reset()
+    await bench.load_key()
+    used = same_set(7, 6) + same_set(90, 5) + [300, 4097]
+    idle = [5000, 5001]
+    for index in used + idle:
+        bench.add_table_sa(SaRecord(index))
+    rng = bench.rng
+
+    for cut in (40, 90):
+        start = len(bench.esp.hits)
+        for _ in range(120):
+            bench.sched.submit(OP_ESP_OUT, rng.choice(used))
+        await wait_for(dut, lambda: len(bench.esp.hits) - start >= cut, 40000, "traffic before the reset")
+        await bench.reset_again()
+        assert len(bench.esp.hits) - start < 120, "the reset came after the traffic"
+        await bench.load_key()
+        poisoned = await check_after_reset(bench, used + idle)
+        assert poisoned
+        await replace(bench, poisoned, seq=1000 * cut)
+        hits_before = len(bench.esp.hits)
+        jobs = await use_all(bench, used)
+        assert {hit["job"] for hit in bench.esp.hits[hits_before:]} == set(jobs)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def reset_then_first_fill(dut):
+    """The first fills after a reset run from random RAM contents and must all succeed."""
+    bench = Bench(dut, seed=22)
+    await bench.reset()
+    await bench.load_key()
+    indices = [10 + 37 * k for k in range(48)]
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    jobs = await use_all(bench, indices)
+    assert all(job in bench.esp.hit_jobs for job in jobs), bench.sched.done
+    assert not bench.errors.events, bench.errors.events[:3]
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def record_not_valid(dut):
+    """A job on an SA whose table record is all zero completes with malformed descriptor,
+    also next to a used SA in the same poison word."""
+    bench = Bench(dut, seed=23)
+    await bench.reset()
+    await bench.load_key()
+    used = SaRecord(600)
+    bench.add_table_sa(used)
+    first = [bench.sched.submit(OP_ESP_OUT, 600) for _ in range(4)]
+    unknown = bench.sched.submit(OP_ESP_OUT, 601)
+    await bench.wait_quiet(first + [unknown])
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in first)
+    assert bench.sched.done.get(unknown) == ST_MALFORMED
+    assert not bench.errors.events, bench.errors.events[:3]
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def add_behind_delete(dut):
+    """sa_delete and sa_add of one SA back to back, with jobs on the old entry ahead and
+    jobs for the new key behind."""
+    bench = Bench(dut, seed=24, unpin_delay=(40, 120))
+    await bench.reset()
+    await bench.load_key()
+    old = SaRecord(4097, key=bytes(16))
+    bench.add_table_sa(old)
+    for number in range(2):
+        new = SaRecord(4097, key=bytes(range(7 + number, 23 + 17 * number)))
+        staged = STAGE_BASE + 0x1000 * number
+        bench.memory.write(staged, new.staged_record(bench.device_key))
+        before = [bench.sched.submit(OP_ESP_OUT, 4097) for _ in range(3)]
+        delete = bench.sched.submit(OP_DELETE, 4097)
+        add = bench.sched.submit(OP_ADD, 4097, staged)
+        behind = [bench.sched.submit(OP_ESP_OUT, 4097) for _ in range(3)]
+        await bench.wait_quiet(before)
+        await ClockCycles(dut.clk, 30)
+        assert all(job in bench.esp.hit_jobs for job in before)
+        assert add not in bench.sched.done, "sa_add finished while old jobs were pinned"
+        bench.model(new)
+        await bench.wait_quiet([delete, add] + behind)
+        await bench.drain_pins()
+        bench.check_clean()
+        assert bench.sched.done.get(delete) == ST_SUCCESS
+        assert bench.sched.done.get(add) == ST_SUCCESS
+        assert all(job in bench.esp.hit_jobs for job in behind)
+        host = state_of(bench.memory.record(4097))
+        assert host["index"] == 4097 and host["flags"] & STATE_OPEN
+        assert bench.memory.record(4097)[0] & 1
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def failing_page_does_not_stall(dut):
+    """Eight dirty SAs in one 4 KB page of the table whose write-backs all get SLVERR.
+    They are poisoned, they never hold a victim slot or a way, and SAs elsewhere go on."""
+    bench = Bench(dut, seed=25, unpin_delay=(2, 20))
+    await bench.reset()
+    await bench.load_key()
+    page = list(range(64, 72))
+    others = [index for set_index in page for index in same_set(set_index, 4)]
+    for index in page + others:
+        bench.add_table_sa(SaRecord(index))
+    await use_all(bench, page)
+    lo = TABLE_BASE + 512 * 64
+    bench.memory.write_error.add((lo, lo + 4096))
+    for _ in range(3):
+        await use_all(bench, others)
+    await ClockCycles(dut.clk, 200)
+    assert int(dut.victim.slot_used_q.value) == 0, "victim slots held by failed write-backs"
+    failed = [e for e in bench.errors.events if e["code"] == ST_BUS_ERROR]
+    assert {(e["addr"] - TABLE_BASE) // 512 for e in failed} == set(page)
+    assert all(e["unit"] == UNIT_SA for e in failed)
+
+    reads = len(bench.memory.read_log)
+    again = [bench.sched.submit(OP_ESP_OUT, index) for index in page]
+    steady = [bench.sched.submit(OP_ESP_OUT, index) for index in others]
+    await bench.wait_quiet(again + steady)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(bench.sched.done.get(job) == ST_UNCORRECTABLE for job in again)
+    assert all(job in bench.esp.hit_jobs for job in steady)
+    assert len(bench.memory.read_log) == reads, "poisoned SAs or a resident set filled again"
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def state_double_error(dut):
+    """A double-bit error in a cached state word: the SA is refused from then on and its
+    sequence numbers are not handed out again."""
+    bench = Bench(dut, seed=26)
+    await bench.reset()
+    await bench.load_key()
+    victim, bystander = SaRecord(123), SaRecord(124)
+    for record in (victim, bystander):
+        bench.add_table_sa(record)
+    first = [bench.sched.submit(OP_ESP_OUT, index) for index in (123, 124, 123)]
+    await bench.wait_quiet(first)
+    await bench.drain_pins()
+    entry = bench.esp.hit_jobs[first[0]]["entry"]
+    word = dut.store.state_ram.ram.memory[entry]
+    word.value = int(word.value) ^ 0b101
+    bench.expect.pop(123)
+    hit = bench.sched.submit(OP_ESP_OUT, 123)
+    await bench.wait_quiet([hit])
+    await bench.drain_pins()
+    await ClockCycles(dut.clk, 100)
+    assert any(e["code"] == ST_UNCORRECTABLE and e["unit"] == UNIT_SA for e in bench.errors.events)
+    later = [bench.sched.submit(OP_ESP_OUT, 123), bench.sched.submit(OP_ESP_OUT, 124)]
+    await bench.wait_quiet(later)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert bench.sched.done.get(later[0]) == ST_UNCORRECTABLE
+    assert later[1] in bench.esp.hit_jobs
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def add_clears_poison(dut):
+    """sa_add on a poisoned SA replaces it, and its jobs succeed under the new key."""
+    bench = Bench(dut, seed=27)
+    await bench.reset()
+    await bench.load_key()
+    opened = SaRecord(77)
+    opened.state_flags = STATE_OPEN
+    bench.add_table_sa(opened)
+    refused_job = bench.sched.submit(OP_ESP_OUT, 77)
+    await bench.wait_quiet([refused_job])
+    assert bench.sched.done.get(refused_job) == ST_UNCORRECTABLE
+    fresh = SaRecord(77, key=bytes(range(50, 66)))
+    bench.memory.write(STAGE_BASE, fresh.staged_record(bench.device_key))
+    add = bench.sched.submit(OP_ADD, 77, STAGE_BASE)
+    await bench.wait_quiet([add])
+    assert bench.sched.done.get(add) == ST_SUCCESS
+    bench.model(fresh)
+    jobs = [bench.sched.submit(OP_ESP_OUT, 77) for _ in range(3)]
+    await bench.wait_quiet(jobs)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+    assert bench.expect[77]["state"]["seq"] == 3
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def flush_all_with_failing_writebacks(dut):
+    """Flush-all where some write-backs get SLVERR: it completes with bus error, the
+    failed SAs are poisoned, and the others keep their entries and counters."""
+    bench = Bench(dut, seed=28)
+    await bench.reset()
+    await bench.load_key()
+    good = [200, 201, 202]
+    bad = [208, 209]
+    for index in good + bad:
+        bench.add_table_sa(SaRecord(index))
+    await use_all(bench, good + bad)
+    for index in bad:
+        lo = TABLE_BASE + 512 * index
+        bench.memory.write_error.add((lo, lo + 512))
+    flush_all = bench.sched.submit(OP_FLUSH_ALL, 0)
+    await bench.wait_quiet([flush_all], limit=40000)
+    assert bench.sched.done.get(flush_all) == ST_BUS_ERROR
+    for index in good:
+        host = state_of(bench.memory.record(index))
+        assert host["seq"] == bench.expect[index]["state"]["seq"] and host["flags"] & STATE_OPEN
+    reads = len(bench.memory.read_log)
+    later = {index: bench.sched.submit(OP_ESP_OUT, index) for index in good + bad}
+    await bench.wait_quiet(list(later.values()))
+    await bench.drain_pins()
+    bench.check_clean()
+    for index in bad:
+        assert bench.sched.done.get(later[index]) == ST_UNCORRECTABLE
+    for index in good:
+        assert later[index] in bench.esp.hit_jobs
+    assert len(bench.memory.read_log) == reads
