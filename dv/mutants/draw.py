@@ -93,11 +93,14 @@ TESTS = {
     "rtl/esp/arr_esp_ingress.sv": ("dv/unit/esp/test_esp.py::test_esp[inbound_modes]", "-"),
     "rtl/esp/arr_esp_egress.sv": ("dv/unit/esp/test_esp.py::test_esp[outbound_modes]", "-"),
     "rtl/esp/arr_esp_packer.sv": ("dv/unit/esp/test_esp.py::test_esp[outbound_modes]", "-"),
+    "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
+    "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
+    "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
     "esp": ("dv/unit/esp/test_esp.py::test_esp[random_traffic]", "-"),
-    "sa": ("dv/unit/sa/test_sa.py", "-"),
+    "sa": ("dv/unit/sa/test_sa.py::test_sa", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw
