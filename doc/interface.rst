@@ -106,7 +106,8 @@ The first error reported by any unit is captured in ``ERR_STATUS``, ``ERR_INFO``
 ``ERR_ADDR``. When two arrive in one cycle the lower source wins: scheduler, DMA, SA
 cache, ESP engine, then the descriptor fetch (unit DMA, address of the descriptor), a
 completion-record write (unit scheduler) and an interrupt message write (unit host).
-``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
+For a completion-record write ``ERR_ADDR`` is the queue entry of the first record that
+was not delivered. ``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
 error, and clears with the capture or a soft reset. The error interrupt is sent on each
 capture when ``ERR_IRQ_ADDR`` is not 0. An SA interrupt is dropped while
 ``SA_IRQ_ADDR`` is 0.

@@ -3,7 +3,7 @@
 import os
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("ARR_BUILD", REPO / "build"))
@@ -23,6 +23,19 @@ VERILATOR_BUILD_ARGS = [
     "-CFLAGS",
     "-O1",
 ]
+
+
+class PortsOnlyVerilator(Verilator):
+    """Verilator runner that keeps only the top level and /*verilator public*/ signals visible.
+
+    The stock runner makes every signal public, which stops Verilator from optimizing the
+    whole block and costs most of the top level's simulation speed."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        index = commands[0].index("--public-flat-rw")
+        commands[0][index : index + 1] = ["--public-depth", "1"]
+        return commands
 
 
 def expand_file_list(path):
@@ -50,6 +63,7 @@ def run(
     testcase=None,
     seed=1,
     extra_env=None,
+    ports_only=False,
 ):
     """Build toplevel with Verilator (cached per build_name) and run test_module."""
     sources = []
@@ -57,7 +71,7 @@ def run(
         sources += expand_file_list(file_list)
     sources += [str(Path(source).resolve()) for source in extra_sources]
     build_dir = BUILD / build_name
-    runner = get_runner("verilator")
+    runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
     runner.build(
         sources=sources,
         hdl_toplevel=toplevel,

@@ -106,6 +106,10 @@ async def sa_misses_and_evictions(dut):
 async def rekey(env, rings, sa_index, rounds):
     rng = env.rng
     since = env.model.sas[sa_index].generation
+    # Between rings that share an SA the order is free, so only uniqueness and per-ring order hold
+    shared = len(rings) > 1
+    if shared:
+        env.model.sa_inexact(sa_index)
     for _ in range(rounds):
         for _ in range(3):
             for number in rings[1:]:
@@ -113,6 +117,8 @@ async def rekey(env, rings, sa_index, rounds):
             env.esp_out(rings[0], sa_index, inner_packet(rng, rng.randrange(64, 1400)))
         env.sa_delete(rings[0], sa_index)
         env.sa_add(rings[0], sa_fields(rng, sa_index, key_bytes=rng.choice([16, 32])))
+        if shared:
+            env.model.sa_inexact(sa_index)
         for number in rings:
             await env.doorbell(number)
     for _ in range(3):

@@ -421,22 +421,35 @@ module arr_host_rings
 
   assign shared_free = INFLIGHT_W'(SHARED_SLOTS) - shared_used;
 
-  // Completion-queue write errors
+  // Completion-queue write errors, reported at the failed burst's first entry. The entry
+  // address takes a second cycle, so the ring select and the add sit in different stages.
+  logic cq_error_s2;
+  logic [RING_W-1:0] cq_error_ring_s2;
+  logic [RING_ADDR_W-1:0] cq_error_base_s2;
+  logic [INDEX_W-1:0] cq_error_tail_s2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cq_error_s2 <= 1'b0;
       cq_error_valid <= 1'b0;
     end else begin
-      cq_error_valid <= retire_valid_s1 && retire_s1.cq_error;
+      cq_error_s2 <= retire_valid_s1 && retire_s1.cq_error;
+      cq_error_valid <= cq_error_s2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (retire_valid_s1 && retire_s1.cq_error) begin
+      cq_error_ring_s2 <= retire_s1.ring;
+      cq_error_base_s2 <= cq_base[retire_s1.ring[RING_IDX_W-1:0]];
+      cq_error_tail_s2 <= cq_tail[retire_s1.ring[RING_IDX_W-1:0]];
+    end
+    if (cq_error_s2) begin
       cq_error_event.unit <= UNIT_SCHED;
       cq_error_event.code <= ST_BUS_ERROR;
-      cq_error_event.ring <= retire_s1.ring;
+      cq_error_event.ring <= cq_error_ring_s2;
       cq_error_event.job  <= '0;
-      cq_error_event.addr <= '0;
+      cq_error_event.addr <= {cq_error_base_s2, 6'b0} + {(ADDR_W - INDEX_W - 4)'(0), cq_error_tail_s2, 4'b0};
     end
   end
 

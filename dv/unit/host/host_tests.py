@@ -526,6 +526,9 @@ async def completion_error_halts_ring(dut):
     assert err_status & 1 and (err_status >> 4) & 0xF == UNIT_SCHED
     assert (err_status >> 8) & 0xFF == ST_BUS_ERROR
     assert (await env.read(reg("ERR_INFO")) >> 8) & 0x3F == 11
+    cq_entry = model.cq_base + 16 * (model.cq_written % model.cq_entries)
+    addr = await env.read(reg("ERR_ADDR_LO")) | (await env.read(reg("ERR_ADDR_HI")) << 32)
+    assert addr == cq_entry, f"ERR_ADDR {addr:#x}, first undelivered entry {cq_entry:#x}"
     assert [(a, d) for _, a, d in env.messages] == [(err_addr, 0xE0E0E0E0)]
 
     # Halted: nothing more is fetched
