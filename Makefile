@@ -13,10 +13,12 @@ lint:
 	slang --top arr_top -f $(TOP_F)
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
 
-# Each test file builds its own model, so files run in parallel and the tests of one file in order
+# The top-level model is built once for every worker. Unit testbenches keep their tests in one
+# worker each, because a unit's tests share its model.
 JOBS ?= 4
 test:
-	$(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
+	$(PYTHON) dv/common/sim.py
+	ARR_PREBUILT=top $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup dv
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -52,6 +52,10 @@ def expand_file_list(path):
     return sources
 
 
+# Models built by an earlier step (make test builds the top once for every worker)
+_built = set(filter(None, os.environ.get("ARR_PREBUILT", "").split(",")))
+
+
 def run(
     toplevel,
     file_lists,
@@ -72,19 +76,23 @@ def run(
     sources += [str(Path(source).resolve()) for source in extra_sources]
     build_dir = BUILD / build_name
     runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        build_args=VERILATOR_BUILD_ARGS,
-        parameters=parameters or {},
-        timescale=("1ns", "1ps"),
-    )
+    # Verilator regenerates the model on every call, so each process builds a model once
+    if build_name not in _built:
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            build_args=VERILATOR_BUILD_ARGS,
+            parameters=parameters or {},
+            timescale=("1ns", "1ps"),
+        )
+        _built.add(build_name)
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=build_dir,
         testcase=testcase,
@@ -108,3 +116,19 @@ def check_results(results_xml):
         if case.find("failure") is not None or case.find("error") is not None
     ]
     assert not failed, f"failing tests: {failed}"
+
+
+def build_top(build_name="top"):
+    """Build the top-level model with only its ports public, as the top-level tests use it."""
+    sources = expand_file_list("rtl/top/top.f")
+    PortsOnlyVerilator().build(
+        sources=sources,
+        hdl_toplevel="arr_top",
+        build_dir=BUILD / build_name,
+        build_args=VERILATOR_BUILD_ARGS,
+        timescale=("1ns", "1ps"),
+    )
+
+
+if __name__ == "__main__":
+    build_top()

@@ -39,12 +39,14 @@ def plant(row, copy):
 
 def outcome(row, copy, returncode, log):
     """Classify a finished run from the cocotb results files."""
-    results = list((copy / "build").glob("*/*.result.xml"))
+    results = list((copy / "build").glob("**/*.result.xml"))
     cases = {}
     for path in results:
         for case in ElementTree.parse(path).iter("testcase"):
             failed = case.find("failure") is not None or case.find("error") is not None
             cases[case.get("name")] = failed
+    if not cases and "Assertion failed" in log:
+        return "killed (assertion)"
     if not cases:
         return "no build" if re.search(r"%Error|Error \d+|CalledProcessError", log) else "no result"
     wanted = [] if row["testcase"] == "-" else row["testcase"].split(",")

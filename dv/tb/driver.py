@@ -15,8 +15,6 @@ from model.model import Model
 from regs import Regs, ResetAbort
 from scoreboard import Scoreboard
 
-# The top simulates at about 200 cycles per second, so most tests run only with ARR_LONG=1
-LONG = os.environ.get("ARR_LONG") == "1"
 
 CLOCK_NS = 2
 RING_AREA = 0x1_0000_0000

@@ -8,7 +8,6 @@ import pytest
 from common import sim
 
 HERE = Path(__file__).parent
-LONG = os.environ.get("ARR_LONG") == "1"
 PERF = os.environ.get("ARR_PERF") == "1"
 
 
@@ -23,19 +22,53 @@ def test_memory_model():
     )
 
 
-TOP_MODULES = ["top_regs", "top_esp", "top_traffic", "top_errors", "top_resets"]
+TOP_TESTS = {
+    "top_regs": ["reset_and_first_access", "access_rules"],
+    "top_esp": [
+        "sa_add_checks",
+        "sa_add_without_device_key",
+        "outbound_modes",
+        "inbound_modes",
+        "sequence_limits",
+        "lifetimes",
+        "scatter_gather",
+        "malformed_descriptors",
+        "flush_and_delete",
+    ],
+    "top_traffic": [
+        "random_traffic_64_rings",
+        "sa_misses_and_evictions",
+        "rekey_under_traffic",
+        "interrupt_coalescing",
+        "completion_queue_full",
+        "ring_stop_and_reset_mid_pipeline",
+    ],
+    "top_errors": ["job_bus_errors", "slverr_last_beat_behind_earlier_job", "cq_write_error_then_ring_reset"],
+    "top_resets": ["rst_n_mid_traffic", "soft_reset_mid_traffic"],
+}
+
+# Failing tests stay in the suite as known issues, each with its reason, until the design is fixed
+KNOWN_FAILURES = {}
+
+TOP_CASES = [
+    pytest.param(module, testcase, marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[testcase], strict=True)]
+                 if testcase in KNOWN_FAILURES else [], id=f"{module}.{testcase}")
+    for module, testcases in TOP_TESTS.items()
+    for testcase in testcases
+]
 
 
-@pytest.mark.parametrize("module", TOP_MODULES)
-def test_top(module):
+@pytest.mark.parametrize("module,testcase", TOP_CASES)
+def test_top(module, testcase):
     sim.run(
         toplevel="arr_top",
         file_lists=["rtl/top/top.f"],
         test_module=module,
+        testcase=testcase,
         build_name="top",
         test_dir=HERE,
         seed=7,
-        extra_env={"ARR_LONG": "1" if LONG else "0"},
+        ports_only=True,
     )
 
 
@@ -48,4 +81,5 @@ def test_perf():
         build_name="top_perf",
         test_dir=HERE,
         seed=3,
+        ports_only=True,
     )

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from axi_mem import DECERR, SLVERR
-from driver import LONG, inbound_packet, inner_packet, sa_fields
+from driver import inbound_packet, inner_packet, sa_fields
 from model import crypto
 from model.header import H
 from top_esp import add_sas, bring_up
@@ -47,7 +47,7 @@ async def job_bus_errors(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def slverr_last_beat_behind_earlier_job(dut):
     env = await bring_up(dut, seed=42, rings=(0,))
     rng = env.rng
@@ -71,7 +71,7 @@ async def slverr_last_beat_behind_earlier_job(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def cq_write_error_then_ring_reset(dut):
     env = await bring_up(dut, seed=43, rings=(0, 3))
     rng = env.rng

@@ -5,7 +5,7 @@ import struct
 import cocotb
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 
-from driver import LONG, Env, inbound_packet, inner_packet, sa_fields
+from driver import Env, inbound_packet, inner_packet, sa_fields
 from model import crypto, layouts
 from model.header import H
 
@@ -78,7 +78,7 @@ async def sa_add_checks(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def sa_add_without_device_key(dut):
     env = await bring_up(dut, seed=22, key=False)
     fields = sa_fields(env.rng, 12)
@@ -94,7 +94,7 @@ async def sa_add_without_device_key(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def outbound_modes(dut):
     env = await bring_up(dut, seed=23, rings=(0, 1))
     rng = env.rng
@@ -119,7 +119,7 @@ async def outbound_modes(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def inbound_modes(dut):
     env = await bring_up(dut, seed=24, rings=(0, 2))
     rng = env.rng
@@ -167,7 +167,7 @@ async def inbound_modes(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def sequence_limits(dut):
     env = await bring_up(dut, seed=25)
     rng = env.rng
@@ -188,7 +188,7 @@ async def sequence_limits(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def lifetimes(dut):
     env = await bring_up(dut, seed=26)
     rng = env.rng
@@ -211,7 +211,7 @@ async def lifetimes(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def scatter_gather(dut):
     env = await bring_up(dut, seed=27, rings=(0, 1))
     rng = env.rng
@@ -325,7 +325,7 @@ async def malformed_descriptors(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def flush_and_delete(dut):
     env = await bring_up(dut, seed=29)
     rng = env.rng

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from driver import LONG, inbound_packet, inner_packet, sa_fields
+from driver import inbound_packet, inner_packet, sa_fields
 from model import layouts
 from model.header import H
 from top_esp import add_sas, bring_up
@@ -74,7 +74,7 @@ async def rst_n_mid_traffic(dut):
     assert not problems, "\n".join(problems)
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def soft_reset_mid_traffic(dut):
     env = await bring_up(dut, seed=52, rings=RINGS)
     rng = env.rng

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from driver import LONG, Env, inbound_packet, inner_packet, sa_fields
+from driver import Env, inbound_packet, inner_packet, sa_fields
 from model import choices
 from model.header import H
 from top_esp import add_sas, bring_up
@@ -20,7 +20,7 @@ async def feed(env, number, jobs, batch=4):
         await env.doorbell(number)
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def random_traffic_64_rings(dut):
     env = Env(dut, seed=31)
     await env.start()
@@ -64,7 +64,7 @@ async def random_traffic_64_rings(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def sa_misses_and_evictions(dut):
     env = await bring_up(dut, seed=32, rings=(0, 1))
     rng = env.rng
@@ -130,7 +130,7 @@ async def rekey(env, rings, sa_index, rounds):
     await env.wait_done()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def rekey_under_traffic(dut):
     env = await bring_up(dut, seed=33, rings=(0, 1, 2))
     rng = env.rng
@@ -140,7 +140,7 @@ async def rekey_under_traffic(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def interrupt_coalescing(dut):
     env = Env(dut, seed=34)
     await env.start()
@@ -177,7 +177,7 @@ async def interrupt_coalescing(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def completion_queue_full(dut):
     env = Env(dut, seed=35)
     await env.start()
@@ -213,7 +213,7 @@ async def completion_queue_full(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms", skip=not LONG)
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def ring_stop_and_reset_mid_pipeline(dut):
     env = await bring_up(dut, seed=36, rings=(0, 1, 2))
     rng = env.rng

@@ -1,6 +1,9 @@
+import pytest
 from pathlib import Path
 
 from common import sim
+
+pytestmark = pytest.mark.xdist_group("dma")
 
 
 def test_dma():
