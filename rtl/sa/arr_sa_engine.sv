@@ -472,7 +472,7 @@ module arr_sa_engine
       .error_valid(error_valid),
       .error_ready(error_ready),
       .error(error),
-      .done_push((step_q == S_FINISH) && send_done_q),
+      .done_push((step_q == S_FINISH) && send_done_q && !poison_valid && !lookup_poison_busy),
       .done_next(
       '{job: job_q.job, status: status_q, soft_lifetime: 1'b0, out_len: '0, info: '0}
       ),

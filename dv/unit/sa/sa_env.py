@@ -193,6 +193,7 @@ class HostMemory:
         self.pages = {}
         self.read_latency = read_latency
         self.ready_chance = ready_chance
+        self.write_ready_chance = ready_chance
         self.read_error = set()
         self.write_error = set()
         self.hold = set()
@@ -304,8 +305,8 @@ class HostMemory:
                 dut.dma_sa_wr_data_ready.value = 0
                 dut.dma_sa_wr_resp_valid.value = 0
                 continue
-            cmd_ready = int(self.rng.random() < self.ready_chance)
-            data_ready = int(bool(self.write_queue) and self.rng.random() < self.ready_chance)
+            cmd_ready = int(self.rng.random() < self.write_ready_chance)
+            data_ready = int(bool(self.write_queue) and self.rng.random() < self.write_ready_chance)
             dut.dma_sa_wr_cmd_ready.value = cmd_ready
             dut.dma_sa_wr_data_ready.value = data_ready
             if int(dut.sa_dma_wr_data_valid.value) and data_ready and not self.write_queue:
@@ -402,6 +403,7 @@ class Scheduler:
             if int(dut.sa_sched_done_valid.value) and ready:
                 done = unpack(DONE, int(dut.sa_sched_done.value))
                 assert done["out_len"] == 0 and done["info"] == 0
+                assert done["job"] not in self.done, f"job {done['job']} completed twice"
                 self.done[done["job"]] = done["status"]
                 self.done_order.append(done)
 

@@ -1,7 +1,7 @@
 """SA cache recovery cases: resets in mid-traffic, failing write-backs, memory errors and SA commands back to back."""
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from sa_env import (
     OP_ADD, OP_DELETE, OP_ESP_OUT, OP_FLUSH_ALL, STAGE_BASE, ST_BUS_ERROR, ST_MALFORMED, ST_SUCCESS,
@@ -279,3 +279,117 @@ async def flush_all_with_failing_writebacks(dut):
     for index in good:
         assert later[index] in bench.esp.hit_jobs
     assert len(bench.memory.read_log) == reads
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def mark_under_write_stall(dut):
+    """Open marks written while write-backs hold the write data path: with the DMA taking
+    write commands and beats rarely, the mark beat has to wait for ready."""
+    bench = Bench(dut, seed=29, unpin_delay=(2, 20))
+    bench.memory.write_ready_chance = 0.01
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(33, 6)
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+
+    # Count cycles where an engine beat waits for ready
+    stalls = 0
+
+    async def watch():
+        nonlocal stalls
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.engine.eng_beat_valid.value) and not int(dut.engine.eng_beat_ready.value):
+                stalls += 1
+
+    cocotb.start_soon(watch())
+    order = [index for _ in range(4) for index in bench.rng.sample(indices, len(indices))]
+    jobs = await use_all(bench, order)
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs), bench.sched.done
+    assert not bench.errors.events, bench.errors.events[:3]
+    assert any(cmd["length"] > 32 for _, cmd, _, _ in bench.memory.write_log), "no write-back under the stall"
+    assert stalls > 0, "no mark beat was held back"
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def repaired_way_refills(dut):
+    """An entry freed by the repair of a double-bit error takes the next SA of its set,
+    which then keeps hitting there without another fill."""
+    bench = Bench(dut, seed=30)
+    await bench.reset()
+    await bench.load_key()
+    group = same_set(140, 4)
+    for index in group:
+        bench.add_table_sa(SaRecord(index))
+    first = {index: bench.sched.submit(OP_ESP_OUT, index) for index in group}
+    await bench.wait_quiet(list(first.values()))
+    await bench.drain_pins()
+    assert all(job in bench.esp.hit_jobs for job in first.values())
+
+    # Double-bit error in the state word of one SA
+    broken = group[0]
+    entry = bench.esp.hit_jobs[first[broken]]["entry"]
+    word = dut.store.state_ram.ram.memory[entry]
+    word.value = int(word.value) ^ 0b101
+    bench.expect.pop(broken)
+    hit = bench.sched.submit(OP_ESP_OUT, broken)
+    await bench.wait_quiet([hit])
+    await bench.drain_pins()
+    await wait_for(dut, lambda: any(e["code"] == ST_UNCORRECTABLE for e in bench.errors.events), 2000,
+                   "the uncorrectable error event")
+    await ClockCycles(dut.clk, 50)
+
+    # A new SA of the same set fills once and then hits
+    newcomer = same_set(140, 1, start=9)[0]
+    bench.add_table_sa(SaRecord(newcomer))
+    reads = len(bench.memory.read_log)
+    jobs = []
+    for _ in range(4):
+        jobs.append(bench.sched.submit(OP_ESP_OUT, newcomer))
+        await bench.wait_quiet(jobs[-1:])
+        await bench.drain_pins()
+    others = [bench.sched.submit(OP_ESP_OUT, index) for index in group[1:]]
+    refused_job = bench.sched.submit(OP_ESP_OUT, broken)
+    await bench.wait_quiet(others + [refused_job])
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs + others), bench.sched.done
+    assert bench.sched.done.get(refused_job) == ST_UNCORRECTABLE
+    fills = [(cmd["addr"] - TABLE_BASE) // 512 for _, cmd in bench.memory.read_log[reads:]]
+    assert fills.count(newcomer) == 1 and not set(fills) & set(group[1:]), f"fills after the repair: {fills}"
+    assert {bench.esp.hit_jobs[job]["entry"] for job in jobs} == {entry}, "newcomer not placed in the freed entry"
+    assert bench.expect[newcomer]["state"]["seq"] == 4
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def window_error_on_evict(dut):
+    """A double-bit error in the first replay window word of a dirty entry shows up when
+    the entry is evicted: the SA is poisoned and refuses its next job."""
+    bench = Bench(dut, seed=31)
+    await bench.reset()
+    await bench.load_key()
+    target = same_set(180, 1)[0]
+    others = same_set(180, 6, start=2)
+    for index in [target] + others:
+        bench.add_table_sa(SaRecord(index))
+    first = bench.sched.submit(OP_ESP_OUT, target)
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    assert first in bench.esp.hit_jobs
+
+    # Flip two bits of window word 0, then push the entry out
+    entry = bench.esp.hit_jobs[first]["entry"]
+    word = dut.store.window_ram.ram.memory[4 * entry]
+    word.value = int(word.value) ^ 0b101
+    bench.expect.pop(target)
+    await use_all(bench, others, rounds=2)
+    bench.check_clean()
+    failed = [e for e in bench.errors.events if e["code"] == ST_UNCORRECTABLE and e["unit"] == UNIT_SA]
+    assert [e["addr"] for e in failed] == [entry], bench.errors.events
+
+    later = bench.sched.submit(OP_ESP_OUT, target)
+    await bench.wait_quiet([later])
+    assert bench.sched.done.get(later) == ST_UNCORRECTABLE
+    assert later not in bench.esp.hit_jobs
