@@ -34,10 +34,10 @@ The tools are Verilator 5.052, slang, Verible, Yosys and Python 3 with the packa
 
 ```
 pip install -r dv/requirements.txt
-make lint elab test
+make lint elab test mutants
 ```
 
-This is the CI command, and `.ci/run` runs it on a fresh machine. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets. `test` runs all unit and top-level cocotb tests from random initial state with assertions on. Set `ARR_LONG=1` for the longer random runs.
+This is the CI command, and `.ci/run` runs it on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `test` runs every unit and top-level cocotb test from random initial state with assertions on, four files at a time. The top-level model is built once with only its ports public, which makes it about 2.7 times faster than the stock runner's build. `mutants` plants each of the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
 
 These targets run outside CI:
 
@@ -67,6 +67,7 @@ Each of these is shown by the unit tests under `make test`:
 - one AXI4 manager with 32 outstanding reads and 32 outstanding writes, byte-aligned scatter-gather of up to 16 segments, 4 KB splits, and a bus error confined to the command that got it
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off outbound), soft and hard lifetimes and the padding check
+- a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 
 ## Measured results
 
@@ -86,6 +87,11 @@ Each of these is shown by the unit tests under `make test`:
 | Retirement, all jobs done, 64 rings x 4 jobs | 0.856 records per cycle | `make test` (`dv/unit/sched`) |
 | Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
 | `arr_aes_round` at the WC corner, 2,083 ps clock, 60% port budget | 16,506 cells, worst setup slack +68 ps | `make synth UNIT=arr_aes_round` |
+| `arr_sched`, same conditions | 132,589 cells, worst slack +317 ps (register to register +810 ps) | `make synth UNIT=arr_sched` |
+| `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
+| `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
+| `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
+| SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
@@ -122,7 +128,11 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
-- SA cache and key store has no reported unit results yet, so none of its features are listed above.
+- SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
+- A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
+- A job that reads SA state with a double-bit error is still given that state, because the state port has no error flag. The entry is invalidated and the SA is refused from then on.
+- `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
+- The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor).
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
@@ -131,7 +141,8 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Only one GCM packet can be open in a lane at a time.
 - Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
 - The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet.
-- The whole block has not been synthesized. 480 MHz is shown only for `arr_aes_round`, up to floorplan.
+- The whole block has not been synthesized, and neither `arr_sa` nor `arr_dma` as a whole has been timed. Up to floorplan, `arr_sched`, `arr_host` and `arr_esp` meet 480 MHz, `arr_aes_ghash` misses by 4 ps on an input path, and the DMA's realigner and packer fail only on paths through their combinational ready outputs, which have to be timed inside `arr_dma`.
+- Large memories are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`) until the RAM wrappers map to the macros, so RAM address decode and the read muxes of large flop FIFOs are not timed.
 
 ### Top-level test failures
 
