@@ -26,8 +26,8 @@ Faults found in the plan
      - After SA lookup each inbound job reads its packet's first beats (up to 96 bytes)
        on the HDR stream. A parser finds the ESP header, checks the SPI against the SA
        and extracts the sequence number.
-     - Inbound in tunnel and transport mode, IPv4 with options, IPv6, and an SPI
-       mismatch (planned)
+     - ``top_esp.inbound_modes`` (tunnel and transport, IPv4 with options, IPv6) and the
+       SPI mismatch of ``inbound_errors`` in ``dv/unit/esp``
    * - DR-2
      - A dirty outbound SA is evicted and its write-back waits on a busy W channel. A new
        miss on the same SA reads the stale host record, because AXI does not order a
@@ -39,9 +39,9 @@ Faults found in the plan
        acknowledged, and misses on it are served from the buffer. A write-back error
        poisons the entry. Every SA state word carries a copy of the SA index and the
        valid and dirty bits. Inbound SAs whose window is lost are poisoned too.
-     - Evict and re-miss one SA with the write-back held in the memory model, SLVERR on
-       a write-back, a double-bit error in a tag, each checked for repeated sequence
-       numbers and accepted replays (planned)
+     - ``victim_wait_on_held_writeback``, ``writeback_slverr_poisons`` and
+       ``ecc_tag_and_keys`` in ``dv/unit/sa``. The replay half waits for the replay
+       window (planned)
    * - DR-3
      - ``sa_delete`` and ``sa_add`` for SA 4097 run in the SA command queue while an
        earlier ``esp_out`` fill for 4097 is outstanding and a later ``esp_out`` looks up
@@ -51,8 +51,9 @@ Faults found in the plan
      - SA commands pass the lookup in order as a barrier for their SA. They wait for
        misses and pins on the SA, cancel the old entry's pending write-back, update the
        cache entry and the host record together, and then release the jobs behind them.
-     - Rekey under traffic on one ring and across two rings, ``sa_delete`` with jobs
-       pinned, re-adding a poisoned SA (planned)
+     - ``top_traffic.rekey_under_traffic`` (one ring and two rings), and
+       ``rekey_under_traffic``, ``add_behind_delete`` and ``add_clears_poison`` in
+       ``dv/unit/sa``
    * - DR-4
      - Two CBC jobs interleave bursts on one lane stream. Job A's source starts at byte
        5, so 27 bytes of A are still in the stream's merge register when a burst of job
@@ -61,8 +62,8 @@ Faults found in the plan
      - high
      - Realignment state is kept per job context, that is per stream for streaming jobs
        and per CBC slot.
-     - 28 CBC encrypt jobs on one lane, each with its own source and destination byte
-       offsets and SG layout (planned)
+     - ``interleaved_slots`` in ``dv/unit/dma`` (six jobs on their own slots cut into
+       128-byte commands on one stream). The 28 CBC jobs wait for CBC (planned)
    * - DR-5
      - Eight tenants stop draining their completion queues. Their done jobs hold
        8 x 32 = 256 slots and fetch stops on all 64 rings. A ring halted by a bus error
@@ -72,9 +73,8 @@ Faults found in the plan
        slots and the rest are shared. The reset of a halted ring waits only for the data
        writes of its jobs, drops the undelivered records and keeps the first undelivered
        descriptor index.
-     - ``make model`` (ring_commit), full completion queues on some rings while the
-       others keep their throughput, DECERR on a completion-queue write followed by
-       ``ring_reset`` and normal traffic (planned)
+     - ``make model`` (ring_commit), ``top_traffic.completion_queue_full``,
+       ``top_errors.cq_write_error_then_ring_reset``
    * - DR-6
      - Target 2 keeps 6 to 8 CBC packets per lane in flight, each holding up to a
        512-byte partial write burst. The 2 KB egress buffer fills with no burst complete
@@ -93,8 +93,8 @@ Faults found in the plan
      - ``sa_add`` unwraps once and seals the key material with AES-SIV under a table key
        derived from the device key, with the SA index as associated data. A fill opens
        it in 2n+1 AES operations.
-     - Fill rate with more SAs than cache entries, ``sa_add`` with a corrupted wrap, a
-       fill of a tampered sealed blob (planned)
+     - ``thrash_fill_rate`` (``ARR_LONG=1``) and ``sa_add_delete_and_key_failures``
+       (corrupted wrap, tampered sealed blob) in ``dv/unit/sa``
    * - DR-8
      - An inbound SA has 999,999 of its 1,000,000-packet hard limit committed. Twenty
        packets pass the dispatch check together and all commit with success, past the
@@ -102,8 +102,8 @@ Faults found in the plan
      - medium
      - Hard limits are checked again at commit against the committed counters. The
        dispatch check is only an early reject.
-     - ``make model`` (replay_pipeline), packet and byte hard limits reached with several
-       packets of the SA in flight (planned)
+     - ``make model`` (replay_pipeline), ``inbound_lifetimes`` in ``dv/unit/esp`` (hard
+       limit of 4 with 8 packets in flight)
    * - DR-9
      - Job A misses into a set whose four ways carry steady traffic. Each new hit pins a
        way before the last pin drops, so A waits on later jobs without bound.
@@ -121,7 +121,7 @@ Faults found in the plan
        four to a burst, interrupt messages at most one per 32 records, AW runs ahead of
        W, and W has no idle cycle between bursts. The target is measured with IPv4 outer
        headers and the IPv6 figure is reported.
-     - Target 1 with IPv4 and with IPv6 outer headers (planned)
+     - ``make perf`` (target 1 with IPv4 and with IPv6 outer headers)
    * - DR-11
      - An eight-stage ChaCha20 ring gives exactly 512 bits of keystream per 10 cycles, so
        with the Poly1305 key block a 1,400-byte packet moves only 487 bits per 10 cycles.
@@ -144,8 +144,9 @@ protocol models document, section "Findings".
 Further cases from the plan
 ---------------------------
 
-These cases were found by reading the revised plan. None of them has been run. The fix
-is written into the specification, and each row names the test that will cover it.
+These cases were found by reading the revised plan. Cases A, B and C have been fixed in
+the design and are covered by the tests named. Case D concerns parts that are not built
+yet, so its fix is written into the specification and the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -165,8 +166,9 @@ is written into the specification, and each row names the test that will cover i
      - Before an SA's state can first become dirty, its host record is marked open, and
        the SA waits for that write to be acknowledged. A write-back clears the mark. A
        fill that finds the mark set loads the SA as poisoned.
-     - fix specified
-     - Block reset with dirty outbound and inbound SAs, then traffic on them (planned)
+     - fixed
+     - ``top_resets.rst_n_mid_traffic``, ``top_resets.soft_reset_mid_traffic``, and
+       ``reset_mid_traffic`` and ``open_mark_poisons`` in ``dv/unit/sa``
    * - B
      - Eight write-backs fail and their poisoned entries fill the victim buffer, so every
        later eviction waits and every ring stalls. Four poisoned SAs resident in one set
@@ -175,9 +177,9 @@ is written into the specification, and each row names the test that will cover i
      - Poison is kept in an on-chip bitmap with SECDED, one bit per SA index, checked at
        lookup and cleared by a successful ``sa_add``. The poisoned way or victim entry is
        freed.
-     - fix specified
-     - Nine SLVERR write-backs in a row, four poisoned SAs in one set, each followed by
-       traffic on other SAs and rings (planned)
+     - fixed
+     - ``failing_page_does_not_stall`` (eight failing write-backs in one 4 KB page) and
+       ``writeback_slverr_poisons`` in ``dv/unit/sa``
    * - C
      - ``rst_n`` is asserted in the middle of a write burst. The memory still expects the
        old burst's beats, so the first new write data lands at the old address, and read
@@ -187,9 +189,9 @@ is written into the specification, and each row names the test that will cover i
        running, completes accepted writes with all strobes low and discards responses to
        requests issued before the reset. ``rst_n`` may be asserted only together with a
        reset of the memory path.
-     - fix specified
-     - Soft reset in mid-burst on both channels, then traffic and a check of memory
-       outside the new jobs' buffers (planned)
+     - fixed
+     - ``soft_reset_mid_transfer`` in ``dv/unit/dma`` (memory not reset, no stray write,
+       no stale read data) and ``top_resets.soft_reset_mid_traffic``
    * - D
      - Inbound AES-CBC with HMAC reaches about 7 Gb/s instead of 25. CBC decrypt runs as a
        streaming job with one context per lane stream, HMAC is serial within a packet,

@@ -59,7 +59,7 @@ These targets run outside CI:
 
 ## Features in this build
 
-Each of these is shown by the unit tests under `make test`:
+Each of these is shown by the unit tests under `make test`, and the ESP path, SA commands, ring control, errors and resets also by the 23 top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
 
 - AXI4-Lite register port with 64 rings, weighted round-robin descriptor fetch, completion-queue and job-slot reservation, interrupt coalescing with message writes, first-error capture and soft reset
 - 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table
@@ -144,6 +144,8 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - The whole block has not been synthesized, and neither `arr_sa` nor `arr_dma` as a whole has been timed. Up to floorplan, `arr_sched`, `arr_host` and `arr_esp` meet 480 MHz, `arr_aes_ghash` misses by 4 ps on an input path, and the DMA's realigner and packer fail only on paths through their combinational ready outputs, which have to be timed inside `arr_dma`.
 - Large memories are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`) until the RAM wrappers map to the macros, so RAM address decode and the read muxes of large flop FIFOs are not timed.
 
-### Top-level test failures
+- The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
+- The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors or double-bit SA errors seen from the ports. The unit testbenches cover these.
+- The top-level model simulates at about 2,000 to 4,000 cycles per second, so the top-level tests are short directed and random runs rather than long soaks.
 
-- (to be filled in from the top-level test run)
+No top-level test fails on this build: all 23 top-level tests pass under `make test`, with assertions on.
