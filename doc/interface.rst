@@ -432,6 +432,41 @@ last. ``out_len`` is the output length and ``info`` the low sequence word. In th
 inbound SAs are processed without ESN high-word inference and without anti-replay; the
 ``ESN`` and ``anti-replay`` flags of inbound SAs are ignored.
 
+Inbound anti-replay and ESN
+---------------------------
+
+This section gives the inbound rules that the per-SA commit will implement. The commit,
+the replay window and ESN inference are not in this build, as said above, so the rules
+are stated here for the verification that will come with them.
+
+Each SA's inbound packets are judged one at a time in dispatch order, as if processed
+sequentially, with the high word of an ESN sequence number inferred as in RFC 4303
+Appendix A from the window's top. The window holds 1,024 packets: a number more than
+1,023 below the top is a replay, as is a number whose window bit is set.
+
+1. At dispatch the high word is inferred and the packet pre-checked against the committed
+   window. A packet rejected there (replay reject, or lifetime expired against the
+   committed counters) skips its payload read and its decryption but still passes the
+   commit in order.
+2. The commit runs per SA in dispatch order. A job waits only for the commit of the
+   previous inbound job of its SA. It infers the high word again from the committed
+   window and checks, in this order: hard lifetime (lifetime expired), replay with the
+   number it inferred (replay reject), agreement of the two inferred high words (ICV
+   mismatch), the ICV (ICV mismatch), the padding (bad padding).
+3. Success sets the window bit, may advance the top (clearing the bits it skips) and adds
+   one packet and ``src_len`` bytes to the counters. No failure changes the window or
+   the counters. Jobs failing for bus error or timeout pass the commit without changing
+   anything.
+
+The one departure from sequential processing is rule 2's high-word agreement: a genuine
+packet more than 2^32 − 1,024 numbers ahead of the committed top when it is dispatched,
+and within range by its commit, completes with ICV mismatch, because its ICV was checked
+with the other high word. It is dropped, never accepted.
+
+Jobs of different engine classes never wait for each other. In particular AES-GCM jobs
+never wait behind CBC, CTR or NULL jobs with HMAC (not in this build), which are
+interleaved per packet with their own windows and realignment state.
+
 Ordering
 --------
 
