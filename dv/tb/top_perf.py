@@ -69,6 +69,6 @@ async def target1_gcm_tunnel(dut):
 
     ipv4_gbps = await measure(env, ipv4, "ipv4")
     ipv6_gbps = await measure(env, ipv6, "ipv6")
-    assert env.scoreboard.statuses[H.ST_SUCCESS] == sum(env.scoreboard.completed.values())
     env.finish()
+    assert env.scoreboard.statuses[H.ST_SUCCESS] == sum(env.scoreboard.completed.values())
     assert ipv4_gbps >= TARGET_GBPS, f"IPv4 outer {ipv4_gbps:.2f} Gb/s below {TARGET_GBPS} Gb/s (IPv6 {ipv6_gbps:.2f})"

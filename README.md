@@ -122,7 +122,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 ## Known issues
 
-- Target 1 is missed at the top level: 50.8 Gb/s with IPv4 outer headers and 50.9 Gb/s with IPv6 (`make perf`), about one packet per 106 cycles, which is the rate of a single lane. The ESP engine alone sustains 46.6 to 49.4 cycles per packet, so the limit lies in how the top level feeds it, and it has not been found yet. The same `make perf` run also fails its own check that every job succeeds: 64 of its 2,304 jobs did not complete with success (each matched the model's expected record), and the cause has not been looked at.
+- Target 1 is missed at the top level: 50.8 Gb/s with IPv4 outer headers and 50.9 Gb/s with IPv6 (`make perf`), about one packet per 106 cycles, which is the rate of a single lane. The ESP engine alone sustains 46.6 to 49.4 cycles per packet, so the limit lies in how the top level feeds it, and it has not been found yet. The same `make perf` run also failed its check that every job succeeds: 64 of its 2,304 jobs did not complete with success. That run stopped before the scoreboard's own comparison, so whether the model expected those statuses is not known; the test now runs the scoreboard check first. The cause has not been looked at.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
