@@ -192,8 +192,8 @@ module arr_dma
     end
   end
 
-  assign rd_bulk_ok = rd_bulk_count < OUTSTANDING_W'(BULK_LIMIT);
-  assign wr_bulk_ok = wr_bulk_count < OUTSTANDING_W'(BULK_LIMIT);
+  assign rd_bulk_ok = rd_bulk_count < OUTSTANDING_W'(READ_BULK_LIMIT);
+  assign wr_bulk_ok = wr_bulk_count < OUTSTANDING_W'(WRITE_BULK_LIMIT);
 
   // AR arbitration
   logic [NUM_STREAMS-1:0] ar_request;
