@@ -13,12 +13,12 @@ lint:
 	slang --top arr_top -f $(TOP_F)
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
 
-# The top-level model is built once for every worker. Unit testbenches keep their tests in one
-# worker each, because a unit's tests share its model.
+# The top-level model is built once up front. Each test file runs in one worker, because the
+# tests of a file share its model.
 JOBS ?= 4
 test:
 	$(PYTHON) dv/common/sim.py
-	ARR_PREBUILT=top $(PYTHON) -m pytest -q -n $(JOBS) --dist loadgroup dv
+	ARR_PREBUILT=top $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -1,9 +1,6 @@
-import pytest
 from pathlib import Path
 
 from common import sim
-
-pytestmark = pytest.mark.xdist_group("dma")
 
 
 def test_dma():

@@ -5,8 +5,6 @@ import pytest
 
 from common import sim
 
-pytestmark = pytest.mark.xdist_group("esp")
-
 HERE = Path(__file__).parent
 TESTS = ["outbound_modes", "inbound_modes", "inbound_errors", "inbound_lifetimes",
          "outbound_limits", "bus_errors", "reset_mid_traffic", "random_traffic",

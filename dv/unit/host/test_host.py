@@ -1,11 +1,8 @@
-import pytest
 """pytest entry for the arr_host unit tests."""
 
 from pathlib import Path
 
 from common import sim
-
-pytestmark = pytest.mark.xdist_group("host")
 
 HERE = Path(__file__).parent
 

@@ -1,10 +1,7 @@
-import pytest
 import os
 from pathlib import Path
 
 from common import sim
-
-pytestmark = pytest.mark.xdist_group("sa")
 
 HERE = Path(__file__).parent
 
