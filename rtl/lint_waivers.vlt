@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/common/arr_pkg.sv"
 // The synchronizer chain is cleared asynchronously and shifts synchronously by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/arr_reset_sync.sv"
+// The scheduler's bound checkers use its reset in disable iff, which Verilator counts as a synchronous use of the net
+lint_off -rule SYNCASYNCNET -file "*rtl/sched/arr_sched_decode.sv"

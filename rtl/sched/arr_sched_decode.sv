@@ -9,11 +9,7 @@ module arr_sched_decode
     parameter int unsigned NUM_RINGS = 64
 ) (
     input  logic                    clk,
-    // The bound checkers elsewhere use this reset in disable iff, which Verilator counts
-    // as a synchronous use of the net
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                    rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                    in_valid,
     input  fetch_desc_t             in_desc,
     input  logic        [JOB_W-1:0] in_job,
