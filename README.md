@@ -73,8 +73,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 200-cycle read latency, 10% drops), IPv4 outer header | 50.8 Gb/s (108,317 cycles for 1,024 packets) | `make perf` |
-| Same with IPv6 outer headers | 50.9 Gb/s (108,113 cycles for 1,024 packets) | `make perf` |
+| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 200-cycle read latency, 10% drops), IPv4 outer header | 51.8 Gb/s (106,234 cycles for 1,024 packets) | `make perf` |
+| Same with IPv6 outer headers | 51.8 Gb/s (106,234 cycles for 1,024 packets) | `make perf` |
 | ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
@@ -102,7 +102,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 
 | Target | Requirement | Status |
 |---|---|---|
-| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: 50.8 Gb/s at the top level (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
+| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
@@ -122,7 +122,8 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 ## Known issues
 
-- Target 1 is missed at the top level: 50.8 Gb/s with IPv4 outer headers and 50.9 Gb/s with IPv6 (`make perf`), about one packet per 106 cycles, which is the rate of a single lane. The ESP engine alone sustains 46.6 to 49.4 cycles per packet, so the limit lies in how the top level feeds it, and it has not been found yet. The same `make perf` run also failed its check that every job succeeds: 64 of its 2,304 jobs did not complete with success. That run stopped before the scoreboard's own comparison, so whether the model expected those statuses is not known; the test now runs the scoreboard check first. The cause has not been looked at.
+- Target 1 is missed at the top level after two attempts: the best figure is 51.8 Gb/s with IPv4 and with IPv6 outer headers (`make perf`), about one packet per 104 cycles. The first attempt measured 50.8 Gb/s. The second raised the header stream to eight reads in flight, because every outbound job reads its first bytes there and two reads of 200 cycles each matched the rate seen, but it gained only 1 Gb/s, so the limit lies elsewhere in how the top level feeds the ESP engine (which alone sustains 46.6 to 49.4 cycles per packet) and has not been found.
+- The `make perf` test also fails its own check that every job succeeds: 64 of its 2,304 jobs complete without success. The scoreboard found each of their records equal to the model's, so the model expects those statuses too, and the test's assumption has not been looked at.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
