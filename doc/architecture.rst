@@ -318,10 +318,12 @@ AW arbiter only when all its beats are buffered, so W does not stall inside a bu
 last burst of each command leaves an entry that becomes the command's write response
 once all its B responses have returned.
 
-Round-robin arbiters pick one AR and one AW per cycle. Each control stream (DESC, HDR,
-SA, CQ, MSG) may have 2 bursts outstanding per direction and each bulk stream (the lanes,
-PKA, DRBG) 16, with at most 26 for all bulk streams together. That caps the total at 32
-reads and 32 writes and keeps a slot free for each control stream.
+Round-robin arbiters pick one AR and one AW per cycle. The control streams DESC, SA, CQ
+and MSG may have 2 bursts outstanding per direction, HDR may have 8 reads, because every
+ESP job reads its packet's first bytes there, and each bulk stream (the lanes, PKA, DRBG)
+16. All bulk streams together get what the control caps leave: 20 reads and 26 writes.
+That caps the total at 32 reads and 32 writes and keeps a slot free for every control
+stream.
 
 A read that returns SLVERR or DECERR, an SG list that runs out, or a misaligned SG list
 turns the rest of the command into phantom bursts. These issue nothing on the bus but
