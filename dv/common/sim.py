@@ -52,6 +52,17 @@ def expand_file_list(path):
     return sources
 
 
+def build(runner, toplevel, sources, build_dir, parameters=None):
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        build_args=VERILATOR_BUILD_ARGS,
+        parameters=parameters or {},
+        timescale=("1ns", "1ps"),
+    )
+
+
 # Models built by an earlier step (make test builds the top once for every worker)
 _built = set(filter(None, os.environ.get("ARR_PREBUILT", "").split(",")))
 
@@ -78,14 +89,7 @@ def run(
     runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
     # Verilator regenerates the model on every call, so each process builds a model once
     if build_name not in _built:
-        runner.build(
-            sources=sources,
-            hdl_toplevel=toplevel,
-            build_dir=build_dir,
-            build_args=VERILATOR_BUILD_ARGS,
-            parameters=parameters or {},
-            timescale=("1ns", "1ps"),
-        )
+        build(runner, toplevel, sources, build_dir, parameters)
         _built.add(build_name)
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])}
     env.update(extra_env or {})
@@ -120,14 +124,7 @@ def check_results(results_xml):
 
 def build_top(build_name="top"):
     """Build the top-level model with only its ports public, as the top-level tests use it."""
-    sources = expand_file_list("rtl/top/top.f")
-    PortsOnlyVerilator().build(
-        sources=sources,
-        hdl_toplevel="arr_top",
-        build_dir=BUILD / build_name,
-        build_args=VERILATOR_BUILD_ARGS,
-        timescale=("1ns", "1ps"),
-    )
+    build(PortsOnlyVerilator(), "arr_top", expand_file_list("rtl/top/top.f"), BUILD / build_name)
 
 
 if __name__ == "__main__":

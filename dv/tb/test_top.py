@@ -47,12 +47,8 @@ TOP_TESTS = {
     "top_resets": ["rst_n_mid_traffic", "soft_reset_mid_traffic"],
 }
 
-# Failing tests stay in the suite as known issues, each with its reason, until the design is fixed
-KNOWN_FAILURES = {}
-
 TOP_CASES = [
-    pytest.param(module, testcase, marks=[pytest.mark.xfail(reason=KNOWN_FAILURES[testcase], strict=True)]
-                 if testcase in KNOWN_FAILURES else [], id=f"{module}.{testcase}")
+    pytest.param(module, testcase, id=f"{module}.{testcase}")
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
 ]
