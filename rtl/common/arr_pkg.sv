@@ -430,6 +430,33 @@ package arr_pkg;
     logic [RING_W-1:0]     ring;
   } esp_job_t;
 
+  // Scheduler to PKA: one public-key job, taken with valid/ready in dispatch order
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [RING_W-1:0] ring;
+    logic [7:0]        operation;
+    logic [7:0]        curve;
+    logic [15:0]       size_bits;
+    logic [ADDR_W-1:0] key_addr;
+    logic [ADDR_W-1:0] src_addr;
+    logic [ADDR_W-1:0] dst_addr;
+  } pka_job_t;
+
+  // Scheduler to DRBG: one random-bytes job, taken with valid/ready in dispatch order
+  typedef struct packed {
+    logic [JOB_W-1:0]  job;
+    logic [RING_W-1:0] ring;
+    logic [LEN_W-1:0]  byte_count;
+    logic [ADDR_W-1:0] dst_addr;
+  } drbg_job_t;
+
+  // DRBG random port: 128 bits a transfer. A word with fault set carries no randomness,
+  // and its consumer completes the job that asked for it with fault-check failure.
+  typedef struct packed {
+    logic [127:0] data;
+    logic         fault;
+  } rand_word_t;
+
   // Any engine to scheduler: job result
   typedef struct packed {
     logic [JOB_W-1:0] job;
