@@ -472,6 +472,59 @@ The lane also has CBC encrypt and decrypt block operations (``LANE_OP_CBC_ENC`` 
 ``LANE_OP_CBC_DEC``), which the ESP engine does not use yet. Only one GCM packet can be
 open in a lane at a time.
 
+Hash cluster
+------------
+
+``arr_hash`` runs the SHA-1, SHA-256, SHA-384 and SHA-512 hashes of up to 32 packets at once
+on eight cores, in plain mode or as HMAC. It is built and tested as a unit and is not yet
+connected in ``arr_top``. A packet's hash in progress is a context. The ESP engine opens a
+context, the producer (a CBC slot or the ESP ingress) streams the packet's authenticated
+bytes into it in chunks of up to 16 bytes, and the cluster returns one result per context.
+The producer never pads. The cluster appends the SHA padding from the total length when
+the closing chunk arrives, and for HMAC it runs the outer hash over the inner digest by
+itself.
+
+=========================  =====  ===================  =====================================
+Port                       Dir    Type                 Meaning
+=========================  =====  ===================  =====================================
+``esp_hash_open_valid``    in     bit                  open a context
+``hash_esp_open_ready``    out    bit                  a context is free (flop)
+``hash_esp_open_context``  out    5 bits               the context an open in this cycle
+                                                       gets (flop)
+``esp_hash_open``          in     ``hash_open_t``      mode, algorithm, HMAC inner and
+                                                       outer states
+``lane_hash_chunk_valid``  in     bit                  a chunk is offered
+``hash_lane_chunk_ready``  out    bit                  the chunk is taken (flop)
+``lane_hash_chunk``        in     ``hash_chunk_t``     context, kind, bytes, last, data
+``hash_esp_result_valid``  out    bit                  a result is offered
+``esp_hash_result_ready``  in     bit                  the result is taken
+``hash_esp_result``        out    ``hash_result_t``    context, digest or ICV, ICV match
+``hash_core_busy``         out    8 bits               core k is running a round (flop)
+=========================  =====  ===================  =====================================
+
+All three streams are valid/ready, and an offered item is held unchanged until it is
+taken. The modes are plain hash, outbound HMAC (the ICV is returned) and inbound HMAC
+(the ICV is compared). For HMAC the open carries the chaining values after one block of
+the key XOR ipad and after one block of the key XOR opad. ``sa_add`` computes them from
+the HMAC key, so the cluster never sees the key. The states are written in digest byte
+order and left-aligned: 20 bytes for SHA-1, 32 for SHA-256 and 64 for SHA-384 and
+SHA-512, whose chaining value has eight 64-bit words.
+
+A data chunk carries 0 to 16 message bytes from the top of ``data``, and only the closing
+chunk (``last`` set) may carry 0 bytes. Chunks of different contexts may interleave in any
+order. An inbound context also gets the expected ICV as one or two ICV chunks of 16 bytes
+(``icv_half`` 0 for bytes 0 to 15, 1 for bytes 16 to 31), before its closing chunk. A
+context's message may hold up to 2^32 − 1 bytes. Each context buffers two blocks. A chunk
+whose context already holds two blocks that no core has taken waits at the port, and the
+chunks behind it wait too.
+
+The result comes back once per open, after the closing chunk, in any order between
+contexts. Its ``digest`` holds the full digest in plain mode and the truncated ICV for HMAC
+(12, 16, 24 or 32 bytes), left-aligned with zeros behind. ``icv_match`` is 1 when an
+inbound ICV equals the expected one, and 0 otherwise and in the other modes. Every byte
+of the ICV is compared and the compare takes the same cycles for a match and a mismatch.
+The context is free again in the cycle after its result is taken.
+
 Reset and soft reset
 --------------------
 

@@ -1,0 +1,1 @@
+rtl/hash/arr_hash_pkg.sv
