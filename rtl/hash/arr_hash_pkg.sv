@@ -39,7 +39,7 @@ package arr_hash_pkg;
 
   // Message bytes or expected ICV bytes for one context, first byte in the top bits
   typedef struct packed {
-    logic [CONTEXT_W-1:0] context;
+    logic [CONTEXT_W-1:0] context_id;
     hash_chunk_kind_e     kind;
     logic                 last;
     logic [4:0]           bytes;
@@ -48,7 +48,7 @@ package arr_hash_pkg;
   } hash_chunk_t;
 
   typedef struct packed {
-    logic [CONTEXT_W-1:0] context;
+    logic [CONTEXT_W-1:0] context_id;
     logic                 icv_match;
     logic [STATE_W-1:0]   digest;
   } hash_result_t;
@@ -83,7 +83,7 @@ package arr_hash_pkg;
   } block_source_e;
 
   typedef struct packed {
-    logic [CONTEXT_W-1:0] context;
+    logic [CONTEXT_W-1:0] context_id;
     hash_alg_e            alg;
     hash_mode_e           mode;
     block_role_e          role;
@@ -93,7 +93,7 @@ package arr_hash_pkg;
   // A finished block's sum on its way to the chaining table or the result queue
   typedef struct packed {
     logic                 result;
-    logic [CONTEXT_W-1:0] context;
+    logic [CONTEXT_W-1:0] context_id;
     hash_alg_e            alg;
     hash_mode_e           mode;
     hash_words_t          words;
