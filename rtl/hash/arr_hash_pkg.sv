@@ -99,6 +99,25 @@ package arr_hash_pkg;
     hash_words_t          words;
   } hash_out_t;
 
+  // Next block of a context as the buffer and the padding rules give it
+  typedef struct packed {
+    hash_alg_e   alg;
+    hash_mode_e  mode;
+    logic [3:0]  head_word;
+    logic [7:0]  data_bytes;
+    logic        marker;
+    logic        length;
+    logic [39:0] bit_length;
+  } hash_block_info_t;
+
+  // One shadow fill for the loader
+  typedef struct packed {
+    logic [CORE_W-1:0]    core;
+    logic [CONTEXT_W-1:0] context_id;
+    block_source_e        source;
+    hash_block_info_t     block;
+  } hash_load_t;
+
   function automatic logic wide(input hash_alg_e alg);
     return (alg == HASH_SHA384) || (alg == HASH_SHA512);
   endfunction

@@ -1,0 +1,184 @@
+// Hash cluster: 32 contexts, eight SHA cores, padding, HMAC and the ICV compare
+module arr_hash
+  import arr_hash_pkg::*;
+(
+    input  logic                 clk,
+    // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
+    // synchronous use of an asynchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                 rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                 esp_hash_open_valid,
+    output logic                 hash_esp_open_ready,
+    output logic [CONTEXT_W-1:0] hash_esp_open_context,
+    input  hash_open_t           esp_hash_open,
+    input  logic                 lane_hash_chunk_valid,
+    output logic                 hash_lane_chunk_ready,
+    input  hash_chunk_t          lane_hash_chunk,
+    output logic                 hash_esp_result_valid,
+    input  logic                 esp_hash_result_ready,
+    output hash_result_t         hash_esp_result,
+    output logic [NUM_CORES-1:0] hash_core_busy
+);
+
+  logic open_fire;
+  assign open_fire = esp_hash_open_valid && hash_esp_open_ready;
+
+  // Context table and buffers
+  logic contexts_result_icv_valid;
+  logic [CONTEXT_W:0] contexts_result_icv_addr;
+  logic [127:0] contexts_result_icv_data;
+  logic [NUM_CONTEXTS-1:0] contexts_dispatch_available;
+  logic [NUM_CONTEXTS-1:0] contexts_dispatch_continuable;
+  logic [NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash;
+  logic dispatch_contexts_claim_valid;
+  logic [CONTEXT_W-1:0] dispatch_contexts_claim_context;
+  logic [CONTEXT_W-1:0] dispatch_contexts_lookup_context;
+  hash_block_info_t contexts_dispatch_block;
+  logic dispatch_contexts_grant_valid;
+  logic loader_contexts_read_valid;
+  logic [CONTEXT_W+3:0] loader_contexts_read_addr;
+  logic [127:0] contexts_loader_read_data;
+  logic loader_contexts_free_valid;
+  logic [CONTEXT_W-1:0] loader_contexts_free_context;
+  logic dispatch_contexts_release_valid;
+  logic [CONTEXT_W-1:0] dispatch_contexts_release_context;
+  logic result_contexts_retire_valid;
+  logic [CONTEXT_W-1:0] result_contexts_retire_context;
+
+  arr_hash_contexts contexts (
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .esp_hash_open_valid              (esp_hash_open_valid),
+      .hash_esp_open_ready              (hash_esp_open_ready),
+      .hash_esp_open_context            (hash_esp_open_context),
+      .esp_hash_open_alg                (esp_hash_open.alg),
+      .esp_hash_open_mode               (esp_hash_open.mode),
+      .lane_hash_chunk_valid            (lane_hash_chunk_valid),
+      .hash_lane_chunk_ready            (hash_lane_chunk_ready),
+      .lane_hash_chunk                  (lane_hash_chunk),
+      .contexts_result_icv_valid        (contexts_result_icv_valid),
+      .contexts_result_icv_addr         (contexts_result_icv_addr),
+      .contexts_result_icv_data         (contexts_result_icv_data),
+      .contexts_dispatch_available      (contexts_dispatch_available),
+      .contexts_dispatch_continuable    (contexts_dispatch_continuable),
+      .contexts_dispatch_ends_hash      (contexts_dispatch_ends_hash),
+      .dispatch_contexts_claim_valid    (dispatch_contexts_claim_valid),
+      .dispatch_contexts_claim_context  (dispatch_contexts_claim_context),
+      .dispatch_contexts_lookup_context (dispatch_contexts_lookup_context),
+      .contexts_dispatch_block          (contexts_dispatch_block),
+      .dispatch_contexts_grant_valid    (dispatch_contexts_grant_valid),
+      .loader_contexts_read_valid       (loader_contexts_read_valid),
+      .loader_contexts_read_addr        (loader_contexts_read_addr),
+      .contexts_loader_read_data        (contexts_loader_read_data),
+      .loader_contexts_free_valid       (loader_contexts_free_valid),
+      .loader_contexts_free_context     (loader_contexts_free_context),
+      .dispatch_contexts_release_valid  (dispatch_contexts_release_valid),
+      .dispatch_contexts_release_context(dispatch_contexts_release_context),
+      .result_contexts_retire_valid     (result_contexts_retire_valid),
+      .result_contexts_retire_context   (result_contexts_retire_context)
+  );
+
+  // Dispatch and loader
+  logic [NUM_CORES-1:0] core_dispatch_request;
+  logic [NUM_CORES-1:0] core_dispatch_live;
+  logic [NUM_CORES-1:0] core_dispatch_running;
+  hash_job_t core_dispatch_current[NUM_CORES];
+  logic [NUM_CORES-1:0] dispatch_core_grant;
+  hash_job_t dispatch_core_job;
+  logic [NUM_CORES-1:0] loader_core_word_valid;
+  logic [2:0] loader_core_word_index;
+  logic [127:0] loader_core_word;
+  logic [NUM_CORES-1:0] loader_core_chain_valid;
+  hash_words_t loader_core_chain;
+  logic [NUM_CORES-1:0] loader_core_done;
+  logic [NUM_CORES-1:0] core_out_valid;
+  hash_out_t core_out[NUM_CORES];
+  logic [NUM_CORES-1:0] core_out_taken;
+  logic dispatch_result_valid;
+  hash_out_t dispatch_result;
+  logic result_dispatch_pop;
+
+  arr_hash_dispatch dispatch (
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .open_fire                        (open_fire),
+      .open_context                     (hash_esp_open_context),
+      .open_request                     (esp_hash_open),
+      .core_dispatch_request            (core_dispatch_request),
+      .core_dispatch_live               (core_dispatch_live),
+      .core_dispatch_running            (core_dispatch_running),
+      .core_dispatch_current            (core_dispatch_current),
+      .dispatch_core_grant              (dispatch_core_grant),
+      .dispatch_core_job                (dispatch_core_job),
+      .loader_core_word_valid           (loader_core_word_valid),
+      .loader_core_word_index           (loader_core_word_index),
+      .loader_core_word                 (loader_core_word),
+      .loader_core_chain_valid          (loader_core_chain_valid),
+      .loader_core_chain                (loader_core_chain),
+      .loader_core_done                 (loader_core_done),
+      .core_out_valid                   (core_out_valid),
+      .core_out                         (core_out),
+      .core_out_taken                   (core_out_taken),
+      .contexts_dispatch_available      (contexts_dispatch_available),
+      .contexts_dispatch_continuable    (contexts_dispatch_continuable),
+      .contexts_dispatch_ends_hash      (contexts_dispatch_ends_hash),
+      .dispatch_contexts_claim_valid    (dispatch_contexts_claim_valid),
+      .dispatch_contexts_claim_context  (dispatch_contexts_claim_context),
+      .dispatch_contexts_lookup_context (dispatch_contexts_lookup_context),
+      .contexts_dispatch_block          (contexts_dispatch_block),
+      .dispatch_contexts_grant_valid    (dispatch_contexts_grant_valid),
+      .loader_contexts_read_valid       (loader_contexts_read_valid),
+      .loader_contexts_read_addr        (loader_contexts_read_addr),
+      .contexts_loader_read_data        (contexts_loader_read_data),
+      .loader_contexts_free_valid       (loader_contexts_free_valid),
+      .loader_contexts_free_context     (loader_contexts_free_context),
+      .dispatch_contexts_release_valid  (dispatch_contexts_release_valid),
+      .dispatch_contexts_release_context(dispatch_contexts_release_context),
+      .dispatch_result_valid            (dispatch_result_valid),
+      .dispatch_result                  (dispatch_result),
+      .result_dispatch_pop              (result_dispatch_pop)
+  );
+
+  // Cores
+  for (genvar k = 0; k < NUM_CORES; k++) begin : gen_core
+    arr_hash_core core (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .core_dispatch_request  (core_dispatch_request[k]),
+        .core_dispatch_live     (core_dispatch_live[k]),
+        .core_dispatch_running  (core_dispatch_running[k]),
+        .core_dispatch_current  (core_dispatch_current[k]),
+        .dispatch_core_grant    (dispatch_core_grant[k]),
+        .dispatch_core_job      (dispatch_core_job),
+        .loader_core_word_valid (loader_core_word_valid[k]),
+        .loader_core_word_index (loader_core_word_index),
+        .loader_core_word       (loader_core_word),
+        .loader_core_chain_valid(loader_core_chain_valid[k]),
+        .loader_core_chain      (loader_core_chain),
+        .loader_core_done       (loader_core_done[k]),
+        .core_out_valid         (core_out_valid[k]),
+        .core_out_taken         (core_out_taken[k]),
+        .core_out               (core_out[k]),
+        .core_busy              (hash_core_busy[k])
+    );
+  end
+
+  // Results
+  arr_hash_result result (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .dispatch_result_valid         (dispatch_result_valid),
+      .dispatch_result               (dispatch_result),
+      .result_dispatch_pop           (result_dispatch_pop),
+      .contexts_result_icv_valid     (contexts_result_icv_valid),
+      .contexts_result_icv_addr      (contexts_result_icv_addr),
+      .contexts_result_icv_data      (contexts_result_icv_data),
+      .hash_esp_result_valid         (hash_esp_result_valid),
+      .esp_hash_result_ready         (esp_hash_result_ready),
+      .hash_esp_result               (hash_esp_result),
+      .result_contexts_retire_valid  (result_contexts_retire_valid),
+      .result_contexts_retire_context(result_contexts_retire_context)
+  );
+
+endmodule
