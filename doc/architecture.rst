@@ -525,6 +525,106 @@ inbound ICV equals the expected one, and 0 otherwise and in the other modes. Eve
 of the ICV is compared and the compare takes the same cycles for a match and a mismatch.
 The context is free again in the cycle after its result is taken.
 
+=========================  ==================================================================
+Module                     Contents
+=========================  ==================================================================
+``arr_hash``               wiring
+``arr_hash_contexts``      context table, free-context pick, chunk intake, block buffers
+``arr_hash_dispatch``      block grants, result credits, loader with padding, chaining and
+                           outer state tables, write-back arbiter
+``arr_hash_core``          one SHA core, eight instances
+``arr_hash_result``        result queue, expected ICVs, truncation and compare
+=========================  ==================================================================
+
+Contexts and buffers
+~~~~~~~~~~~~~~~~~~~~
+
+The context table is kept in flops: algorithm, mode, message length, the bytes buffered
+and not yet read by a core (``fill``), and the closed, owned, marker and tail flags. Each
+context has a 256-byte ring in the block buffer, which holds two blocks (two 64-byte
+halves for SHA-1 and SHA-256, two 128-byte halves for SHA-384 and SHA-512). The buffer is
+16 byte-wide 1R1W banks, because the RAM macros have no write mask. A chunk is rotated by
+the byte offset of the message length and each bank writes at most one byte, into the
+current 16-byte word or the next one. A chunk is taken when ``fill`` plus its bytes fits
+in the two halves. Otherwise it waits in the input register slice.
+
+A context is ready when it holds a full block, or when it is closed and its last block
+has not been granted yet. The padding is never written. The loader reads the block and
+replaces every byte past ``fill`` with the marker byte (0x80) or zero, and puts the
+message length in bits into the last 8 bytes of the final block. For HMAC that length
+includes the key block that the inner state already covers. When the marker and length
+do not fit behind the data, the final block is followed by one more with only the length.
+
+Dispatch and loading
+~~~~~~~~~~~~~~~~~~~~
+
+A core asks for its next block as soon as it starts one. The dispatcher serves one core
+per cycle in round-robin order and picks in this order:
+
+1. a core whose block ends an HMAC inner hash gets the outer block of the same context,
+2. a core with at least three rounds left whose context has its next block ready keeps
+   the context (a continuation, which needs no chaining value from the table),
+3. any other core gets the next ready context that no core holds, in round-robin order
+   over the 32 contexts.
+
+A grant that ends a hash takes one of 8 result credits, so the result queue always has
+room and a core never stalls on a full queue. The loader serves grants in order. It reads
+the chaining value (or, for an outer block, the outer state) and 4 or 8 buffer words, one
+per cycle, pads them and writes them into the core's shadow registers. The context's
+half is freed when its last word is read. At 8 loader cycles per SHA-512 grant the
+loader is at most 80% busy with all cores on SHA-512.
+
+When a block ends, its sum either goes back to the chaining table (and the context is
+released for any core), stays in the core for a continuation or an outer block, or goes
+to the result queue. The cores' sums leave one per cycle through a round-robin arbiter.
+An open writes the chaining table in the same cycle it is accepted, so a write-back
+waits for it.
+
+SHA core
+~~~~~~~~
+
+A core has one 64-bit datapath for all four algorithms. SHA-256 and SHA-1 use the low
+32 bits of every word, the carry-propagate adders drop the carry into bit 32, and the
+sigma functions are selected by width. SHA-1 maps its five words onto ``a`` to ``e``, its
+round function takes the place of Maj, ``rotl5(a)`` the place of Σ0 and its ``e + K + W``
+the place of ``h + K + W``. SHA-384 is SHA-512 with its own initial value and a 48-byte
+result, so all three SHA-2 variants differ only in constants. Separate SHA-1 cores would
+have saved the width muxes but would have left the SHA-2 cores idle on SHA-1 traffic.
+
+A round takes one cycle. ``h + K + W`` for round t + 1 is added during round t from
+``g`` (``d`` for SHA-1), the registered constant and the window word, and is registered
+as ``hkw``. In the round, ``hkw``, Σ1(e) and Ch are reduced in carry-save form, then the
+new ``e`` adds ``d`` and the new ``a`` adds Σ0(a) and Maj through two more carry-save
+levels. Each ends in one carry-propagate add, which is split at bit 32 with the upper
+half computed for both carries and selected. The longest path is therefore the sigma
+XORs, three carry-save levels and one 32-bit add with a select, against the 1.1 ns of a
+32-bit add at the slow corner. The message schedule keeps a 16-word window. The sum
+``W[t] + W[t+9]`` is added one cycle ahead, so the new word needs one carry-save level
+over σ0, σ1 and that sum, and one split add.
+
+Between blocks there is one extra cycle. In it the core adds the chaining value to the
+working state (the feed-forward) and loads the next block from its shadow registers. The
+next block's first ``h + K + W`` is formed in the same cycle through a carry-save tree,
+because for a continuation its ``h`` and for an outer block its ``W0`` are still the two
+addends of the feed-forward. A core therefore runs one block of SHA-256 every 65 cycles
+and one block of SHA-1, SHA-384 or SHA-512 every 81 cycles when its next block is loaded
+in time. When it is not, the core holds the sum and waits.
+
+Results
+~~~~~~~
+
+Results leave the queue one at a time. The expected ICV is read in two halves and the
+result is written to the output register exactly three cycles after it leaves the queue,
+whatever the compare finds. The compare ORs the XOR of every ICV byte under a mask for
+the ICV length, so no byte is skipped and nothing depends on the data.
+
+Known limits
+~~~~~~~~~~~~
+
+The cluster has no abort. A job that fails in the ESP engine still closes its context and
+drops the result. A chunk for a context with two blocks waiting blocks the chunks of every
+other context behind it until a core takes one of the two.
+
 Reset and soft reset
 --------------------
 
@@ -635,8 +735,9 @@ These parts of the architecture are not in this build:
 * the DRBG and the entropy port behind it (``entropy_ready`` is tied low), so ``drbg``
   jobs complete with malformed descriptor and CBC IVs cannot come from the DRBG,
 * the ChaCha20-Poly1305 lane,
-* the hash cluster, and with it AES-CBC, AES-CTR and NULL encryption with HMAC (staged
-  SA records with a cipher other than AES-GCM are rejected as malformed),
+* AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
+  than AES-GCM are rejected as malformed). The hash cluster they need is built and tested
+  as a unit but not yet connected,
 * the per-SA inbound commit with the 1,024-packet replay window and ESN high-word
   inference (inbound ``ESN`` and anti-replay flags are ignored),
 * the error manager with unit watchdogs and SECDED scrubbing,

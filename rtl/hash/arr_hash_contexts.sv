@@ -5,42 +5,42 @@
 module arr_hash_contexts
   import arr_hash_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Open
-    input  logic                                 esp_hash_open_valid,
-    output logic                                 hash_esp_open_ready,
-    output logic             [    CONTEXT_W-1:0] hash_esp_open_context,
-    input  hash_alg_e                            esp_hash_open_alg,
-    input  hash_mode_e                           esp_hash_open_mode,
+    input  logic                                esp_hash_open_valid,
+    output logic                                hash_esp_open_ready,
+    output logic             [   CONTEXT_W-1:0] hash_esp_open_context,
+    input  hash_alg_e                           esp_hash_open_alg,
+    input  hash_mode_e                          esp_hash_open_mode,
     // Chunks
-    input  logic                                 lane_hash_chunk_valid,
-    output logic                                 hash_lane_chunk_ready,
-    input  hash_chunk_t                          lane_hash_chunk,
+    input  logic                                lane_hash_chunk_valid,
+    output logic                                hash_lane_chunk_ready,
+    input  hash_chunk_t                         lane_hash_chunk,
     // Expected ICV bytes
-    output logic                                 contexts_result_icv_valid,
-    output logic             [      CONTEXT_W:0] contexts_result_icv_addr,
-    output logic             [            127:0] contexts_result_icv_data,
+    output logic                                contexts_result_icv_valid,
+    output logic             [     CONTEXT_W:0] contexts_result_icv_addr,
+    output logic             [           127:0] contexts_result_icv_data,
     // Dispatch view
-    output logic             [ NUM_CONTEXTS-1:0] contexts_dispatch_available,
-    output logic             [ NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
-    output logic             [ NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash,
-    input  logic                                 dispatch_contexts_claim_valid,
-    input  logic             [    CONTEXT_W-1:0] dispatch_contexts_claim_context,
-    input  logic             [    CONTEXT_W-1:0] dispatch_contexts_lookup_context,
-    output hash_block_info_t                     contexts_dispatch_block,
-    input  logic                                 dispatch_contexts_grant_valid,
+    output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_available,
+    output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
+    output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash,
+    input  logic                                dispatch_contexts_claim_valid,
+    input  logic             [   CONTEXT_W-1:0] dispatch_contexts_claim_context,
+    input  logic             [   CONTEXT_W-1:0] dispatch_contexts_lookup_context,
+    output hash_block_info_t                    contexts_dispatch_block,
+    input  logic                                dispatch_contexts_grant_valid,
     // Buffer reads
-    input  logic                                 loader_contexts_read_valid,
-    input  logic             [  CONTEXT_W+3:0]   loader_contexts_read_addr,
-    output logic             [            127:0] contexts_loader_read_data,
-    input  logic                                 loader_contexts_free_valid,
-    input  logic             [    CONTEXT_W-1:0] loader_contexts_free_context,
+    input  logic                                loader_contexts_read_valid,
+    input  logic             [   CONTEXT_W+3:0] loader_contexts_read_addr,
+    output logic             [           127:0] contexts_loader_read_data,
+    input  logic                                loader_contexts_free_valid,
+    input  logic             [   CONTEXT_W-1:0] loader_contexts_free_context,
     // Ownership and lifetime
-    input  logic                                 dispatch_contexts_release_valid,
-    input  logic             [    CONTEXT_W-1:0] dispatch_contexts_release_context,
-    input  logic                                 result_contexts_retire_valid,
-    input  logic             [    CONTEXT_W-1:0] result_contexts_retire_context
+    input  logic                                dispatch_contexts_release_valid,
+    input  logic             [   CONTEXT_W-1:0] dispatch_contexts_release_context,
+    input  logic                                result_contexts_retire_valid,
+    input  logic             [   CONTEXT_W-1:0] result_contexts_retire_context
 );
 
   localparam int unsigned FILL_W = 9;
@@ -78,25 +78,27 @@ module arr_hash_contexts
   always_comb begin
     logic [FILL_W-1:0] fill;
     logic [FILL_W-1:0] block;
-    logic [FILL_W-1:0] head;
     logic [LENGTH_W:0] message_bits_base;
     hash_alg_e alg;
     alg = context_alg[dispatch_contexts_lookup_context];
     fill = context_fill[dispatch_contexts_lookup_context];
     block = block_fill(alg);
-    head = context_length[dispatch_contexts_lookup_context][FILL_W-1:0] - fill;
     message_bits_base = {1'b0, context_length[dispatch_contexts_lookup_context]} +
         ((context_mode[dispatch_contexts_lookup_context] == HASH_PLAIN) ? '0 :
                                                                           (LENGTH_W + 1)'(block));
 
     contexts_dispatch_block.alg = alg;
     contexts_dispatch_block.mode = context_mode[dispatch_contexts_lookup_context];
-    contexts_dispatch_block.head_word = wide(alg) ? head[7:4] : {1'b0, head[6:4]};
+    // The head of a data block is block-aligned, so the low nibbles of length and fill agree
+    contexts_dispatch_block.head_word =
+        context_length[dispatch_contexts_lookup_context][7:4] - fill[7:4];
+    if (!wide(alg)) begin
+      contexts_dispatch_block.head_word[3] = 1'b0;
+    end
     contexts_dispatch_block.data_bytes = (fill >= block) ? block[7:0] : fill[7:0];
     contexts_dispatch_block.marker = context_closed[dispatch_contexts_lookup_context] &&
         (fill < block) && !context_marker_done[dispatch_contexts_lookup_context];
-    contexts_dispatch_block.length =
-        contexts_dispatch_ends_hash[dispatch_contexts_lookup_context];
+    contexts_dispatch_block.length = contexts_dispatch_ends_hash[dispatch_contexts_lookup_context];
     contexts_dispatch_block.bit_length = 40'(message_bits_base) << 3;
   end
 
@@ -105,7 +107,7 @@ module arr_hash_contexts
   logic chunk_accept;
   hash_chunk_t chunk;
   logic [FILL_W-1:0] chunk_fill;
-  logic [LENGTH_W-1:0] chunk_length;
+  logic [7:0] chunk_length;
   hash_alg_e chunk_alg;
 
   arr_reg_slice #(
@@ -122,12 +124,14 @@ module arr_hash_contexts
   );
 
   assign chunk_fill = context_fill[chunk.context_id];
-  assign chunk_length = context_length[chunk.context_id];
+  assign chunk_length = context_length[chunk.context_id][7:0];
   assign chunk_alg = context_alg[chunk.context_id];
 
   // A data chunk waits until its bytes fit in the two halves
   assign chunk_accept = chunk_valid && ((chunk.kind == CHUNK_ICV) ||
-      ({4'b0, chunk.bytes} + chunk_fill <= {block_fill(chunk_alg), 1'b0}));
+      ({4'b0, chunk.bytes} + chunk_fill <= {block_fill(
+      chunk_alg
+  ), 1'b0}));
 
   assign contexts_result_icv_valid = chunk_accept && (chunk.kind == CHUNK_ICV);
   assign contexts_result_icv_addr = {chunk.context_id, chunk.icv_half};
@@ -146,13 +150,15 @@ module arr_hash_contexts
   assign write_word_next = wide(chunk_alg) ? write_word + 4'd1 : {1'b0, write_word[2:0] + 3'd1};
 
   for (genvar bank = 0; bank < 16; bank++) begin : gen_bank
+    logic [4:0] distance;
     logic [3:0] source_byte;
     logic bank_write;
     logic [3:0] bank_word;
 
-    assign source_byte = 4'(bank) - write_offset;
+    assign distance = 5'(bank) - {1'b0, write_offset};
+    assign source_byte = distance[3:0];
     assign bank_write = data_write && ({1'b0, source_byte} < chunk.bytes);
-    assign bank_word = (4'(bank) >= write_offset) ? write_word : write_word_next;
+    assign bank_word = distance[4] ? write_word_next : write_word;
 
     arr_ram_1r1w #(
         .WIDTH(8),
@@ -184,11 +190,11 @@ module arr_hash_contexts
     if (open_fire) begin
       open_next[hash_esp_open_context] = 1'b1;
     end
-    free_found = 1'b0;
+    free_found   = 1'b0;
     free_context = '0;
     for (int i = NUM_CONTEXTS - 1; i >= 0; i--) begin
       if (!open_next[i]) begin
-        free_found = 1'b1;
+        free_found   = 1'b1;
         free_context = CONTEXT_W'(i);
       end
     end
@@ -196,10 +202,10 @@ module arr_hash_contexts
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hash_esp_open_ready <= 1'b0;
+      hash_esp_open_ready   <= 1'b0;
       hash_esp_open_context <= '0;
     end else begin
-      hash_esp_open_ready <= free_found;
+      hash_esp_open_ready   <= free_found;
       hash_esp_open_context <= free_context;
     end
   end

@@ -6,27 +6,27 @@
 module arr_hash_core
   import arr_hash_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // Next block
-    output logic                     core_dispatch_request,
-    output logic                     core_dispatch_live,
-    output logic                     core_dispatch_running,
-    output hash_job_t                core_dispatch_current,
-    input  logic                     dispatch_core_grant,
-    input  hash_job_t                dispatch_core_job,
+    output logic                core_dispatch_request,
+    output logic                core_dispatch_live,
+    output logic                core_dispatch_running,
+    output hash_job_t           core_dispatch_current,
+    input  logic                dispatch_core_grant,
+    input  hash_job_t           dispatch_core_job,
     // Shadow fill
-    input  logic                     loader_core_word_valid,
-    input  logic               [2:0] loader_core_word_index,
-    input  logic             [127:0] loader_core_word,
-    input  logic                     loader_core_chain_valid,
-    input  hash_words_t              loader_core_chain,
-    input  logic                     loader_core_done,
+    input  logic                loader_core_word_valid,
+    input  logic        [  2:0] loader_core_word_index,
+    input  logic        [127:0] loader_core_word,
+    input  logic                loader_core_chain_valid,
+    input  hash_words_t         loader_core_chain,
+    input  logic                loader_core_done,
     // Chaining values and digests
-    output logic                     core_out_valid,
-    input  logic                     core_out_taken,
-    output hash_out_t                core_out,
-    output logic                     core_busy
+    output logic                core_out_valid,
+    input  logic                core_out_taken,
+    output hash_out_t           core_out,
+    output logic                core_busy
 );
 
   typedef enum logic [1:0] {
@@ -64,15 +64,14 @@ module arr_hash_core
     return {low[32] ? high_one : high_zero, low[31:0]};
   endfunction
 
-  function automatic logic [63:0] rotr(input logic [63:0] x, input int amount,
-                                       input logic is_wide);
+  function automatic logic [63:0] rotr(input logic [63:0] x, input int amount, input logic is_wide);
     logic [31:0] narrow;
     narrow = (x[31:0] >> amount) | (x[31:0] << (32 - amount));
     return is_wide ? ((x >> amount) | (x << (64 - amount))) : {32'h0, narrow};
   endfunction
 
-  function automatic logic [63:0] rotl32(input logic [63:0] x, input int amount);
-    return {32'h0, (x[31:0] << amount) | (x[31:0] >> (32 - amount))};
+  function automatic logic [63:0] rotl32(input logic [31:0] x, input int amount);
+    return {32'h0, (x << amount) | (x >> (32 - amount))};
   endfunction
 
   function automatic logic [63:0] big_sigma0(input logic [63:0] x, input logic is_wide);
@@ -181,7 +180,7 @@ module arr_hash_core
   // Round
   logic [63:0] a, b, c, d, e, f, g;
   logic [63:0] operand_e1, operand_e2, operand_a1, operand_a2;
-  logic [63:0] sha1_f;
+  logic [31:0] sha1_f;
   carry_save_t partial;
   carry_save_t e_tree;
   carry_save_t a_tree_1;
@@ -198,15 +197,15 @@ module arr_hash_core
   assign g = state[6];
 
   always_comb begin
-    if (round < 7'd20) sha1_f = (b & c) | (~b & d);
-    else if (round < 7'd40 || round >= 7'd60) sha1_f = b ^ c ^ d;
-    else sha1_f = (b & c) | (b & d) | (c & d);
+    if (round < 7'd20) sha1_f = (b[31:0] & c[31:0]) | (~b[31:0] & d[31:0]);
+    else if (round < 7'd40 || round >= 7'd60) sha1_f = b[31:0] ^ c[31:0] ^ d[31:0];
+    else sha1_f = (b[31:0] & c[31:0]) | (b[31:0] & d[31:0]) | (c[31:0] & d[31:0]);
 
     if (is_sha1) begin
       operand_e1 = '0;
       operand_e2 = '0;
-      operand_a1 = rotl32(a, 5);
-      operand_a2 = {32'h0, sha1_f[31:0]};
+      operand_a1 = rotl32(a[31:0], 5);
+      operand_a2 = {32'h0, sha1_f};
     end else begin
       operand_e1 = big_sigma1(e, is_wide);
       operand_e2 = (e & f) | (~e & g);
@@ -229,9 +228,9 @@ module arr_hash_core
   logic [63:0] sha1_word;
 
   always_comb begin
-    sha1_word = rotl32(window[13] ^ window[8] ^ window[2] ^ window[0], 1);
-    schedule_tree = csa(small_sigma1(window[14], is_wide), small_sigma0(window[1], is_wide),
-                        schedule_pair);
+    sha1_word = rotl32(window[13][31:0] ^ window[8][31:0] ^ window[2][31:0] ^ window[0][31:0], 1);
+    schedule_tree =
+        csa(small_sigma1(window[14], is_wide), small_sigma0(window[1], is_wide), schedule_pair);
     schedule_word = is_sha1 ? sha1_word :
         add_split(schedule_tree.sum, schedule_tree.carry, is_wide);
     hkw_tree = csa(is_sha1 ? d : g, constant_next, window[1]);
@@ -351,7 +350,7 @@ module arr_hash_core
     end else if (phase == PHASE_ROUND) begin
       state[0] <= round_a;
       state[1] <= a;
-      state[2] <= is_sha1 ? rotl32(b, 30) : b;
+      state[2] <= is_sha1 ? rotl32(b[31:0], 30) : b;
       state[3] <= c;
       state[4] <= is_sha1 ? d : round_e;
       state[5] <= e;

@@ -6,48 +6,48 @@
 module arr_hash_dispatch
   import arr_hash_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Open
-    input  logic                                   open_fire,
-    input  logic             [      CONTEXT_W-1:0] open_context,
-    input  hash_open_t                             open_request,
+    input  logic                                open_fire,
+    input  logic             [   CONTEXT_W-1:0] open_context,
+    input  hash_open_t                          open_request,
     // Cores
-    input  logic             [      NUM_CORES-1:0] core_dispatch_request,
-    input  logic             [      NUM_CORES-1:0] core_dispatch_live,
-    input  logic             [      NUM_CORES-1:0] core_dispatch_running,
-    input  hash_job_t                              core_dispatch_current [NUM_CORES],
-    output logic             [      NUM_CORES-1:0] dispatch_core_grant,
-    output hash_job_t                              dispatch_core_job,
-    output logic             [      NUM_CORES-1:0] loader_core_word_valid,
-    output logic             [                2:0] loader_core_word_index,
-    output logic             [              127:0] loader_core_word,
-    output logic             [      NUM_CORES-1:0] loader_core_chain_valid,
-    output hash_words_t                            loader_core_chain,
-    output logic             [      NUM_CORES-1:0] loader_core_done,
-    input  logic             [      NUM_CORES-1:0] core_out_valid,
-    input  hash_out_t                              core_out              [NUM_CORES],
-    output logic             [      NUM_CORES-1:0] core_out_taken,
+    input  logic             [   NUM_CORES-1:0] core_dispatch_request,
+    input  logic             [   NUM_CORES-1:0] core_dispatch_live,
+    input  logic             [   NUM_CORES-1:0] core_dispatch_running,
+    input  hash_job_t                           core_dispatch_current            [NUM_CORES],
+    output logic             [   NUM_CORES-1:0] dispatch_core_grant,
+    output hash_job_t                           dispatch_core_job,
+    output logic             [   NUM_CORES-1:0] loader_core_word_valid,
+    output logic             [             2:0] loader_core_word_index,
+    output logic             [           127:0] loader_core_word,
+    output logic             [   NUM_CORES-1:0] loader_core_chain_valid,
+    output hash_words_t                         loader_core_chain,
+    output logic             [   NUM_CORES-1:0] loader_core_done,
+    input  logic             [   NUM_CORES-1:0] core_out_valid,
+    input  hash_out_t                           core_out                         [NUM_CORES],
+    output logic             [   NUM_CORES-1:0] core_out_taken,
     // Context table
-    input  logic             [   NUM_CONTEXTS-1:0] contexts_dispatch_available,
-    input  logic             [   NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
-    input  logic             [   NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash,
-    output logic                                   dispatch_contexts_claim_valid,
-    output logic             [      CONTEXT_W-1:0] dispatch_contexts_claim_context,
-    output logic             [      CONTEXT_W-1:0] dispatch_contexts_lookup_context,
-    input  hash_block_info_t                       contexts_dispatch_block,
-    output logic                                   dispatch_contexts_grant_valid,
-    output logic                                   loader_contexts_read_valid,
-    output logic             [      CONTEXT_W+3:0] loader_contexts_read_addr,
-    input  logic             [              127:0] contexts_loader_read_data,
-    output logic                                   loader_contexts_free_valid,
-    output logic             [      CONTEXT_W-1:0] loader_contexts_free_context,
-    output logic                                   dispatch_contexts_release_valid,
-    output logic             [      CONTEXT_W-1:0] dispatch_contexts_release_context,
+    input  logic             [NUM_CONTEXTS-1:0] contexts_dispatch_available,
+    input  logic             [NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
+    input  logic             [NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash,
+    output logic                                dispatch_contexts_claim_valid,
+    output logic             [   CONTEXT_W-1:0] dispatch_contexts_claim_context,
+    output logic             [   CONTEXT_W-1:0] dispatch_contexts_lookup_context,
+    input  hash_block_info_t                    contexts_dispatch_block,
+    output logic                                dispatch_contexts_grant_valid,
+    output logic                                loader_contexts_read_valid,
+    output logic             [   CONTEXT_W+3:0] loader_contexts_read_addr,
+    input  logic             [           127:0] contexts_loader_read_data,
+    output logic                                loader_contexts_free_valid,
+    output logic             [   CONTEXT_W-1:0] loader_contexts_free_context,
+    output logic                                dispatch_contexts_release_valid,
+    output logic             [   CONTEXT_W-1:0] dispatch_contexts_release_context,
     // Result queue
-    output logic                                   dispatch_result_valid,
-    output hash_out_t                              dispatch_result,
-    input  logic                                   result_dispatch_pop
+    output logic                                dispatch_result_valid,
+    output hash_out_t                           dispatch_result,
+    input  logic                                result_dispatch_pop
 );
 
   localparam int unsigned CREDIT_W = $clog2(RESULT_DEPTH + 1);
@@ -128,9 +128,9 @@ module arr_hash_dispatch
     decide_role = ROLE_DATA;
     if (core_pick_valid) begin
       if (core_dispatch_live[core_index] && (current.role == ROLE_INNER_LAST)) begin
-        decide_valid = 1'b1;
+        decide_valid  = 1'b1;
         decide_source = SOURCE_OUTER;
-        decide_role = ROLE_OUTER;
+        decide_role   = ROLE_OUTER;
       end else if (core_dispatch_running[core_index] && (current.role == ROLE_DATA) &&
                    contexts_dispatch_continuable[current.context_id] &&
                    (credit_free || !contexts_dispatch_ends_hash[current.context_id])) begin
@@ -149,16 +149,16 @@ module arr_hash_dispatch
     end
   end
 
-  assign dispatch_contexts_claim_valid = decide_table;
+  assign dispatch_contexts_claim_valid   = decide_table;
   assign dispatch_contexts_claim_context = context_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d1_valid <= 1'b0;
-      credits <= CREDIT_W'(RESULT_DEPTH);
+      credits  <= CREDIT_W'(RESULT_DEPTH);
     end else begin
       d1_valid <= decide_valid;
-      credits <= credits - CREDIT_W'(decide_reserve) + CREDIT_W'(result_dispatch_pop);
+      credits  <= credits - CREDIT_W'(decide_reserve) + CREDIT_W'(result_dispatch_pop);
     end
   end
 
@@ -228,16 +228,18 @@ module arr_hash_dispatch
   logic [2:0] issue_word_last;
 
   assign issue_reads_words = (issue.source != SOURCE_OUTER);
-  assign issue_word_last = (issue_reads_words && wide(issue.block.alg)) ? 3'd7 :
-      issue_reads_words ? 3'd3 : 3'd0;
+  assign issue_word_last = (issue_reads_words && wide(
+      issue.block.alg
+  )) ? 3'd7 : issue_reads_words ? 3'd3 : 3'd0;
   assign issue_last = issue_active && (issue_word == issue_word_last);
   assign load_pop = !issue_active || issue_last;
 
   assign loader_contexts_read_valid = issue_active && issue_reads_words;
   assign loader_contexts_read_addr = {
     issue.context_id,
-    wide(issue.block.alg) ? issue.block.head_word + {1'b0, issue_word} :
-                            {1'b0, issue.block.head_word[2:0] + issue_word}
+    wide(
+        issue.block.alg
+    ) ? issue.block.head_word + {1'b0, issue_word} : {1'b0, issue.block.head_word[2:0] + issue_word}
   };
   assign loader_contexts_free_valid = issue_last && issue_reads_words;
   assign loader_contexts_free_context = issue.context_id;
@@ -245,11 +247,11 @@ module arr_hash_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_active <= 1'b0;
-      issue_word <= '0;
+      issue_word   <= '0;
     end else begin
       if (load_pop) begin
         issue_active <= load_valid;
-        issue_word <= '0;
+        issue_word   <= '0;
       end else begin
         issue_word <= issue_word + 3'd1;
       end
@@ -324,15 +326,15 @@ module arr_hash_dispatch
       fill_chain <= chain_read;
       fill_outer <= outer_read;
       fill_words <= issue_reads_words;
-      fill_last <= issue_last;
-      fill_word <= issue_word;
-      fill_core <= issue.core;
+      fill_last  <= issue_last;
+      fill_word  <= issue_word;
+      fill_core  <= issue.core;
       fill_block <= issue.block;
     end
   end
 
   always_comb begin
-    logic [7:0] block_end;
+    logic [ 7:0] block_end;
     logic [63:0] length_field;
     block_end = block_bytes(fill_block.alg);
     length_field = {24'h0, fill_block.bit_length};
@@ -400,10 +402,17 @@ module arr_hash_dispatch
     chain_write_context = open_fire ? open_context : out_head.context_id;
     chain_write_words = out_head.words;
     if (open_fire) begin
-      chain_write_words = words_of_state(open_request.alg,
-          (open_request.mode == HASH_PLAIN) ? initial_state(open_request.alg) :
-                                              open_request.inner_state);
+      chain_write_words = words_of_state(
+        open_request.alg,
+        (open_request.mode == HASH_PLAIN) ? initial_state(
+          open_request.alg) : open_request.inner_state
+      );
     end
   end
+
+  // Only the indices of the arbiters are used
+  logic unused_dispatch;
+  assign unused_dispatch = ^{core_pick, context_pick, load_queue_count, current.alg, current.source,
+                             fill_block.mode, fill_block.head_word};
 
 endmodule

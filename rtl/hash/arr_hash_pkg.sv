@@ -7,7 +7,6 @@ package arr_hash_pkg;
   localparam int unsigned NUM_CORES = 8;
   localparam int unsigned CORE_W = 3;
   localparam int unsigned STATE_W = 512;
-  localparam int unsigned CHUNK_BYTES = 16;
   localparam int unsigned LENGTH_W = 32;
   localparam int unsigned RESULT_DEPTH = 8;
 
@@ -229,7 +228,7 @@ package arr_hash_pkg;
   // Constant of round t, right-aligned for the 32-bit algorithms
   function automatic logic [63:0] round_constant(input hash_alg_e alg, input logic [6:0] t);
     logic [63:0] k;
-    k = ROUND_K[(t < 7'd80) ? t : 7'd0];
+    k = ROUND_K[(t<7'd80)?t : 7'd0];
     unique case (alg)
       HASH_SHA1: begin
         if (t < 7'd20) return {32'h0, SHA1_K[0]};

@@ -4,19 +4,19 @@
 module arr_hash_result
   import arr_hash_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     dispatch_result_valid,
-    input  hash_out_t                dispatch_result,
-    output logic                     result_dispatch_pop,
-    input  logic                     contexts_result_icv_valid,
-    input  logic       [CONTEXT_W:0] contexts_result_icv_addr,
-    input  logic       [      127:0] contexts_result_icv_data,
-    output logic                     hash_esp_result_valid,
-    input  logic                     esp_hash_result_ready,
-    output hash_result_t             hash_esp_result,
-    output logic                     result_contexts_retire_valid,
-    output logic       [CONTEXT_W-1:0] result_contexts_retire_context
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         dispatch_result_valid,
+    input  hash_out_t                    dispatch_result,
+    output logic                         result_dispatch_pop,
+    input  logic                         contexts_result_icv_valid,
+    input  logic         [  CONTEXT_W:0] contexts_result_icv_addr,
+    input  logic         [        127:0] contexts_result_icv_data,
+    output logic                         hash_esp_result_valid,
+    input  logic                         esp_hash_result_ready,
+    output hash_result_t                 hash_esp_result,
+    output logic                         result_contexts_retire_valid,
+    output logic         [CONTEXT_W-1:0] result_contexts_retire_context
 );
 
   // Queue
@@ -78,7 +78,7 @@ module arr_hash_result
       second_valid <= 1'b0;
       hash_esp_result_valid <= 1'b0;
     end else begin
-      first_valid <= result_dispatch_pop;
+      first_valid  <= result_dispatch_pop;
       second_valid <= first_valid;
       if (second_valid) begin
         hash_esp_result_valid <= 1'b1;
@@ -93,7 +93,7 @@ module arr_hash_result
       first_entry <= queue_head;
     end
     if (first_valid) begin
-      second_entry <= first_entry;
+      second_entry   <= first_entry;
       icv_first_half <= icv_read_data;
     end
   end
@@ -108,11 +108,11 @@ module arr_hash_result
   always_comb begin
     digest = state_of_words(second_entry.alg, second_entry.words);
     keep_bytes = (second_entry.mode == HASH_PLAIN) ? digest_bytes(second_entry.alg) :
-                                                     icv_bytes(second_entry.alg);
+        icv_bytes(second_entry.alg);
     for (int i = 0; i < STATE_W / 8; i++) begin
       keep_mask[STATE_W-1-8*i-:8] = (7'(i) < keep_bytes) ? 8'hff : 8'h00;
     end
-    expected = {icv_first_half, icv_read_data, 256'h0};
+    expected   = {icv_first_half, icv_read_data, 256'h0};
     difference = |((digest ^ expected) & keep_mask);
   end
 
@@ -124,7 +124,11 @@ module arr_hash_result
     end
   end
 
-  assign result_contexts_retire_valid = hash_esp_result_valid && esp_hash_result_ready;
+  assign result_contexts_retire_valid   = hash_esp_result_valid && esp_hash_result_ready;
   assign result_contexts_retire_context = hash_esp_result.context_id;
+
+  logic unused_result;
+  assign unused_result = ^{queue_count, second_entry.result};
+
 
 endmodule

@@ -128,6 +128,7 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
         if pending and open_ready and len(active) < max_open:
             job = pending.pop(0)
             job.context = int(dut.hash_esp_open_context.value)
+            job.open_cycle = cycle
             assert job.context not in by_context, f"context {job.context} handed out twice"
             by_context[job.context] = job
             active.append(job)
@@ -138,7 +139,8 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
 
         # Chunks, held until taken. Ready is a flop, so its value now decides the coming edge.
         if offered is None:
-            candidates = [job for job in active if job.chunks]
+            # A context takes chunks from the cycle after its open
+            candidates = [job for job in active if job.chunks and job.open_cycle < cycle]
             if candidates and rng.random() < arrival:
                 job = rng.choice(candidates)
                 kind, data, extra = job.chunks.pop(0)
