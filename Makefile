@@ -2,16 +2,20 @@
 
 BUILD ?= build
 TOP_F := rtl/top/top.f
+HASH_F := rtl/hash/hash.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
 .PHONY: lint test elab model synth perf mutants clean
 
+# The hash cluster is linted on its own until arr_top instantiates it
 lint:
 	$(VERILATOR_LINT) -f $(TOP_F)
 	$(VERILATOR_LINT) -f $(TOP_F) -GPKA_EN=0 -GCHACHA_EN=0
 	slang --top arr_top -f $(TOP_F)
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
+	verilator --lint-only -Wall --top-module arr_hash rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F)
+	slang --top arr_hash -f rtl/common/common.f -f $(HASH_F)
 
 # The top-level model is built once up front. Each test file runs in one worker, because the
 # tests of a file share its model.

@@ -108,14 +108,15 @@ class Monitor:
 
 
 async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_CONTEXTS,
-                   monitor=None, limit=None):
+                   monitor=None, limit=None, opened=(), hold_results=0):
     """Open, feed and collect jobs. arrival is the chance a chunk is offered in a cycle."""
     pending = list(jobs)
-    active = []
+    active = list(opened)
     finished = 0
     offered = None
     cycle = 0
-    by_context = {}
+    by_context = {job.context: job for job in opened}
+    jobs = list(opened) + list(jobs)
     total_chunks = sum(len(job.chunks) for job in jobs)
     limit = limit or 400 * (total_chunks + len(jobs)) + 20000
     while finished < len(jobs):
@@ -159,7 +160,7 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
             offered = None
 
         # Results
-        ready = int(rng.random() < result_ready)
+        ready = int(cycle > hold_results and rng.random() < result_ready)
         dut.esp_hash_result_ready.value = ready
         if int(dut.hash_esp_result_valid.value) and ready:
             context, match, digest = model.unpack_result(int(dut.hash_esp_result.value))
@@ -282,3 +283,61 @@ async def core_switch_and_throughput(dut):
                   "%.1f%% busy", blocks, window, blocks / window, 100 * fraction)
     assert window > 1000, f"steady window of {window} cycles is too short to measure"
     assert fraction >= 0.89, f"cores {100 * fraction:.1f}% busy, below the 89% of target 2"
+
+
+@cocotb.test()
+async def results_held_then_released(dut):
+    """Results held for 3,000 cycles: credits run out, data blocks go on, nothing is lost."""
+    await start(dut)
+    rng = random.Random(6)
+    jobs = []
+    for _ in range(48):
+        alg = rng.choice(ALGS)
+        mode = rng.choice((PLAIN, HMAC_OUT, HMAC_IN))
+        jobs.append(Job(rng, alg, mode, rng.randbytes(rng.choice((0, 30, 200, 700))),
+                        key=rng.randbytes(20)))
+    await run_jobs(dut, jobs, rng, arrival=0.9, result_ready=0.8, hold_results=3000)
+
+
+async def open_first_cycle(dut, job):
+    """Hold an open from the first cycle after reset until it is taken."""
+    dut.esp_hash_open.value = model.pack_open(job.mode, job.alg, job.inner, job.outer)
+    dut.esp_hash_open_valid.value = 1
+    waited = 0
+    while True:
+        await FallingEdge(dut.clk)
+        waited += 1
+        assert waited < 20, "open not taken after reset"
+        if int(dut.hash_esp_open_ready.value):
+            job.context = int(dut.hash_esp_open_context.value)
+            job.open_cycle = -1
+            await FallingEdge(dut.clk)
+            dut.esp_hash_open_valid.value = 0
+            return
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with every context busy, an open held from the first cycle after, then new traffic."""
+    await start(dut)
+    rng = random.Random(7)
+    jobs = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
+                rng.randbytes(rng.randint(100, 1500)), key=rng.randbytes(16)) for _ in range(40)]
+    traffic = cocotb.start_soon(run_jobs(dut, jobs, rng, arrival=0.8, result_ready=0.7))
+    await ClockCycles(dut.clk, 700)
+    traffic.cancel()
+
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.lane_hash_chunk_valid.value = 0
+    dut.esp_hash_result_ready.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    first = Job(rng, SHA256, HMAC_IN, rng.randbytes(150), key=rng.randbytes(32))
+    await open_first_cycle(dut, first)
+    assert first.context == 0, f"first open after reset got context {first.context}"
+
+    after = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
+                 rng.randbytes(rng.randint(0, 600)), key=rng.randbytes(24)) for _ in range(40)]
+    await run_jobs(dut, after, rng, arrival=0.8, result_ready=0.7, opened=[first])
