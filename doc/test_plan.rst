@@ -37,6 +37,13 @@ Testbench                   What it covers
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
                             zeroize with pins, SECDED in tags and keys
+``dv/unit/hash``            plain SHA-1, SHA-256, SHA-384 and SHA-512 of every length from 0 to 300
+                            bytes and random lengths to 1,500 against ``hashlib``, HMAC with random
+                            keys and each ICV truncation against ``hmac``, a one-bit ICV error in
+                            every byte with equal cycle counts for match and mismatch, 32 contexts
+                            interleaved under result back-pressure, results held until the credits
+                            run out, reset in traffic, one idle cycle per block and SHA-256
+                            throughput with every core busy
 ==========================  ======================================================================
 
 Top-level tests

@@ -15,7 +15,8 @@ SEED = "arrowroot-mutants"
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "testcase", "result"]
 
-# Rows per unit as (control, data), weighted by lines of RTL and summing to 30
+# Rows per unit as (control, data), weighted by lines of RTL. The first seven units share 30 rows,
+# and units that land later add their own.
 SHARES = {
     "common": (1, 0),
     "host": (2, 2),
@@ -24,15 +25,16 @@ SHARES = {
     "aes": (1, 1),
     "esp": (3, 2),
     "sa": (4, 5),
+    "hash": (2, 2),
 }
 
 HEADER = [
     "# Deliberate test bugs. Every row is a fault planted by dv/mutants/run.py in a copy of the",
     "# tree under build/mutants/<id>/ and never in the product RTL.",
     "# Rows per unit (control + data): common 1+0, host 2+2, sched 2+2, dma 2+3, aes 1+1, esp 3+2,",
-    "# sa 4+5. The SA rows are drawn with `draw.py sa` once the SA unit tests pass, so 21 of the 30",
-    "# rows are present until then. Rows are only ever added, and a row is removed only when it",
-    "# does not build or its line is gone.",
+    "# sa 4+5, hash 2+2. Each unit's rows are drawn with `draw.py <unit>` once its unit tests pass.",
+    "# Rows are only ever added, and a row is removed only when it does not build or its line is",
+    "# gone.",
 ]
 
 COMMON_TEST = "dv/unit/common/test_common.py::test_common"
@@ -101,6 +103,7 @@ UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
     "esp": ("dv/unit/esp/test_esp.py::test_esp[random_traffic]", "-"),
     "sa": ("dv/unit/sa/test_sa.py::test_sa", "-"),
+    "hash": ("dv/unit/hash/test_hash.py::test_hash", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw
