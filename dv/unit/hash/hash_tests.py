@@ -252,6 +252,10 @@ async def interleaved_contexts_backpressure(dut):
     monitor = Monitor()
     await run_jobs(dut, jobs, rng, arrival=0.7, result_ready=0.5, monitor=monitor)
     assert monitor.blocks > 0
+    # Arrival here is slower than the cores, so gaps are reported rather than bounded
+    one_cycle = sum(1 for gap in monitor.gaps if gap[1] == 1)
+    dut._log.info("%d blocks, %d of %d switches after one idle cycle", monitor.blocks, one_cycle,
+                  len(monitor.gaps))
 
 
 @cocotb.test()

@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each ESP job on one of two AES-GCM lanes and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build contains the AES-GCM ESP path from descriptor to completion record. The public-key, DRBG, ChaCha20-Poly1305 and hash engines are not built yet (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each ESP job on one of two AES-GCM lanes and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build contains the AES-GCM ESP path from descriptor to completion record. The public-key, DRBG and ChaCha20-Poly1305 engines are not built yet, and the hash cluster is not yet connected (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -127,7 +127,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
-- Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
+- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need (`arr_hash`) is built and passes its unit tests, but it is not yet connected in `arr_top`, so `make lint` checks it on its own.
 - Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
