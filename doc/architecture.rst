@@ -496,6 +496,8 @@ Port                       Dir    Type                 Meaning
 ``lane_hash_chunk_valid``  in     bit                  a chunk is offered
 ``hash_lane_chunk_ready``  out    bit                  the chunk is taken (flop)
 ``lane_hash_chunk``        in     ``hash_chunk_t``     context, kind, bytes, last, data
+``hash_lane_room``         out    32 bits              context c has room for a full chunk
+                                                       (flop)
 ``hash_esp_result_valid``  out    bit                  a result is offered
 ``esp_hash_result_ready``  in     bit                  the result is taken
 ``hash_esp_result``        out    ``hash_result_t``    context, digest or ICV, ICV match
@@ -516,7 +518,10 @@ order. An inbound context also gets the expected ICV as one or two ICV chunks of
 (``icv_half`` 0 for bytes 0 to 15, 1 for bytes 16 to 31), before its closing chunk. A
 context's message may hold up to 2^32 − 1 bytes. Each context buffers two blocks. A chunk
 whose context already holds two blocks that no core has taken waits at the port, and the
-chunks behind it wait too.
+chunks behind it wait too. A producer can avoid that wait by offering a chunk of context c
+only while ``hash_lane_room[c]`` is 1. The bit does not count the chunks still in the
+port's register slice (up to two), so it is a hint and not a credit. A context takes
+chunks from the cycle after its open.
 
 The result comes back once per open, after the closing chunk, in any order between
 contexts. Its ``digest`` holds the full digest in plain mode and the truncated ICV for HMAC

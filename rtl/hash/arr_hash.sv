@@ -2,23 +2,24 @@
 module arr_hash
   import arr_hash_pkg::*;
 (
-    input  logic                         clk,
+    input  logic                            clk,
     // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_n,
+    input  logic                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                         esp_hash_open_valid,
-    output logic                         hash_esp_open_ready,
-    output logic         [CONTEXT_W-1:0] hash_esp_open_context,
-    input  hash_open_t                   esp_hash_open,
-    input  logic                         lane_hash_chunk_valid,
-    output logic                         hash_lane_chunk_ready,
-    input  hash_chunk_t                  lane_hash_chunk,
-    output logic                         hash_esp_result_valid,
-    input  logic                         esp_hash_result_ready,
-    output hash_result_t                 hash_esp_result,
-    output logic         [NUM_CORES-1:0] hash_core_busy
+    input  logic                            esp_hash_open_valid,
+    output logic                            hash_esp_open_ready,
+    output logic         [   CONTEXT_W-1:0] hash_esp_open_context,
+    input  hash_open_t                      esp_hash_open,
+    input  logic                            lane_hash_chunk_valid,
+    output logic                            hash_lane_chunk_ready,
+    input  hash_chunk_t                     lane_hash_chunk,
+    output logic         [NUM_CONTEXTS-1:0] hash_lane_room,
+    output logic                            hash_esp_result_valid,
+    input  logic                            esp_hash_result_ready,
+    output hash_result_t                    hash_esp_result,
+    output logic         [   NUM_CORES-1:0] hash_core_busy
 );
 
   logic open_fire;
@@ -57,6 +58,7 @@ module arr_hash
       .lane_hash_chunk_valid            (lane_hash_chunk_valid),
       .hash_lane_chunk_ready            (hash_lane_chunk_ready),
       .lane_hash_chunk                  (lane_hash_chunk),
+      .hash_lane_room                   (hash_lane_room),
       .contexts_result_icv_valid        (contexts_result_icv_valid),
       .contexts_result_icv_addr         (contexts_result_icv_addr),
       .contexts_result_icv_data         (contexts_result_icv_data),

@@ -17,6 +17,7 @@ module arr_hash_contexts
     input  logic                                lane_hash_chunk_valid,
     output logic                                hash_lane_chunk_ready,
     input  hash_chunk_t                         lane_hash_chunk,
+    output logic             [NUM_CONTEXTS-1:0] hash_lane_room,
     // Expected ICV bytes
     output logic                                contexts_result_icv_valid,
     output logic             [     CONTEXT_W:0] contexts_result_icv_addr,
@@ -218,6 +219,7 @@ module arr_hash_contexts
       context_closed <= '0;
       context_marker_done <= '0;
       context_tail_done <= '0;
+      hash_lane_room <= '0;
       for (int i = 0; i < NUM_CONTEXTS; i++) begin
         context_alg[i] <= HASH_SHA1;
         context_mode[i] <= HASH_PLAIN;
@@ -239,7 +241,8 @@ module arr_hash_contexts
             context_closed[i] <= 1'b1;
           end
         end
-        context_fill[i] <= fill;
+        context_fill[i]   <= fill;
+        hash_lane_room[i] <= (fill + 9'd16 <= {block_fill(context_alg[i]), 1'b0});
 
         if (dispatch_contexts_claim_valid &&
             (dispatch_contexts_claim_context == CONTEXT_W'(i))) begin
@@ -268,6 +271,7 @@ module arr_hash_contexts
           context_mode[i] <= esp_hash_open_mode;
           context_length[i] <= '0;
           context_fill[i] <= '0;
+          hash_lane_room[i] <= 1'b1;
         end
       end
     end

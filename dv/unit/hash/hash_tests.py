@@ -108,7 +108,7 @@ class Monitor:
 
 
 async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_CONTEXTS,
-                   monitor=None, limit=None, opened=(), hold_results=0):
+                   monitor=None, limit=None, opened=(), hold_results=0, use_room=False):
     """Open, feed and collect jobs. arrival is the chance a chunk is offered in a cycle."""
     pending = list(jobs)
     active = list(opened)
@@ -142,6 +142,10 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
         if offered is None:
             # A context takes chunks from the cycle after its open
             candidates = [job for job in active if job.chunks and job.open_cycle < cycle]
+            if use_room:
+                room = int(dut.hash_lane_room.value)
+                roomy = [job for job in candidates if (room >> job.context) & 1]
+                candidates = roomy or candidates
             if candidates and rng.random() < arrival:
                 job = rng.choice(candidates)
                 kind, data, extra = job.chunks.pop(0)
@@ -250,7 +254,8 @@ async def interleaved_contexts_backpressure(dut):
         jobs.append(Job(rng, alg, mode, rng.randbytes(rng.randint(0, 1500)),
                         key=rng.randbytes(rng.randint(1, 80)), icv_error=error))
     monitor = Monitor()
-    await run_jobs(dut, jobs, rng, arrival=0.7, result_ready=0.5, monitor=monitor)
+    await run_jobs(dut, jobs, rng, arrival=0.7, result_ready=0.5, monitor=monitor,
+                   use_room=True)
     assert monitor.blocks > 0
     # Arrival here is slower than the cores, so gaps are reported rather than bounded
     one_cycle = sum(1 for gap in monitor.gaps if gap[1] == 1)
