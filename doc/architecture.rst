@@ -615,6 +615,10 @@ addends of the feed-forward. A core therefore runs one block of SHA-256 every 65
 and one block of SHA-1, SHA-384 or SHA-512 every 81 cycles when its next block is loaded
 in time. When it is not, the core holds the sum and waits.
 
+One core synthesized alone (``make synth UNIT=arr_hash_core UNIT_F=rtl/hash/hash_core.f``)
+has 33,906 cells and a worst slack of +213 ps at the slow corner after floorplan, with the
+60% port budget of the shared constraints. The cluster as a whole has not been synthesized.
+
 Results
 ~~~~~~~
 

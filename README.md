@@ -92,6 +92,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
 | `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
 | `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
+| `arr_hash_core` (one SHA core), same conditions | 33,906 cells, worst slack +213 ps | `make synth UNIT=arr_hash_core UNIT_F=rtl/hash/hash_core.f` |
+| SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
