@@ -350,3 +350,32 @@ async def reset_mid_traffic(dut):
     after = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
                  rng.randbytes(rng.randint(0, 600)), key=rng.randbytes(24)) for _ in range(40)]
     await run_jobs(dut, after, rng, arrival=0.8, result_ready=0.7, opened=[first])
+
+
+async def count_waits(dut, counter, stop):
+    """Cycles that cores spend holding a sum for a next block that is not loaded yet."""
+    while not stop[0]:
+        await FallingEdge(dut.clk)
+        for core in range(NUM_CORES):
+            # Phase 3 is the wait phase of arr_hash_core
+            if int(dut.gen_core[core].core.phase.value) == 3:
+                counter[0] += 1
+
+
+@cocotb.test()
+async def single_context_at_core_rate(dut):
+    """One long message per algorithm fed at about the core's rate, so that the next block
+    often arrives while the current one ends and the core has to wait for its load."""
+    await start(dut)
+    rng = random.Random(8)
+    waits, stop = [0], [False]
+    cocotb.start_soon(count_waits(dut, waits, stop))
+    for alg in ALGS:
+        for mode in (PLAIN, HMAC_OUT):
+            job = Job(rng, alg, mode, rng.randbytes(4000 + rng.randint(0, 200)),
+                      key=rng.randbytes(32), chunking="full")
+            rate = BLOCK[alg] / (model.ROUNDS[alg] + 1) / 16
+            await run_jobs(dut, [job], rng, arrival=rate)
+    stop[0] = True
+    dut._log.info("%d core cycles spent waiting for a continuation load", waits[0])
+    assert waits[0] > 0, "no core ever waited for a continuation, so that path went unexercised"
