@@ -632,7 +632,8 @@ Known limits
 
 The cluster has no abort. A job that fails in the ESP engine still closes its context and
 drops the result. A chunk for a context with two blocks waiting blocks the chunks of every
-other context behind it until a core takes one of the two.
+other context behind it until a core takes one of the two, unless the producer follows
+``hash_lane_room``.
 
 Reset and soft reset
 --------------------
