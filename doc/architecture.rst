@@ -472,6 +472,44 @@ The lane also has CBC encrypt and decrypt block operations (``LANE_OP_CBC_ENC`` 
 ``LANE_OP_CBC_DEC``), which the ESP engine does not use yet. Only one GCM packet can be
 open in a lane at a time.
 
+ChaCha20-Poly1305 lane
+----------------------
+
+``arr_chacha_lane`` runs the RFC 7634 AEAD (ChaCha20 with Poly1305, RFC 8439) in both
+directions. It takes the same block stream as an AES lane, so the framer drives either
+lane with the same sequence per packet: a setup beat, the ESP AAD, the data blocks and
+the length block. The lane answers with the data beats and then one tag beat. Its stream
+types are ``chacha_lane_in_t`` and ``chacha_lane_out_t`` in ``arr_chacha_pkg``, and the
+ports carry the AES lane's names (``esp_lane_block``, ``lane_esp_block`` with their
+valid and ready). Byte order is also the AES lane's, with the first byte of a block,
+key, nonce, ICV or tag in the top bits.
+
+===========  ==========  ========================================================
+Beat         ``op``      Fields used
+===========  ==========  ========================================================
+setup        ``J0``      ``first``, ``inbound``, ``key`` (32 bytes), ``nonce``
+                         (salt then the 8-byte IV), ``packet``
+AAD          ``AAD``     ``data``, ``bytes`` 8 (SPI, sequence number) or 12 with ESN
+                         (SPI, high and low sequence number words)
+data         ``DATA``    ``data``, ``bytes`` 16 except on the last data beat (1 to
+                         16), ``last`` on the last data beat
+length       ``LEN``     ``data`` as for GCM (AAD and text lengths in bits, 64 bits
+                         each), ``icv`` when inbound, ``last``
+===========  ==========  ========================================================
+
+A packet without text has no data beat. Outbound, the data beats carry plaintext and the
+lane returns ciphertext. Inbound it is the other way round, and the 16-byte ICV cut from
+the packet comes with the length beat. Every output beat carries the packet's
+``packet`` number. The data beats return with their ``bytes`` and ``last`` and with the
+unused bytes zero. The tag beat follows the packet's last data beat with ``tag_beat``,
+``last`` and ``bytes`` 16, the computed tag in ``data`` and, inbound, ``icv_match`` set
+when all 16 bytes equal the ICV. The compare takes the same cycles whether it matches or
+not. The egress uses ``icv_match`` exactly as for GCM.
+
+The lane counts the ChaCha20 blocks itself. Block 0 of each packet gives the Poly1305
+key and the payload starts at block 1, so the framer sends no counter. The framer's
+``{salt, IV, counter}`` field of the AES lane becomes ``nonce``, its top 96 bits.
+
 Reset and soft reset
 --------------------
 
