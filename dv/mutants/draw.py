@@ -15,7 +15,8 @@ SEED = "arrowroot-mutants"
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "testcase", "result"]
 
-# Rows per unit as (control, data), weighted by lines of RTL and summing to 30
+# Rows per unit as (control, data), weighted by lines of RTL and summing to 30, plus the
+# ChaCha20-Poly1305 lane's four drawn when its unit tests first passed
 SHARES = {
     "common": (1, 0),
     "host": (2, 2),
@@ -24,6 +25,7 @@ SHARES = {
     "aes": (1, 1),
     "esp": (3, 2),
     "sa": (4, 5),
+    "chacha": (2, 2),
 }
 
 HEADER = [
@@ -101,6 +103,7 @@ UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
     "esp": ("dv/unit/esp/test_esp.py::test_esp[random_traffic]", "-"),
     "sa": ("dv/unit/sa/test_sa.py::test_sa", "-"),
+    "chacha": ("dv/unit/chacha/test_chacha.py::test_chacha_lane", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw
