@@ -62,7 +62,7 @@ Parameter       Default  Effect
 ``NUM_RINGS``   64       ring count, reduced for small simulations and proofs
 ``NUM_JOBS``    256      job slots, reduced together with ``NUM_RINGS``
 ``PKA_EN``      1        no effect yet, because the PKA is not in this build
-``CHACHA_EN``   1        no effect yet, because the ChaCha20-Poly1305 lane is not built
+``CHACHA_EN``   1        no effect yet, because the ChaCha20-Poly1305 lane is not wired
 ==============  =======  ================================================================
 
 ``CONFIG`` reports neither optional engine, whatever the two switches say.
@@ -510,6 +510,130 @@ The lane counts the ChaCha20 blocks itself. Block 0 of each packet gives the Pol
 key and the payload starts at block 1, so the framer sends no counter. The framer's
 ``{salt, IV, counter}`` field of the AES lane becomes ``nonce``, its top 96 bits.
 
+Inside, the lane is built like this:
+
+=============================  =========================================================
+Module                         Contents
+=============================  =========================================================
+``arr_chacha_lane``            intake, beat FIFO, key contexts, consumer, ICV compare,
+                               output merge
+``arr_chacha_core``            ten-stage ChaCha20 ring and the feed-forward add
+``arr_chacha_step``            one ring stage
+``arr_chacha_poly``            Poly1305 sequencing: accumulators, powers of r, folds
+``arr_chacha_poly_mul``        six-stage multiply-add mod 2^130 - 5
+``arr_chacha_poly_final``      final reduction and the add of s
+``arr_chacha_wide_add``        pipelined adder, 32 or 33 bits per stage
+``arr_chacha_ram_fifo``        FIFO on the 1R1W RAM wrapper with a registered head
+=============================  =========================================================
+
+At intake every beat goes into a 64-entry beat FIFO. The setup beat takes one of 8 key
+contexts (key and nonce) and asks the ring for block 0. Every fourth data beat asks for
+the next keystream block, so a request names a context and a block counter. Requests
+wait in a 16-entry FIFO and enter the ring through a register stage that reads the
+context. A request is taken only while the 16-entry keystream FIFO has room reserved for
+its block, so the ring never has to stop.
+
+A consumer walks the beat FIFO in order. The setup beat takes block 0 and sends r
+(clamped) and s to Poly1305. A data beat XORs its quarter of the current keystream block,
+goes to the 64-entry output FIFO and sends its ciphertext to Poly1305. The AAD goes to
+Poly1305 as it is, and the length beat becomes the RFC 8439 length block (the byte counts
+of the AAD and the text, little-endian). The length beat also releases the packet's
+context and writes a tag slot into the output FIFO. When the tag comes out of Poly1305,
+it is compared with the ICV that was queued at intake and waits in an 8-entry tag FIFO.
+The output merge sends data beats as they come and holds at a tag slot until its tag is
+there. A packet moves through the lane in several pieces at once, so up to 8 packets can
+hold a context and up to 8 tags can be outstanding.
+
+ChaCha20 ring
+~~~~~~~~~~~~~
+
+Each ring stage does one add-xor-rotate step on all four columns. A block enters at
+stage 0 in an empty slot, goes round the ring eight times and leaves after stage 9 of
+pass 7, so it sees steps 0 to 79 (20 rounds of four steps). Step ``10 * pass + stage`` has
+type ``step mod 4``, which alternates between two values per stage from pass to pass.
+Even stages always do ``a += b; d ^= a`` and rotate by 16 or 8, odd stages always do
+``c += d; b ^= c`` and rotate by 12 or 7. At the last step of a round an odd stage also
+rotates rows b, c and d, into diagonal order after a column round and back after a
+diagonal round. For example, stage 3 in pass 2 runs step 23, the last step of round 5 (a
+diagonal round), so it rotates by 7 and puts the columns back.
+
+With ten blocks in flight one block leaves every 8 cycles on average, which is 640 bits
+of keystream per 10 cycles. The exit stage adds the input words back (key and nonce come
+from the context table, the counter travels with the block) and writes the 64 bytes into
+the keystream FIFO.
+
+Poly1305
+~~~~~~~~
+
+Numbers are held as ten limbs of 13 bits, so 2^130 falls on a limb edge and the fold by 5
+needs no shifts. ``arr_chacha_poly_mul`` computes ``a * b + m`` in six stages: the
+registered operands, the 100 products of 14 by 14 bits, the column sums in two halves,
+the columns, the fold of the upper columns times 5 with ``m`` added, and the first of two
+carry passes. The second pass is combinational into the result register. Results have
+limbs below 2^14 and stay partly reduced, which is what the multiplier takes as input.
+
+Block i of a packet goes to accumulator i mod 5, which computes ``h * r^5 + m``. An
+accumulator's result is back 7 cycles after it was issued, so the five accumulators
+take up to five blocks every 7 cycles. The first block in each accumulator skips the
+multiply. After the length block five fold operations multiply the accumulators by r^5
+down to r (in issue order from the accumulator after the last block) and their sum goes to
+``arr_chacha_poly_final``. That stage does two carry passes, forms the 131-bit value
+and sums six candidates in parallel (h, h + 5 and h + 10, each with and without s), then
+picks the reduced tag by the carries at bits 130 and 131. The tag leaves 8 cycles after the
+last fold.
+
+The powers r^2 to r^5 of a packet are made on the same multiplier when its key arrives,
+as r^2 = r * r, r^3 = r^2 * r, r^4 = r^2 * r^2 and r^5 = r^4 * r, and take precedence over
+blocks. There are two power sets, so the next packet's powers are made while the current
+packet runs. Only a block that finds its accumulator already used waits for r^5.
+
+Buffers
+~~~~~~~
+
+=======================  =========  ===========  ==================================
+Buffer                   Entries    Bits         Storage
+=======================  =========  ===========  ==================================
+Beat FIFO                64         147          ``arr_ram_1r1w`` and head registers
+Keystream FIFO           16         512          ``arr_ram_1r1w`` and head registers
+Output FIFO              64         141          ``arr_ram_1r1w`` and head registers
+Keystream requests       16         35           flops
+Key contexts             8          352          flops
+ICV FIFO                 16         133          flops
+Tag FIFO                 8          140          flops
+Poly1305 operations      8          258          flops
+=======================  =========  ===========  ==================================
+
+Lane testbench
+~~~~~~~~~~~~~~
+
+``dv/unit/chacha`` drives the lane with the framer's block sequence and checks every
+output beat against the ``cryptography`` package's ``ChaCha20Poly1305`` (and its
+``ChaCha20`` for the keystream). All cases run in one model from random initial state
+with the bound checkers on (``python3 -m pytest -q dv/unit/chacha``).
+
+===============================  ============================================================
+Case                             Checks
+===============================  ============================================================
+``rfc8439_aead_vector``          the RFC 8439 AEAD example (12-byte AAD), sealed and opened
+``keystream_from_block_1``       zero plaintext gives the ChaCha20 keystream from block 1
+``lengths_0_to_64``              every length from 0 to 64 bytes, both directions, ESN on
+                                 and off
+``random_lengths``               40 packets of 0 to 1,500 bytes, both directions, bad ICVs,
+                                 input gaps and 50% output ready
+``icv_error_each_byte``          a one-bit ICV error in each of the 16 bytes and a match,
+                                 with the same tag latency for all 17
+``back_to_back_backpressure``    60 short packets with 30% input gaps and 30% output ready,
+                                 then 30 packets at 5% output ready
+``reset_in_traffic``             reset mid-packet, then a packet offered in the first cycle
+                                 after reset
+``throughput_1400``              24 outbound 1,400-byte packets back to back
+===============================  ============================================================
+
+``throughput_1400`` measures 608.7 bits of payload per 10 cycles (20 packets in 3,680
+cycles after four packets of warm-up), which is the ring's own limit of 23 blocks in 184
+cycles per packet. Inbound, a 100-byte packet on its own gets its tag beat 128 cycles after
+its length beat is taken, whether the ICV matches or not.
+
 Reset and soft reset
 --------------------
 
@@ -619,7 +743,8 @@ These parts of the architecture are not in this build:
   complete with malformed descriptor,
 * the DRBG and the entropy port behind it (``entropy_ready`` is tied low), so ``drbg``
   jobs complete with malformed descriptor and CBC IVs cannot come from the DRBG,
-* the ChaCha20-Poly1305 lane,
+* the ChaCha20-Poly1305 lane in ``arr_top`` (the lane is built and has its own
+  testbench, but no framer, DMA stream or SA path drives it yet),
 * the hash cluster, and with it AES-CBC, AES-CTR and NULL encryption with HMAC (staged
   SA records with a cipher other than AES-GCM are rejected as malformed),
 * the per-SA inbound commit with the 1,024-packet replay window and ESN high-word

@@ -37,6 +37,11 @@ Testbench                   What it covers
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
                             zeroize with pins, SECDED in tags and keys
+``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
+                            example, keystream from block 1, every length from 0 to 64 bytes,
+                            random lengths to 1,500, AAD with and without ESN, a one-bit ICV error
+                            in each byte with equal tag latency, back-pressure, reset in traffic,
+                            throughput at 1,400 bytes
 ==========================  ======================================================================
 
 Top-level tests
