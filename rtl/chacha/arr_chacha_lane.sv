@@ -289,11 +289,11 @@ module arr_chacha_lane (
           poly_op.last = 1'b1;
           poly_op.value = {3'b000, beat.data[63:3], 3'b000, beat.data[127:67]};
         end
-        default: begin
-          beat_pop = 1'b1;
-        end
+        LANE_OP_AAD: beat_pop = 1'b1;
+        // The lane has no CBC operations, so such a beat is dropped and never reaches Poly1305
+        default: beat_pop = 1'b1;
       endcase
-      poly_op_valid = beat_pop;
+      poly_op_valid = beat_pop && (beat.op != LANE_OP_CBC_ENC) && (beat.op != LANE_OP_CBC_DEC);
     end
   end
 

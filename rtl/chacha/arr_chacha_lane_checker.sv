@@ -141,6 +141,55 @@ module arr_chacha_lane_checker #(
       !lane_esp_block.icv_match && lane_esp_block.bytes != 5'd0 &&
       lane_esp_block.bytes <= 5'd16);
 
+  // Tags leave in the order the packets came in
+  localparam int unsigned ORDER_DEPTH = 32;
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH);
+
+  logic [LANE_PACKET_W-1:0] order_packet[ORDER_DEPTH];
+  logic [ORDER_W-1:0] order_write_ptr;
+  logic [ORDER_W-1:0] order_read_ptr;
+  logic [ORDER_W:0] order_count;
+  logic order_push;
+  logic order_pop;
+
+  assign order_push = input_taken && (esp_lane_block.op == LANE_OP_J0);
+  assign order_pop  = output_taken && lane_esp_block.tag_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_write_ptr <= '0;
+      order_read_ptr <= '0;
+      order_count <= '0;
+    end else begin
+      if (order_push) begin
+        order_write_ptr <= order_write_ptr + 1'b1;
+      end
+      if (order_pop) begin
+        order_read_ptr <= order_read_ptr + 1'b1;
+      end
+      if (order_push != order_pop) begin
+        order_count <= order_push ? order_count + 1'b1 : order_count - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_push) begin
+      order_packet[order_write_ptr] <= esp_lane_block.packet;
+    end
+  end
+
+  assert_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_push |-> order_count < (ORDER_W + 1)'(ORDER_DEPTH));
+
+  assert_tag_for_open_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) order_pop |-> order_count != '0);
+
+  assert_tag_in_packet_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_pop |-> lane_esp_block.packet == order_packet[order_read_ptr]);
+
   // Buffers and credits
   assert_beat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) beat_count <= BEAT_COUNT_W'(BEAT_DEPTH));

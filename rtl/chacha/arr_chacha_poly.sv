@@ -1,4 +1,4 @@
-// Poly1305 for the lane. Block i of a packet goes to accumulator i mod 5, which computes
+// Poly1305 for the lane: block i of a packet goes to accumulator i mod 5, which computes
 // h * r^5 + m on one shared six-stage multiplier, so each accumulator has a block in flight
 // at most every 7 cycles and the five together take five blocks per 7 cycles. After the
 // length block the accumulators are folded with r^5 down to r^1, and the final stage sums
