@@ -45,7 +45,7 @@ module arr_chacha_lane (
   assign block_is_data = (esp_lane_block.op == LANE_OP_DATA);
   assign block_is_length = (esp_lane_block.op == LANE_OP_LEN);
 
-  logic [CONTEXT_W-1:0] alloc_ptr;
+  logic [CONTEXT_W-1:0] allocate_ptr;
   logic [CONTEXT_W-1:0] release_ptr;
   logic [CONTEXT_COUNT_W-1:0] context_count;
   logic [CONTEXT_W-1:0] intake_context;
@@ -64,7 +64,7 @@ module arr_chacha_lane (
     beat_push.inbound = esp_lane_block.inbound;
     beat_push.bytes = esp_lane_block.bytes;
     beat_push.quarter = block_is_data ? intake_quarter : 2'd0;
-    beat_push.key_index = block_is_setup ? alloc_ptr : intake_context;
+    beat_push.key_index = block_is_setup ? allocate_ptr : intake_context;
     beat_push.packet = esp_lane_block.packet;
     beat_push.data = esp_lane_block.data;
 
@@ -80,14 +80,14 @@ module arr_chacha_lane (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr <= '0;
+      allocate_ptr <= '0;
       intake_context <= '0;
       intake_counter <= 32'd1;
       intake_quarter <= '0;
     end else if (block_accept) begin
       if (block_is_setup) begin
-        alloc_ptr <= alloc_ptr + 1'b1;
-        intake_context <= alloc_ptr;
+        allocate_ptr <= allocate_ptr + 1'b1;
+        intake_context <= allocate_ptr;
         intake_counter <= 32'd1;
         intake_quarter <= '0;
       end else if (block_is_data) begin
@@ -101,7 +101,7 @@ module arr_chacha_lane (
 
   always_ff @(posedge clk) begin
     if (block_accept && block_is_setup) begin
-      context_table[alloc_ptr] <= '{key: esp_lane_block.key, nonce: esp_lane_block.nonce};
+      context_table[allocate_ptr] <= '{key: esp_lane_block.key, nonce: esp_lane_block.nonce};
     end
   end
 

@@ -24,15 +24,14 @@ module arr_chacha_poly_mul (
   localparam int unsigned CARRY_W = FOLDED_W - LIMB_W;
   localparam int unsigned CARRIED_W = CARRY_W + 3;
 
-  logic stage_valid[STAGES];
-  poly_tag_t stage_tag[STAGES];
+  // Pipeline registers are packed arrays, so synthesis keeps them as flops rather than memories
+  logic [STAGES-1:0] stage_valid;
+  poly_tag_t [STAGES-1:0] stage_tag;
 
   // Valid and tag pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = 0; stage < STAGES; stage++) begin
-        stage_valid[stage] <= 1'b0;
-      end
+      stage_valid <= '0;
     end else begin
       stage_valid[0] <= in_valid;
       for (int stage = 1; stage < STAGES; stage++) begin
@@ -55,7 +54,7 @@ module arr_chacha_poly_mul (
   // Operands
   poly_value_t operand_a;
   poly_value_t operand_b;
-  poly_block_t addend[4];
+  poly_block_t [3:0] addend;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -71,7 +70,7 @@ module arr_chacha_poly_mul (
   end
 
   // Partial products, 14 x 14 bits each
-  logic [PRODUCT_W-1:0] product[LIMBS][LIMBS];
+  logic [LIMBS-1:0][LIMBS-1:0][PRODUCT_W-1:0] product;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
@@ -84,10 +83,10 @@ module arr_chacha_poly_mul (
   end
 
   // Column sums in two halves of at most five products each
-  logic [HALF_W-1:0] half_low[COLUMNS];
-  logic [HALF_W-1:0] half_high[COLUMNS];
-  logic [HALF_W-1:0] half_low_next[COLUMNS];
-  logic [HALF_W-1:0] half_high_next[COLUMNS];
+  logic [COLUMNS-1:0][HALF_W-1:0] half_low;
+  logic [COLUMNS-1:0][HALF_W-1:0] half_high;
+  logic [COLUMNS-1:0][HALF_W-1:0] half_low_next;
+  logic [COLUMNS-1:0][HALF_W-1:0] half_high_next;
 
   always_comb begin
     for (int column = 0; column < COLUMNS; column++) begin
@@ -112,7 +111,7 @@ module arr_chacha_poly_mul (
     end
   end
 
-  logic [COLUMN_W-1:0] column_sum[COLUMNS];
+  logic [COLUMNS-1:0][COLUMN_W-1:0] column_sum;
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
@@ -123,7 +122,7 @@ module arr_chacha_poly_mul (
   end
 
   // Fold at 2^130 = 5 and add the block
-  logic [FOLDED_W-1:0] folded[LIMBS];
+  logic [LIMBS-1:0][FOLDED_W-1:0] folded;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
@@ -140,7 +139,7 @@ module arr_chacha_poly_mul (
   end
 
   // Two carry passes, the top carry wrapping round as 5
-  logic [CARRIED_W-1:0] pass_one[LIMBS];
+  logic [LIMBS-1:0][CARRIED_W-1:0] pass_one;
   logic [CARRY_W-1:0] wrap_one;
   logic [CARRIED_W-LIMB_W-1:0] wrap_two;
 
