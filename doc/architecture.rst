@@ -634,6 +634,13 @@ cycles after four packets of warm-up), which is the ring's own limit of 23 block
 cycles per packet. Inbound, a 100-byte packet on its own gets its tag beat 128 cycles after
 its length beat is taken, whether the ICV matches or not.
 
+The two largest pieces were taken through the project's synthesis flow alone, up to
+floorplan timing at the WC corner with the 60% port budget. The ring (``arr_chacha_core``)
+has 41,471 cells and +184 ps of worst slack, on the path from the context port through
+the entry mux into stage 0. The Poly1305 multiplier (``arr_chacha_poly_mul``) has 146,187
+cells and +110 ps, on the second carry pass into its output port. The rest of the lane has
+not been synthesized.
+
 Reset and soft reset
 --------------------
 

@@ -93,6 +93,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
 | `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
 | `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
+| `arr_chacha_core` (ChaCha20 ring), same conditions | 41,471 cells, worst slack +184 ps on an input path (minimum period 1,899 ps) | `make synth UNIT=arr_chacha_core UNIT_F=<list of rtl/common/common.f and rtl/chacha/chacha.f>` |
+| `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path (minimum period 1,973 ps) | same with `UNIT=arr_chacha_poly_mul` |
 | SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
