@@ -580,7 +580,7 @@ down to r (in issue order from the accumulator after the last block) and their s
 ``arr_chacha_poly_final``. That stage does two carry passes, forms the 131-bit value
 and sums six candidates in parallel (h, h + 5 and h + 10, each with and without s), then
 picks the reduced tag by the carries at bits 130 and 131. The tag leaves 8 cycles after the
-last fold.
+last fold result.
 
 The powers r^2 to r^5 of a packet are made on the same multiplier when its key arrives,
 as r^2 = r * r, r^3 = r^2 * r, r^4 = r^2 * r^2 and r^5 = r^4 * r, and take precedence over

@@ -1,6 +1,6 @@
 // Poly1305 tag: reduces the sum of the folded accumulators mod 2^130 - 5 and adds s.
 // Every candidate of the last reduction and of the add is summed in parallel and one is
-// picked at the end, so the tag leaves a fixed eight cycles after the last fold.
+// picked at the end, so the tag leaves a fixed seven cycles after the fold sum.
 module arr_chacha_poly_final (
     input  logic                              clk,
     input  logic                              rst_n,
