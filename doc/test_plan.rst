@@ -10,9 +10,9 @@ support or from a model written from the interface specification, never from the
 Unit testbenches
 ----------------
 
-==========================  ======================================================================
+==========================  =========================================================================
 Testbench                   What it covers
-==========================  ======================================================================
+==========================  =========================================================================
 ``dv/unit/common``          FIFO order and occupancy, SECDED correction of every single-bit error
                             and detection of double-bit errors, round-robin order, register slice
 ``dv/unit/host``            register map and reset values, access in the first cycle after
@@ -44,7 +44,12 @@ Testbench                   What it covers
                             interleaved under result back-pressure, results held until the credits
                             run out, reset in traffic, one idle cycle per block and SHA-256
                             throughput with every core busy
-==========================  ======================================================================
+``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
+                            example, keystream from block 1, every length from 0 to 64 bytes,
+                            random lengths to 1,500, AAD with and without ESN, a one-bit ICV error
+                            in each byte with equal tag latency, back-pressure, reset in traffic,
+                            throughput at 1,400 bytes
+==========================  =========================================================================
 
 Top-level tests
 ---------------

@@ -17,6 +17,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 
 # Rows per unit as (control, data), weighted by lines of RTL. The first seven units share 30 rows,
 # and units that land later add their own.
+# Rows per unit as (control, data), weighted by lines of RTL and summing to 30, plus the
+# ChaCha20-Poly1305 lane's four drawn when its unit tests first passed
 SHARES = {
     "common": (1, 0),
     "host": (2, 2),
@@ -26,6 +28,7 @@ SHARES = {
     "esp": (3, 2),
     "sa": (4, 5),
     "hash": (2, 2),
+    "chacha": (2, 2),
 }
 
 HEADER = [
@@ -104,6 +107,7 @@ UNIT_TESTS = {
     "esp": ("dv/unit/esp/test_esp.py::test_esp[random_traffic]", "-"),
     "sa": ("dv/unit/sa/test_sa.py::test_sa", "-"),
     "hash": ("dv/unit/hash/test_hash.py::test_hash", "-"),
+    "chacha": ("dv/unit/chacha/test_chacha.py::test_chacha_lane", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw

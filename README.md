@@ -78,6 +78,7 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
+| ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA write, 0% / 10% drops | 0.993 / 0.893 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -94,6 +95,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
 | `arr_hash_core` (one SHA core), same conditions | 33,906 cells, worst slack +213 ps | `make synth UNIT=arr_hash_core UNIT_F=rtl/hash/hash_core.f` |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
+| `arr_chacha_core` (ChaCha20 ring), same conditions | 41,471 cells, worst slack +184 ps on an input path (minimum period 1,899 ps) | `make synth UNIT=arr_chacha_core UNIT_F=<list of rtl/common/common.f and rtl/chacha/chacha.f>` |
+| `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path (minimum period 1,973 ps) | same with `UNIT=arr_chacha_poly_mul` |
 | SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
@@ -128,8 +131,8 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - The `make perf` test also fails its own check that every job succeeds: 64 of its 2,304 jobs complete without success. The scoreboard found each of their records equal to the model's, so the model expects those statuses too, and the test's assumption has not been looked at.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
-- ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need (`arr_hash`) is built and passes its unit tests, but it is not yet connected in `arr_top`, so `make lint` checks it on its own.
+- ChaCha20-Poly1305 lane built and tested as a unit (`rtl/chacha`, `dv/unit/chacha`) but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted.
 - Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.

@@ -45,6 +45,7 @@ removed, and a signal replaced by the next one declared with the same type.
 
 The first 30 rows are shared by lines of RTL among the units of the first build. The hash cluster,
 which landed later, adds four rows of its own.
+The 30 rows are shared by lines of RTL, and the ChaCha20-Poly1305 lane adds four of its own.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -56,6 +57,7 @@ which landed later, adds four rows of its own.
 | esp | 3 | 2 |
 | sa | 4 | 5 |
 | hash | 2 | 2 |
+| chacha | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
 draw, the SA entry of `UNIT_TESTS` in `draw.py` should name a focused pytest node. `arr_aes_iter`
