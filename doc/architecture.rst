@@ -318,12 +318,14 @@ AW arbiter only when all its beats are buffered, so W does not stall inside a bu
 last burst of each command leaves an entry that becomes the command's write response
 once all its B responses have returned.
 
-Round-robin arbiters pick one AR and one AW per cycle. The control streams DESC, SA, CQ
-and MSG may have 2 bursts outstanding per direction, HDR may have 8 reads, because every
-ESP job reads its packet's first bytes there, and each bulk stream (the lanes, PKA, DRBG)
-16. All bulk streams together get what the control caps leave: 20 reads and 26 writes.
-That caps the total at 32 reads and 32 writes and keeps a slot free for every control
-stream.
+Round-robin arbiters pick one AR and one AW per cycle. The control streams SA, CQ and
+MSG may have 2 bursts outstanding per direction, DESC and HDR 6 reads each, and each bulk
+stream (the lanes, PKA, DRBG) 16. DESC and HDR need the extra reads because every ESP
+job costs one read on each, and with many rings of weight 1 a DESC read often carries a
+single descriptor. At 200 cycles of read latency, 2 reads in flight would hold fetch to
+one descriptor per 100 cycles or so, which is half the rate of target 1. All bulk streams
+together get what the control caps leave: 18 reads and 26 writes. That caps the total at
+32 reads and 32 writes and keeps a slot free for every control stream.
 
 A read that returns SLVERR or DECERR, an SG list that runs out, or a misaligned SG list
 turns the rest of the command into phantom bursts. These issue nothing on the bus but

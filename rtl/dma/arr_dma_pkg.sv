@@ -11,14 +11,15 @@ package arr_dma_pkg;
   localparam int unsigned BURST_MAX_BYTES = AXI_MAX_BEATS * BEAT_BYTES;
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned CONTROL_CAP = 2;
-  localparam int unsigned HDR_CAP = 8;
+  localparam int unsigned DESC_CAP = 6;
+  localparam int unsigned HDR_CAP = 6;
   localparam int unsigned BULK_CAP = 16;
 
   // Bulk streams share what the control streams' caps leave of the 32 reads and 32 writes,
-  // so a control stream always finds a slot. The header stream needs several reads in
-  // flight, because every ESP job reads its packet's first bytes there with the full
-  // memory latency in front of it.
-  localparam int unsigned READ_BULK_LIMIT = 32 - 2 * CONTROL_CAP - HDR_CAP;
+  // so a control stream always finds a slot. DESC and HDR need several reads in flight,
+  // because each job costs one read on both and the memory latency is 200 cycles, while
+  // the weighted fetch of many rings often reads a single descriptor per burst.
+  localparam int unsigned READ_BULK_LIMIT = 32 - DESC_CAP - CONTROL_CAP - HDR_CAP;
   localparam int unsigned WRITE_BULK_LIMIT = 32 - 3 * CONTROL_CAP;
   localparam int unsigned WRITE_ORDER_DEPTH = 32;
   localparam int unsigned RESP_DEPTH = 4;
@@ -110,6 +111,7 @@ package arr_dma_pkg;
   endfunction
 
   function automatic int unsigned stream_cap(stream_e stream);
+    if (stream == STREAM_DESC) return DESC_CAP;
     if (stream == STREAM_HDR) return HDR_CAP;
     return stream_bulk(stream) ? BULK_CAP : CONTROL_CAP;
   endfunction
