@@ -64,7 +64,9 @@ Module                             Tests
                                    followed by ``ring_reset``
 ``top_resets``                     ``rst_n`` and soft reset in mid-traffic, with the used SAs refused
                                    afterwards
-``top_perf`` (``make perf``)       target 1 with IPv4 and IPv6 outer headers
+``top_perf``                       target 1 with IPv4 and IPv6 outer headers over 64 rings and
+                                   the same packets on one ring, 1,024 packets each, every job
+                                   checked for success against the model
 =================================  ================================================================
 
 Planned tests

@@ -1,6 +1,5 @@
 """Top-level testbench entry points for pytest."""
 
-import os
 from pathlib import Path
 
 import pytest
@@ -8,7 +7,6 @@ import pytest
 from common import sim
 
 HERE = Path(__file__).parent
-PERF = os.environ.get("ARR_PERF") == "1"
 
 
 def test_memory_model():
@@ -64,18 +62,5 @@ def test_top(module, testcase):
         build_name="top",
         test_dir=HERE,
         seed=7,
-        ports_only=True,
-    )
-
-
-@pytest.mark.skipif(not PERF, reason="throughput run, set ARR_PERF=1")
-def test_perf():
-    sim.run(
-        toplevel="arr_top",
-        file_lists=["rtl/top/top.f"],
-        test_module="top_perf",
-        build_name="top_perf",
-        test_dir=HERE,
-        seed=3,
         ports_only=True,
     )

@@ -1,50 +1,80 @@
-"""Outbound AES-256-GCM tunnel throughput over 64 rings (1,400-byte packets)."""
+"""Target 1: outbound AES-256-GCM tunnel throughput with 1,400-byte packets."""
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from driver import Env, inner_packet, sa_fields
 from model.header import H
-from top_esp import add_sas
 
 CLOCK_HZ = 480e6
 TARGET_GBPS = 100.0
 PACKET_BYTES = 1400
+PACKETS = 1024
 RINGS = 64
-PACKETS_PER_RING = 16
+
+# One AES lane at one block per cycle takes 91 cycles for a 1,400-byte packet
+LANE_GBPS = PACKET_BYTES * 8 * CLOCK_HZ / 91 / 1e9
+
+# Output room for the largest framing here: outer IPv6, ESP header, IV, padding, trailer and ICV
+SLACK = 128
+
+figures = {}
 
 
-async def measure(env, sa_list, label):
-    rng = env.rng
-    packets = [inner_packet(rng, PACKET_BYTES) for _ in range(8)]
-    for number in range(RINGS):
-        for count in range(PACKETS_PER_RING):
-            env.esp_out(number, sa_list[number].index, packets[count % len(packets)], slack=128)
+def mark_window(env):
+    """Step the unused entropy_data input, which closes a counting window of the probe build."""
+    env.window += 1
+    env.dut.entropy_data.value = env.window
+
+
+async def measure(env, rings, sa_of_ring, label):
+    """Run PACKETS packets over the rings in turn and return input payload Gb/s.
+
+    The time runs from the first doorbell to the last completion-queue write. Rings are
+    refilled as their records are consumed, so one ring can carry the whole run."""
+    packets = [inner_packet(env.rng, PACKET_BYTES) for _ in range(8)]
+    queues = {ring: [] for ring in rings}
+    for count in range(PACKETS):
+        queues[rings[count % len(rings)]].append(packets[count % len(packets)])
+
     start_log = len(env.memory.write_log)
+    mark_window(env)
     start = env.memory.cycle
-    for number in range(RINGS):
-        await env.doorbell(number)
+    while True:
+        for ring in rings:
+            while queues[ring] and env.room(ring) > 0:
+                env.esp_out(ring, sa_of_ring[ring].index, queues[ring].pop(0), slack=SLACK)
+            await env.doorbell(ring)
+        if not any(queues.values()):
+            break
+        await ClockCycles(env.dut.clk, 256)
     await env.wait_done(timeout_cycles=2_000_000)
+    mark_window(env)
+    await ClockCycles(env.dut.clk, 2)
+
     cq_writes = [
         cycle
         for cycle, address, _ in env.memory.write_log[start_log:]
         if any(ring.cq_base <= address < ring.cq_base + ring.cq_entries * 16 for ring in env.rings.values())
     ]
     cycles = max(cq_writes) - start
-    bits = RINGS * PACKETS_PER_RING * PACKET_BYTES * 8
-    gbps = bits / (cycles / CLOCK_HZ) / 1e9
-    env.dut._log.info(
-        "PERF target1 outer=%s payload_gbps=%.2f cycles=%d packets=%d packet_bytes=%d",
-        label, gbps, cycles, RINGS * PACKETS_PER_RING, PACKET_BYTES,
+    gbps = PACKETS * PACKET_BYTES * 8 * CLOCK_HZ / cycles / 1e9
+    figures[label] = gbps
+    line = (
+        f"PERF target1 {label}: payload_gbps={gbps:.2f} cycles={cycles} "
+        f"cycles_per_packet={cycles / PACKETS:.1f} packets={PACKETS} rings={len(rings)}"
     )
-    print(f"PERF target1 outer={label} payload_gbps={gbps:.2f} cycles={cycles} packets={RINGS * PACKETS_PER_RING}")
+    env.dut._log.info(line)
+    print(line)
     return gbps
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms")
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def target1_gcm_tunnel(dut):
+    """IPv4 and IPv6 outer headers over 64 rings, then IPv4 on one ring fed alone."""
     env = Env(dut, seed=61, latency=200, ready_drop=0.10)
     env.poll_cycles = 256
+    env.window = 0
     await env.start()
     await env.configure()
     rng = env.rng
@@ -54,21 +84,48 @@ async def target1_gcm_tunnel(dut):
 
     ipv4 = [sa_fields(rng, 3000 + k, key_bytes=32, tunnel=True) for k in range(RINGS)]
     ipv6 = [sa_fields(rng, 3100 + k, key_bytes=32, tunnel=True, outer_ipv6=True) for k in range(RINGS)]
-    await add_sas(env, 0, ipv4[:32])
-    await add_sas(env, 0, ipv4[32:])
-    await add_sas(env, 0, ipv6[:32])
-    await add_sas(env, 0, ipv6[32:])
+    # sa_add is covered elsewhere, so the records are written sealed straight into the table
+    for fields in ipv4 + ipv6:
+        env.install_sa(fields)
 
     # warm the SA working set
     for number in range(RINGS):
-        env.esp_out(number, ipv4[number].index, inner_packet(rng, 64))
-        env.esp_out(number, ipv6[number].index, inner_packet(rng, 64))
+        env.esp_out(number, ipv4[number].index, inner_packet(rng, 64), slack=SLACK)
+        env.esp_out(number, ipv6[number].index, inner_packet(rng, 64), slack=SLACK)
         await env.doorbell(number)
     await env.wait_done()
     await ClockCycles(dut.clk, 100)
 
-    ipv4_gbps = await measure(env, ipv4, "ipv4")
-    ipv6_gbps = await measure(env, ipv6, "ipv6")
+    every_ring = list(range(RINGS))
+    await measure(env, every_ring, ipv4, "ipv4")
+    await measure(env, every_ring, ipv6, "ipv6")
+    await measure(env, [0], ipv4, "one_ring_ipv4")
     env.finish()
-    assert env.scoreboard.statuses[H.ST_SUCCESS] == sum(env.scoreboard.completed.values())
-    assert ipv4_gbps >= TARGET_GBPS, f"IPv4 outer {ipv4_gbps:.2f} Gb/s below {TARGET_GBPS} Gb/s (IPv6 {ipv6_gbps:.2f})"
+
+    completed = sum(env.scoreboard.completed.values())
+    failed = [
+        f"ring {expected.ring} desc {expected.index} opcode {expected.opcode} status {record.status}"
+        for expected, record in env.scoreboard.results
+        if record.status != H.ST_SUCCESS
+    ]
+    assert len(env.scoreboard.results) == completed, "records that did not match the model"
+    assert not failed, f"{len(failed)} of {completed} jobs without success: {failed[:8]}"
+
+
+@cocotb.test()
+async def target1_rate(dut):
+    """IPv4 outer headers over 64 rings reach the target. The IPv6 and one-ring figures are reported."""
+    assert "ipv4" in figures, "no measurement"
+    assert figures["ipv4"] >= TARGET_GBPS, (
+        f"IPv4 outer {figures['ipv4']:.2f} Gb/s below {TARGET_GBPS} Gb/s "
+        f"(IPv6 {figures['ipv6']:.2f}, one ring {figures['one_ring_ipv4']:.2f})"
+    )
+
+
+@cocotb.test()
+async def one_ring_rate(dut):
+    """One ring fed alone is not held below one lane's rate by its own fetch or completion path."""
+    assert "one_ring_ipv4" in figures, "no measurement"
+    assert figures["one_ring_ipv4"] >= LANE_GBPS, (
+        f"one ring {figures['one_ring_ipv4']:.2f} Gb/s below one lane's {LANE_GBPS:.2f} Gb/s"
+    )
