@@ -45,7 +45,8 @@ These targets run outside CI:
 |---|---|
 | `make model` | builds and runs the Murphi protocol models with rumur |
 | `make synth UNIT=arr_aes_round` | one unit through the OpenROAD flow on ASAP7 up to floorplan timing (`FLOW_HOME` must point to the flow) |
-| `make perf` | the top-level throughput measurements (`ARR_PERF=1`) |
+| `make perf` | the target 1 measurements of `dv/tb/test_perf.py` alone, with each figure printed (they also run in `make test`) |
+| `ARR_PROBE=1 make perf` | the same on a model of its own with `dv/tb/arr_top_probe.sv` bound in, which prints transfer, stall and starve counts of every unit interface and AXI channel for each measurement (`dv/tb/probe_report.py` turns the log into tables) |
 
 ## Repository layout
 
@@ -73,8 +74,10 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 200-cycle read latency, 10% drops), IPv4 outer header | 51.8 Gb/s (106,234 cycles for 1,024 packets) | `make perf` |
-| Same with IPv6 outer headers | 51.8 Gb/s (106,234 cycles for 1,024 packets) | `make perf` |
+| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 200-cycle read latency, 10% drops), IPv4 outer header | 100.1 Gb/s (54,997 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same with IPv6 outer headers | 99.0 Gb/s (55,631 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same IPv4 packets on one ring fed alone | 101.1 Gb/s (54,473 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Target 1 run, W-ready cycles that carry a beat (including the pipeline fill at the start) | 97.7% | `ARR_PROBE=1 make perf` |
 | ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
@@ -102,7 +105,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 
 | Target | Requirement | Status |
 |---|---|---|
-| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
+| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met: 100.1 Gb/s at the top level with IPv4 outer headers, 99.0 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`) |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
@@ -122,8 +125,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 ## Known issues
 
-- Target 1 is missed at the top level after two attempts: the best figure is 51.8 Gb/s with IPv4 and with IPv6 outer headers (`make perf`), about one packet per 104 cycles. The first attempt measured 50.8 Gb/s. The second raised the header stream to eight reads in flight, because every outbound job reads its first bytes there and two reads of 200 cycles each matched the rate seen, but it gained only 1 Gb/s, so the limit lies elsewhere in how the top level feeds the ESP engine (which alone sustains 46.6 to 49.4 cycles per packet) and has not been found.
-- The `make perf` test also fails its own check that every job succeeds: 64 of its 2,304 jobs complete without success. The scoreboard found each of their records equal to the model's, so the model expects those statuses too, and the test's assumption has not been looked at.
+- Target 1 is met with 0.1% to spare, because the run is bound by the W channel. Each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). With W ready low on 10% of cycles, W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. The IPv6 figure (99.0 Gb/s) is below 100 Gb/s for the same reason, with one more beat per packet. Taking the outbound header read off the HDR stream (below) would shorten the fill and free R, but would not change the W count.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
@@ -136,11 +138,11 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - A job that reads SA state with a double-bit error is still given that state, because the state port has no error flag. The entry is invalidated and the SA is refused from then on.
 - `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
-- Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor).
-- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip.
+- Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
+- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. This does not hold back one ring fed alone with the target 1 packets, which runs at 101.1 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
 - Inbound results are counted against their SA in lane completion order rather than per-SA order, because the per-SA commit is missing.
-- Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet.
+- Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane. In the target 1 run R carries a beat on 92% of cycles.
 - Only one GCM packet can be open in a lane at a time.
 - Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
 - The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet.
