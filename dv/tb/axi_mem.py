@@ -98,6 +98,7 @@ class ArrMemory:
         self.write_listeners = []
         self.violations = []
         self.write_log = []
+        self.burst_log = []
         self.read_log = []
         self.cycle = 0
         self.reads_in_flight = 0
@@ -316,6 +317,7 @@ class ArrMemory:
             self.max_writes_in_flight = max(self.max_writes_in_flight, self.writes_in_flight)
             base = address - address % BEAT_BYTES
             errors = self._error_beats("write", base, length)
+            written = 0
             for index in range(length):
                 beat = await data_channel.recv()
                 last = int(beat.wlast)
@@ -324,6 +326,8 @@ class ArrMemory:
                 if index in errors:
                     continue
                 self._store(base + index * BEAT_BYTES, int(beat.wdata), int(beat.wstrb))
+                written += bin(int(beat.wstrb)).count("1")
+            self.burst_log.append((self.cycle, base, written))
             response = max(errors.values(), default=OKAY)
             hold = None
             for rule in self.hold_rules:

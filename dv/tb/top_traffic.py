@@ -152,14 +152,32 @@ async def interrupt_coalescing(dut):
     env.start_collector()
     await add_sas(env, 0, [sa_fields(rng, 50)])
 
-    # count: 24 records make exactly three interrupts on ring 1
+    # count: 24 records on ring 1. A completion write adds up to four records to the count,
+    # and the write that brings it to 8 or more sends an interrupt and clears it, so the
+    # interrupts follow from the writes seen in memory (3 when every batch lands on 8).
     for _ in range(24):
         env.esp_out(1, 50, inner_packet(rng, 100))
     await env.doorbell(1)
     await env.wait_done([1])
     await ClockCycles(dut.clk, 500)
     ring = env.rings[1]
-    assert len(ring.interrupts) == 3, f"ring 1 sent {len(ring.interrupts)} interrupts for 24 records"
+    batches = [
+        written // 16
+        for _, address, written in env.memory.burst_log
+        if ring.cq_base <= address < ring.cq_base + ring.cq_entries * 16
+    ]
+    assert sum(batches) == 24 and max(batches) <= 4, f"ring 1 completion writes {batches}"
+    expected = 0
+    count = 0
+    for records in batches:
+        count += records
+        if count >= 8:
+            expected += 1
+            count = 0
+    assert len(ring.interrupts) == expected, (
+        f"ring 1 sent {len(ring.interrupts)} interrupts for completion writes of {batches} records, "
+        f"expected {expected}"
+    )
     assert all(int.from_bytes(data, "little") == 0x1C00_0001 for _, data in ring.interrupts)
 
     # timer: 5 records under a threshold of 200 make one interrupt 3,000 cycles after the first
