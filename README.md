@@ -75,8 +75,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | Figure | Result | Measured by |
 |---|---|---|
 | Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 200-cycle read latency, 10% drops), IPv4 outer header | 100.1 Gb/s (54,997 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same with IPv6 outer headers | 99.0 Gb/s (55,631 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same IPv4 packets on one ring fed alone | 101.1 Gb/s (54,473 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same with IPv6 outer headers | 99.0 Gb/s (55,605 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same IPv4 packets on one ring fed alone | 101.0 Gb/s (54,505 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
 | Target 1 run, W-ready cycles that carry a beat (including the pipeline fill at the start) | 97.7% | `ARR_PROBE=1 make perf` |
 | ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
@@ -125,7 +125,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 ## Known issues
 
-- Target 1 is met with 0.1% to spare, because the run is bound by the W channel. Each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). With W ready low on 10% of cycles, W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. The IPv6 figure (99.0 Gb/s) is below 100 Gb/s for the same reason, with one more beat per packet. Taking the outbound header read off the HDR stream (below) would shorten the fill and free R, but would not change the W count.
+- Target 1 is met with only 0.1% to spare. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). With W ready low on 10% of cycles, W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. The IPv6 figure (99.0 Gb/s) is below 100 Gb/s for the same reason, with one more beat per packet. Taking the outbound header read off the HDR stream (below) would shorten the fill and free R, but would not change the W count.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
@@ -139,7 +139,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
-- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. This does not hold back one ring fed alone with the target 1 packets, which runs at 101.1 Gb/s.
+- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. This does not hold back one ring fed alone with the target 1 packets, which runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
 - Inbound results are counted against their SA in lane completion order rather than per-SA order, because the per-SA commit is missing.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane. In the target 1 run R carries a beat on 92% of cycles.
@@ -153,4 +153,4 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors or double-bit SA errors seen from the ports. The unit testbenches cover these.
 - The top-level model simulates at about 2,000 to 4,000 cycles per second, so the top-level tests are short directed and random runs rather than long soaks.
 
-No top-level test fails on this build: all 23 top-level tests pass under `make test`, with assertions on.
+No top-level test fails on this build: the memory-model test, the 22 top-level cases of `dv/tb/test_top.py` and the target 1 test of `dv/tb/test_perf.py` pass, with assertions on.
