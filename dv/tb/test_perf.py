@@ -9,7 +9,8 @@ from common import sim
 HERE = Path(__file__).parent
 REPO = HERE.parents[1]
 
-# ARR_PROBE=1 adds the handshake counters of arr_top_probe.sv, in a model of its own
+# ARR_PROBE=1 adds the handshake counters of arr_top_probe.sv, in a model of its own, and
+# ARR_PERF_BUILD names another model folder under build/
 PROBE = os.environ.get("ARR_PROBE") == "1"
 BUILD_NAME = os.environ.get("ARR_PERF_BUILD", "top_probe" if PROBE else "top")
 RUN_DIR = sim.BUILD / "perf_run"
