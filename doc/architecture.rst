@@ -537,6 +537,52 @@ GHASH powers queue                ``arr_aes_lane``  16                        no
 
 Ring state (about 32k bits) and the scheduler's per-slot next pointers are flops.
 
+DRBG
+----
+
+The DRBG is CTR_DRBG with AES-256 and the derivation function, as NIST SP 800-90A
+(sections 10.2.1 and 10.3.2) defines it, without prediction resistance. It sits in
+``rtl/drbg`` and is not yet connected to the scheduler, the DMA or the register port, so
+at the top level the entropy port stays idle and ``drbg`` jobs are still refused.
+
+==================  ===============================================================
+Module              Contents
+==================  ===============================================================
+``arr_drbg``        commands, start-up samples, random-word buffer, jobs on the
+                    DRBG stream, fault handling
+``arr_drbg_core``   instantiate, reseed and generate on one ``arr_aes_iter``
+``arr_drbg_health`` repetition-count and adaptive-proportion tests
+==================  ===============================================================
+
+We use our own ``arr_aes_iter`` rather than the key store's. The random-word consumers
+need about 0.08 bytes a cycle for CBC IVs at the target 2 rate, and a generate gives
+about one block every 16 cycles, so one iterative core has room to spare. Sharing the
+key store's core would put fills and DRBG requests in one queue, and a long ``drbg`` job
+would then delay SA fills.
+
+The derivation function runs its three BCC chains side by side. Every 16-byte block of
+the seed string (lengths, entropy samples, the optional 32 extra bytes, then 0x80 and
+zeros) goes through three AES operations, one per chain, so the seed string is never
+stored and entropy is drawn only as fast as the chains take it. The entropy source is
+assumed to carry 1 bit of min-entropy per 8-bit sample. An instantiate takes 384 samples
+(security strength plus nonce) and a reseed 256, after 1,024 start-up samples that only
+go through the health tests. The health-test cutoffs follow NIST SP 800-90B section 4.4
+at that entropy and alpha = 2^-20 (21 for the repetition count, 311 in a window of 512
+for the adaptive proportion), and both are programmable.
+
+Generate requests come from two places. When the 16-word random buffer has room for
+eight more words, the core generates eight blocks into it, and otherwise a pending
+``drbg`` job gets its next chunk of up to 64 blocks. Each request is one generate call
+with its own update, so a 64 KB job cannot starve the IV and PKA consumers. A request
+past the reseed interval reseeds from the entropy port first.
+
+A health failure, an uninstantiate command or zeroize clears the key, V and the random
+buffer at once. From then on the random port answers every request with a fault word
+(``rand_word_t.fault`` set and data zero), and a ``drbg`` job completes with fault-check
+failure. A job that was already writing sends zeros for the rest of its bytes, so the
+destination holds the random bytes generated before the failure followed by zeros, and
+software must not use it. Only an instantiate clears the failure.
+
 Errors
 ------
 

@@ -1,0 +1,31 @@
+from pathlib import Path
+
+import pytest
+
+from common import sim
+
+HERE = Path(__file__).parent
+TESTS = [
+    "reset_and_first_cycle",
+    "jobs_of_every_size",
+    "personalization_reseed_and_interval",
+    "random_port_interleaved_with_jobs",
+    "repetition_count_cutoff",
+    "adaptive_proportion_cutoff",
+    "failure_in_mid_job",
+    "uninstantiate_and_zeroize",
+    "bus_error_and_malformed",
+    "random_port_rate",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_drbg(testcase):
+    sim.run(
+        toplevel="arr_drbg",
+        file_lists=["rtl/common/common.f", "rtl/drbg/drbg.f"],
+        test_module="drbg_tests",
+        build_name="unit_drbg",
+        test_dir=HERE,
+        testcase=testcase,
+    )

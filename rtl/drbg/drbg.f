@@ -1,0 +1,5 @@
+rtl/drbg/arr_drbg_pkg.sv
+rtl/drbg/arr_drbg_health.sv
+rtl/drbg/arr_drbg_core.sv
+rtl/drbg/arr_drbg.sv
+rtl/drbg/arr_drbg_checker.sv
