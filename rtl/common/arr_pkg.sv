@@ -334,6 +334,9 @@ package arr_pkg;
     logic        soft_fired;
   } sa_state_t;
 
+  // Inbound replay bitmap, bit k for the numbers equal to k modulo 1,024
+  typedef logic [REPLAY_WINDOW_BITS-1:0] sa_window_t;
+
   // AES vectors use FIPS-197 order: the first byte sits in the top bits
   typedef struct packed {
     logic [255:0] cipher_key;

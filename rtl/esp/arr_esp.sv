@@ -1,7 +1,8 @@
 // ESP engine for the AES-GCM path. Pinned hits fetch their packet headers, pass the per-SA
-// dispatch (sequence numbers, lifetimes, state write-back) and go to the AES lane with less
-// queued work, whose ingress and egress build or strip the ESP framing. Inbound results come
-// back through dispatch to count against their SA, and every job completes once.
+// dispatch (sequence numbers, lifetimes, the replay pre-check and ESN inference, state
+// write-back) and go to the AES lane with less queued work, whose ingress and egress build or
+// strip the ESP framing. Inbound results wait for their SA's earlier jobs in the commit order
+// and come back through dispatch to be judged against the window, and every job completes once.
 module arr_esp
   import arr_pkg::*;
   import arr_esp_pkg::*;
@@ -25,9 +26,12 @@ module arr_esp
     input  logic                                          sa_esp_state_rd_valid,
     input  sa_params_t                                    sa_esp_params,
     input  sa_state_t                                     sa_esp_state,
+    input  sa_window_t                                    sa_esp_window,
     output logic                                          esp_sa_state_wr_valid,
     output logic         [SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
     output sa_state_t                                     esp_sa_state_wr,
+    output logic                                          esp_sa_window_wr_valid,
+    output sa_window_t                                    esp_sa_window_wr,
     output logic         [ NUM_LANES-1:0]                 esp_sa_key_rd_valid,
     output logic         [ NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     input  logic         [ NUM_LANES-1:0]                 sa_esp_key_valid,
@@ -122,33 +126,46 @@ module arr_esp
   logic dispatch_finish_valid;
   logic finish_dispatch_ready;
   esp_lane_done_t dispatch_finish_job;
+  logic dispatch_commit_link_valid;
+  esp_commit_link_t dispatch_commit_link;
+  logic dispatch_reject_valid;
+  logic reject_dispatch_ready;
+  esp_lane_done_t dispatch_reject_job;
 
   arr_esp_dispatch dispatch (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .parse_dispatch_valid (parse_dispatch_valid),
-      .dispatch_parse_ready (dispatch_parse_ready),
-      .parse_dispatch_job   (parse_dispatch_job),
-      .commit_dispatch_valid(commit_dispatch_valid),
-      .dispatch_commit_ready(dispatch_commit_ready),
-      .commit_dispatch_job  (commit_dispatch_job),
-      .esp_sa_state_rd_valid(esp_sa_state_rd_valid),
-      .esp_sa_state_rd_entry(esp_sa_state_rd_entry),
-      .sa_esp_state_rd_valid(sa_esp_state_rd_valid),
-      .sa_esp_params        (sa_esp_params),
-      .sa_esp_state         (sa_esp_state),
-      .esp_sa_state_wr_valid(esp_sa_state_wr_valid),
-      .esp_sa_state_wr_entry(esp_sa_state_wr_entry),
-      .esp_sa_state_wr      (esp_sa_state_wr),
-      .dispatch_select_valid(dispatch_select_valid),
-      .select_dispatch_ready(select_dispatch_ready),
-      .dispatch_select_job  (dispatch_select_job),
-      .dispatch_finish_valid(dispatch_finish_valid),
-      .finish_dispatch_ready(finish_dispatch_ready),
-      .dispatch_finish_job  (dispatch_finish_job),
-      .esp_host_sa_irq_valid(esp_host_sa_irq_valid),
-      .host_esp_sa_irq_ready(host_esp_sa_irq_ready),
-      .esp_host_sa_irq_sa   (esp_host_sa_irq_sa)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .parse_dispatch_valid      (parse_dispatch_valid),
+      .dispatch_parse_ready      (dispatch_parse_ready),
+      .parse_dispatch_job        (parse_dispatch_job),
+      .commit_dispatch_valid     (commit_dispatch_valid),
+      .dispatch_commit_ready     (dispatch_commit_ready),
+      .commit_dispatch_job       (commit_dispatch_job),
+      .esp_sa_state_rd_valid     (esp_sa_state_rd_valid),
+      .esp_sa_state_rd_entry     (esp_sa_state_rd_entry),
+      .sa_esp_state_rd_valid     (sa_esp_state_rd_valid),
+      .sa_esp_params             (sa_esp_params),
+      .sa_esp_state              (sa_esp_state),
+      .sa_esp_window             (sa_esp_window),
+      .esp_sa_state_wr_valid     (esp_sa_state_wr_valid),
+      .esp_sa_state_wr_entry     (esp_sa_state_wr_entry),
+      .esp_sa_state_wr           (esp_sa_state_wr),
+      .esp_sa_window_wr_valid    (esp_sa_window_wr_valid),
+      .esp_sa_window_wr          (esp_sa_window_wr),
+      .dispatch_commit_link_valid(dispatch_commit_link_valid),
+      .dispatch_commit_link      (dispatch_commit_link),
+      .dispatch_reject_valid     (dispatch_reject_valid),
+      .reject_dispatch_ready     (reject_dispatch_ready),
+      .dispatch_reject_job       (dispatch_reject_job),
+      .dispatch_select_valid     (dispatch_select_valid),
+      .select_dispatch_ready     (select_dispatch_ready),
+      .dispatch_select_job       (dispatch_select_job),
+      .dispatch_finish_valid     (dispatch_finish_valid),
+      .finish_dispatch_ready     (finish_dispatch_ready),
+      .dispatch_finish_job       (dispatch_finish_job),
+      .esp_host_sa_irq_valid     (esp_host_sa_irq_valid),
+      .host_esp_sa_irq_ready     (host_esp_sa_irq_ready),
+      .esp_host_sa_irq_sa        (esp_host_sa_irq_sa)
   );
 
   // Lane selection by queued bytes
@@ -249,66 +266,69 @@ module arr_esp
     );
   end
 
-  // Inbound results go back through dispatch to count against their SA
-  logic [NUM_LANES-1:0] lane_inbound;
-  logic commit_turn;
-  logic [NUM_LANES-1:0] commit_grant;
-  logic commit_in_ready;
-  esp_lane_done_t commit_in;
-  // Occupancy is only seen by the FIFO checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0] commit_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Inbound results and pre-rejected jobs enter the commit order, one a cycle
+  localparam int unsigned RESULT_SOURCES = NUM_LANES + 1;
+
+  logic [RESULT_SOURCES-1:0] result_request;
+  logic [RESULT_SOURCES-1:0] result_grant;
+  logic [$clog2(RESULT_SOURCES)-1:0] result_index;
+  logic result_any;
+  esp_lane_done_t [RESULT_SOURCES-1:0] result_candidate;
+  logic order_dispatch_valid;
   // The soft flag of an inbound result is decided again at its commit
   /* verilator lint_off UNUSEDSIGNAL */
-  esp_lane_done_t commit_head;
+  esp_lane_done_t order_dispatch_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_inbound[lane] = egress_done_valid[lane] && egress_done_job[lane].hit.inbound;
+      result_request[lane]   = egress_done_valid[lane] && egress_done_job[lane].hit.inbound;
+      result_candidate[lane] = egress_done_job[lane];
     end
-    commit_grant = '0;
-    if (lane_inbound[commit_turn]) begin
-      commit_grant[commit_turn] = commit_in_ready;
-    end else if (lane_inbound[!commit_turn]) begin
-      commit_grant[!commit_turn] = commit_in_ready;
-    end
-    commit_in = commit_grant[1] ? egress_done_job[1] : egress_done_job[0];
+    result_request[NUM_LANES]   = dispatch_reject_valid;
+    result_candidate[NUM_LANES] = dispatch_reject_job;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_turn <= 1'b0;
-    end else if (commit_grant != '0) begin
-      commit_turn <= commit_grant[0];
-    end
-  end
-
-  arr_fifo #(
-      .T    (esp_lane_done_t),
-      .DEPTH(4)
-  ) commit_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (commit_grant != '0),
-      .in_ready (commit_in_ready),
-      .in_data  (commit_in),
-      .out_valid(commit_dispatch_valid),
-      .out_ready(dispatch_commit_ready),
-      .out_data (commit_head),
-      .count    (commit_count)
+  arr_rr_arb #(
+      .N(RESULT_SOURCES)
+  ) result_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (result_request),
+      .advance    (result_any),
+      .grant      (result_grant),
+      .grant_index(result_index),
+      .grant_valid(result_any)
   );
+
+  assign reject_dispatch_ready = result_grant[NUM_LANES];
+
+  arr_esp_commit #(
+      .NUM_JOBS(NUM_JOBS)
+  ) commit (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .dispatch_commit_link_valid(dispatch_commit_link_valid),
+      .dispatch_commit_link      (dispatch_commit_link),
+      .result_commit_valid       (result_any),
+      .result_commit_job         (result_candidate[result_index]),
+      .commit_dispatch_valid     (order_dispatch_valid),
+      .dispatch_commit_ready     (dispatch_commit_ready),
+      .commit_dispatch_job       (order_dispatch_job)
+  );
+
+  assign commit_dispatch_valid = order_dispatch_valid;
 
   always_comb begin
     commit_dispatch_job = '0;
     commit_dispatch_job.commit = 1'b1;
-    commit_dispatch_job.hit = commit_head.hit;
-    commit_dispatch_job.ring = commit_head.ring;
-    commit_dispatch_job.src_len = commit_head.src_len;
-    commit_dispatch_job.seq_lo = commit_head.info;
-    commit_dispatch_job.commit_status = commit_head.status;
-    commit_dispatch_job.commit_out_len = commit_head.out_len;
+    commit_dispatch_job.hit = order_dispatch_job.hit;
+    commit_dispatch_job.ring = order_dispatch_job.ring;
+    commit_dispatch_job.src_len = order_dispatch_job.src_len;
+    commit_dispatch_job.seq_lo = order_dispatch_job.info;
+    commit_dispatch_job.commit_status = order_dispatch_job.status;
+    commit_dispatch_job.commit_out_len = order_dispatch_job.out_len;
+    commit_dispatch_job.commit_seq_high = order_dispatch_job.seq_high;
   end
 
   // Completion merge: dispatch results and outbound lane results
@@ -349,7 +369,7 @@ module arr_esp
 
   assign finish_dispatch_ready = done_grant[0] && done_in_ready;
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_done_ready
-    assign done_egress_ready[lane] = egress_done_job[lane].hit.inbound ? commit_grant[lane] :
+    assign done_egress_ready[lane] = egress_done_job[lane].hit.inbound ? result_grant[lane] :
         (done_grant[lane+1] && done_in_ready);
   end
 

@@ -1,51 +1,62 @@
-// Per-SA dispatch of ESP jobs through the SA state port. Every job, and every inbound result
-// that must count against the SA, reads its SA state, is checked over two cycles and writes
-// the state back. Results of the last four writes are forwarded because a read does not see
-// a write issued in the same or a later cycle, and an entry is never issued twice in a row,
-// so the two-cycle check still sees the previous result of its own SA.
+// Per-SA dispatch of ESP jobs through the SA state port. Every job, and every inbound commit,
+// reads its SA state and replay window, is checked over two cycles and writes the state back.
+// Inbound jobs are only pre-checked against the committed window here, and the commit of each
+// inbound result judges it again and moves the window. Results of the last four writes are
+// forwarded because a read does not see a write issued in the same or a later cycle, and an
+// entry is never issued twice in a row, so the two-cycle check sees the previous result of its
+// own SA.
 module arr_esp_dispatch
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
     parameter int unsigned DISPATCH_DEPTH = 8,
     parameter int unsigned FINISH_DEPTH = 8,
+    parameter int unsigned REJECT_DEPTH = 4,
     parameter int unsigned IRQ_DEPTH = 16
 ) (
-    input  logic                             clk,
+    input  logic                              clk,
     // The bound checkers use rst_n in disable iff, which Verilator counts as a
     // synchronous use of the reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                             rst_n,
+    input  logic                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                             parse_dispatch_valid,
-    output logic                             dispatch_parse_ready,
-    input  esp_parsed_t                      parse_dispatch_job,
-    input  logic                             commit_dispatch_valid,
-    output logic                             dispatch_commit_ready,
-    input  esp_parsed_t                      commit_dispatch_job,
-    output logic                             esp_sa_state_rd_valid,
-    output logic            [SA_ENTRY_W-1:0] esp_sa_state_rd_entry,
+    input  logic                              parse_dispatch_valid,
+    output logic                              dispatch_parse_ready,
+    input  esp_parsed_t                       parse_dispatch_job,
+    input  logic                              commit_dispatch_valid,
+    output logic                              dispatch_commit_ready,
+    input  esp_parsed_t                       commit_dispatch_job,
+    output logic                              esp_sa_state_rd_valid,
+    output logic             [SA_ENTRY_W-1:0] esp_sa_state_rd_entry,
     // The fixed port latency is asserted by the checker, not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                             sa_esp_state_rd_valid,
+    input  logic                              sa_esp_state_rd_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Anti-replay and the authentication algorithm belong to later paths
+    // The authentication algorithm belongs to the hash path, which is not built
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sa_params_t                       sa_esp_params,
+    input  sa_params_t                        sa_esp_params,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sa_state_t                        sa_esp_state,
-    output logic                             esp_sa_state_wr_valid,
-    output logic            [SA_ENTRY_W-1:0] esp_sa_state_wr_entry,
-    output sa_state_t                        esp_sa_state_wr,
-    output logic                             dispatch_select_valid,
-    input  logic                             select_dispatch_ready,
-    output esp_dispatched_t                  dispatch_select_job,
-    output logic                             dispatch_finish_valid,
-    input  logic                             finish_dispatch_ready,
-    output esp_lane_done_t                   dispatch_finish_job,
-    output logic                             esp_host_sa_irq_valid,
-    input  logic                             host_esp_sa_irq_ready,
-    output logic            [  SA_IDX_W-1:0] esp_host_sa_irq_sa
+    input  sa_state_t                         sa_esp_state,
+    input  sa_window_t                        sa_esp_window,
+    output logic                              esp_sa_state_wr_valid,
+    output logic             [SA_ENTRY_W-1:0] esp_sa_state_wr_entry,
+    output sa_state_t                         esp_sa_state_wr,
+    output logic                              esp_sa_window_wr_valid,
+    output sa_window_t                        esp_sa_window_wr,
+    output logic                              dispatch_commit_link_valid,
+    output esp_commit_link_t                  dispatch_commit_link,
+    output logic                              dispatch_reject_valid,
+    input  logic                              reject_dispatch_ready,
+    output esp_lane_done_t                    dispatch_reject_job,
+    output logic                              dispatch_select_valid,
+    input  logic                              select_dispatch_ready,
+    output esp_dispatched_t                   dispatch_select_job,
+    output logic                              dispatch_finish_valid,
+    input  logic                              finish_dispatch_ready,
+    output esp_lane_done_t                    dispatch_finish_job,
+    output logic                              esp_host_sa_irq_valid,
+    input  logic                              host_esp_sa_irq_ready,
+    output logic             [  SA_IDX_W-1:0] esp_host_sa_irq_sa
 );
 
   localparam int unsigned STAGES = 9;
@@ -58,6 +69,7 @@ module arr_esp_dispatch
   logic [$clog2(DISPATCH_DEPTH+1)-1:0] dispatch_count;
   logic [$clog2(FINISH_DEPTH+1)-1:0] finish_count;
   logic [$clog2(IRQ_DEPTH+1)-1:0] irq_count;
+  logic [$clog2(REJECT_DEPTH+1)-1:0] reject_count;
   logic commit_room;
   logic job_room;
   logic valid_s1;
@@ -71,7 +83,8 @@ module arr_esp_dispatch
   // lanes are blocked behind inbound results that have not been committed yet.
   assign commit_room = (32'(finish_count) + 32'(inflight) < FINISH_DEPTH) &&
       (32'(irq_count) + 32'(inflight) < IRQ_DEPTH);
-  assign job_room = commit_room && (32'(dispatch_count) + 32'(inflight) < DISPATCH_DEPTH);
+  assign job_room = commit_room && (32'(dispatch_count) + 32'(inflight) < DISPATCH_DEPTH) &&
+      (32'(reject_count) + 32'(inflight) < REJECT_DEPTH);
   assign pick_commit = commit_room && commit_dispatch_valid &&
       !(valid_s1 && op_s1.hit.entry == commit_dispatch_job.hit.entry);
   assign pick_job = job_room && !pick_commit && parse_dispatch_valid &&
@@ -132,16 +145,41 @@ module arr_esp_dispatch
   logic [FORWARDS-1:0] history_valid;
   logic [FORWARDS-1:0][SA_ENTRY_W-1:0] history_entry;
   sa_state_t [FORWARDS-1:0] history_state;
+  sa_window_t [FORWARDS-1:0] history_window;
   sa_state_t state_current;
+  sa_window_t window_current;
 
   always_comb begin
-    state_current = sa_esp_state;
+    state_current  = sa_esp_state;
+    window_current = sa_esp_window;
     for (int index = FORWARDS - 1; index >= 0; index--) begin
       if (history_valid[index] && history_entry[index] == op_s4.hit.entry) begin
-        state_current = history_state[index];
+        state_current  = history_state[index];
+        window_current = history_window[index];
       end
     end
   end
+
+  // Window check: inference and pre-check for inbound jobs, judgment and update for commits
+  logic replay_replayed;
+  logic [31:0] replay_seq_high;
+  logic replay_accept;
+  logic [63:0] replay_top;
+  sa_window_t replay_window;
+
+  arr_esp_replay replay (
+      .clk            (clk),
+      .check_valid    (valid_s4),
+      .check_esn      (sa_esp_params.esn),
+      .check_top      (state_current.seq),
+      .check_window   (window_current),
+      .check_seq_lo   (op_s4.seq_lo),
+      .result_replayed(replay_replayed),
+      .result_seq_high(replay_seq_high),
+      .result_accept  (replay_accept),
+      .result_top     (replay_top),
+      .result_window  (replay_window)
+  );
 
   // Check stage A: limits that need no sum, and the sums
   typedef struct packed {
@@ -152,6 +190,7 @@ module arr_esp_dispatch
     logic                        tunnel;
     logic                        esn;
     logic                        outer_ipv6;
+    logic                        replay_enable;
     key_size_e                   key_size;
     logic [31:0]                 spi;
     logic [31:0]                 salt;
@@ -177,6 +216,7 @@ module arr_esp_dispatch
     checked.tunnel = sa_esp_params.tunnel;
     checked.esn = sa_esp_params.esn;
     checked.outer_ipv6 = sa_esp_params.outer_ipv6;
+    checked.replay_enable = sa_esp_params.replay_enable;
     checked.key_size = sa_esp_params.key_size;
     checked.spi = sa_esp_params.spi;
     checked.salt = sa_esp_params.salt;
@@ -227,6 +267,10 @@ module arr_esp_dispatch
   logic hard_bytes_hit;
   logic soft_reached;
   logic outbound;
+  logic inbound_job;
+  logic lifetime_hit;
+  logic replay_hit;
+  logic judged;
   logic update;
   status_e status;
   sa_state_t state_new;
@@ -247,30 +291,50 @@ module arr_esp_dispatch
         ((checked_s5.soft_packets != '0) &&
          (checked_s5.packets_next >= checked_s5.soft_packets));
 
+    inbound_job = op.hit.inbound && !op.commit;
+    lifetime_hit = checked_s5.hard_packets_hit || hard_bytes_hit;
+    replay_hit = checked_s5.replay_enable && replay_replayed;
+
+    // The commit judges again in the sequential order. Lane failures other than the ICV and
+    // the padding pass it unchanged, and so would a pre-rejected job that passed every check,
+    // which the window never allows.
+    judged = (op.commit_status == ST_SUCCESS) || (op.commit_status == ST_ICV_MISMATCH) ||
+        (op.commit_status == ST_BAD_PADDING) || (op.commit_status == ST_REPLAY_REJECT) ||
+        (op.commit_status == ST_LIFETIME_EXPIRED);
+
     if (op.commit) begin
-      if (op.commit_status != ST_SUCCESS) begin
+      if (!judged) begin
         status = op.commit_status;
-      end else if (checked_s5.hard_packets_hit || hard_bytes_hit) begin
+      end else if (lifetime_hit) begin
         status = ST_LIFETIME_EXPIRED;
+      end else if (replay_hit) begin
+        status = ST_REPLAY_REJECT;
+      end else if (checked_s5.esn && replay_seq_high != op.commit_seq_high) begin
+        status = ST_ICV_MISMATCH;
       end else begin
-        status = ST_SUCCESS;
+        status = op.commit_status;
       end
     end else if (op.bus_error) begin
       status = ST_BUS_ERROR;
     end else if (checked_s5.malformed) begin
       status = ST_MALFORMED;
-    end else if (checked_s5.hard_packets_hit || hard_bytes_hit) begin
+    end else if (lifetime_hit) begin
       status = ST_LIFETIME_EXPIRED;
     end else if (outbound && checked_s5.exhausted) begin
       status = ST_SEQ_EXHAUSTED;
+    end else if (inbound_job && replay_hit) begin
+      status = ST_REPLAY_REJECT;
     end else begin
       status = ST_SUCCESS;
     end
     update = (status == ST_SUCCESS) && (outbound || op.commit);
+    replay_accept = op.commit && (status == ST_SUCCESS);
 
     state_new = checked_s5.state_old;
     if (outbound) begin
       state_new.seq = checked_s5.seq_next;
+    end else if (op.commit) begin
+      state_new.seq = replay_top;
     end
     state_new.bytes = checked_s5.bytes_next;
     state_new.packets = checked_s5.packets_next;
@@ -307,7 +371,7 @@ module arr_esp_dispatch
     record.status = status;
     record.soft_lifetime = update && soft_reached;
     record.tunnel = checked_s5.tunnel;
-    record.esn = checked_s5.esn && outbound;
+    record.esn = checked_s5.esn;
     record.key_size = checked_s5.key_size;
     record.spi = checked_s5.spi;
     record.salt = checked_s5.salt;
@@ -333,7 +397,7 @@ module arr_esp_dispatch
       record.ip_len = ip_len_out;
       record.frame_len = ip_len_out + FRAME_LEN_W'(ESP_HDR_IV_BYTES);
     end else begin
-      record.seq = {32'd0, op.seq_lo};
+      record.seq = {replay_seq_high, op.seq_lo};
       record.iv = op.iv;
       record.read_offset = LEN_W'(op.ip_len) + LEN_W'(ESP_HDR_IV_BYTES);
       record.read_len = op.cipher_len + LEN_W'(ICV_BYTES);
@@ -355,11 +419,13 @@ module arr_esp_dispatch
     if (!rst_n) begin
       valid_s6 <= 1'b0;
       esp_sa_state_wr_valid <= 1'b0;
+      esp_sa_window_wr_valid <= 1'b0;
       irq_s6 <= 1'b0;
       history_valid <= '0;
     end else begin
       valid_s6 <= valid_s5;
       esp_sa_state_wr_valid <= valid_s5 && update;
+      esp_sa_window_wr_valid <= valid_s5 && update && op.commit;
       irq_s6 <= valid_s5 && update && soft_reached && !checked_s5.state_old.soft_fired;
       history_valid <= {history_valid[FORWARDS-2:0], valid_s5 && update};
     end
@@ -370,9 +436,11 @@ module arr_esp_dispatch
       record_s6 <= record;
       esp_sa_state_wr_entry <= op.hit.entry;
       esp_sa_state_wr <= state_new;
+      esp_sa_window_wr <= replay_window;
     end
-    history_entry <= {history_entry[FORWARDS-2:0], op.hit.entry};
-    history_state <= {history_state[FORWARDS-2:0], state_new};
+    history_entry  <= {history_entry[FORWARDS-2:0], op.hit.entry};
+    history_state  <= {history_state[FORWARDS-2:0], state_new};
+    history_window <= {history_window[FORWARDS-2:0], replay_window};
   end
 
   // Outer header lengths and checksum
@@ -412,11 +480,20 @@ module arr_esp_dispatch
   logic dispatch_in_ready;
   logic finish_in_ready;
   logic irq_in_ready;
+  logic reject_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic to_lane;
+  logic to_reject;
+  logic fixed_inbound_job;
   esp_lane_done_t finish_record;
 
+  // Inbound jobs that pass or are pre-rejected wait for their turn at the commit
+  assign fixed_inbound_job = !fixed_record.commit && fixed_record.hit.inbound;
   assign to_lane = !fixed_record.commit && (fixed_record.status == ST_SUCCESS);
+  assign to_reject = fixed_inbound_job && ((fixed_record.status == ST_REPLAY_REJECT) ||
+                                           (fixed_record.status == ST_LIFETIME_EXPIRED));
+  assign dispatch_commit_link_valid = fixed_valid && fixed_inbound_job && (to_lane || to_reject);
+  assign dispatch_commit_link = '{job: fixed_record.hit.job, entry: fixed_record.hit.entry};
 
   always_comb begin
     finish_record = '0;
@@ -425,8 +502,9 @@ module arr_esp_dispatch
     finish_record.status = fixed_record.status;
     finish_record.soft_lifetime = fixed_record.soft_lifetime;
     finish_record.src_len = fixed_record.src_len;
-    if (fixed_record.commit) begin
+    if (fixed_record.commit || to_reject) begin
       finish_record.info = fixed_record.seq[31:0];
+      finish_record.seq_high = fixed_record.seq[63:32];
       finish_record.out_len = (fixed_record.status == ST_SUCCESS) ? 32'(fixed_record.out_len) :
           32'd0;
     end
@@ -453,13 +531,28 @@ module arr_esp_dispatch
   ) finish_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fixed_valid && !to_lane),
+      .in_valid (fixed_valid && !to_lane && !to_reject),
       .in_ready (finish_in_ready),
       .in_data  (finish_record),
       .out_valid(dispatch_finish_valid),
       .out_ready(finish_dispatch_ready),
       .out_data (dispatch_finish_job),
       .count    (finish_count)
+  );
+
+  arr_fifo #(
+      .T    (esp_lane_done_t),
+      .DEPTH(REJECT_DEPTH)
+  ) reject_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fixed_valid && to_reject),
+      .in_ready (reject_in_ready),
+      .in_data  (finish_record),
+      .out_valid(dispatch_reject_valid),
+      .out_ready(reject_dispatch_ready),
+      .out_data (dispatch_reject_job),
+      .count    (reject_count)
   );
 
   // Soft-lifetime interrupts, once per SA

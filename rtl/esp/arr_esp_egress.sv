@@ -395,6 +395,7 @@ module arr_esp_egress
     resp_entry.done.ring = job.ring;
     resp_entry.done.soft_lifetime = job.soft_lifetime;
     resp_entry.done.info = job.seq[31:0];
+    resp_entry.done.seq_high = job.seq[63:32];
     resp_entry.done.src_len = job.src_len;
     if (ingress_egress_read_error[head.packet]) begin
       resp_entry.done.status = ST_BUS_ERROR;

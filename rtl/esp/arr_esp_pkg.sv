@@ -14,6 +14,7 @@ package arr_esp_pkg;
   localparam int unsigned MIN_CIPHERTEXT = 4;
   localparam int unsigned FRAME_LEN_W = 7;
   localparam int unsigned QUEUE_BYTES_W = 24;
+  localparam int unsigned WINDOW_INDEX_W = $clog2(REPLAY_WINDOW_BITS);
 
   localparam logic [7:0] IP_PROTO_ESP = 8'd50;
   localparam logic [7:0] IP_PROTO_IPV4 = 8'd4;
@@ -58,6 +59,7 @@ package arr_esp_pkg;
     logic [LEN_W-1:0]          cipher_len;
     status_e                   commit_status;
     logic [31:0]               commit_out_len;
+    logic [31:0]               commit_seq_high;
   } esp_parsed_t;
 
   // Job leaving dispatch, to a lane or straight to completion
@@ -100,8 +102,15 @@ package arr_esp_pkg;
     logic              soft_lifetime;
     logic [31:0]       out_len;
     logic [31:0]       info;
+    logic [31:0]       seq_high;
     logic [LEN_W-1:0]  src_len;
   } esp_lane_done_t;
+
+  // Inbound job entering the per-SA commit order, in dispatch order
+  typedef struct packed {
+    logic [JOB_W-1:0]      job;
+    logic [SA_ENTRY_W-1:0] entry;
+  } esp_commit_link_t;
 
   // Reverse the byte order of a 16-byte block
   function automatic logic [127:0] swap_block(input logic [127:0] block);

@@ -30,6 +30,9 @@ module arr_sa
     input  logic                                          esp_sa_state_wr_valid,
     input  logic         [SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
     input  sa_state_t                                     esp_sa_state_wr,
+    output sa_window_t                                    sa_esp_window,
+    input  logic                                          esp_sa_window_wr_valid,
+    input  sa_window_t                                    esp_sa_window_wr,
     input  logic         [ NUM_LANES-1:0]                 esp_sa_key_rd_valid,
     input  logic         [ NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     output logic         [ NUM_LANES-1:0]                 sa_esp_key_valid,
@@ -115,9 +118,11 @@ module arr_sa
   sa_state_word_t state_result;
   logic state_result_error;
   logic window_write_valid;
+  logic window_write_ready;
   logic [WINDOW_ADDR_W-1:0] window_write_addr;
   logic [AXI_DATA_W-1:0] window_write_data;
   logic window_read_valid;
+  logic window_read_ready;
   logic [WINDOW_ADDR_W-1:0] window_read_addr;
   logic window_result_valid;
   logic [AXI_DATA_W-1:0] window_result;
@@ -273,9 +278,11 @@ module arr_sa
       .state_result        (state_result),
       .state_result_error  (state_result_error),
       .window_write_valid  (window_write_valid),
+      .window_write_ready  (window_write_ready),
       .window_write_addr   (window_write_addr),
       .window_write_data   (window_write_data),
       .window_read_valid   (window_read_valid),
+      .window_read_ready   (window_read_ready),
       .window_read_addr    (window_read_addr),
       .window_result_valid (window_result_valid),
       .window_result       (window_result),
@@ -334,42 +341,47 @@ module arr_sa
   );
 
   arr_sa_store store (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .esp_sa_state_rd_valid(esp_sa_state_rd_valid),
-      .esp_sa_state_rd_entry(esp_sa_state_rd_entry),
-      .sa_esp_state_rd_valid(sa_esp_state_rd_valid),
-      .sa_esp_params        (sa_esp_params),
-      .sa_esp_state         (sa_esp_state),
-      .esp_sa_state_wr_valid(esp_sa_state_wr_valid),
-      .esp_sa_state_wr_entry(esp_sa_state_wr_entry),
-      .esp_sa_state_wr      (esp_sa_state_wr),
-      .esp_sa_key_rd_valid  (esp_sa_key_rd_valid),
-      .esp_sa_key_rd_entry  (esp_sa_key_rd_entry),
-      .sa_esp_key_valid     (sa_esp_key_valid),
-      .sa_esp_keys          (sa_esp_keys),
-      .install_valid        (install_valid),
-      .install_ready        (install_ready),
-      .install_entry        (install_entry),
-      .install_params       (install_params),
-      .install_word         (install_word),
-      .install_keys         (install_keys),
-      .state_read_valid     (state_read_valid),
-      .state_read_ready     (state_read_ready),
-      .state_read_entry     (state_read_entry),
-      .state_result_valid   (state_result_valid),
-      .state_result         (state_result),
-      .state_result_error   (state_result_error),
-      .window_write_valid   (window_write_valid),
-      .window_write_addr    (window_write_addr),
-      .window_write_data    (window_write_data),
-      .window_read_valid    (window_read_valid),
-      .window_read_addr     (window_read_addr),
-      .window_result_valid  (window_result_valid),
-      .window_result        (window_result),
-      .window_result_error  (window_result_error),
-      .store_error_valid    (store_error_valid),
-      .store_error_entry    (store_error_entry)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .esp_sa_state_rd_valid (esp_sa_state_rd_valid),
+      .esp_sa_state_rd_entry (esp_sa_state_rd_entry),
+      .sa_esp_state_rd_valid (sa_esp_state_rd_valid),
+      .sa_esp_params         (sa_esp_params),
+      .sa_esp_state          (sa_esp_state),
+      .esp_sa_state_wr_valid (esp_sa_state_wr_valid),
+      .esp_sa_state_wr_entry (esp_sa_state_wr_entry),
+      .esp_sa_state_wr       (esp_sa_state_wr),
+      .sa_esp_window         (sa_esp_window),
+      .esp_sa_window_wr_valid(esp_sa_window_wr_valid),
+      .esp_sa_window_wr      (esp_sa_window_wr),
+      .esp_sa_key_rd_valid   (esp_sa_key_rd_valid),
+      .esp_sa_key_rd_entry   (esp_sa_key_rd_entry),
+      .sa_esp_key_valid      (sa_esp_key_valid),
+      .sa_esp_keys           (sa_esp_keys),
+      .install_valid         (install_valid),
+      .install_ready         (install_ready),
+      .install_entry         (install_entry),
+      .install_params        (install_params),
+      .install_word          (install_word),
+      .install_keys          (install_keys),
+      .state_read_valid      (state_read_valid),
+      .state_read_ready      (state_read_ready),
+      .state_read_entry      (state_read_entry),
+      .state_result_valid    (state_result_valid),
+      .state_result          (state_result),
+      .state_result_error    (state_result_error),
+      .window_write_valid    (window_write_valid),
+      .window_write_ready    (window_write_ready),
+      .window_write_addr     (window_write_addr),
+      .window_write_data     (window_write_data),
+      .window_read_valid     (window_read_valid),
+      .window_read_ready     (window_read_ready),
+      .window_read_addr      (window_read_addr),
+      .window_result_valid   (window_result_valid),
+      .window_result         (window_result),
+      .window_result_error   (window_result_error),
+      .store_error_valid     (store_error_valid),
+      .store_error_entry     (store_error_entry)
   );
 
   arr_sa_keys keys (

@@ -46,9 +46,11 @@ module arr_sa_engine
     input  sa_state_word_t                     state_result,
     input  logic                               state_result_error,
     output logic                               window_write_valid,
+    input  logic                               window_write_ready,
     output logic           [WINDOW_ADDR_W-1:0] window_write_addr,
     output logic           [   AXI_DATA_W-1:0] window_write_data,
     output logic                               window_read_valid,
+    input  logic                               window_read_ready,
     output logic           [WINDOW_ADDR_W-1:0] window_read_addr,
     input  logic                               window_result_valid,
     input  logic           [   AXI_DATA_W-1:0] window_result,
@@ -262,7 +264,7 @@ module arr_sa_engine
 
   arr_sa_record record (
       .clk             (clk),
-      .capture_valid   ((step_q == S_READ_DATA) && rd_data_valid),
+      .capture_valid   (rd_data_valid && rd_data_ready),
       .capture_beat    (beat_q),
       .capture_data    (rd_data.data),
       .key_capture     ((step_q == S_KEY_WAIT) && key_result_valid),
@@ -339,7 +341,7 @@ module arr_sa_engine
       rd_cmd.length = LEN_W'(BEAT_BYTES);
     end
   end
-  assign rd_data_ready = (step_q == S_READ_DATA);
+  assign rd_data_ready = (step_q == S_READ_DATA) && (!window_write_valid || window_write_ready);
 
   assign eng_cmd_valid = (step_q == S_MARK_CMD) || (step_q == S_TABLE_CMD) || (step_q == S_DELETE_CMD);
   always_comb begin
@@ -644,7 +646,7 @@ module arr_sa_engine
           end
         end
         S_EVICT_WINDOW: begin
-          if (window_read_valid) begin
+          if (window_read_valid && window_read_ready) begin
             window_issued_q <= window_issued_q + 3'd1;
           end
           if (window_result_valid) begin
@@ -695,7 +697,7 @@ module arr_sa_engine
           end
         end
         S_READ_DATA: begin
-          if (rd_data_valid) begin
+          if (rd_data_valid && rd_data_ready) begin
             beat_q <= beat_q + 4'd1;
             if (rd_data.error) begin
               read_error_q <= 1'b1;

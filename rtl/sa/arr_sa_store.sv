@@ -18,6 +18,9 @@ module arr_sa_store
     input  logic                                               esp_sa_state_wr_valid,
     input  logic           [   SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
     input  sa_state_t                                          esp_sa_state_wr,
+    output sa_window_t                                         sa_esp_window,
+    input  logic                                               esp_sa_window_wr_valid,
+    input  sa_window_t                                         esp_sa_window_wr,
     input  logic           [    NUM_LANES-1:0]                 esp_sa_key_rd_valid,
     input  logic           [    NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     output logic           [    NUM_LANES-1:0]                 sa_esp_key_valid,
@@ -35,9 +38,11 @@ module arr_sa_store
     output sa_state_word_t                                     state_result,
     output logic                                               state_result_error,
     input  logic                                               window_write_valid,
+    output logic                                               window_write_ready,
     input  logic           [WINDOW_ADDR_W-1:0]                 window_write_addr,
     input  logic           [   AXI_DATA_W-1:0]                 window_write_data,
     input  logic                                               window_read_valid,
+    output logic                                               window_read_ready,
     input  logic           [WINDOW_ADDR_W-1:0]                 window_read_addr,
     output logic                                               window_result_valid,
     output logic           [   AXI_DATA_W-1:0]                 window_result,
@@ -56,6 +61,8 @@ module arr_sa_store
   logic wr_valid_s1;
   logic [SA_ENTRY_W-1:0] wr_entry_s1;
   sa_state_t wr_state_s1;
+  logic window_wr_valid_s1;
+  sa_window_t window_wr_s1;
   logic [NUM_LANES-1:0] key_valid_s1;
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s1;
 
@@ -66,6 +73,7 @@ module arr_sa_store
   logic [NUM_LANES-1:0] key_valid_s2;
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s2;
   logic window_read_s2;
+  logic [1:0] window_bank_s2;
 
   logic state_read_enable;
   logic [SA_ENTRY_W-1:0] state_read_addr;
@@ -80,7 +88,7 @@ module arr_sa_store
   logic index_double;
   logic [NUM_LANES-1:0][KEYS_W-1:0] keys_read;
   logic [NUM_LANES-1:0] keys_double;
-  logic window_double;
+  logic [WINDOW_BEATS-1:0] window_double;
 
   // Single-bit errors are corrected on the way out; counting them is left to the scrubber
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,17 +96,20 @@ module arr_sa_store
   logic params_single;
   logic index_single;
   logic [NUM_LANES-1:0] keys_single;
-  logic window_single;
+  logic [WINDOW_BEATS-1:0] window_single;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [AXI_DATA_W-1:0] window_read;
+  logic [WINDOW_BEATS-1:0][AXI_DATA_W-1:0] window_read;
 
   assign state_read_ready = !rd_valid_s1;
   assign install_ready = !wr_valid_s1;
+  assign window_write_ready = !window_wr_valid_s1;
+  assign window_read_ready = !rd_valid_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_s1 <= 1'b0;
       wr_valid_s1 <= 1'b0;
+      window_wr_valid_s1 <= 1'b0;
       key_valid_s1 <= '0;
       rd_valid_s2 <= 1'b0;
       engine_read_s2 <= 1'b0;
@@ -107,11 +118,12 @@ module arr_sa_store
     end else begin
       rd_valid_s1 <= esp_sa_state_rd_valid;
       wr_valid_s1 <= esp_sa_state_wr_valid;
+      window_wr_valid_s1 <= esp_sa_state_wr_valid && esp_sa_window_wr_valid;
       key_valid_s1 <= esp_sa_key_rd_valid;
       rd_valid_s2 <= rd_valid_s1;
       engine_read_s2 <= state_read_valid && state_read_ready;
       key_valid_s2 <= key_valid_s1;
-      window_read_s2 <= window_read_valid;
+      window_read_s2 <= window_read_valid && window_read_ready;
     end
   end
 
@@ -122,6 +134,12 @@ module arr_sa_store
     if (esp_sa_state_wr_valid) begin
       wr_entry_s1 <= esp_sa_state_wr_entry;
       wr_state_s1 <= esp_sa_state_wr;
+    end
+    if (esp_sa_state_wr_valid && esp_sa_window_wr_valid) begin
+      window_wr_s1 <= esp_sa_window_wr;
+    end
+    if (window_read_valid && window_read_ready) begin
+      window_bank_s2 <= window_read_addr[1:0];
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (esp_sa_key_rd_valid[lane]) begin
@@ -213,20 +231,43 @@ module arr_sa_store
     );
   end
 
-  arr_sa_ecc_ram #(
-      .DATA_W(AXI_DATA_W),
-      .DEPTH (SA_ENTRIES * WINDOW_BEATS)
-  ) window_ram (
-      .clk         (clk),
-      .write_enable(window_write_valid),
-      .write_addr  (window_write_addr),
-      .write_data  (window_write_data),
-      .read_enable (window_read_valid),
-      .read_addr   (window_read_addr),
-      .read_data   (window_read),
-      .single_error(window_single),
-      .double_error(window_double)
-  );
+  // Window banks, one per record beat, so the ESP reads and writes the whole window at once.
+  // The ESP comes first on both ports and the engine waits on the ready outputs.
+  for (genvar bank = 0; bank < WINDOW_BEATS; bank++) begin : g_window
+    logic engine_write;
+    logic engine_read;
+    logic write_enable;
+    logic [SA_ENTRY_W-1:0] write_addr;
+    logic [AXI_DATA_W-1:0] write_data;
+    logic read_enable;
+    logic [SA_ENTRY_W-1:0] read_addr;
+
+    assign engine_write = window_write_valid && window_write_ready &&
+                          (window_write_addr[1:0] == 2'(bank));
+    assign engine_read = window_read_valid && window_read_ready &&
+                         (window_read_addr[1:0] == 2'(bank));
+    assign write_enable = window_wr_valid_s1 || engine_write;
+    assign write_addr = window_wr_valid_s1 ? wr_entry_s1 : window_write_addr[WINDOW_ADDR_W-1:2];
+    assign write_data = window_wr_valid_s1 ? window_wr_s1[bank*AXI_DATA_W+:AXI_DATA_W] :
+        window_write_data;
+    assign read_enable = rd_valid_s1 || engine_read;
+    assign read_addr = rd_valid_s1 ? rd_entry_s1 : window_read_addr[WINDOW_ADDR_W-1:2];
+
+    arr_sa_ecc_ram #(
+        .DATA_W(AXI_DATA_W),
+        .DEPTH (SA_ENTRIES)
+    ) window_ram (
+        .clk         (clk),
+        .write_enable(write_enable),
+        .write_addr  (write_addr),
+        .write_data  (write_data),
+        .read_enable (read_enable),
+        .read_addr   (read_addr),
+        .read_data   (window_read[bank]),
+        .single_error(window_single[bank]),
+        .double_error(window_double[bank])
+    );
+  end
 
   // Output stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,7 +282,7 @@ module arr_sa_store
       sa_esp_key_valid <= key_valid_s2;
       state_result_valid <= engine_read_s2;
       window_result_valid <= window_read_s2;
-      store_error_valid <= (rd_valid_s2 && (state_double || params_double)) ||
+      store_error_valid <= (rd_valid_s2 && (state_double || params_double || |window_double)) ||
                            (key_valid_s2[0] && keys_double[0]) ||
                            (key_valid_s2[1] && keys_double[1]) ||
                            (wr_valid_s1 && index_double);
@@ -252,6 +293,7 @@ module arr_sa_store
     if (rd_valid_s2) begin
       sa_esp_params <= params_read;
       sa_esp_state  <= state_read_word.state;
+      sa_esp_window <= window_read;
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (key_valid_s2[lane]) begin
@@ -263,10 +305,10 @@ module arr_sa_store
       state_result_error <= state_double;
     end
     if (window_read_s2) begin
-      window_result <= window_read;
-      window_result_error <= window_double;
+      window_result <= window_read[window_bank_s2];
+      window_result_error <= window_double[window_bank_s2];
     end
-    if (rd_valid_s2 && (state_double || params_double)) begin
+    if (rd_valid_s2 && (state_double || params_double || |window_double)) begin
       store_error_entry <= rd_entry_s2;
     end else if (key_valid_s2[0] && keys_double[0]) begin
       store_error_entry <= key_entry_s2[0];

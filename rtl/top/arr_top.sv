@@ -168,6 +168,9 @@ module arr_top
   logic esp_sa_state_wr_valid;
   logic [SA_ENTRY_W-1:0] esp_sa_state_wr_entry;
   sa_state_t esp_sa_state_wr;
+  sa_window_t sa_esp_window;
+  logic esp_sa_window_wr_valid;
+  sa_window_t esp_sa_window_wr;
 
   logic [NUM_LANES-1:0] esp_sa_key_rd_valid;
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry;
@@ -329,6 +332,9 @@ module arr_top
       .esp_sa_state_wr_valid  (esp_sa_state_wr_valid),
       .esp_sa_state_wr_entry  (esp_sa_state_wr_entry),
       .esp_sa_state_wr        (esp_sa_state_wr),
+      .sa_esp_window          (sa_esp_window),
+      .esp_sa_window_wr_valid (esp_sa_window_wr_valid),
+      .esp_sa_window_wr       (esp_sa_window_wr),
       .esp_sa_key_rd_valid    (esp_sa_key_rd_valid),
       .esp_sa_key_rd_entry    (esp_sa_key_rd_entry),
       .sa_esp_key_valid       (sa_esp_key_valid),
@@ -379,6 +385,9 @@ module arr_top
       .esp_sa_state_wr_valid (esp_sa_state_wr_valid),
       .esp_sa_state_wr_entry (esp_sa_state_wr_entry),
       .esp_sa_state_wr       (esp_sa_state_wr),
+      .sa_esp_window         (sa_esp_window),
+      .esp_sa_window_wr_valid(esp_sa_window_wr_valid),
+      .esp_sa_window_wr      (esp_sa_window_wr),
       .esp_sa_key_rd_valid   (esp_sa_key_rd_valid),
       .esp_sa_key_rd_entry   (esp_sa_key_rd_entry),
       .sa_esp_key_valid      (sa_esp_key_valid),

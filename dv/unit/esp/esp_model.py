@@ -295,3 +295,74 @@ class WriteStream:
         self.data_ready = int(self.rng.random() < self.ready_rate)
         self.resp_valid = int(bool(self.responses) and self.responses[0][0] <= cycle)
         return self.resp_valid, (self.responses[0][1] if self.responses else 0)
+
+
+WINDOW_BITS = 1024
+WORD = (1 << 32) - 1
+SEQ_SPACE = 1 << 64
+ST_REPLAY_REJECT = 2
+
+
+class ReplayWindow:
+    """Sequential judge of one inbound SA: each packet in turn, as the interface specification
+    states the rules, with the ESN high word inferred as in RFC 4303 Appendix A."""
+
+    def __init__(self, esn, top=0, seen=(), replay=True, hard_packets=0, hard_bytes=0, packets=0,
+                 byte_count=0):
+        self.esn = esn
+        self.top = top
+        self.seen = {number for number in seen if top - WINDOW_BITS < number <= top}
+        self.replay = replay
+        self.hard_packets = hard_packets
+        self.hard_bytes = hard_bytes
+        self.packets = packets
+        self.bytes = byte_count
+
+    def infer(self, low):
+        if not self.esn:
+            return low
+        top_low, top_high = self.top & WORD, self.top >> 32
+        edge = (top_low - WINDOW_BITS + 1) & WORD
+        if top_low >= WINDOW_BITS - 1:
+            high = top_high if low >= edge else top_high + 1
+        else:
+            high = top_high - 1 if low >= edge else top_high
+        return (high << 32) + low
+
+    def replayed(self, number):
+        if number >= SEQ_SPACE:
+            return True
+        if number > self.top:
+            return False
+        if self.top - number >= WINDOW_BITS:
+            return True
+        return number in self.seen
+
+    def judge(self, low, length, true_seq, genuine=True, bad_padding=False, dispatch_number=None):
+        """Status of one packet; true_seq is the number its ICV was computed with."""
+        number = self.infer(low)
+        if (self.hard_packets and self.packets >= self.hard_packets) or (
+                self.hard_bytes and self.bytes + length > self.hard_bytes):
+            return ST_LIFETIME_EXPIRED
+        if self.replay and self.replayed(number):
+            return ST_REPLAY_REJECT
+        if dispatch_number is not None and dispatch_number != number:
+            return ST_ICV_MISMATCH
+        high = (number >> 32) & WORD if self.esn else 0
+        if not genuine or low != true_seq & WORD or high != (true_seq >> 32 if self.esn else 0):
+            return ST_ICV_MISMATCH
+        if bad_padding:
+            return ST_BAD_PADDING
+        if number > self.top:
+            self.top = number
+            self.seen = {seen for seen in self.seen if seen > self.top - WINDOW_BITS}
+        self.seen.add(number)
+        self.packets += 1
+        self.bytes += length
+        return ST_SUCCESS
+
+    def bitmap(self):
+        bits = 0
+        for number in self.seen:
+            bits |= 1 << (number % WINDOW_BITS)
+        return bits

@@ -30,7 +30,7 @@ class SecurityAssociationModel:
     """One SA entry as the SA cache would hold it, with its scapy counterpart."""
 
     def __init__(self, entry, index, rng, inbound, tunnel, esn=False, key_size=2, outer_ipv6=False,
-                 seq=0, limits=None):
+                 seq=0, limits=None, replay=False, window=0):
         self.entry = entry
         self.index = index
         self.inbound = inbound
@@ -44,6 +44,8 @@ class SecurityAssociationModel:
         self.limits = dict(soft_bytes=0, hard_bytes=0, soft_packets=0, hard_packets=0)
         self.limits.update(limits or {})
         self.state = dict(seq=seq, bytes=0, packets=0, soft_fired=0)
+        self.replay = replay
+        self.window = window
         if outer_ipv6:
             self.outer = IPv6(src="2001:db8::1", dst="2001:db8::2", hlim=63, nh=50)
         else:
@@ -56,7 +58,7 @@ class SecurityAssociationModel:
     def params(self):
         return SA_PARAMS.pack(
             inbound=int(self.inbound), tunnel=int(self.tunnel), esn=int(self.esn),
-            outer_ipv6=int(self.outer_ipv6), cipher=1, key_size=self.key_size, spi=self.spi,
+            replay_enable=int(self.replay), outer_ipv6=int(self.outer_ipv6), cipher=1, key_size=self.key_size, spi=self.spi,
             salt=int.from_bytes(self.salt, "little"), tunnel_template=self.template(), **self.limits)
 
     def keys(self):
@@ -117,6 +119,8 @@ class Environment:
         self.done_ready_rate = ready
         self.cycle = 0
         self.state_reads = []
+        self.window_writes = 0
+        self.window_writes_alone = 0
         self.key_reads = [[] for _ in range(LANES)]
         self.unpins = {}
         self.irqs = []
@@ -164,6 +168,7 @@ class Environment:
         dut = self.dut
         for name in ("sched_esp_job_valid", "sched_esp_job_id", "sched_esp_job", "sa_esp_hit_valid",
                      "sa_esp_hit", "sa_esp_state_rd_valid", "sa_esp_params", "sa_esp_state",
+                     "sa_esp_window",
                      "dma_esp_hdr_cmd_ready", "dma_esp_hdr_data_valid", "dma_esp_hdr_data",
                      "sched_esp_done_ready", "host_esp_sa_irq_ready"):
             getattr(dut, name).value = 0
@@ -201,6 +206,7 @@ class Environment:
             if due:
                 dut.sa_esp_params.value = due[0][1]
                 dut.sa_esp_state.value = due[0][2]
+                dut.sa_esp_window.value = due[0][3]
             self.state_reads = [read for read in self.state_reads if read[0] > cycle]
             for lane in range(LANES):
                 due = [read for read in self.key_reads[lane] if read[0] == cycle]
@@ -243,10 +249,16 @@ class Environment:
                 self.pending_hits.pop(0)
             if int(dut.esp_sa_state_rd_valid.value):
                 sa = self.sas[int(dut.esp_sa_state_rd_entry.value)]
-                self.state_reads.append((cycle + SA_LATENCY, sa.params(), SA_STATE.pack(sa.state)))
+                self.state_reads.append((cycle + SA_LATENCY, sa.params(), SA_STATE.pack(sa.state),
+                                         sa.window))
             if int(dut.esp_sa_state_wr_valid.value):
                 sa = self.sas[int(dut.esp_sa_state_wr_entry.value)]
                 sa.state = SA_STATE.unpack(int(dut.esp_sa_state_wr.value))
+                if int(dut.esp_sa_window_wr_valid.value):
+                    sa.window = int(dut.esp_sa_window_wr.value)
+                    self.window_writes += 1
+            elif int(dut.esp_sa_window_wr_valid.value):
+                self.window_writes_alone += 1
             for lane in range(LANES):
                 if get_array(dut.esp_sa_key_rd_valid, lane, 1):
                     sa = self.sas[get_array(dut.esp_sa_key_rd_entry, lane, 10)]

@@ -23,6 +23,18 @@ def test_esp(testcase):
     )
 
 
+# One run of every anti-replay test; ARR_REPLAY_TEST picks one
+def test_replay():
+    sim.run(
+        toplevel="arr_esp",
+        file_lists=["rtl/common/common.f", "rtl/esp/esp.f"],
+        test_module="replay_tests",
+        build_name="unit_esp",
+        test_dir=HERE,
+        testcase=os.environ.get("ARR_REPLAY_TEST"),
+    )
+
+
 # The lane RTL takes minutes to build, so these runs join only the long stage (ARR_LONG=1)
 if os.environ.get("ARR_LONG") == "1":
 

@@ -425,6 +425,7 @@ class Esp:
         self.bump = True
         self.errors = []
         self.state_reads = 0
+        self.window_checks = 0
         self.key_reads = 0
 
     def start(self):
@@ -441,6 +442,8 @@ class Esp:
         dut.esp_sa_state_wr_valid.value = 0
         dut.esp_sa_state_wr_entry.value = 0
         dut.esp_sa_state_wr.value = 0
+        dut.esp_sa_window_wr_valid.value = 0
+        dut.esp_sa_window_wr.value = 0
         dut.esp_sa_key_rd_valid.value = 0
         dut.esp_sa_key_rd_entry.value = 0
         dut.esp_sa_unpin_valid.value = 0
@@ -477,6 +480,7 @@ class Esp:
             dut.esp_sa_state_rd_valid.value = 0
             dut.esp_sa_key_rd_valid.value = 0
             dut.esp_sa_state_wr_valid.value = 0
+            dut.esp_sa_window_wr_valid.value = 0
             dut.esp_sa_unpin_valid.value = 0
             if work:
                 item = work[0]
@@ -486,7 +490,8 @@ class Esp:
                     dut.esp_sa_state_rd_valid.value = 1
                     dut.esp_sa_state_rd_entry.value = hit["entry"]
                     self.checks.append({"due": self.cycle + 3, "kind": "state", "hit": hit,
-                                        "model": model, "state": dict(model["state"]) if model else None})
+                                        "model": model, "state": dict(model["state"]) if model else None,
+                                        "window": model["record"].window if model else None})
                     item["step"] = 1
                 elif item["step"] == 1:
                     dut.esp_sa_key_rd_valid.value = 1
@@ -501,6 +506,18 @@ class Esp:
                         dut.esp_sa_state_wr_valid.value = 1
                         dut.esp_sa_state_wr_entry.value = hit["entry"]
                         dut.esp_sa_state_wr.value = pack(STATE, model["state"])
+                    elif model is not None and self.bump:
+                        # An inbound commit moves the window with the counters
+                        record = model["record"]
+                        record.window = self.rng.randbytes(len(record.window))
+                        model["state"]["seq"] += 1
+                        model["state"]["packets"] += 1
+                        model["dirty"] = True
+                        dut.esp_sa_state_wr_valid.value = 1
+                        dut.esp_sa_state_wr_entry.value = hit["entry"]
+                        dut.esp_sa_state_wr.value = pack(STATE, model["state"])
+                        dut.esp_sa_window_wr_valid.value = 1
+                        dut.esp_sa_window_wr.value = int.from_bytes(record.window, "little")
                     work.popleft()
                     self.pinned.append({"entry": hit["entry"], "at": self.cycle + self.rng.randint(*self.unpin_delay)})
             if not self.hold_pins and self.pinned:
@@ -523,6 +540,10 @@ class Esp:
         for name, value in check["state"].items():
             if state[name] != value:
                 self.errors.append(f"SA {check['hit']['sa_index']} state {name} {state[name]:#x} != {value:#x}")
+        window = int(self.dut.sa_esp_window.value).to_bytes(len(check["window"]), "little")
+        self.window_checks += 1
+        if window != check["window"]:
+            self.errors.append(f"SA {check['hit']['sa_index']} window differs")
         for name, value in check["model"]["params"].items():
             if params[name] != value:
                 self.errors.append(f"SA {check['hit']['sa_index']} param {name} {params[name]:#x} != {value:#x}")

@@ -381,7 +381,7 @@ async def window_error_on_evict(dut):
 
     # Flip two bits of window word 0, then push the entry out
     entry = bench.esp.hit_jobs[first]["entry"]
-    word = dut.store.window_ram.ram.memory[4 * entry]
+    word = dut.store.g_window[0].window_ram.ram.memory[entry]
     word.value = int(word.value) ^ 0b101
     bench.expect.pop(target)
     await use_all(bench, others, rounds=2)

@@ -155,31 +155,28 @@ async def open_mark_poisons(dut):
     assert len(bench.memory.read_log) == reads_before, "a poisoned SA must not fill again"
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us")
-async def victim_wait_on_held_writeback(dut):
-    """DR-2: an evicted dirty SA that misses again while its write-back is held is not
-    refetched until the write-back lands, and then sees the written-back counters."""
+async def held_writeback(dut, opcode):
     bench = Bench(dut, seed=5)
     await bench.reset()
     await bench.load_key()
     indices = same_set(33, 5)
     for index in indices:
-        bench.add_table_sa(SaRecord(index))
+        bench.add_table_sa(SaRecord(index, inbound=opcode == OP_ESP_IN))
     target = indices[0]
-    first = bench.sched.submit(OP_ESP_OUT, target)
+    first = bench.sched.submit(opcode, target)
     await bench.wait_quiet([first])
     await bench.drain_pins()
     lo = TABLE_BASE + 512 * target
     bench.memory.hold.add((lo, lo + 512))
-    others = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:4]]
+    others = [bench.sched.submit(opcode, index) for index in indices[1:4]]
     await bench.wait_quiet(others)
     await bench.drain_pins()
     # The fifth SA evicts the target; write responses return in order, so everything
     # on the SA stream behind the held write-back waits with it
-    evictor = bench.sched.submit(OP_ESP_OUT, indices[4])
+    evictor = bench.sched.submit(opcode, indices[4])
     await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
                                     for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
-    again = bench.sched.submit(OP_ESP_OUT, target)
+    again = bench.sched.submit(opcode, target)
     await ClockCycles(dut.clk, 600)
     reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
     assert len(reads) == 1, "record read again while its write-back was held"
@@ -190,6 +187,23 @@ async def victim_wait_on_held_writeback(dut):
     bench.check_clean()
     assert again in bench.esp.hit_jobs
     assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + 2
+    return bench
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def victim_wait_on_held_writeback(dut):
+    """DR-2: an evicted dirty SA that misses again while its write-back is held is not
+    refetched until the write-back lands, and then sees the written-back counters."""
+    await held_writeback(dut, OP_ESP_OUT)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def inbound_window_after_held_writeback(dut):
+    """DR-2, replay half: the replay window an inbound SA had when it was evicted comes
+    back on the refetch behind a held write-back, and every ESP state read returns the
+    window last written (checked by the ESP model on each read)."""
+    bench = await held_writeback(dut, OP_ESP_IN)
+    assert bench.esp.window_checks >= 6
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
