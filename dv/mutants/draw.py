@@ -93,6 +93,8 @@ TESTS = {
     "rtl/esp/arr_esp_ingress.sv": ("dv/unit/esp/test_esp.py::test_esp[inbound_modes]", "-"),
     "rtl/esp/arr_esp_egress.sv": ("dv/unit/esp/test_esp.py::test_esp[outbound_modes]", "-"),
     "rtl/esp/arr_esp_packer.sv": ("dv/unit/esp/test_esp.py::test_esp[outbound_modes]", "-"),
+    "rtl/esp/arr_esp_replay.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
+    "rtl/esp/arr_esp_commit.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
@@ -285,6 +287,9 @@ def read_table():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+", choices=sorted(SHARES))
+    parser.add_argument("--files", nargs="+", help="new modules of the unit, drawn past its share")
+    parser.add_argument("--rows", nargs=2, type=int, metavar=("CONTROL", "DATA"), default=(2, 2),
+                        help="rows to draw from --files")
     arguments = parser.parse_args()
 
     rows = read_table()
@@ -293,14 +298,22 @@ def main():
     added = []
     for unit in arguments.units:
         present = [row for row in rows if row["unit"] == unit]
+        files = unit_files(unit)
+        shares = SHARES[unit]
+        label = unit
+        if arguments.files:
+            files = arguments.files
+            shares = arguments.rows
+            present = [row for row in present if row["file"] in files]
+            label = f"{unit}:{','.join(files)}"
         pool = {"control": {}, "data": {}}
-        for path in unit_files(unit):
+        for path in files:
             for number, kind, operator, old, new in candidates(path):
                 if (path, str(number)) not in taken:
                     pool[kind][f"{path}:{number}"] = (path, number, kind, operator, old, new)
-        for kind, share in zip(("control", "data"), SHARES[unit]):
+        for kind, share in zip(("control", "data"), shares):
             wanted = share - sum(1 for row in present if row["class"] == kind)
-            for key in shuffle(sorted(pool[kind]), wanted, f"{unit}:{kind}"):
+            for key in shuffle(sorted(pool[kind]), wanted, f"{label}:{kind}"):
                 path, number, kind, operator, old, new = pool[kind][key]
                 test, testcase = TESTS.get(path, UNIT_TESTS.get(unit, (None, None)))
                 added.append({
