@@ -415,6 +415,8 @@ Module                   Contents
 ``arr_esp_hdr_fetch``    job parameter RAM and HDR reads, up to 16 jobs waiting at once
 ``arr_esp_parse``        IP and ESP header parse, output lengths for all modes
 ``arr_esp_dispatch``     per-SA state pipeline with forwarding of the last four writes
+``arr_esp_replay``       ESN inference, window bit lookup and range-mask update
+``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -427,12 +429,48 @@ beats at once, so the 200-cycle read latency overlaps. The parser reads the IP v
 and header length, finds the ESP header behind it and works out the output length of
 all modes, because the SA parameters only arrive at dispatch.
 
-Dispatch reads the SA state through the state port, checks it over two cycles and writes
-it back. A read does not see a write issued in the same or a later cycle, so the results
-of the last four writes are forwarded. The same entry is not issued in two consecutive
-cycles, so the two-cycle check always sees the previous result for its SA. Outbound jobs
-get their lifetime and exhaustion checks and a sequence number here. Inbound results come
-back through the same pipeline to add their bytes and packets to the SA.
+Dispatch reads the SA state and the replay window through the state port, checks them
+over two cycles and writes them back. A read does not see a write issued in the same or a
+later cycle, so the results of the last four writes (state and window) are forwarded. The
+same entry is not issued in two consecutive cycles, so the two-cycle check always sees
+the previous result for its SA. Outbound jobs get their lifetime and exhaustion checks
+and a sequence number here.
+
+Inbound jobs get the replay pre-check here. ``arr_esp_replay`` infers the ESN high word
+from the wrapped distance between the packet's low word and the window top: a distance
+within 1,023 below the top puts the number behind it, anything else ahead. The high word
+is then one of three candidates (the top's high word, one more or one less), picked by
+that position and by the borrow of the same subtraction, so no second 64-bit compare
+follows it. The packet's bit is bit ``seq mod 1024`` of the circular bitmap. A packet that
+is a replay or over a hard limit against the committed state skips the lane and goes to
+the commit as a pre-rejected result. Every other inbound job goes to a lane with the
+inferred 64-bit number, whose high word the lane puts in the GCM associated data.
+
+Each inbound job that reaches a lane or is pre-rejected is linked in ``arr_esp_commit``
+behind the last inbound job of its SA entry that has not yet gone to the commit. The
+table keeps one tail per SA entry (1,024) and one successor per job (256). Results from
+both lanes and the pre-rejects arrive in any order, one per cycle, and wait in a RAM
+indexed by job. A job is ready when its result is in and its predecessor has left, and a
+round-robin pick over the 256 ready bits sends ready jobs back into the dispatch pipeline
+as commit ops. Leaving releases the successor at once, because the pipeline keeps the
+order of its ops and forwards the window. So a job waits only for the earlier jobs of its
+own SA, and a second copy of a packet in flight is judged after the first.
+
+The commit op judges the job again against the window as committed so far, in the order
+of the interface specification: hard lifetime, replay with the number inferred at the
+commit, agreement with the high word used by the lane, the lane's ICV and padding result.
+Bus errors and other lane failures pass unchanged. A success sets the packet's bit, and
+when the number is above the top it moves the top and clears the bits of the numbers it
+skipped. The first check stage builds that range mask from two 1,024-bit thermometer
+codes (bits up to the old top and bits up to the new number) and the second stage only
+applies it, so a move of any distance, including 1,024 or more, costs one read-modify-
+write. The per-SA commit rate is one packet every two cycles, which is the state
+pipeline's spacing for one entry.
+
+The window lives in ``arr_sa_store`` in four 256-bit banks, one per record beat, so the
+ESP port reads and writes all 1,024 bits with the state while the SA engine moves one beat
+at a time on fills and evictions. The ESP port comes first, and the engine waits on a
+ready when both want the same port.
 
 Jobs go to the lane with fewer bytes queued. The ingress of that lane issues the payload
 reads up to 4 jobs ahead and feeds the lane one block per cycle: J0, AAD, the data blocks
@@ -527,7 +565,8 @@ SA tags                           ``arr_sa``        4 ways x 256 sets         ye
 Poison bitmap                     ``arr_sa``        1,024 x 64 bits           yes
 SA parameters, state, index copy  ``arr_sa``        1,024 each                yes
 SA keys and GHASH powers          ``arr_sa``        1,024, one copy per lane  yes
-Replay windows                    ``arr_sa``        1,024 x 4 beats           yes
+Replay windows                    ``arr_sa``        4 banks of 1,024 x 256    yes
+Inbound results awaiting commit   ``arr_esp``       256                       no
 Victim buffer                     ``arr_sa``        8 entries x 8 beats       yes
 Staged SA record                  ``arr_sa``        16 beats                  yes
 ESP job parameters                ``arr_esp``       256                       no
@@ -546,10 +585,13 @@ In this build the codes come from these places:
 ==========================  ===============================================================
 Status                      Raised by
 ==========================  ===============================================================
-ICV mismatch                lane tag compare on an inbound job
+ICV mismatch                lane tag compare on an inbound job, or the commit when the
+                            inferred high word changed since dispatch
+replay reject               ESP dispatch pre-check or commit
 bad padding                 ESP egress, inbound trailer check
 sequence exhausted          ESP dispatch, outbound
-lifetime expired            ESP dispatch, hard byte or packet limit
+lifetime expired            ESP dispatch, hard byte or packet limit, and the inbound
+                            commit
 key unwrap failure          SA engine, unwrap or seal check, or no device key
 bus error                   DMA read or write error, failed descriptor fetch, short or
                             misaligned SG list
@@ -558,8 +600,8 @@ malformed descriptor        scheduler validation, unparsable packet, output too 
 uncorrectable memory error  SECDED in the job table or the SA cache, poisoned SA
 ==========================  ===============================================================
 
-Replay reject, timeout and fault-check failure are not produced yet, because the
-engines and checks that raise them are not built.
+Timeout and fault-check failure are not produced yet, because the engines and checks
+that raise them are not built.
 
 Units also report errors as ``err_event_t`` to ``arr_host_global``, which keeps the first
 one in ``ERR_STATUS``, ``ERR_INFO`` and ``ERR_ADDR``. On a tie the lower source wins
@@ -584,7 +626,5 @@ These parts of the architecture are not in this build:
 * the ChaCha20-Poly1305 lane,
 * the hash cluster, and with it AES-CBC, AES-CTR and NULL encryption with HMAC (staged
   SA records with a cipher other than AES-GCM are rejected as malformed),
-* the per-SA inbound commit with the 1,024-packet replay window and ESN high-word
-  inference (inbound ``ESN`` and anti-replay flags are ignored),
 * the error manager with unit watchdogs and SECDED scrubbing,
 * the third lane stream (LANE2), which is tied off.

@@ -27,7 +27,9 @@ Faults found in the plan
        on the HDR stream. A parser finds the ESP header, checks the SPI against the SA
        and extracts the sequence number.
      - ``top_esp.inbound_modes`` (tunnel and transport, IPv4 with options, IPv6) and the
-       SPI mismatch of ``inbound_errors`` in ``dv/unit/esp``
+       SPI mismatch of ``inbound_errors`` in ``dv/unit/esp``. The sequence number read
+       there drives the pre-check in ``window_edge``, ``esn_rollover`` and
+       ``duplicates_and_failures`` (``replay_tests`` in ``dv/unit/esp``)
    * - DR-2
      - A dirty outbound SA is evicted and its write-back waits on a busy W channel. A new
        miss on the same SA reads the stale host record, because AXI does not order a
@@ -40,8 +42,10 @@ Faults found in the plan
        poisons the entry. Every SA state word carries a copy of the SA index and the
        valid and dirty bits. Inbound SAs whose window is lost are poisoned too.
      - ``victim_wait_on_held_writeback``, ``writeback_slverr_poisons`` and
-       ``ecc_tag_and_keys`` in ``dv/unit/sa``. The replay half waits for the replay
-       window (planned)
+       ``ecc_tag_and_keys`` in ``dv/unit/sa``. The replay half is
+       ``inbound_window_after_held_writeback`` in ``dv/unit/sa`` (the window written by
+       the ESP port comes back on the refetch behind a held write-back). A replayed packet
+       on the refetch at the top level is left to the top-level tests (planned)
    * - DR-3
      - ``sa_delete`` and ``sa_add`` for SA 4097 run in the SA command queue while an
        earlier ``esp_out`` fill for 4097 is outstanding and a later ``esp_out`` looks up
@@ -103,7 +107,8 @@ Faults found in the plan
      - Hard limits are checked again at commit against the committed counters. The
        dispatch check is only an early reject.
      - ``make model`` (replay_pipeline), ``inbound_lifetimes`` in ``dv/unit/esp`` (hard
-       limit of 4 with 8 packets in flight)
+       limit of 4 with 8 packets in flight), ``lifetime_in_flight`` (this case, and a byte
+       limit) and ``lifetime_hides_high_word`` in ``replay_tests``
    * - DR-9
      - Job A misses into a set whose four ways carry steady traffic. Each new hit pins a
        way before the last pin drops, so A waits on later jobs without bound.
@@ -139,7 +144,10 @@ flight was not worked through, because the plan did not yet describe it in enoug
 
 The protocol models later found two faults in the DR-5 fix (the reset of a halted ring)
 and two in the plan's commit rules for inbound packets. They are described in the
-protocol models document, section "Findings".
+protocol models document, section "Findings". The two commit findings are directed
+tests in ``dv/unit/esp`` (``replay_tests``): ``high_word_changes`` and
+``lifetime_hides_high_word``. The two ring findings need the scheduler and are left to
+the top-level tests (planned).
 
 Further cases from the plan
 ---------------------------

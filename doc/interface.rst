@@ -315,8 +315,8 @@ Code  Status                      Raised by
 11    fault-check failure         PKA result check, DRBG health test
 ====  ==========================  =====================================================
 
-A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
-would not fit) writes nothing and has ``info`` 0. Inbound jobs write their output while
+An outbound job that fails at dispatch (sequence exhausted, lifetime expired, an output
+that would not fit) writes nothing and has ``info`` 0. Inbound jobs write their output while
 the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave
 undefined bytes in its output buffer, and its ``out_len`` is 0. An inbound job may also
 write the bytes past ``out_len`` up to the ciphertext length (the decrypted trailer).
@@ -428,16 +428,11 @@ SPI against the SA (a mismatch is malformed descriptor), decrypts and checks the
 constant time, then the padding. In tunnel mode it writes the inner packet. In transport
 mode it writes the IP header, with protocol or next header taken from the trailer and
 the lengths and checksum updated, followed by the payload, and the header is written
-last. ``out_len`` is the output length and ``info`` the low sequence word. In this build
-inbound SAs are processed without ESN high-word inference and without anti-replay; the
-``ESN`` and ``anti-replay`` flags of inbound SAs are ignored.
+last. ``out_len`` is the output length and ``info`` the low sequence word. With ESN the
+associated data carries the high word inferred as described below.
 
 Inbound anti-replay and ESN
 ---------------------------
-
-This section gives the inbound rules that the per-SA commit will implement. The commit,
-the replay window and ESN inference are not in this build, as said above, so the rules
-are stated here for the verification that will come with them.
 
 Each SA's inbound packets are judged one at a time in dispatch order, as if processed
 sequentially, with the high word of an ESN sequence number inferred as in RFC 4303
@@ -462,6 +457,35 @@ The one departure from sequential processing is rule 2's high-word agreement: a 
 packet more than 2^32 − 1,024 numbers ahead of the committed top when it is dispatched,
 and within range by its commit, completes with ICV mismatch, because its ICV was checked
 with the other high word. It is dropped, never accepted.
+
+The window is kept in the SA record as the top (``seq``) and the 1,024-bit ``window``
+field, in which the bit of number n is bit n mod 1,024. Only the bits of accepted numbers
+from top − 1,023 to top are set. A new SA has top 0 and no bit set.
+
+Without ESN the low word is the whole number. A number more than 1,023 below the top is
+a replay, and a number above the top is new. With ESN, RFC 4303 Appendix A places the
+number in the range from top − 1,023 to top + 2^32 − 1,024, so every low word has
+exactly one place and no number is ever too old. The block settles the edges of the
+number space as follows:
+
+* Number 0 is an ordinary number. On a new SA it is accepted once and then replayed.
+* A low word that the inference places above 2^64 − 1 (only possible once the top's high
+  word is 2^32 − 1) is a replay reject, because the number space is used up.
+* A low word that the inference places below 0 (the top below 1,023 and the low word
+  within 1,023 below it, modulo 2^32) gets high word 2^32 − 1. Its bit is never set, so it
+  is not a replay, and its ICV is checked with that high word, so a genuine packet fails
+  with ICV mismatch.
+
+When the ``anti-replay`` flag of an inbound SA is clear, no job gets replay reject. The
+top and the window still move on success, because the ESN inference needs them, so a copy
+of a packet is accepted again.
+
+An inbound job that fails at dispatch with malformed descriptor or bus error (on its
+header read) never enters the commit. Every other inbound job, pre-rejected or not,
+passes the commit, and its record carries the low sequence word in ``info`` whatever its
+status. For example, with a hard packet limit of 10 and 9 packets counted, packets 20,
+21 and 20 again dispatched together complete with success, lifetime expired and
+lifetime expired, and the top becomes 20.
 
 Jobs of different engine classes never wait for each other. In particular AES-GCM jobs
 never wait behind CBC, CTR or NULL jobs with HMAC (not in this build), which are

@@ -32,11 +32,18 @@ Testbench                   What it covers
                             blocks, back-to-back keys, random back-pressure, throughput
 ``dv/unit/esp``             outbound and inbound GCM in tunnel and transport mode against scapy,
                             ESN, lifetimes, sequence exhaustion, ICV and padding errors, malformed
-                            packets, bus errors, throughput
+                            packets, bus errors, throughput. ``replay_tests`` checks the inbound
+                            commit against a sequential judge written from the specification:
+                            the window edge, ESN rollover, copies in flight, replays, ICV and
+                            padding failures, hard limits in flight, numbers 0, 2^32 - 1 and
+                            2^64 - 1, the two commit findings of the replay model, anti-replay
+                            off, and random traffic on six SAs, with the final top, bitmap and
+                            counters compared
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
-                            zeroize with pins, SECDED in tags and keys
+                            zeroize with pins, SECDED in tags and keys, the replay window read
+                            and written through the ESP port and carried by evictions and fills
 ==========================  ======================================================================
 
 Top-level tests
@@ -73,13 +80,14 @@ Planned tests
 These cases need parts that are not built yet, or were found by the protocol models or
 by reading the plan, and are kept here until their test exists.
 
-* The four cases of the protocol models (``doc/protocol_models.rst``, cases for the
-  testbench): a halted ring with an uncommitted inbound job, a halted ring with a
-  completion write in flight, a high word that changes between dispatch and commit, and
-  a lifetime reached while the high word changes. The first two run on the current
-  design once inbound commits exist; the last two need the replay window.
-* ESN low-word rollover inside the replay window, and out-of-order packets of one SA
-  straddling the window edge (the per-SA commit).
+* The four cases of the protocol models (protocol models document, cases for the
+  testbench) at the top level: a halted ring with an uncommitted inbound job, a halted
+  ring with a completion write in flight, a high word that changes between dispatch and
+  commit, and a lifetime reached while the high word changes. The last two also run in
+  ``dv/unit/esp``.
+* ESN low-word rollover inside the replay window, out-of-order packets of one SA
+  straddling the window edge, and a replayed packet on an SA refetched behind a held
+  write-back, at the top level (in ``dv/unit/esp`` and ``dv/unit/sa`` they run now).
 * Inbound CBC with HMAC-SHA-256 at 25 Gb/s with AES-GCM traffic on the same lanes,
   checking that the streaming HMAC jobs are interleaved per packet and that GCM jobs do
   not wait behind them (hash cluster and CBC slots).

@@ -67,6 +67,7 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 - one AXI4 manager with 32 outstanding reads and 32 outstanding writes, byte-aligned scatter-gather of up to 16 segments, 4 KB splits, and a bus error confined to the command that got it
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off outbound), soft and hard lifetimes and the padding check
+- inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 
 ## Measured results
@@ -105,7 +106,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
-| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured yet: the per-SA commit is built, and the top-level measurement is not in `make perf` yet |
 
 ## Units for place and route
 
@@ -128,7 +129,9 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
 - Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
-- Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
+- The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
+- The two protocol-model findings about the reset of a halted ring, the replay half of DR-2 and target 4 are not yet tested at the top level. The commit findings, the window corner cases and the window's trip through the SA cache run in the unit tests (`dv/unit/esp`, `replay_tests`, and `dv/unit/sa`).
+- The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
@@ -139,7 +142,6 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor).
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
-- Inbound results are counted against their SA in lane completion order rather than per-SA order, because the per-SA commit is missing.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet.
 - Only one GCM packet can be open in a lane at a time.
 - Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
