@@ -83,6 +83,7 @@ module arr_esp_replay
 
   // Stage two registers
   logic replayed_s2;
+  logic too_old_s2;
   logic ahead_s2;
   logic clear_all_s2;
   logic [31:0] seq_high_s2;
@@ -94,6 +95,7 @@ module arr_esp_replay
   always_ff @(posedge clk) begin
     if (check_valid) begin
       replayed_s2 <= overflow || (!ahead && (too_old || check_window[seq_index]));
+      too_old_s2 <= too_old;
       ahead_s2 <= ahead;
       clear_all_s2 <= ahead && (distance[31:WINDOW_INDEX_W] != '0);
       seq_high_s2 <= seq_high;
@@ -116,7 +118,9 @@ module arr_esp_replay
     if (ahead_s2) begin
       clear_mask = clear_all_s2 ? '1 : range_s2;
     end
-    set_mask = SPAN'(1) << seq_lo_s2[WINDOW_INDEX_W-1:0];
+    // A number below the window is only accepted with anti-replay off, and its bit would stand
+    // for a number inside the window, so it sets nothing
+    set_mask = too_old_s2 ? '0 : SPAN'(1) << seq_lo_s2[WINDOW_INDEX_W-1:0];
     result_window = window_s2;
     result_top = top_s2;
     if (result_accept) begin

@@ -356,7 +356,8 @@ class ReplayWindow:
         if number > self.top:
             self.top = number
             self.seen = {seen for seen in self.seen if seen > self.top - WINDOW_BITS}
-        self.seen.add(number)
+        if number > self.top - WINDOW_BITS:
+            self.seen.add(number)
         self.packets += 1
         self.bytes += length
         return ST_SUCCESS

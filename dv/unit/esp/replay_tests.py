@@ -290,6 +290,10 @@ async def replay_off_and_errors(dut):
     open_sa.send(60, data=data, output=output)
     open_sa.send(60, data=data, output=output)
     open_sa.send(20)
+    # Without ESN a number below the window can be accepted, and its bit must stay clear
+    plain_open = InboundStream(env, 16, 1213, rng, esn=False, top=5000, replay=False)
+    for number in (5001, 5001, 2000):
+        plain_open.send(number)
     guarded = InboundStream(env, 15, 1212, rng, esn=False, top=50, seen=[50])
     failing = guarded.send(70, length=300)
     env.memory.read_errors.append((failing.src + 100, failing.src + 101))
@@ -297,8 +301,10 @@ async def replay_off_and_errors(dut):
     failing.expect = dict(status=ST_BUS_ERROR)
     guarded.send(70)
     guarded.send(69)
-    await finish(env, [open_sa, guarded])
+    await finish(env, [open_sa, plain_open, guarded])
     assert statuses(open_sa) == [ST_SUCCESS] * 3
+    assert statuses(plain_open) == [ST_SUCCESS] * 3
+    assert plain_open.sa.window == 1 << (5001 % WINDOW_BITS)
     assert statuses(guarded) == [ST_BUS_ERROR, ST_SUCCESS, ST_SUCCESS], statuses(guarded)
 
 
