@@ -5,7 +5,7 @@ import random
 import struct
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 from scapy.all import IP, IPv6, raw
 
@@ -353,3 +353,40 @@ async def random_inbound(dut):
     dut._log.info("random inbound statuses %s", outcome)
     for status in (ST_SUCCESS, ST_REPLAY_REJECT, ST_ICV_MISMATCH, ST_BAD_PADDING):
         assert outcome.get(status, 0) > 0, f"no job ended with status {status}: {outcome}"
+
+
+async def measure_inbound(dut, pressure, label, clock):
+    """Back-to-back 1,400-byte inbound tunnel packets with a 200-cycle read latency, every one
+    through the pre-check and the commit with anti-replay and ESN on."""
+    env = await start(dut, seed=1110, pressure=pressure, read_latency=200, clock=clock,
+                      lane_pressure=0.0)
+    rng = random.Random(30)
+    streams = [InboundStream(env, 60 + entry, 1400 + entry, rng, esn=True, top=(1 << 32) - 40)
+               for entry in range(8)]
+    count = 48
+    for index in range(count):
+        stream = streams[index % len(streams)]
+        stream.send(stream.judge.top + 1 + index, length=1400)
+    jobs = await finish(env, streams)
+    assert all(job.done["status"] == ST_SUCCESS for job in jobs)
+    env.stopped = True
+    first = min(job.done_cycle for job in jobs)
+    last = max(job.done_cycle for job in jobs)
+    cycles_per_packet = (last - first) / (count - 1)
+    rate = 1400 * 8 * 480e6 / cycles_per_packet / 1e9
+    dut._log.info("inbound 1400-byte tunnel, %s: %.1f cycles per packet, %.1f Gb/s at 480 MHz",
+                  label, cycles_per_packet, rate)
+    return rate
+
+
+@cocotb.test()
+async def inbound_throughput(dut):
+    """Inbound rate of the ESP engine with the commit in the path, ideal DMA and then 10%
+    random back-pressure on every DMA stream, against the 95 Gb/s of target 4."""
+    ideal = await measure_inbound(dut, 0.0, "no back-pressure", True)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    loaded = await measure_inbound(dut, 0.1, "10% DMA back-pressure", False)
+    assert ideal >= 95.0 and loaded >= 95.0, f"{ideal:.1f} and {loaded:.1f} Gb/s"

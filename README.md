@@ -78,6 +78,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | Same with IPv6 outer headers | 51.8 Gb/s (106,234 cycles for 1,024 packets) | `make perf` |
 | ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
+| ESP engine with lane model, 1,400-byte inbound tunnel packets with ESN and anti-replay, every one through the pre-check and the commit | 45.6 cycles per packet (117.9 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
+| Same with 10% backpressure on each DMA stream | 48.4 cycles per packet (111.1 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -106,7 +108,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
-| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured yet: the per-SA commit is built, and the top-level measurement is not in `make perf` yet |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | missed at the top level: 52.0 Gb/s (`top_target4.target4_inbound_gcm`, every record equal to the model's), while the ESP engine with the commit reaches 111.1 Gb/s with 10% backpressure in `dv/unit/esp` |
 
 ## Units for place and route
 
@@ -129,6 +131,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
 - Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
+- Target 4 is missed at the top level with 52.0 Gb/s, close to the target 1 figure, so the limit looks like the one that holds target 1 and not the commit. No attempt to raise it was made on the commit side, because the ESP engine alone passes 95 Gb/s.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The two protocol-model findings about the reset of a halted ring, the replay half of DR-2 and target 4 are not yet tested at the top level. The commit findings, the window corner cases and the window's trip through the SA cache run in the unit tests (`dv/unit/esp`, `replay_tests`, and `dv/unit/sa`).
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
