@@ -68,6 +68,7 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 - one AXI4 manager with 32 outstanding reads and 32 outstanding writes, byte-aligned scatter-gather of up to 16 segments, 4 KB splits, and a bus error confined to the command that got it
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off outbound), soft and hard lifetimes and the padding check
+- inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 
 ## Measured results
@@ -80,6 +81,8 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | Target 1 run, W-ready cycles that carry a beat (including the pipeline fill at the start) | 97.7% | `ARR_PROBE=1 make perf` |
 | ESP engine with lane model, 1,400-byte tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
+| ESP engine with lane model, 1,400-byte inbound tunnel packets with ESN and anti-replay, every one through the pre-check and the commit | 45.6 cycles per packet (117.9 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
+| Same with 10% backpressure on each DMA stream | 48.4 cycles per packet (111.1 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -113,7 +116,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met: 100.1 Gb/s at the top level with IPv4 outer headers, 99.0 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`) |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
-| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | missed at the top level: 52.0 Gb/s (`top_target4.target4_inbound_gcm`, every record equal to the model's), while the ESP engine with the commit reaches 111.1 Gb/s with 10% backpressure in `dv/unit/esp` |
 
 ## Units for place and route
 
@@ -135,7 +138,10 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need (`arr_hash`) is built and passes its unit tests, but it is not yet connected in `arr_top`, so `make lint` checks it on its own.
 - ChaCha20-Poly1305 lane built and tested as a unit (`rtl/chacha`, `dv/unit/chacha`) but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted.
-- Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
+- Target 4 is missed at the top level with 52.0 Gb/s, close to the target 1 figure, so the limit looks like the one that holds target 1 and not the commit. No attempt to raise it was made on the commit side, because the ESP engine alone passes 95 Gb/s.
+- The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
+- The two protocol-model findings about the reset of a halted ring, the replay half of DR-2 and target 4 are not yet tested at the top level. The commit findings, the window corner cases and the window's trip through the SA cache run in the unit tests (`dv/unit/esp`, `replay_tests`, and `dv/unit/sa`).
+- The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
@@ -146,7 +152,6 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. This does not hold back one ring fed alone with the target 1 packets, which runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
-- Inbound results are counted against their SA in lane completion order rather than per-SA order, because the per-SA commit is missing.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane. In the target 1 run R carries a beat on 92% of cycles.
 - Only one GCM packet can be open in a lane at a time.
 - Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
