@@ -22,9 +22,13 @@ CHECK_INFO_ON_FAILURE = False
 # increasing per ring, never for their exact value
 BUS_ERROR_SEQUENCE_KNOWN = False
 
-# Inbound SAs ignore the ESN flag in this build, so the inbound GCM associated data is
-# SPI and low sequence word (8 bytes) for every inbound SA
-INBOUND_AAD_ESN = False
+# Inbound ESN SAs authenticate SPI, inferred high word and low word (12 bytes), as
+# RFC 4106 does and as outbound packets are built
+INBOUND_AAD_ESN = True
+
+# An inbound SA with the anti-replay flag clear skips the replay check but still keeps
+# its window top for ESN inference (RFC 4303 section 3.4.3: no checks on the number)
+ANTI_REPLAY_FLAG_GATES_CHECK = True
 
 # A soft limit is reached when the count after the job is at least the limit, and a
 # hard limit is passed when the count after the job is above the limit

@@ -121,24 +121,38 @@ class InboundResult:
         self.seq_low = seq_low
 
 
-def decapsulate(sa, packet, status_codes):
-    """Inbound processing of packet (outer header included) as the block must do it."""
+def inbound_header(sa, packet, status_codes):
+    """(status, low sequence word) from the outer header and ESP header of an inbound packet.
+
+    The status is success when the packet parses and its SPI is the SA's."""
     header_length = ip_header_length(packet)
     if header_length is None or len(packet) < header_length + ESP_HEADER_BYTES + IV_BYTES + ICV_BYTES + 2:
-        return InboundResult(status_codes.ST_MALFORMED)
+        return status_codes.ST_MALFORMED, None
     version = packet[0] >> 4
     protocol = packet[9] if version == 4 else packet[6]
     if protocol != PROTO_ESP:
-        return InboundResult(status_codes.ST_MALFORMED)
-    esp = packet[header_length:]
-    spi, seq_low = struct.unpack("!II", esp[:8])
+        return status_codes.ST_MALFORMED, None
+    spi, seq_low = struct.unpack_from("!II", packet, header_length)
     if spi != sa["spi"]:
-        return InboundResult(status_codes.ST_MALFORMED, seq_low=seq_low)
+        return status_codes.ST_MALFORMED, seq_low
+    return status_codes.ST_SUCCESS, seq_low
+
+
+def decapsulate(sa, packet, status_codes, high=0):
+    """Inbound processing of packet (outer header included) as the block must do it.
+
+    high is the inferred high sequence word, used in the associated data of ESN SAs."""
+    status, seq_low = inbound_header(sa, packet, status_codes)
+    if status != status_codes.ST_SUCCESS:
+        return InboundResult(status, seq_low=seq_low)
+    header_length = ip_header_length(packet)
+    version = packet[0] >> 4
+    esp = packet[header_length:]
     iv = esp[8:16]
     body = esp[16:]
-    if choices.INBOUND_AAD_ESN and sa["esn"]:
-        raise NotImplementedError("inbound ESN inference is not modelled")
     aad = esp[:8]
+    if choices.INBOUND_AAD_ESN and sa["esn"]:
+        aad = esp[:4] + high.to_bytes(4, "big") + esp[4:8]
     try:
         plain = AESGCM(sa["key"]).decrypt(sa["salt"] + iv, body, aad)
     except InvalidTag:

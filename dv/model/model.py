@@ -3,7 +3,7 @@
 import struct
 from dataclasses import dataclass, field
 
-from . import choices, crypto, layouts
+from . import choices, crypto, layouts, replay
 from .header import H
 
 SA_TABLE_ENTRIES = 65536
@@ -42,6 +42,7 @@ class Expected:
     command_serial: int = 0
     desc: bytes = b""
     note: str = ""
+    replay_job: object = None
 
 
 @dataclass
@@ -60,6 +61,7 @@ class Sa:
     resync_pending: bool = False
     unsealable: bool = False
     commands: int = 0
+    replay: object = None
 
 
 def _segments(memory, address, count, total):
@@ -157,6 +159,8 @@ class Model:
             if sa.changed and not sa.poisoned:
                 sa.resync_pending = True
             sa.inexact = False
+            if sa.replay is not None:
+                sa.replay.lost = True
 
     def resync(self, sa, table_address):
         """First use after a reset: poisoned if the host record is open, else continue from it."""
@@ -372,25 +376,128 @@ class Model:
         return expected
 
     def _inbound(self, expected, sa, src_pieces, destination, src_len):
-        if src_pieces is None or self._hits_bus_error(src_pieces):
+        if src_pieces is None:
             expected.status = H.ST_BUS_ERROR
             return expected
         packet = gather(self.memory, src_pieces)
-        result = crypto.decapsulate(sa.fields.as_dict(), packet, H)
-        expected.status = result.status
-        if result.status != H.ST_SUCCESS:
-            return expected
-        status = self._destination(expected, destination, len(result.output))
+        fields = sa.fields
+        sa_dict = fields.as_dict()
+        status, low = crypto.inbound_header(sa_dict, packet, H)
         if status != H.ST_SUCCESS:
             expected.status = status
             return expected
-        sa.packet_count += 1
-        sa.byte_count += src_len
-        sa.changed = True
-        expected.out_len = len(result.output)
-        expected.info = result.seq_low
-        expected.output = result.output
+
+        dst_addr, dst_sg, dst_len = destination
+        capacity = min(dst_len, _sg_capacity(self.memory, dst_addr, dst_sg)) if dst_sg else dst_len
+        written = _segments(self.memory, dst_addr, dst_sg, capacity)
+        job = replay.InboundJob(
+            ring=expected.ring,
+            low=low,
+            src_len=src_len,
+            packet=packet,
+            sa=sa_dict,
+            read_error=self._hits_bus_error(src_pieces),
+            write_error=bool(written) and self._hits_bus_error(written),
+            dst_len=dst_len,
+            expected=expected,
+        )
+        expected.replay_job = job
+        expected.info = low
+        state = self._replay_state(sa)
+        if len(sa.rings) > 1:
+            state.shared = True
+        statuses = state.add(job)
+
+        if statuses is None:
+            return self._inbound_unordered(expected, sa, state, job, destination)
+        candidates = []
+        for status, after in sorted(statuses.items()):
+            candidate = Expected(**expected.__dict__)
+            candidate.status = status
+            if status == H.ST_SUCCESS:
+                sa.changed = True
+                self._inbound_success(candidate, sa, job, destination, after, infer_from=after.top)
+            candidates.append(candidate)
+        window = state.window()
+        if window is not None:
+            sa.packet_count = window.packets
+            sa.byte_count = window.byte_count
+        if len(candidates) == 1:
+            return candidates[0]
+        expected.candidates = candidates
         return expected
+
+    def _replay_state(self, sa):
+        if sa.replay is None:
+            fields = sa.fields
+            rules = replay.Rules(
+                esn=fields.esn,
+                anti_replay=fields.replay or not choices.ANTI_REPLAY_FLAG_GATES_CHECK,
+                hard_packets=fields.hard_packets,
+                hard_bytes=fields.hard_bytes,
+            )
+            window = replay.Window(sa.seq, frozenset(), sa.packet_count, sa.byte_count)
+            sa.replay = replay.SaReplay(rules, window)
+        return sa.replay
+
+    def _inbound_success(self, expected, sa, job, destination, after, infer_from):
+        number = replay.infer(sa.fields.esn, infer_from, job.low)
+        result = job.open(number)
+        expected.out_len = len(result.output)
+        expected.output = result.output
+        expected.dst = _segments(self.memory, destination[0], destination[1], len(result.output)) or []
+        fields = sa.fields
+        if after is None:
+            expected.soft = None
+            return
+        soft = _reached(after.packets, fields.soft_packets) or _reached(after.byte_count, fields.soft_bytes)
+        expected.soft = soft
+        if soft and not (sa.soft_fired and choices.SA_IRQ_ONCE_PER_ADD):
+            sa.soft_fired = True
+            self.sa_irq_expected.append(fields.index)
+
+    def _inbound_unordered(self, expected, sa, state, job, destination):
+        """An SA fed from several rings: every status is a candidate, and the order check
+        after the run decides which commit order explains them."""
+        candidates = []
+        for status in (H.ST_ICV_MISMATCH, H.ST_REPLAY_REJECT, H.ST_BAD_PADDING, H.ST_LIFETIME_EXPIRED,
+                       H.ST_BUS_ERROR, H.ST_MALFORMED):
+            candidate = Expected(**expected.__dict__)
+            candidate.status = status
+            candidates.append(candidate)
+        base = replay.infer(sa.fields.esn, state.start.top, job.low)
+        for number in (base, base + replay.LOW_WORD, base - replay.LOW_WORD):
+            if 0 <= number < replay.SEQ_LIMIT and job.open(number).status == H.ST_SUCCESS:
+                candidate = Expected(**expected.__dict__)
+                candidate.status = H.ST_SUCCESS
+                self._inbound_success(candidate, sa, job, destination, None, infer_from=number)
+                candidates.append(candidate)
+                sa.changed = True
+                break
+        expected.candidates = candidates
+        return expected
+
+    def sync_inbound(self):
+        """Every inbound job posted so far has committed (the test waited for its records)."""
+        for sa in self.sas.values():
+            if sa.replay is not None:
+                sa.replay.sync()
+
+    def check_inbound_order(self, results):
+        """Problems found by replaying every inbound SA's statuses through the commit rules."""
+        for expected, record in results:
+            job = getattr(expected, "replay_job", None)
+            if job is not None:
+                job.observed = record.status
+        problems = []
+        for generations in self.history.values():
+            for sa in generations:
+                if sa.replay is None or getattr(sa.replay, "lost", False):
+                    continue
+                problem = replay.check_order(sa.fields.index, sa.replay)
+                if problem:
+                    problems.append(problem)
+        return problems
 
     def _ambiguous(self, expected, desc, sa_base, since):
         """Outbound job racing an SA command on another ring: any generation from since on."""

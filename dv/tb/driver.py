@@ -368,9 +368,13 @@ class Env:
                 left = {number: self.scoreboard.outstanding(number) for number in rings if self.scoreboard.outstanding(number)}
                 raise AssertionError(f"completions missing at cycle {now} (last record at {progress[1]}): {left}")
             await ClockCycles(self.dut.clk, 64)
+        if not self.scoreboard.outstanding():
+            self.model.sync_inbound()
 
     def finish(self):
         self.scoreboard.check_sequence_sets()
+        for problem in self.model.check_inbound_order(self.scoreboard.delivered):
+            self.scoreboard.error(problem)
         self.scoreboard.assert_clean()
         self.memory.assert_clean()
 

@@ -22,6 +22,7 @@ class Scoreboard:
         self.seq_used = collections.defaultdict(set)
         self.seq_last = {}
         self.results = []
+        self.delivered = []
 
     def expect(self, expected):
         self.pending[expected.ring].append(expected)
@@ -61,6 +62,7 @@ class Scoreboard:
             return expected
         if (record.flags & H.CQ_FLAG_PHASE) != phase_expected:
             self.error(f"{where}: phase {record.flags & 1}, expected {phase_expected}")
+        self.delivered.append((expected, record))
         candidates = expected.candidates or [expected]
         failures = []
         for candidate in candidates:

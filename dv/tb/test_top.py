@@ -45,6 +45,24 @@ TOP_TESTS = {
     ],
     "top_errors": ["job_bus_errors", "slverr_last_beat_behind_earlier_job", "cq_write_error_then_ring_reset"],
     "top_resets": ["rst_n_mid_traffic", "soft_reset_mid_traffic"],
+    "top_replay": [
+        "esn_rollover_in_window",
+        "window_edge_out_of_order",
+        "duplicates_in_flight",
+        "replays_of_committed_packets",
+        "icv_failures_keep_the_window",
+        "bad_padding_keeps_the_window",
+        "hard_lifetime_in_flight",
+        "sequence_number_extremes",
+        "sequence_zero_on_new_sa",
+        "replay_after_eviction_with_held_writeback",
+        "random_inbound_traffic",
+        "finding_halted_ring_with_uncommitted_inbound",
+        "finding_halted_ring_with_record_write_in_flight",
+        "finding_high_word_changes_in_flight",
+        "finding_lifetime_before_high_word",
+    ],
+    "top_target4": ["target4_inbound_gcm"],
 }
 
 TOP_CASES = [
