@@ -64,7 +64,8 @@ async def run(env, ring=0):
 
 
 def statuses(jobs):
-    return [job.status for job in jobs]
+    """Expected statuses, with a tuple where the model allows several."""
+    return [tuple(sorted(c.status for c in job.candidates)) if job.candidates else job.status for job in jobs]
 
 
 async def committed_window(env, ring, fields):
@@ -480,10 +481,11 @@ async def finding_halted_ring_with_uncommitted_inbound(dut):
     outbound = sa_fields(rng, 7301)
     await add_sas(env, 0, [inbound, outbound])
 
-    # Ring 0's job cannot commit while its output write is held, so ring 1's inbound job
-    # behind it on the same SA cannot commit either.
-    first = env.esp_in(0, inbound.index, genuine(rng, inbound, 1, size=1400))
-    hold = env.memory.hold_b(first.dst[0][0], first.dst[0][0] + first.out_len)
+    # Ring 0's packet is long, so ring 1's inbound job behind it on the same SA commits
+    # thousands of cycles after ring 1 halts. Holding a write response instead would also
+    # hold the completion writes that share its AXI ID.
+    first = env.esp_in(0, inbound.index, genuine(rng, inbound, 1, size=60000))
+    output = first.dst[0][0]
     await env.doorbell(0)
     await ClockCycles(dut.clk, 100)
     ring = env.rings[1]
@@ -501,9 +503,6 @@ async def finding_halted_ring_with_uncommitted_inbound(dut):
         raise AssertionError("ring 1 never halted after its completion write failed")
     error = await env.regs.read_ring(1, H.RING_ERROR)
     await env.ring_command(1, H.RING_CMD_RESET)
-    await ClockCycles(dut.clk, 3000)
-    busy_while_held = bool(await env.regs.read_ring(1, H.RING_STATUS) & H.RING_STATUS_RESET_BUSY)
-    hold.release()
     for _ in range(4000):
         if not await env.regs.read_ring(1, H.RING_STATUS) & H.RING_STATUS_RESET_BUSY:
             break
@@ -511,6 +510,8 @@ async def finding_halted_ring_with_uncommitted_inbound(dut):
     else:
         raise AssertionError("ring 1 reset never finished")
     done_at = env.memory.cycle
+    await env.wait_done([0])
+    last_output = max(cycle for cycle, address, _ in env.memory.write_log if output <= address < output + first.out_len)
     second.replay_job.unknown = True
     env.scoreboard.forget(1)
     ring.clear_counters()
@@ -529,7 +530,8 @@ async def finding_halted_ring_with_uncommitted_inbound(dut):
         env.esp_out(1, outbound.index, inner_packet(rng, 300))
     await run(env, 1)
     assert error & H.RING_ERROR_VALID and error >> H.RING_ERROR_INDEX_SHIFT == 0, f"ERROR 0x{error:08x}"
-    assert busy_while_held, "ring 1 reset finished before its inbound job could commit"
+    assert done_at > last_output, (f"ring 1 reset done at cycle {done_at}, before ring 0's output was written "
+                                   f"(cycle {last_output}), so its inbound job had not committed")
     assert not late, f"ring 1 record written after its reset: {late[:2]}"
     env.finish()
 
@@ -546,6 +548,7 @@ async def finding_halted_ring_with_record_write_in_flight(dut):
     env.memory.inject_error(ring.cq_base, ring.cq_base + ring.cq_entries * 16, SLVERR, "write", count=1)
     hold = env.memory.hold_b(ring.cq_base, ring.cq_base + ring.cq_entries * 16)
     ring.consume = False
+    first_entry = ring.tail % ring.cq_entries
     env.esp_out(1, fields.index, inner_packet(rng, 64))
     await env.doorbell(1)
     for _ in range(2000):
@@ -587,7 +590,7 @@ async def finding_halted_ring_with_record_write_in_flight(dut):
     assert tail == 0
     code = (captured & H.ERR_STATUS_CODE_MASK) >> H.ERR_STATUS_CODE_SHIFT
     assert captured & H.ERR_STATUS_VALID and code == H.ST_BUS_ERROR, f"ERR_STATUS 0x{captured:08x}"
-    assert address == ring.cq_base, f"ERR_ADDR 0x{address:x}, expected the first queue entry"
+    assert address == ring.cq_base + 16 * first_entry, f"ERR_ADDR 0x{address:x}, expected entry {first_entry}"
     env.finish()
 
 

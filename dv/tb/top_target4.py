@@ -53,8 +53,8 @@ async def target4_inbound_gcm(dut):
         await env.setup_ring(number, size_log2=8, cq_log2=8, weight=1)
     env.start_collector()
 
-    sa_list = [inbound_sa(rng, 3200 + k, esn=k % 2 == 1, top=(k % 4) * 2**32 + 1000, key_bytes=32)
-               for k in range(RINGS)]
+    sa_list = [inbound_sa(rng, 3200 + k, esn=k % 2 == 1, top=(k % 4) * 2**32 + 1000 if k % 2 else 1000 + k,
+                          key_bytes=32) for k in range(RINGS)]
     await add_sas(env, 0, sa_list[:32])
     await add_sas(env, 0, sa_list[32:])
 
@@ -91,7 +91,7 @@ async def target4_inbound_gcm(dut):
                 packet = crypto.encapsulate(fields.as_dict(), inner[count % len(inner)], sequence)
                 job = post_inbound(env, number, fields, packet)
             jobs.append(job)
-    assert all(job.status == H.ST_BUS_ERROR for job in errors), [job.status for job in errors]
+    assert all(job.status == H.ST_BUS_ERROR and not job.candidates for job in errors), [job.status for job in errors]
 
     start_log = len(env.memory.write_log)
     start = env.memory.cycle
