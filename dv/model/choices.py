@@ -26,8 +26,8 @@ BUS_ERROR_SEQUENCE_KNOWN = False
 # RFC 4106 does and as outbound packets are built
 INBOUND_AAD_ESN = True
 
-# An inbound SA with the anti-replay flag clear skips the replay check but still keeps
-# its window top for ESN inference (RFC 4303 section 3.4.3: no checks on the number)
+# An inbound SA with the anti-replay flag clear never gets replay reject, and success
+# still moves its window for ESN inference
 ANTI_REPLAY_FLAG_GATES_CHECK = True
 
 # A soft limit is reached when the count after the job is at least the limit, and a

@@ -3,7 +3,7 @@
 import struct
 from dataclasses import dataclass, field
 
-from . import choices, crypto
+from . import crypto
 from .header import H
 
 WINDOW = 1024
@@ -34,8 +34,8 @@ class Window:
 def infer(esn, top, low):
     """Full sequence number for low word low against a window top (RFC 4303 Appendix A).
 
-    The result lies in [top - 1023, top + 2^32 - 1024] and is negative when the inferred
-    high word falls below 0."""
+    The result lies in [top - 1023, top + 2^32 - 1024]. It is negative when the inferred
+    high word falls below 0 and at least 2^64 when it passes 2^32 - 1."""
     if not esn:
         return low
     bottom = top - (WINDOW - 1)
@@ -84,13 +84,12 @@ def judge(rules, window, job, dispatch_number):
         rules.hard_bytes and window.byte_count + job.src_len > rules.hard_bytes
     ):
         return H.ST_LIFETIME_EXPIRED, window
-    if rules.anti_replay and window.replayed(number):
+    if rules.anti_replay and (window.replayed(number) or number >= SEQ_LIMIT):
         return H.ST_REPLAY_REJECT, window
-    if number != dispatch_number:
+    if number != dispatch_number or number >= SEQ_LIMIT:
         return H.ST_ICV_MISMATCH, window
-    if number < 0 or number >= SEQ_LIMIT:
-        return H.ST_ICV_MISMATCH, window
-    result = job.open(number)
+    # A number placed below 0 is checked with high word 2^32 - 1
+    result = job.open(number % SEQ_LIMIT)
     if result.status != H.ST_SUCCESS:
         return result.status, window
     if len(result.output) > job.dst_len:

@@ -96,6 +96,9 @@ class Scoreboard:
                 return f"{where}: out_len {record.out_len} on failure"
             if choices.CHECK_INFO_ON_FAILURE and expected.info is not None and record.info != expected.info:
                 return f"{where}: info 0x{record.info:x} on failure, expected 0x{expected.info:x}"
+            job = expected.replay_job
+            if job is not None and not job.read_error and expected.status != H.ST_BUS_ERROR and record.info != job.low:
+                return f"{where}: info 0x{record.info:x} on an inbound failure, expected the low word 0x{job.low:x}"
             return None
         if record.out_len != expected.out_len:
             return f"{where}: out_len {record.out_len}, expected {expected.out_len}"

@@ -55,6 +55,7 @@ TOP_TESTS = {
         "hard_lifetime_in_flight",
         "sequence_number_extremes",
         "sequence_zero_on_new_sa",
+        "anti_replay_flag_clear",
         "replay_after_eviction_with_held_writeback",
         "random_inbound_traffic",
         "finding_halted_ring_with_uncommitted_inbound",

@@ -328,11 +328,13 @@ async def sequence_number_extremes(dut):
         env.esp_in(0, extended.index, genuine(rng, extended, 2**64 - 1)),
         env.esp_in(0, extended.index, genuine(rng, extended, 2**64 - 1)),
         env.esp_in(0, extended.index, genuine(rng, extended, 2**64 - 50)),
+        env.esp_in(0, extended.index, genuine(rng, extended, 3)),
         env.esp_in(0, crossing.index, genuine(rng, crossing, LOW_WORD - 1)),
         env.esp_in(0, crossing.index, genuine(rng, crossing, LOW_WORD)),
         env.esp_in(0, crossing.index, genuine(rng, crossing, LOW_WORD)),
     ]
-    assert statuses(jobs) == [SUCCESS, REPLAY, SUCCESS, REPLAY, SUCCESS, REPLAY, SUCCESS, SUCCESS, SUCCESS, REPLAY]
+    assert statuses(jobs) == [SUCCESS, REPLAY, SUCCESS, REPLAY, SUCCESS, REPLAY, SUCCESS, REPLAY, SUCCESS, SUCCESS,
+                              REPLAY]
     await run(env)
     assert await committed_window(env, 0, plain) == 0xFFFF_FFFF
     assert await committed_window(env, 0, extended) == 2**64 - 1
@@ -348,12 +350,34 @@ async def sequence_zero_on_new_sa(dut):
     extended = inbound_sa(rng, 7181, esn=True)
     await add_sas(env, 0, [plain, extended])
 
-    # A new SA has top 0 and an empty window, so number 0 is in the window and unseen
+    # A new SA has top 0 and an empty window, so number 0 is in the window and unseen. A
+    # low word just below 2^32 is placed below 0 on an ESN SA and fails its ICV.
     jobs = []
     for fields in (plain, extended):
         jobs += [env.esp_in(0, fields.index, genuine(rng, fields, number)) for number in (0, 0, 1)]
-    assert statuses(jobs) == [SUCCESS, REPLAY, SUCCESS] * 2
+    jobs.append(env.esp_in(0, extended.index, genuine(rng, extended, 0xFFFF_FFF0)))
+    assert statuses(jobs) == [SUCCESS, REPLAY, SUCCESS] * 2 + [ICV]
     await run(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def anti_replay_flag_clear(dut):
+    env = await bring_up(dut, seed=126)
+    rng = env.rng
+    plain = sa_fields(rng, 7190, inbound=True, seq=5000)
+    extended = sa_fields(rng, 7191, inbound=True, esn=True, seq=LOW_WORD + 5000)
+    await add_sas(env, 0, [plain, extended])
+
+    # copies and old numbers are accepted, and the top still moves for ESN inference
+    jobs = [env.esp_in(0, plain.index, genuine(rng, plain, number)) for number in (5001, 5001, 2000)]
+    top = extended.seq
+    for number in (top + 1, top + 1, top - 3000, top + LOW_WORD - 500):
+        jobs.append(env.esp_in(0, extended.index, genuine(rng, extended, number)))
+    assert statuses(jobs) == [SUCCESS, SUCCESS, SUCCESS, SUCCESS, SUCCESS, ICV, ICV]
+    await run(env)
+    assert await committed_window(env, 0, plain) == 5001
+    assert await committed_window(env, 0, extended) == LOW_WORD + 5001
     env.finish()
 
 
