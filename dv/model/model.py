@@ -477,6 +477,10 @@ class Model:
         expected.candidates = candidates
         return expected
 
+    def share_inbound(self, sa_index):
+        """Jobs of this SA will come from several rings, so no status is known before the run."""
+        self._replay_state(self.sas[sa_index]).shared = True
+
     def sync_inbound(self):
         """Every inbound job posted so far has committed (the test waited for its records)."""
         for sa in self.sas.values():

@@ -97,7 +97,8 @@ class Scoreboard:
             if choices.CHECK_INFO_ON_FAILURE and expected.info is not None and record.info != expected.info:
                 return f"{where}: info 0x{record.info:x} on failure, expected 0x{expected.info:x}"
             job = expected.replay_job
-            if job is not None and not job.read_error and expected.status != H.ST_BUS_ERROR and record.info != job.low:
+            committed = expected.status not in (H.ST_BUS_ERROR, H.ST_MALFORMED)
+            if job is not None and committed and not job.read_error and record.info != job.low:
                 return f"{where}: info 0x{record.info:x} on an inbound failure, expected the low word 0x{job.low:x}"
             return None
         if record.out_len != expected.out_len:

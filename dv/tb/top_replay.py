@@ -182,6 +182,7 @@ async def duplicates_in_flight(dut):
     await run(env)
 
     # three rings: each number sent once per ring, so exactly one copy succeeds
+    env.model.share_inbound(shared.index)
     copies = {}
     for number in range(shared.seq + 1, shared.seq + 13):
         packet = genuine(rng, shared, number, size=rng.choice([64, 400, 1400]))
@@ -483,6 +484,9 @@ async def random_inbound_traffic(dut):
              for k, (top, esn) in enumerate(starts)]
     await add_sas(env, 0, plans)
     rings_of = {fields.index: rng.sample(rings, rng.choice([1, 1, 2, 3])) for fields in plans}
+    for fields in plans:
+        if len(rings_of[fields.index]) > 1:
+            env.model.share_inbound(fields.index)
     cursors = {fields.index: [fields.seq] for fields in plans}
 
     for _ in range(3):
@@ -508,8 +512,10 @@ async def finding_halted_ring_with_uncommitted_inbound(dut):
     # Ring 0's packet is long, so ring 1's inbound job behind it on the same SA commits
     # thousands of cycles after ring 1 halts. Holding a write response instead would also
     # hold the completion writes that share its AXI ID.
+    env.model.share_inbound(inbound.index)
     first = env.esp_in(0, inbound.index, genuine(rng, inbound, 1, size=60000))
-    output = first.dst[0][0]
+    accepted = next(candidate for candidate in first.candidates if candidate.status == SUCCESS)
+    output = accepted.dst[0][0]
     await env.doorbell(0)
     await ClockCycles(dut.clk, 100)
     ring = env.rings[1]
@@ -535,7 +541,7 @@ async def finding_halted_ring_with_uncommitted_inbound(dut):
         raise AssertionError("ring 1 reset never finished")
     done_at = env.memory.cycle
     await env.wait_done([0])
-    last_output = max(cycle for cycle, address, _ in env.memory.write_log if output <= address < output + first.out_len)
+    last_output = max(cycle for cycle, address, _ in env.memory.write_log if output <= address < output + accepted.out_len)
     second.replay_job.unknown = True
     env.scoreboard.forget(1)
     ring.clear_counters()
