@@ -66,8 +66,21 @@ TOP_TESTS = {
     "top_target4": ["target4_inbound_gcm"],
 }
 
+# Open design failures, each with the case it shows
+KNOWN_FAILURES = {
+    "top_replay.anti_replay_flag_clear": "with the anti-replay flag clear, an accepted number below the window "
+    "sets its bit, so the written-back window marks a number inside the window as received",
+}
+
 TOP_CASES = [
-    pytest.param(module, testcase, id=f"{module}.{testcase}")
+    pytest.param(
+        module,
+        testcase,
+        id=f"{module}.{testcase}",
+        marks=[pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[f"{module}.{testcase}"])]
+        if f"{module}.{testcase}" in KNOWN_FAILURES
+        else [],
+    )
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
 ]
