@@ -44,8 +44,8 @@ Faults found in the plan
      - ``victim_wait_on_held_writeback``, ``writeback_slverr_poisons`` and
        ``ecc_tag_and_keys`` in ``dv/unit/sa``. The replay half is
        ``inbound_window_after_held_writeback`` in ``dv/unit/sa`` (the window written by
-       the ESP port comes back on the refetch behind a held write-back). A replayed packet
-       on the refetch at the top level is left to the top-level tests (planned)
+       the ESP port comes back on the refetch behind a held write-back), and
+       ``top_replay.replay_after_eviction_with_held_writeback`` at the top level
    * - DR-3
      - ``sa_delete`` and ``sa_add`` for SA 4097 run in the SA command queue while an
        earlier ``esp_out`` fill for 4097 is outstanding and a later ``esp_out`` looks up
@@ -108,7 +108,8 @@ Faults found in the plan
        dispatch check is only an early reject.
      - ``make model`` (replay_pipeline), ``inbound_lifetimes`` in ``dv/unit/esp`` (hard
        limit of 4 with 8 packets in flight), ``lifetime_in_flight`` (this case, and a byte
-       limit) and ``lifetime_hides_high_word`` in ``replay_tests``
+       limit) and ``lifetime_hides_high_word`` in ``replay_tests``, and
+       ``top_replay.hard_lifetime_in_flight`` at the top level
    * - DR-9
      - Job A misses into a set whose four ways carry steady traffic. Each new hit pins a
        way before the last pin drops, so A waits on later jobs without bound.
@@ -146,8 +147,8 @@ The protocol models later found two faults in the DR-5 fix (the reset of a halte
 and two in the plan's commit rules for inbound packets. They are described in the
 protocol models document, section "Findings". The two commit findings are directed
 tests in ``dv/unit/esp`` (``replay_tests``): ``high_word_changes`` and
-``lifetime_hides_high_word``. The two ring findings need the scheduler and are left to
-the top-level tests (planned).
+``lifetime_hides_high_word``. All four run at the top level in ``top_replay`` (the
+tests whose names begin with ``finding_``).
 
 Further cases from the plan
 ---------------------------

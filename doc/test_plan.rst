@@ -71,8 +71,23 @@ Module                             Tests
                                    followed by ``ring_reset``
 ``top_resets``                     ``rst_n`` and soft reset in mid-traffic, with the used SAs refused
                                    afterwards
+``top_replay``                     inbound anti-replay against the replay model: ESN rollover inside
+                                   the window, the window edge with packets out of order, copies in
+                                   flight on one ring and on three, replays, forgeries and bad padding
+                                   that must not move the window, hard lifetimes with packets in
+                                   flight, numbers 0, 2^32 - 1 and 2^64 - 1, anti-replay off, a
+                                   replay on an SA refetched behind a held write-back, random inbound
+                                   traffic on 12 rings, and the four protocol-model findings
+``top_target4``                    target 4: 2,048 inbound 1,400-byte packets on 64 rings with four
+                                   bus errors and 1% forgeries
 ``top_perf`` (``make perf``)       target 1 with IPv4 and IPv6 outer headers
 =================================  ================================================================
+
+The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
+by the rules of the interface specification. Where jobs of one SA come from several rings
+the order is free, so after the run a search over the interleavings of the rings must
+find one commit order that gives every status seen. Each committed window is also read
+back after ``sa_flush`` and compared bit for bit.
 
 Planned tests
 -------------
@@ -80,19 +95,9 @@ Planned tests
 These cases need parts that are not built yet, or were found by the protocol models or
 by reading the plan, and are kept here until their test exists.
 
-* The four cases of the protocol models (protocol models document, cases for the
-  testbench) at the top level: a halted ring with an uncommitted inbound job, a halted
-  ring with a completion write in flight, a high word that changes between dispatch and
-  commit, and a lifetime reached while the high word changes. The last two also run in
-  ``dv/unit/esp``.
-* ESN low-word rollover inside the replay window, out-of-order packets of one SA
-  straddling the window edge, and a replayed packet on an SA refetched behind a held
-  write-back, at the top level (in ``dv/unit/esp`` and ``dv/unit/sa`` they run now).
 * Inbound CBC with HMAC-SHA-256 at 25 Gb/s with AES-GCM traffic on the same lanes,
   checking that the streaming HMAC jobs are interleaved per packet and that GCM jobs do
   not wait behind them (hash cluster and CBC slots).
-* Target 4: inbound GCM at 95 Gb/s with one bus error per 500 jobs and ICV failures on
-  1% of packets.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
 * An uncorrectable error in an SA entry during lookup, seen at the top level.

@@ -106,7 +106,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
-| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured yet: the per-SA commit is built, and the top-level measurement is not in `make perf` yet |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | missed: 51.98 Gb/s at the top level (`make test`, `top_target4.target4_inbound_gcm`), with every job completing once with the model's status |
 
 ## Units for place and route
 
@@ -130,7 +130,8 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
 - Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
-- The two protocol-model findings about the reset of a halted ring, the replay half of DR-2 and target 4 are not yet tested at the top level. The commit findings, the window corner cases and the window's trip through the SA cache run in the unit tests (`dv/unit/esp`, `replay_tests`, and `dv/unit/sa`).
+- Target 4 is missed at the top level: 51.98 Gb/s of input payload (2,048 inbound 1,400-byte packets in 211,795 cycles), about the same as target 1, so the limit is probably the same one. The test stays in `make test` as a strict expected failure.
+- With the anti-replay flag clear, an accepted number more than 1,023 below the top still sets its bit, so the written-back window marks a number inside the window as received (`top_replay.anti_replay_flag_clear`, a strict expected failure). Replay checking is off on such an SA, so no status changes.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
