@@ -115,19 +115,10 @@ def outcomes(rules, window, synced, job):
     return results
 
 
-def window_from_record(raw):
-    """Committed window held in bytes 64-223 of an SA record (staged windows start empty)."""
-    top, byte_count, packet_count = struct.unpack_from("<QQQ", raw, 64)
-    if any(raw[96:224]):
-        raise NotImplementedError("staged replay windows with bits set are not modelled")
-    return Window(top, frozenset(), packet_count, byte_count)
-
-
 def record_matches(raw, window):
     """None if bytes 64-223 of a written-back record hold window, else what differs.
 
-    The bitmap is accepted with bit k for the number congruent to k modulo 1,024, or with
-    bit k for the number top - k."""
+    Number n has bit n mod 1,024, and only numbers inside the window have their bit set."""
     top, byte_count, packet_count = struct.unpack_from("<QQQ", raw, 64)
     problems = []
     if (top, byte_count, packet_count) != (window.top, window.byte_count, window.packets):
@@ -136,10 +127,9 @@ def record_matches(raw, window):
             f"bytes {window.byte_count} packets {window.packets}"
         )
     bits = int.from_bytes(raw[96:224], "little")
-    circular = sum(1 << (number % WINDOW) for number in window.received if number >= 0)
-    from_top = sum(1 << (window.top - number) for number in window.received if number >= 0)
-    if bits not in (circular, from_top):
-        problems.append(f"window bitmap has {bin(bits).count('1')} bits set, expected {len(window.received)}")
+    circular = sum(1 << (number % WINDOW) for number in window.received)
+    if bits != circular:
+        problems.append(f"window bitmap differs ({bin(bits).count('1')} bits set, expected {len(window.received)})")
     return "; ".join(problems) or None
 
 
