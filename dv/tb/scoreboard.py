@@ -22,6 +22,7 @@ class Scoreboard:
         self.seq_used = collections.defaultdict(set)
         self.seq_last = {}
         self.results = []
+        self.delivered = []
 
     def expect(self, expected):
         self.pending[expected.ring].append(expected)
@@ -61,6 +62,7 @@ class Scoreboard:
             return expected
         if (record.flags & H.CQ_FLAG_PHASE) != phase_expected:
             self.error(f"{where}: phase {record.flags & 1}, expected {phase_expected}")
+        self.delivered.append((expected, record))
         candidates = expected.candidates or [expected]
         failures = []
         for candidate in candidates:
@@ -94,6 +96,10 @@ class Scoreboard:
                 return f"{where}: out_len {record.out_len} on failure"
             if choices.CHECK_INFO_ON_FAILURE and expected.info is not None and record.info != expected.info:
                 return f"{where}: info 0x{record.info:x} on failure, expected 0x{expected.info:x}"
+            job = expected.replay_job
+            committed = expected.status not in (H.ST_BUS_ERROR, H.ST_MALFORMED)
+            if job is not None and committed and not job.read_error and record.info != job.low:
+                return f"{where}: info 0x{record.info:x} on an inbound failure, expected the low word 0x{job.low:x}"
             return None
         if record.out_len != expected.out_len:
             return f"{where}: out_len {record.out_len}, expected {expected.out_len}"

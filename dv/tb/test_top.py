@@ -43,10 +43,44 @@ TOP_TESTS = {
     ],
     "top_errors": ["job_bus_errors", "slverr_last_beat_behind_earlier_job", "cq_write_error_then_ring_reset"],
     "top_resets": ["rst_n_mid_traffic", "soft_reset_mid_traffic"],
+    "top_replay": [
+        "esn_rollover_in_window",
+        "window_edge_out_of_order",
+        "duplicates_in_flight",
+        "replays_of_committed_packets",
+        "icv_failures_keep_the_window",
+        "bad_padding_keeps_the_window",
+        "hard_lifetime_in_flight",
+        "sequence_number_extremes",
+        "sequence_zero_on_new_sa",
+        "anti_replay_flag_clear",
+        "replay_after_eviction_with_held_writeback",
+        "random_inbound_traffic",
+        "finding_halted_ring_with_uncommitted_inbound",
+        "finding_halted_ring_with_record_write_in_flight",
+        "finding_high_word_changes_in_flight",
+        "finding_lifetime_before_high_word",
+    ],
+    "top_target4": ["target4_inbound_gcm"],
+}
+
+# Open design failures, each with the case it shows
+KNOWN_FAILURES = {
+    "top_replay.anti_replay_flag_clear": "with the anti-replay flag clear, an accepted number below the window "
+    "sets its bit, so the written-back window marks a number inside the window as received",
+    "top_target4.target4_inbound_gcm": "target 4 missed: 51.98 Gb/s of input payload against 95 Gb/s (every job "
+    "completed once with the model's status)",
 }
 
 TOP_CASES = [
-    pytest.param(module, testcase, id=f"{module}.{testcase}")
+    pytest.param(
+        module,
+        testcase,
+        id=f"{module}.{testcase}",
+        marks=[pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[f"{module}.{testcase}"])]
+        if f"{module}.{testcase}" in KNOWN_FAILURES
+        else [],
+    )
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
 ]
