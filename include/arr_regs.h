@@ -57,6 +57,56 @@
 #define ARR_ERR_INFO_RING_SHIFT        8
 #define ARR_ERR_INFO_RING_MASK         0x00003F00u
 
+/* Error manager: completion counts per status, ECC injection and scrubbing */
+#define ARR_REG_STATUS_COUNT(code)     (0x0100u + 4u * (code))
+#define ARR_REG_STATUS_COUNT_BASE      0x0100u
+#define ARR_REG_ECC_INJECT             0x0140u
+#define ARR_REG_SCRUB_CFG              0x0144u
+#define ARR_REG_ECC_CORRECTED          0x0148u
+#define ARR_REG_ECC_UNCORRECTABLE      0x014Cu
+#define ARR_REG_ECC_LAST               0x0150u
+#define ARR_REG_SCRUB_PASSES           0x0154u
+
+/* ARR_REG_ECC_INJECT fields */
+#define ARR_ECC_INJECT_FIRST_SHIFT     0
+#define ARR_ECC_INJECT_FIRST_MASK      0x000007FFu
+#define ARR_ECC_INJECT_SECOND_SHIFT    12
+#define ARR_ECC_INJECT_SECOND_MASK     0x007FF000u
+#define ARR_ECC_INJECT_SECOND_EN       (1u << 24)
+#define ARR_ECC_INJECT_MEMORY_SHIFT    28
+#define ARR_ECC_INJECT_MEMORY_MASK     0x70000000u
+#define ARR_ECC_INJECT_ARM             (1u << 31)
+
+/* ECC memories, for ARR_REG_ECC_INJECT */
+#define ARR_MEM_JOB_INFO               0
+#define ARR_MEM_JOB_RESULT             1
+#define ARR_MEM_SA_STATE               2
+#define ARR_MEM_SA_PARAMS              3
+#define ARR_MEM_SA_KEYS                4
+
+/* ARR_REG_SCRUB_CFG fields */
+#define ARR_SCRUB_CFG_ENABLE           (1u << 0)
+#define ARR_SCRUB_CFG_INTERVAL_SHIFT   16
+#define ARR_SCRUB_CFG_INTERVAL_MASK    0xFFFF0000u
+#define ARR_SCRUB_INTERVAL_DEFAULT     256
+
+/* ARR_REG_ECC_LAST fields */
+#define ARR_ECC_LAST_INDEX_MASK        0x0000FFFFu
+#define ARR_ECC_LAST_IN_SA             (1u << 16)
+#define ARR_ECC_LAST_VALID             (1u << 31)
+
+/* ARR_REG_SCRUB_PASSES fields */
+#define ARR_SCRUB_PASSES_JOB_MASK      0x0000FFFFu
+#define ARR_SCRUB_PASSES_SA_SHIFT      16
+
+/* Units named in ARR_REG_ERR_STATUS */
+#define ARR_UNIT_HOST                  0
+#define ARR_UNIT_SCHED                 1
+#define ARR_UNIT_DMA                   2
+#define ARR_UNIT_SA                    3
+#define ARR_UNIT_ESP                   4
+#define ARR_UNIT_ERR                   10
+
 /* Per-ring registers */
 #define ARR_RING_REG_BASE        0x2000u
 #define ARR_RING_REG_STRIDE      0x0080u

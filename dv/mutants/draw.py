@@ -15,7 +15,8 @@ SEED = "arrowroot-mutants"
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "testcase", "result"]
 
-# Rows per unit as (control, data), weighted by lines of RTL and summing to 30
+# Rows per unit as (control, data), weighted by lines of RTL and summing to 30, and the error
+# manager's rows drawn after those
 SHARES = {
     "common": (1, 0),
     "host": (2, 2),
@@ -24,6 +25,7 @@ SHARES = {
     "aes": (1, 1),
     "esp": (3, 2),
     "sa": (4, 5),
+    "err": (2, 2),
 }
 
 HEADER = [
@@ -96,6 +98,8 @@ TESTS = {
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
+    "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
+    "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
@@ -115,6 +119,7 @@ UNIT_FILES = {
         "rtl/common/arr_ram_1r1w.sv",
     ],
     "sa": ["rtl/common/arr_aes_iter.sv"],
+    "err": ["rtl/err/arr_err.sv", "rtl/common/arr_ecc_ram_1r1w.sv"],
 }
 
 CONTROL_NAME = re.compile(

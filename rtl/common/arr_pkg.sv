@@ -79,6 +79,17 @@ package arr_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SA_IRQ_DATA = 16'h0048;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRATCH = 16'h004C;
 
+  // Register map: error manager window
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_WINDOW_BASE = 16'h0100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_WINDOW_END = 16'h0200;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS_COUNT = 16'h0100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_INJECT = 16'h0140;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_CFG = 16'h0144;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_CORRECTED = 16'h0148;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_UNCORRECTABLE = 16'h014C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_LAST = 16'h0150;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_PASSES = 16'h0154;
+
   localparam logic [AXIL_DATA_W-1:0] BLOCK_ID = 32'h4152_5243;
 
   // REG_CTRL bits
@@ -367,11 +378,12 @@ package arr_pkg;
     logic [ADDR_W-1:0] addr;
   } err_event_t;
 
-  localparam int unsigned NUM_ERR_SRC = 4;
+  localparam int unsigned NUM_ERR_SRC = 5;
   localparam int unsigned ERR_SRC_SCHED = 0;
   localparam int unsigned ERR_SRC_DMA = 1;
   localparam int unsigned ERR_SRC_SA = 2;
   localparam int unsigned ERR_SRC_ESP = 3;
+  localparam int unsigned ERR_SRC_ERR = 4;
 
   // Host to scheduler: one fetched descriptor; a failed fetch still delivers its place
   typedef struct packed {
@@ -594,5 +606,30 @@ package arr_pkg;
     logic                     icv_match;
     logic [LANE_PACKET_W-1:0] packet;
   } lane_out_t;
+
+  // Error manager: ECC injection and scrubbing of the protected memories
+  localparam int unsigned ECC_BIT_W = 11;
+  localparam int unsigned SCRUB_ADDR_W = 16;
+
+  typedef enum logic [2:0] {
+    MEM_JOB_INFO   = 3'd0,
+    MEM_JOB_RESULT = 3'd1,
+    MEM_SA_STATE   = 3'd2,
+    MEM_SA_PARAMS  = 3'd3,
+    MEM_SA_KEYS    = 3'd4
+  } ecc_memory_e;
+
+  // Code bits to flip on the next write, counted from bit 0 of the stored word
+  typedef struct packed {
+    logic [ECC_BIT_W-1:0] first;
+    logic                 second_valid;
+    logic [ECC_BIT_W-1:0] second;
+  } ecc_inject_t;
+
+  typedef struct packed {
+    logic [SCRUB_ADDR_W-1:0] addr;
+    logic                    corrected;
+    logic                    uncorrectable;
+  } scrub_result_t;
 
 endpackage

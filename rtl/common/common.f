@@ -4,6 +4,8 @@ rtl/common/arr_fifo.sv
 rtl/common/arr_fifo_checker.sv
 rtl/common/arr_ram_1rw.sv
 rtl/common/arr_ram_1r1w.sv
+rtl/common/arr_ecc_ram_1r1w.sv
+rtl/common/arr_ecc_ram_1r1w_checker.sv
 rtl/common/arr_reset_sync.sv
 rtl/common/arr_rr_arb.sv
 rtl/common/arr_reg_slice.sv

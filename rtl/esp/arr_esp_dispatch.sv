@@ -34,6 +34,7 @@ module arr_esp_dispatch
     input  sa_params_t                       sa_esp_params,
     /* verilator lint_on UNUSEDSIGNAL */
     input  sa_state_t                        sa_esp_state,
+    input  logic                             sa_esp_state_error,
     output logic                             esp_sa_state_wr_valid,
     output logic            [SA_ENTRY_W-1:0] esp_sa_state_wr_entry,
     output sa_state_t                        esp_sa_state_wr,
@@ -146,6 +147,7 @@ module arr_esp_dispatch
   // Check stage A: limits that need no sum, and the sums
   typedef struct packed {
     esp_parsed_t                 op;
+    logic                        uncorrectable;
     logic                        malformed;
     logic                        exhausted;
     logic                        hard_packets_hit;
@@ -174,6 +176,7 @@ module arr_esp_dispatch
   always_comb begin
     checked = '0;
     checked.op = op_s4;
+    checked.uncorrectable = sa_esp_state_error;
     checked.tunnel = sa_esp_params.tunnel;
     checked.esn = sa_esp_params.esn;
     checked.outer_ipv6 = sa_esp_params.outer_ipv6;
@@ -247,7 +250,10 @@ module arr_esp_dispatch
         ((checked_s5.soft_packets != '0) &&
          (checked_s5.packets_next >= checked_s5.soft_packets));
 
-    if (op.commit) begin
+    // An entry that failed its SECDED check is neither used nor updated
+    if (checked_s5.uncorrectable) begin
+      status = ST_UNCORRECTABLE;
+    end else if (op.commit) begin
       if (op.commit_status != ST_SUCCESS) begin
         status = op.commit_status;
       end else if (checked_s5.hard_packets_hit || hard_bytes_hit) begin

@@ -75,7 +75,14 @@ module arr_host
     input  logic [SA_IDX_W-1:0] esp_host_sa_irq_sa,
 
     input logic       [NUM_ERR_SRC-1:0] unit_host_err_valid,
-    input err_event_t [NUM_ERR_SRC-1:0] unit_host_err
+    input err_event_t [NUM_ERR_SRC-1:0] unit_host_err,
+
+    output logic                   host_err_reg_req_valid,
+    output logic [AXIL_ADDR_W-1:0] host_err_reg_req_addr,
+    input  logic [AXIL_DATA_W-1:0] err_host_reg_read_data,
+    output logic                   host_err_reg_write_valid,
+    output logic [AXIL_ADDR_W-1:0] host_err_reg_write_addr,
+    output logic [AXIL_DATA_W-1:0] host_err_reg_write_data
 );
 
   localparam logic [AXIL_ADDR_W-1:0] RING_SPACE_END =
@@ -199,6 +206,8 @@ module arr_host
       read_ring <= decode_ring;
       if (decode_ring_space) begin
         read_data <= ring_read_data;
+      end else if (decode_req.addr >= REG_ERR_WINDOW_BASE && decode_req.addr < REG_ERR_WINDOW_END) begin
+        read_data <= err_host_reg_read_data;
       end else if (decode_req.addr < RING_REG_BASE) begin
         read_data <= global_read_data;
       end else begin
@@ -223,6 +232,14 @@ module arr_host
       write_bits <= read_req.data & strobe_mask;
     end
   end
+
+  // The error manager answers its window one cycle after the request, in time for the
+  // read stage
+  assign host_err_reg_req_valid = core_req_valid;
+  assign host_err_reg_req_addr = core_req.addr;
+  assign host_err_reg_write_valid = global_write_valid;
+  assign host_err_reg_write_addr = write_addr;
+  assign host_err_reg_write_data = write_data;
 
   arr_host_global #(
       .NUM_RINGS(NUM_RINGS),

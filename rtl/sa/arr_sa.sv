@@ -59,7 +59,20 @@ module arr_sa
     output logic                                          sa_dma_wr_resp_ready,
     input  dma_wr_resp_t                                  dma_sa_wr_resp,
     output logic                                          sa_host_err_valid,
-    output err_event_t                                    sa_host_err
+    output err_event_t                                    sa_host_err,
+    output logic                                          sa_esp_state_error,
+    output logic                                          sa_err_scrub_ready,
+    input  logic                                          err_sa_scrub_valid,
+    // Scrub addresses above the cache size are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [SCRUB_ADDR_W-1:0]               err_sa_scrub_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                          sa_err_scrub_result_valid,
+    output scrub_result_t                                 sa_err_scrub_result,
+    input  logic                                          err_sa_inject_valid,
+    input  ecc_memory_e                                   err_sa_inject_memory,
+    input  ecc_inject_t                                   err_sa_inject,
+    output logic                                          sa_err_inject_applied
 );
 
   // Request slice
@@ -369,7 +382,18 @@ module arr_sa
       .window_result        (window_result),
       .window_result_error  (window_result_error),
       .store_error_valid    (store_error_valid),
-      .store_error_entry    (store_error_entry)
+      .store_error_entry    (store_error_entry),
+      .sa_esp_state_error   (sa_esp_state_error),
+      .scrub_enable         (!lookup_stop),
+      .scrub_ready          (sa_err_scrub_ready),
+      .scrub_valid          (err_sa_scrub_valid),
+      .scrub_entry          (err_sa_scrub_addr[SA_ENTRY_W-1:0]),
+      .scrub_result_valid   (sa_err_scrub_result_valid),
+      .scrub_result         (sa_err_scrub_result),
+      .inject_valid         (err_sa_inject_valid),
+      .inject_memory        (err_sa_inject_memory),
+      .inject               (err_sa_inject),
+      .inject_applied       (sa_err_inject_applied)
   );
 
   arr_sa_keys keys (

@@ -43,7 +43,18 @@ module arr_sa_store
     output logic           [   AXI_DATA_W-1:0]                 window_result,
     output logic                                               window_result_error,
     output logic                                               store_error_valid,
-    output logic           [   SA_ENTRY_W-1:0]                 store_error_entry
+    output logic           [   SA_ENTRY_W-1:0]                 store_error_entry,
+    output logic                                               sa_esp_state_error,
+    input  logic                                               scrub_enable,
+    output logic                                               scrub_ready,
+    input  logic                                               scrub_valid,
+    input  logic           [   SA_ENTRY_W-1:0]                 scrub_entry,
+    output logic                                               scrub_result_valid,
+    output scrub_result_t                                      scrub_result,
+    input  logic                                               inject_valid,
+    input  ecc_memory_e                                        inject_memory,
+    input  ecc_inject_t                                        inject,
+    output logic                                               inject_applied
 );
 
   localparam int unsigned WORD_W = $bits(sa_state_word_t);
@@ -91,6 +102,32 @@ module arr_sa_store
   logic window_single;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [AXI_DATA_W-1:0] window_read;
+
+  // Scrub and injection
+  logic scrub_held_q;
+  logic [SA_ENTRY_W-1:0] scrub_entry_q;
+  logic [SA_ENTRY_W-1:0] scrub_issued_entry_q;
+  logic scrub_issue;
+  logic scrub_ports_free;
+  logic scrub_double_q;
+  logic state_scrub_ready;
+  logic params_scrub_ready;
+  logic [NUM_LANES-1:0] keys_scrub_ready;
+  logic state_scrub_valid;
+  logic state_scrub_single;
+  logic state_scrub_double;
+  logic params_scrub_single;
+  logic params_scrub_double;
+  logic [NUM_LANES-1:0] keys_scrub_single;
+  logic [NUM_LANES-1:0] keys_scrub_double;
+  // Every RAM is issued with the state RAM, so its valid stands for all of them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic params_scrub_valid;
+  logic [NUM_LANES-1:0] keys_scrub_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic state_inject_applied;
+  logic params_inject_applied;
+  logic [NUM_LANES-1:0] keys_inject_applied;
 
   assign state_read_ready = !rd_valid_s1;
   assign install_ready = !wr_valid_s1;
@@ -149,19 +186,29 @@ module arr_sa_store
     end
   end
 
-  arr_sa_ecc_ram #(
+  arr_ecc_ram_1r1w #(
       .DATA_W(WORD_W),
       .DEPTH (SA_ENTRIES)
   ) state_ram (
-      .clk         (clk),
-      .write_enable(state_write_enable),
-      .write_addr  (state_write_addr),
-      .write_data  (state_write_data),
-      .read_enable (state_read_enable),
-      .read_addr   (state_read_addr),
-      .read_data   (state_read_word),
-      .single_error(state_single),
-      .double_error(state_double)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (state_write_enable),
+      .write_addr         (state_write_addr),
+      .write_data         (state_write_data),
+      .read_enable        (state_read_enable),
+      .read_addr          (state_read_addr),
+      .read_data          (state_read_word),
+      .single_error       (state_single),
+      .double_error       (state_double),
+      .scrub_ready        (state_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (scrub_entry_q),
+      .scrub_result_valid (state_scrub_valid),
+      .scrub_result_single(state_scrub_single),
+      .scrub_result_double(state_scrub_double),
+      .inject_valid       (inject_valid && inject_memory == MEM_SA_STATE),
+      .inject             (inject),
+      .inject_applied     (state_inject_applied)
   );
 
   // The SA index copy is read as the ESP write arrives, so the write can keep it
@@ -180,36 +227,57 @@ module arr_sa_store
       .double_error(index_double)
   );
 
-  arr_sa_ecc_ram #(
+  arr_ecc_ram_1r1w #(
       .DATA_W(PARAMS_W),
       .DEPTH (SA_ENTRIES)
   ) params_ram (
-      .clk         (clk),
-      .write_enable(install_valid && install_ready),
-      .write_addr  (install_entry),
-      .write_data  (install_params),
-      .read_enable (rd_valid_s1),
-      .read_addr   (rd_entry_s1),
-      .read_data   (params_read),
-      .single_error(params_single),
-      .double_error(params_double)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (install_valid && install_ready),
+      .write_addr         (install_entry),
+      .write_data         (install_params),
+      .read_enable        (rd_valid_s1),
+      .read_addr          (rd_entry_s1),
+      .read_data          (params_read),
+      .single_error       (params_single),
+      .double_error       (params_double),
+      .scrub_ready        (params_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (scrub_entry_q),
+      .scrub_result_valid (params_scrub_valid),
+      .scrub_result_single(params_scrub_single),
+      .scrub_result_double(params_scrub_double),
+      .inject_valid       (inject_valid && inject_memory == MEM_SA_PARAMS),
+      .inject             (inject),
+      .inject_applied     (params_inject_applied)
   );
 
   // One key copy per lane, so both lanes read in the same cycle
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_keys
-    arr_sa_ecc_ram #(
+    // Injection goes to the lane 0 copy
+    arr_ecc_ram_1r1w #(
         .DATA_W(KEYS_W),
         .DEPTH (SA_ENTRIES)
     ) keys_ram (
-        .clk         (clk),
-        .write_enable(install_valid && install_ready),
-        .write_addr  (install_entry),
-        .write_data  (install_keys),
-        .read_enable (key_valid_s1[lane]),
-        .read_addr   (key_entry_s1[lane]),
-        .read_data   (keys_read[lane]),
-        .single_error(keys_single[lane]),
-        .double_error(keys_double[lane])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .write_enable       (install_valid && install_ready),
+        .write_addr         (install_entry),
+        .write_data         (install_keys),
+        .read_enable        (key_valid_s1[lane]),
+        .read_addr          (key_entry_s1[lane]),
+        .read_data          (keys_read[lane]),
+        .single_error       (keys_single[lane]),
+        .double_error       (keys_double[lane]),
+        .scrub_ready        (keys_scrub_ready[lane]),
+        .scrub_valid        (scrub_issue),
+        .scrub_addr         (scrub_entry_q),
+        .scrub_result_valid (keys_scrub_valid[lane]),
+        .scrub_result_single(keys_scrub_single[lane]),
+        .scrub_result_double(keys_scrub_double[lane]),
+        .inject_valid       (inject_valid && inject_memory == MEM_SA_KEYS && lane == 0),
+        .inject             (inject),
+        .inject_applied     (keys_inject_applied[lane])
     );
   end
 
@@ -244,7 +312,8 @@ module arr_sa_store
       store_error_valid <= (rd_valid_s2 && (state_double || params_double)) ||
                            (key_valid_s2[0] && keys_double[0]) ||
                            (key_valid_s2[1] && keys_double[1]) ||
-                           (wr_valid_s1 && index_double);
+                           (wr_valid_s1 && index_double) ||
+                           scrub_double_q;
     end
   end
 
@@ -252,6 +321,7 @@ module arr_sa_store
     if (rd_valid_s2) begin
       sa_esp_params <= params_read;
       sa_esp_state  <= state_read_word.state;
+      sa_esp_state_error <= state_double || params_double;
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (key_valid_s2[lane]) begin
@@ -272,8 +342,50 @@ module arr_sa_store
       store_error_entry <= key_entry_s2[0];
     end else if (key_valid_s2[1] && keys_double[1]) begin
       store_error_entry <= key_entry_s2[1];
+    end else if (scrub_double_q) begin
+      store_error_entry <= scrub_result.addr[SA_ENTRY_W-1:0];
     end else begin
       store_error_entry <= wr_entry_s1;
+    end
+  end
+
+  // Scrub requests wait for a cycle in which no ESP, engine or key read uses the RAMs.
+  // A scrubbed uncorrectable entry goes to the engine's repair like one found by a read.
+  assign scrub_ready = !scrub_held_q;
+  assign scrub_ports_free = !rd_valid_s1 && !state_read_valid && (key_valid_s1 == '0);
+  assign scrub_issue = scrub_held_q && scrub_enable && scrub_ports_free && state_scrub_ready &&
+                       params_scrub_ready && (&keys_scrub_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_held_q <= 1'b0;
+      scrub_result_valid <= 1'b0;
+      scrub_double_q <= 1'b0;
+      inject_applied <= 1'b0;
+    end else begin
+      if (scrub_valid && scrub_ready) begin
+        scrub_held_q <= 1'b1;
+      end else if (scrub_issue) begin
+        scrub_held_q <= 1'b0;
+      end
+      scrub_result_valid <= state_scrub_valid;
+      scrub_double_q <= state_scrub_valid &&
+                        (state_scrub_double || params_scrub_double || (|keys_scrub_double));
+      inject_applied <= state_inject_applied || params_inject_applied || (|keys_inject_applied);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_valid && scrub_ready) begin
+      scrub_entry_q <= scrub_entry;
+    end
+    if (scrub_issue) begin
+      scrub_issued_entry_q <= scrub_entry_q;
+    end
+    if (state_scrub_valid) begin
+      scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_entry_q);
+      scrub_result.corrected <= state_scrub_single || params_scrub_single || (|keys_scrub_single);
+      scrub_result.uncorrectable <= state_scrub_double || params_scrub_double || (|keys_scrub_double);
     end
   end
 

@@ -42,7 +42,18 @@ module arr_sched
     output logic                            sched_dma_wr_resp_ready,
     input  dma_wr_resp_t                    dma_sched_wr_resp,
     output logic                            sched_host_err_valid,
-    output err_event_t                      sched_host_err
+    output err_event_t                      sched_host_err,
+    output logic                            sched_err_done_valid,
+    output status_e                         sched_err_done_status,
+    output logic                            sched_err_scrub_ready,
+    input  logic                            err_sched_scrub_valid,
+    input  logic         [SCRUB_ADDR_W-1:0] err_sched_scrub_addr,
+    output logic                            sched_err_scrub_result_valid,
+    output scrub_result_t                   sched_err_scrub_result,
+    input  logic                            err_sched_inject_info_valid,
+    input  logic                            err_sched_inject_result_valid,
+    input  ecc_inject_t                     err_sched_inject,
+    output logic                            sched_err_inject_applied
 );
 
   localparam int unsigned NUM_DONE_INPUTS = NUM_DONE_SRC + 1;
@@ -271,7 +282,8 @@ module arr_sched
   arr_sched_job_table #(
       .NUM_JOBS(NUM_JOBS)
   ) job_table (
-      .clk              (clk),
+      .clk                (clk),
+      .rst_n              (rst_n),
       .alloc_valid      (alloc_valid),
       .alloc_job        (alloc.job),
       .alloc_info       (alloc.info),
@@ -283,8 +295,21 @@ module arr_sched
       .read_info        (table_info),
       .read_info_error  (table_info_error),
       .read_result      (table_result),
-      .read_result_error(table_result_error)
+      .read_result_error(table_result_error),
+      .scrub_ready        (sched_err_scrub_ready),
+      .scrub_valid        (err_sched_scrub_valid),
+      .scrub_addr         (err_sched_scrub_addr),
+      .scrub_result_valid (sched_err_scrub_result_valid),
+      .scrub_result       (sched_err_scrub_result),
+      .inject_info_valid  (err_sched_inject_info_valid),
+      .inject_result_valid(err_sched_inject_result_valid),
+      .inject             (err_sched_inject),
+      .inject_applied     (sched_err_inject_applied)
   );
+
+  // Every job passes the result write exactly once, so the error manager counts it here
+  assign sched_err_done_valid  = done_valid_d1;
+  assign sched_err_done_status = done_result_d1.status;
 
   // Per-ring order
   arr_sched_reorder #(

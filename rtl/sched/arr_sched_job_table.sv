@@ -1,6 +1,7 @@
 // Job table: the descriptor word written at allocation and the result word written at
 // done, each in its own RAM with SECDED so that neither write has to merge into the
-// other. Reads return both words, corrected, one cycle after the request.
+// other. Reads return both words, corrected, one cycle after the request. After reset
+// both RAMs are filled with zero words, so the scrubber never reads an unwritten word.
 module arr_sched_job_table
   import arr_pkg::*;
   import arr_sched_pkg::*;
@@ -8,6 +9,7 @@ module arr_sched_job_table
     parameter int unsigned NUM_JOBS = 256
 ) (
     input  logic                    clk,
+    input  logic                    rst_n,
     // Slot numbers keep the package width, and a reduced build uses only their low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    alloc_valid,
@@ -22,87 +24,185 @@ module arr_sched_job_table
     output job_info_t               read_info,
     output logic                    read_info_error,
     output job_result_t             read_result,
-    output logic                    read_result_error
+    output logic                    read_result_error,
+
+    output logic                          scrub_ready,
+    input  logic                          scrub_valid,
+    // Addresses past the table wrap
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [SCRUB_ADDR_W-1:0] scrub_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          scrub_result_valid,
+    output scrub_result_t                 scrub_result,
+
+    input  logic        inject_info_valid,
+    input  logic        inject_result_valid,
+    input  ecc_inject_t inject,
+    output logic        inject_applied
 );
 
   localparam int unsigned JOB_INDEX_W = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
-  localparam int unsigned INFO_CODE_W = arr_secded_pkg::code_bits(JOB_INFO_W);
-  localparam int unsigned RESULT_CODE_W = arr_secded_pkg::code_bits(JOB_RESULT_W);
 
-  logic [INFO_CODE_W-1:0] info_code_in;
-  logic [INFO_CODE_W-1:0] info_code_out;
-  logic [RESULT_CODE_W-1:0] result_code_in;
-  logic [RESULT_CODE_W-1:0] result_code_out;
+  // Reset fill
+  logic init_done_q;
+  logic [JOB_INDEX_W-1:0] init_index_q;
+  logic init_info_write;
+  logic init_result_write;
+
+  // Scrub request
+  logic scrub_held_q;
+  logic [JOB_INDEX_W-1:0] scrub_job_q;
+  logic scrub_issue;
+  logic [JOB_INDEX_W-1:0] scrub_issued_job_q;
+  logic info_scrub_ready;
+  logic result_scrub_ready;
+  logic info_scrub_valid;
+  logic info_scrub_single;
+  logic info_scrub_double;
+  // Both RAMs are issued together, so the descriptor word's valid stands for both
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic result_scrub_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic result_scrub_single;
+  logic result_scrub_double;
+  logic info_inject_applied;
+  logic result_inject_applied;
+
+  // RAM ports
+  logic info_write_enable;
+  logic [JOB_INDEX_W-1:0] info_write_addr;
+  job_info_t info_write_data;
+  logic result_write_enable;
+  logic [JOB_INDEX_W-1:0] result_write_addr;
+  job_result_t result_write_data;
   logic [JOB_INFO_W-1:0] info_data;
   logic [JOB_RESULT_W-1:0] result_data;
-  // A corrected word needs no action, because the slot rewrites it on its next use
+  // Reads correct single-bit errors on the way out, and the scrubber counts them
   /* verilator lint_off UNUSEDSIGNAL */
   logic info_single;
   logic result_single;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Reset fill, one slot per cycle, in cycles the owners leave free
+  assign init_info_write = !init_done_q && !alloc_valid;
+  assign init_result_write = !init_done_q && !done_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q  <= 1'b0;
+      init_index_q <= '0;
+    end else if (!init_done_q && !alloc_valid && !done_valid) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == JOB_INDEX_W'(NUM_JOBS - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign info_write_enable = alloc_valid || init_info_write;
+  assign info_write_addr = alloc_valid ? alloc_job[JOB_INDEX_W-1:0] : init_index_q;
+  assign info_write_data = alloc_valid ? alloc_info : '0;
+  assign result_write_enable = done_valid || init_result_write;
+  assign result_write_addr = done_valid ? done_job[JOB_INDEX_W-1:0] : init_index_q;
+  assign result_write_data = done_valid ? done_result : '0;
+
+  // Scrub requests wait for a cycle without a retirement read
+  assign scrub_ready = !scrub_held_q;
+  assign scrub_issue = scrub_held_q && init_done_q && !read_valid && info_scrub_ready &&
+                       result_scrub_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_held_q <= 1'b0;
+      scrub_result_valid <= 1'b0;
+    end else begin
+      if (scrub_valid && scrub_ready) begin
+        scrub_held_q <= 1'b1;
+      end else if (scrub_issue) begin
+        scrub_held_q <= 1'b0;
+      end
+      scrub_result_valid <= info_scrub_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_valid && scrub_ready) begin
+      scrub_job_q <= scrub_addr[JOB_INDEX_W-1:0];
+    end
+    if (scrub_issue) begin
+      scrub_issued_job_q <= scrub_job_q;
+    end
+    if (info_scrub_valid) begin
+      scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_job_q);
+      scrub_result.corrected <= info_scrub_single || result_scrub_single;
+      scrub_result.uncorrectable <= info_scrub_double || result_scrub_double;
+    end
+  end
+
   // Descriptor word
-  arr_secded_enc #(
-      .DATA_W(JOB_INFO_W)
-  ) info_enc (
-      .data(alloc_info),
-      .code(info_code_in)
-  );
-
-  arr_ram_1r1w #(
-      .WIDTH(INFO_CODE_W),
-      .DEPTH(NUM_JOBS)
+  arr_ecc_ram_1r1w #(
+      .DATA_W (JOB_INFO_W),
+      .DEPTH  (NUM_JOBS),
+      .CHUNK_W(JOB_INFO_W)
   ) info_ram (
-      .clk         (clk),
-      .write_enable(alloc_valid),
-      .write_addr  (alloc_job[JOB_INDEX_W-1:0]),
-      .write_data  (info_code_in),
-      .read_enable (read_valid),
-      .read_addr   (read_job[JOB_INDEX_W-1:0]),
-      .read_data   (info_code_out)
-  );
-
-  arr_secded_dec #(
-      .DATA_W(JOB_INFO_W)
-  ) info_dec (
-      .code        (info_code_out),
-      .data        (info_data),
-      .single_error(info_single),
-      .double_error(read_info_error)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (info_write_enable),
+      .write_addr         (info_write_addr),
+      .write_data         (info_write_data),
+      .read_enable        (read_valid),
+      .read_addr          (read_job[JOB_INDEX_W-1:0]),
+      .read_data          (info_data),
+      .single_error       (info_single),
+      .double_error       (read_info_error),
+      .scrub_ready        (info_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (scrub_job_q),
+      .scrub_result_valid (info_scrub_valid),
+      .scrub_result_single(info_scrub_single),
+      .scrub_result_double(info_scrub_double),
+      .inject_valid       (inject_info_valid),
+      .inject             (inject),
+      .inject_applied     (info_inject_applied)
   );
 
   assign read_info = job_info_t'(info_data);
 
   // Result word
-  arr_secded_enc #(
-      .DATA_W(JOB_RESULT_W)
-  ) result_enc (
-      .data(done_result),
-      .code(result_code_in)
-  );
-
-  arr_ram_1r1w #(
-      .WIDTH(RESULT_CODE_W),
-      .DEPTH(NUM_JOBS)
+  arr_ecc_ram_1r1w #(
+      .DATA_W (JOB_RESULT_W),
+      .DEPTH  (NUM_JOBS),
+      .CHUNK_W(JOB_RESULT_W)
   ) result_ram (
-      .clk         (clk),
-      .write_enable(done_valid),
-      .write_addr  (done_job[JOB_INDEX_W-1:0]),
-      .write_data  (result_code_in),
-      .read_enable (read_valid),
-      .read_addr   (read_job[JOB_INDEX_W-1:0]),
-      .read_data   (result_code_out)
-  );
-
-  arr_secded_dec #(
-      .DATA_W(JOB_RESULT_W)
-  ) result_dec (
-      .code        (result_code_out),
-      .data        (result_data),
-      .single_error(result_single),
-      .double_error(read_result_error)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (result_write_enable),
+      .write_addr         (result_write_addr),
+      .write_data         (result_write_data),
+      .read_enable        (read_valid),
+      .read_addr          (read_job[JOB_INDEX_W-1:0]),
+      .read_data          (result_data),
+      .single_error       (result_single),
+      .double_error       (read_result_error),
+      .scrub_ready        (result_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (scrub_job_q),
+      .scrub_result_valid (result_scrub_valid),
+      .scrub_result_single(result_scrub_single),
+      .scrub_result_double(result_scrub_double),
+      .inject_valid       (inject_result_valid),
+      .inject             (inject),
+      .inject_applied     (result_inject_applied)
   );
 
   assign read_result = job_result_t'(result_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_applied <= 1'b0;
+    end else begin
+      inject_applied <= info_inject_applied || result_inject_applied;
+    end
+  end
 
 endmodule

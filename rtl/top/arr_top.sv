@@ -191,6 +191,35 @@ module arr_top
   logic [NUM_ERR_SRC-1:0] unit_host_err_valid;
   err_event_t [NUM_ERR_SRC-1:0] unit_host_err;
 
+  // Error manager
+  logic host_err_reg_req_valid;
+  logic [AXIL_ADDR_W-1:0] host_err_reg_req_addr;
+  logic [AXIL_DATA_W-1:0] err_host_reg_read_data;
+  logic host_err_reg_write_valid;
+  logic [AXIL_ADDR_W-1:0] host_err_reg_write_addr;
+  logic [AXIL_DATA_W-1:0] host_err_reg_write_data;
+  logic sched_err_done_valid;
+  status_e sched_err_done_status;
+  logic sched_err_scrub_ready;
+  logic err_sched_scrub_valid;
+  logic [SCRUB_ADDR_W-1:0] err_sched_scrub_addr;
+  logic sched_err_scrub_result_valid;
+  scrub_result_t sched_err_scrub_result;
+  logic err_sched_inject_info_valid;
+  logic err_sched_inject_result_valid;
+  ecc_inject_t err_sched_inject;
+  logic sched_err_inject_applied;
+  logic sa_err_scrub_ready;
+  logic err_sa_scrub_valid;
+  logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr;
+  logic sa_err_scrub_result_valid;
+  scrub_result_t sa_err_scrub_result;
+  logic err_sa_inject_valid;
+  ecc_memory_e err_sa_inject_memory;
+  ecc_inject_t err_sa_inject;
+  logic sa_err_inject_applied;
+  logic sa_esp_state_error;
+
   // DMA-side AXI channels, before the port slices
   logic dma_aw_valid;
   logic dma_aw_ready;
@@ -269,7 +298,13 @@ module arr_top
       .host_esp_sa_irq_ready      (host_esp_sa_irq_ready),
       .esp_host_sa_irq_sa         (esp_host_sa_irq_sa),
       .unit_host_err_valid        (unit_host_err_valid),
-      .unit_host_err              (unit_host_err)
+      .unit_host_err              (unit_host_err),
+      .host_err_reg_req_valid     (host_err_reg_req_valid),
+      .host_err_reg_req_addr      (host_err_reg_req_addr),
+      .err_host_reg_read_data     (err_host_reg_read_data),
+      .host_err_reg_write_valid   (host_err_reg_write_valid),
+      .host_err_reg_write_addr    (host_err_reg_write_addr),
+      .host_err_reg_write_data    (host_err_reg_write_data)
   );
 
   // Job scheduler
@@ -305,7 +340,54 @@ module arr_top
       .sched_dma_wr_resp_ready    (wr_resp_ready[STREAM_CQ]),
       .dma_sched_wr_resp          (wr_resp[STREAM_CQ]),
       .sched_host_err_valid       (unit_host_err_valid[ERR_SRC_SCHED]),
-      .sched_host_err             (unit_host_err[ERR_SRC_SCHED])
+      .sched_host_err             (unit_host_err[ERR_SRC_SCHED]),
+      .sched_err_done_valid       (sched_err_done_valid),
+      .sched_err_done_status      (sched_err_done_status),
+      .sched_err_scrub_ready      (sched_err_scrub_ready),
+      .err_sched_scrub_valid      (err_sched_scrub_valid),
+      .err_sched_scrub_addr       (err_sched_scrub_addr),
+      .sched_err_scrub_result_valid(sched_err_scrub_result_valid),
+      .sched_err_scrub_result     (sched_err_scrub_result),
+      .err_sched_inject_info_valid(err_sched_inject_info_valid),
+      .err_sched_inject_result_valid(err_sched_inject_result_valid),
+      .err_sched_inject           (err_sched_inject),
+      .sched_err_inject_applied   (sched_err_inject_applied)
+  );
+
+  // Error manager
+  arr_err #(
+      .NUM_JOBS(NUM_JOBS)
+  ) err (
+      .clk                          (clk),
+      .rst_n                        (core_rst_n),
+      .host_err_reg_req_valid       (host_err_reg_req_valid),
+      .host_err_reg_req_addr        (host_err_reg_req_addr),
+      .err_host_reg_read_data       (err_host_reg_read_data),
+      .host_err_reg_write_valid     (host_err_reg_write_valid),
+      .host_err_reg_write_addr      (host_err_reg_write_addr),
+      .host_err_reg_write_data      (host_err_reg_write_data),
+      .sched_err_done_valid         (sched_err_done_valid),
+      .sched_err_done_status        (sched_err_done_status),
+      .sched_err_scrub_ready        (sched_err_scrub_ready),
+      .err_sched_scrub_valid        (err_sched_scrub_valid),
+      .err_sched_scrub_addr         (err_sched_scrub_addr),
+      .sched_err_scrub_result_valid (sched_err_scrub_result_valid),
+      .sched_err_scrub_result       (sched_err_scrub_result),
+      .err_sched_inject_info_valid  (err_sched_inject_info_valid),
+      .err_sched_inject_result_valid(err_sched_inject_result_valid),
+      .err_sched_inject             (err_sched_inject),
+      .sched_err_inject_applied     (sched_err_inject_applied),
+      .sa_err_scrub_ready           (sa_err_scrub_ready),
+      .err_sa_scrub_valid           (err_sa_scrub_valid),
+      .err_sa_scrub_addr            (err_sa_scrub_addr),
+      .sa_err_scrub_result_valid    (sa_err_scrub_result_valid),
+      .sa_err_scrub_result          (sa_err_scrub_result),
+      .err_sa_inject_valid          (err_sa_inject_valid),
+      .err_sa_inject_memory         (err_sa_inject_memory),
+      .err_sa_inject                (err_sa_inject),
+      .sa_err_inject_applied        (sa_err_inject_applied),
+      .err_host_err_valid           (unit_host_err_valid[ERR_SRC_ERR]),
+      .err_host_err                 (unit_host_err[ERR_SRC_ERR])
   );
 
   // SA cache and key store
@@ -358,7 +440,17 @@ module arr_top
       .sa_dma_wr_resp_ready   (wr_resp_ready[STREAM_SA]),
       .dma_sa_wr_resp         (wr_resp[STREAM_SA]),
       .sa_host_err_valid      (unit_host_err_valid[ERR_SRC_SA]),
-      .sa_host_err            (unit_host_err[ERR_SRC_SA])
+      .sa_host_err            (unit_host_err[ERR_SRC_SA]),
+      .sa_esp_state_error     (sa_esp_state_error),
+      .sa_err_scrub_ready     (sa_err_scrub_ready),
+      .err_sa_scrub_valid     (err_sa_scrub_valid),
+      .err_sa_scrub_addr      (err_sa_scrub_addr),
+      .sa_err_scrub_result_valid(sa_err_scrub_result_valid),
+      .sa_err_scrub_result    (sa_err_scrub_result),
+      .err_sa_inject_valid    (err_sa_inject_valid),
+      .err_sa_inject_memory   (err_sa_inject_memory),
+      .err_sa_inject          (err_sa_inject),
+      .sa_err_inject_applied  (sa_err_inject_applied)
   );
 
   // ESP engine
@@ -376,6 +468,7 @@ module arr_top
       .sa_esp_state_rd_valid (sa_esp_state_rd_valid),
       .sa_esp_params         (sa_esp_params),
       .sa_esp_state          (sa_esp_state),
+      .sa_esp_state_error    (sa_esp_state_error),
       .esp_sa_state_wr_valid (esp_sa_state_wr_valid),
       .esp_sa_state_wr_entry (esp_sa_state_wr_entry),
       .esp_sa_state_wr       (esp_sa_state_wr),

@@ -5,4 +5,5 @@
 -f rtl/sa/sa.f
 -f rtl/esp/esp.f
 -f rtl/aes/aes.f
+-f rtl/err/err.f
 rtl/top/arr_top.sv

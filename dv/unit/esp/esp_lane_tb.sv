@@ -76,6 +76,7 @@ module esp_lane_tb
       .sa_esp_state_rd_valid(sa_esp_state_rd_valid),
       .sa_esp_params(sa_esp_params),
       .sa_esp_state(sa_esp_state),
+      .sa_esp_state_error(1'b0),
       .esp_sa_state_wr_valid(esp_sa_state_wr_valid),
       .esp_sa_state_wr_entry(esp_sa_state_wr_entry),
       .esp_sa_state_wr(esp_sa_state_wr),

@@ -86,12 +86,12 @@ module host_tb
     output logic        sa_irq_ready,
     input  logic [15:0] sa_irq_sa,
 
-    input logic [  3:0] err_valid,
-    input logic [ 15:0] err_unit,
-    input logic [ 31:0] err_code,
-    input logic [ 23:0] err_ring,
-    input logic [ 31:0] err_job,
-    input logic [255:0] err_addr
+    input logic [  4:0] err_valid,
+    input logic [ 19:0] err_unit,
+    input logic [ 39:0] err_code,
+    input logic [ 29:0] err_ring,
+    input logic [ 39:0] err_job,
+    input logic [319:0] err_addr
 );
 
   logic rst_n_sync;
@@ -224,7 +224,13 @@ module host_tb
       .host_esp_sa_irq_ready      (sa_irq_ready),
       .esp_host_sa_irq_sa         (sa_irq_sa),
       .unit_host_err_valid        (err_valid),
-      .unit_host_err              (err)
+      .unit_host_err              (err),
+      .host_err_reg_req_valid     (),
+      .host_err_reg_req_addr      (),
+      .err_host_reg_read_data     ('0),
+      .host_err_reg_write_valid   (),
+      .host_err_reg_write_addr    (),
+      .host_err_reg_write_data    ()
   );
 
 endmodule

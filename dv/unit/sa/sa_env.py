@@ -578,6 +578,11 @@ class Bench:
         dut.device_key_valid.value = 0
         dut.sched_sa_req_valid.value = 0
         dut.esp_sa_hit_ready.value = 0
+        dut.err_sa_scrub_valid.value = 0
+        dut.err_sa_scrub_addr.value = 0
+        dut.err_sa_inject_valid.value = 0
+        dut.err_sa_inject_memory.value = 0
+        dut.err_sa_inject.value = 0
         await ClockCycles(dut.clk, 3)
         for name in ("sa_sched_req_ready", "sa_esp_hit_valid", "sa_sched_done_valid", "sa_dma_rd_cmd_valid",
                      "sa_dma_wr_cmd_valid", "sa_dma_wr_data_valid", "sa_host_err_valid"):

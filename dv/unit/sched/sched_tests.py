@@ -164,6 +164,11 @@ class Env:
         dut.host_sched_desc.value = 0
         dut.host_sched_ring_clear_valid.value = 0
         dut.host_sched_ring_clear_ring.value = 0
+        dut.err_sched_scrub_valid.value = 0
+        dut.err_sched_scrub_addr.value = 0
+        dut.err_sched_inject_info_valid.value = 0
+        dut.err_sched_inject_result_valid.value = 0
+        dut.err_sched_inject.value = 0
         dut.sa_sched_req_ready.value = 0
         dut.engine_sched_done_valid.value = 0
         dut.engine_sched_done.value = 0
@@ -709,8 +714,8 @@ async def job_table_errors(dut):
     env = Env(dut, seed=606, fault_rate=0.0, sa_ready=1.0, done_delay=(0, 0), rings=1)
     env.rings[0].cq_entries = 1024
     await env.start()
-    info_ram = dut.job_table.info_ram.memory
-    result_ram = dut.job_table.result_ram.memory
+    info_ram = dut.job_table.info_ram.ram.memory
+    result_ram = dut.job_table.result_ram.ram.memory
 
     async def one_case(corrupt, flips, seed):
         rng = random.Random(seed)

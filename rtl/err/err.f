@@ -1,0 +1,2 @@
+rtl/err/arr_err.sv
+rtl/err/arr_err_checker.sv
