@@ -509,8 +509,9 @@ Memories
 All RAMs go through ``arr_ram_1rw`` or ``arr_ram_1r1w``. In this build both wrappers
 hold a behavioural model with a one-cycle read, and a read of the address being written
 returns the old word. The wrappers are where the ASAP7 fakeram and fakeregfile macros
-will be mapped. ``arr_sa_ecc_ram`` and the scheduler's job table add SECDED around the
-1R1W wrapper.
+will be mapped. ``arr_sa_ecc_ram`` and ``arr_ecc_ram_1r1w`` add SECDED around the 1R1W
+wrapper. ``arr_ecc_ram_1r1w`` also has the scrub port and the error injection of the
+error manager, and holds the job table words and the SA state, parameters and keys.
 
 ================================  ================  ========================  ======
 Memory                            Owner             Entries                   SECDED
@@ -559,13 +560,69 @@ uncorrectable memory error  SECDED in the job table or the SA cache, poisoned SA
 ==========================  ===============================================================
 
 Replay reject, timeout and fault-check failure are not produced yet, because the
-engines and checks that raise them are not built.
+engines, watchdogs and checks that raise them are not built. A fault-check failure
+needs no path of its own: the PKA and the DRBG will report it on their done ports like
+any other status, and the error manager counts it there.
 
 Units also report errors as ``err_event_t`` to ``arr_host_global``, which keeps the first
 one in ``ERR_STATUS``, ``ERR_INFO`` and ``ERR_ADDR``. On a tie the lower source wins
-(scheduler, DMA, SA cache, ESP engine, then descriptor fetch, CQ write and message
-write), and any event that loses or finds the capture taken sets the overflow bit.
-``STATUS.FATAL`` follows a captured timeout or uncorrectable memory error.
+(scheduler, DMA, SA cache, ESP engine, error manager, then descriptor fetch, CQ write and
+message write), and any event that loses or finds the capture taken sets the overflow
+bit. ``STATUS.FATAL`` follows a captured timeout or uncorrectable memory error.
+
+An SA entry whose state or parameters fail their SECDED check when the ESP dispatch
+reads them raises ``sa_esp_state_error`` beside ``sa_esp_state_rd_valid``. Dispatch then
+completes the job with uncorrectable memory error ahead of every other check, writes no
+state and assigns no sequence number, and the SA cache repairs the entry as below.
+
+Error manager
+~~~~~~~~~~~~~
+
+``arr_err`` sits beside the host and runs on the core reset. It owns the registers at
+0x0100 to 0x01FF, which the host's register pipeline forwards to it: the host passes the
+request address as it enters the pipeline, and ``arr_err`` returns the read data from a
+flop one cycle later, in time for the read stage. Writes arrive with the merged data of
+the write-back stage.
+
+We kept first-error capture in ``arr_host_global``. The capture, ``STATUS.FATAL``, the
+error interrupt and its message write already sit there, next to the soft reset that must
+clear them, and moving them would only add a register hop between the capture and the
+message writer. ``arr_err`` is one more error source on the capture instead, and it
+reports what only it sees, uncorrectable job-table words found by the scrubber.
+
+The counters count ``sched_err_done_status`` whenever ``sched_err_done_valid`` is high.
+That is the scheduler's result write, which every job passes exactly once.
+
+The scrubber asks each protected memory for one word at a time over a valid and ready
+port (``err_sched_scrub_*``, ``err_sa_scrub_*``) and gets a ``scrub_result_t`` back. The
+owner holds the request in a flop and issues it to its ``arr_ecc_ram_1r1w`` instances in
+a cycle in which none of them has a read of its own, so the port never costs the owner a
+cycle. Each RAM decodes the word one cycle later and, for a single-bit error, keeps the
+corrected word in a one-entry write-back register. That word is written in the next
+cycle in which the owner does not write, and it is dropped if the owner writes the same
+address first, either in the read cycle, the decode cycle or while it waits. The RAM
+takes no new scrub while a write-back waits. The job table fills both RAMs with zero
+words after reset, and the SA store scrubs only once the SA engine has finished its
+initialization, so the scrubber never reads a word that was never written.
+
+In the SA store an uncorrectable scrub result joins ``store_error_valid``, so the SA
+engine's existing repair reads the state word, poisons the SA when that word is still
+valid and readable, and clears the tag. Injection requests (``err_sched_inject_*``,
+``err_sa_inject_*``) arm one RAM, which inverts the chosen code bits of the owner's next
+write and pulses ``inject_applied``.
+
+=========================  ===========  ==============================================
+Port                       Direction    Meaning
+=========================  ===========  ==============================================
+``host_err_reg_req_*``     host to err  register address entering the host pipeline
+``err_host_reg_read_data`` err to host  read data, one cycle later
+``host_err_reg_write_*``   host to err  register write with merged data
+``sched_err_done_*``       sched to err every job's status, once
+``*_scrub_valid/ready``    err to unit  scrub request and index
+``*_scrub_result*``        unit to err  corrected or uncorrectable, with the index
+``*_inject*``              err to unit  arm an injection, and its ``inject_applied``
+``err_host_err*``          err to host  uncorrectable job-table word, for the capture
+=========================  ===========  ==============================================
 
 A bus error is contained in its job. The DMA keeps the stream in step with poisoned
 beats, the ESP engine marks the job when a poisoned beat reaches its ingress and completes
@@ -586,5 +643,11 @@ These parts of the architecture are not in this build:
   SA records with a cipher other than AES-GCM are rejected as malformed),
 * the per-SA inbound commit with the 1,024-packet replay window and ESN high-word
   inference (inbound ``ESN`` and anti-replay flags are ignored),
-* the error manager with unit watchdogs and SECDED scrubbing,
+* the unit watchdogs of the error manager, with the timeout status and ring quiesce
+  under its control. The plan is a start and an end event per engine class and job into
+  ``arr_err``, a programmable limit per class, and a timeout back to the unit, which
+  drops the job, completes it once with timeout and only then frees its slot, and
+  discards any response that arrives for it later,
+* scrubbing of the SA tags, the poison bitmap, the replay windows, the victim buffer and
+  the reorder memories,
 * the third lane stream (LANE2), which is tied off.

@@ -104,13 +104,106 @@ Reads of unmapped offsets return 0 with OKAY. Writes to read-only registers are 
 
 The first error reported by any unit is captured in ``ERR_STATUS``, ``ERR_INFO`` and
 ``ERR_ADDR``. When two arrive in one cycle the lower source wins: scheduler, DMA, SA
-cache, ESP engine, then the descriptor fetch (unit DMA, address of the descriptor), a
-completion-record write (unit scheduler) and an interrupt message write (unit host).
+cache, ESP engine, error manager, then the descriptor fetch (unit DMA, address of the
+descriptor), a completion-record write (unit scheduler) and an interrupt message write
+(unit host). The unit field uses these numbers: 0 host, 1 scheduler, 2 DMA, 3 SA cache,
+4 ESP engine, 10 error manager.
 For a completion-record write ``ERR_ADDR`` is the queue entry of the first record that
 was not delivered. ``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
 error, and clears with the capture or a soft reset. The error interrupt is sent on each
 capture when ``ERR_IRQ_ADDR`` is not 0. An SA interrupt is dropped while
 ``SA_IRQ_ADDR`` is 0.
+
+Error manager registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The error manager counts the jobs of each status, scrubs the SECDED-protected memories
+and lets software inject bit errors into them, so that a driver can test its error
+paths. Its registers sit at 0x0100 to 0x01FF. Offsets in that window that are not
+listed read 0.
+
+=============  =========================  ======  =================================================
+Offset         Name                       Access  Contents
+=============  =========================  ======  =================================================
+0x0100 + 4c    ``STATUS_COUNT[c]``        RW      jobs completed with status code ``c`` (0 to 11),
+                                                  saturating at 2^32 − 1; any write clears it
+0x0140         ``ECC_INJECT``             RW      bits 10:0 first code bit, bits 22:12 second code
+                                                  bit, bit 24 second bit enable, bits 30:28
+                                                  memory, bit 31 ``ARM``
+0x0144         ``SCRUB_CFG``              RW      bit 0 enable (reset 1), bits 31:16 interval in
+                                                  cycles (reset 256)
+0x0148         ``ECC_CORRECTED``          RW      single-bit errors the scrubber corrected,
+                                                  saturating; any write clears it
+0x014C         ``ECC_UNCORRECTABLE``      RW      uncorrectable words the scrubber found,
+                                                  saturating; any write clears it
+0x0150         ``ECC_LAST``               RW      last uncorrectable word the scrubber found:
+                                                  bits 15:0 index, bit 16 set for the SA cache and
+                                                  clear for the job table, bit 31 valid; any write
+                                                  clears valid
+0x0154         ``SCRUB_PASSES``           RO      bits 15:0 completed passes over the job table,
+                                                  bits 31:16 over the SA cache, both wrapping
+=============  =========================  ======  =================================================
+
+A job is counted when its engine reports its status to the scheduler, which happens
+exactly once per job. A job whose job-table result word then fails its SECDED check is
+recorded as uncorrectable memory error but stays counted under its engine's status.
+
+Error injection
+^^^^^^^^^^^^^^^
+
+Writing ``ECC_INJECT`` with ``ARM`` set arms one injection: the next write to the chosen
+memory stores its word with the chosen code bit (and the second one, if enabled)
+inverted. ``ARM`` reads 1 until that write happens. Writes to ``ECC_INJECT`` while it is
+armed are ignored, and an armed injection stays armed until the write or a reset.
+Writes of the scrubber's own corrections are not injected.
+
+======  ===================  =================================================================
+Memory  Name                 Next write
+======  ===================  =================================================================
+0       job descriptor word  the next descriptor taking a job slot
+1       job result word      the next job whose engine reports its status
+2       SA state word        the next ESP state update, cache fill or ``sa_add``
+3       SA parameters        the next cache fill or ``sa_add``
+4       SA keys (lane 0)     the next cache fill or ``sa_add``
+======  ===================  =================================================================
+
+Code bits count from bit 0 of the stored word. The job words are one SECDED code each
+(121 bits for the descriptor word, 81 for the result word). The SA words are coded in
+64-bit chunks of 72 code bits, so bit ``72k + j`` is bit ``j`` of chunk ``k``, and bits
+0 to 63 of a chunk are data. Two bits in one chunk make an uncorrectable word, while
+two bits in different chunks make two corrected ones. A bit number past the end of the
+word flips nothing.
+
+Scrubbing
+^^^^^^^^^
+
+With ``SCRUB_CFG.ENABLE`` set the scrubber reads one word every ``INTERVAL`` + 1 cycles
+or more, taking the job table and the SA cache in turn and each in index order from 0.
+A read waits for a cycle in which the memory has no other read. For the job table one
+scrub reads the slot's descriptor and result words, and for the SA cache one entry's
+state, parameters and both key copies.
+
+A single-bit error is corrected in place and counted in ``ECC_CORRECTED``. The
+corrected word is written in the next cycle without another write, and it is dropped
+if the block writes the same word first, because that word is newer. An error in a
+word the block rewrites between the scrub read and the check is not reported.
+
+An uncorrectable word is counted in ``ECC_UNCORRECTABLE`` and located in ``ECC_LAST``.
+One in the job table is also reported to the first-error capture (unit error manager,
+``ERR_INFO`` job and ``ERR_ADDR`` the slot). The word is left as it is, and each later
+pass reports it again until the slot is next written. A job whose result word is
+uncorrectable completes with uncorrectable memory error. A job whose descriptor word is
+uncorrectable has no trustworthy completion-queue address, so its record is not written
+and its ring halts as for a failed completion-record write. One in the SA cache is handed
+to the SA cache, which reports it (unit SA cache, ``ERR_ADDR`` the entry), invalidates
+the entry, and poisons its SA when the entry's state word is still readable and valid.
+Because every SA whose state has changed since its fill has ``open`` set in its host
+record, an entry lost with an unreadable state word is poisoned at its next fill (see
+SA records), so no outbound sequence number is reused.
+
+After a reset the job table is filled with valid zero words in the first 256 cycles
+and the SA cache in its own initialization, and scrubbing of each memory starts after
+that.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -310,13 +403,17 @@ Code  Status                      Raised by
                                   parsed, an output larger than ``dst_len``, a staged
                                   SA record with an unsupported or invalid field
 9     timeout                     a unit watchdog
-10    uncorrectable memory error  double-bit error in the SA entry or job slot, or a
+10    uncorrectable memory error  double-bit error in the SA entry (state or
+                                  parameters, read at dispatch) or in the job slot, or a
                                   poisoned SA
 11    fault-check failure         PKA result check, DRBG health test
 ====  ==========================  =====================================================
 
 A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
-would not fit) writes nothing and has ``info`` 0. Inbound jobs write their output while
+would not fit, an SA entry whose state or parameters fail their SECDED check) writes
+nothing and has ``info`` 0. Such an SA entry is neither used nor updated, the job counts
+nothing against the SA, and the entry is invalidated as for a scrubbed uncorrectable
+entry. Inbound jobs write their output while
 the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave
 undefined bytes in its output buffer, and its ``out_len`` is 0. An inbound job may also
 write the bytes past ``out_len`` up to the ciphertext length (the decrypted trailer).

@@ -37,6 +37,13 @@ Testbench                   What it covers
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
                             zeroize with pins, SECDED in tags and keys
+``dv/unit/err``             status counts against random done events, saturation and clear,
+                            injection arming for each memory, scrub pacing, order and hold under
+                            back-pressure, scrub result counts and location, reset in traffic
+                            with an access in the first cycle after it, and ``arr_ecc_ram_1r1w``
+                            against a flip-count model under random owner reads and writes,
+                            scrubs and injections (repair, dropped repair on a rewrite, stale
+                            results)
 ==========================  ======================================================================
 
 Top-level tests
@@ -63,7 +70,14 @@ Module                             Tests
                                    of a job behind an earlier job, DECERR on a completion write
                                    followed by ``ring_reset``
 ``top_resets``                     ``rst_n`` and soft reset in mid-traffic, with the used SAs refused
-                                   afterwards
+                                   afterwards, and the error manager's registers at their reset
+                                   values after each
+``top_ecc``                        single- and double-bit errors injected into the job table's
+                                   descriptor and result words and into the SA state word under
+                                   traffic, found by the scrubber and by the retirement read or
+                                   the dispatch lookup; status counts against the records; an
+                                   uncorrectable dirty outbound SA refused until ``sa_add`` with
+                                   no sequence number reused
 ``top_perf`` (``make perf``)       target 1 with IPv4 and IPv6 outer headers
 =================================  ================================================================
 
@@ -87,5 +101,9 @@ by reading the plan, and are kept here until their test exists.
   1% of packets.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
-* An uncorrectable error in an SA entry during lookup, seen at the top level.
+* Unit watchdogs: a B response held past the ESP watchdog and a read that never
+  returns, with other rings completing and the late response discarded (timeout status).
+* Fault-check failure, waiting for the PKA and the DRBG.
+* Single- and double-bit errors in the SA parameters and keys at the top level, and in
+  the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.

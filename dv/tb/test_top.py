@@ -45,6 +45,7 @@ TOP_TESTS = {
     ],
     "top_errors": ["job_bus_errors", "slverr_last_beat_behind_earlier_job", "cq_write_error_then_ring_reset"],
     "top_resets": ["rst_n_mid_traffic", "soft_reset_mid_traffic"],
+    "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
 }
 
 TOP_CASES = [

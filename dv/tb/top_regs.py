@@ -34,6 +34,12 @@ GLOBAL_RESET = {
     H.REG_SA_IRQ_ADDR_HI: 0,
     H.REG_SA_IRQ_DATA: 0,
     H.REG_SCRATCH: choices.UNLISTED_RESET_VALUE,
+    H.REG_ECC_INJECT: 0,
+    H.REG_SCRUB_CFG: (H.SCRUB_INTERVAL_DEFAULT << H.SCRUB_CFG_INTERVAL_SHIFT) | H.SCRUB_CFG_ENABLE,
+    H.REG_ECC_CORRECTED: 0,
+    H.REG_ECC_UNCORRECTABLE: 0,
+    H.REG_ECC_LAST: 0,
+    **{H.REG_STATUS_COUNT_BASE + 4 * code: 0 for code in range(12)},
 }
 
 RING_RESET = {
@@ -57,7 +63,7 @@ RING_RESET = {
     H.RING_ERROR: 0,
 }
 
-UNMAPPED = [0x0050, 0x0100, 0x1FFC, ring_reg(0, 0x4C), ring_reg(5, 0x7C), ring_reg(64, 0), 0xFFFC]
+UNMAPPED = [0x0050, 0x0130, 0x0158, 0x01FC, 0x1FFC, ring_reg(0, 0x4C), ring_reg(5, 0x7C), ring_reg(64, 0), 0xFFFC]
 
 
 async def check_idle_in_reset(dut, cycles):

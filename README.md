@@ -129,11 +129,13 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
 - Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
 - Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
-- Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
+- Error manager partly built. Status counts, error injection and SECDED scrubbing of the job table and of the SA state, parameters and keys are in. There are no unit watchdogs, so the timeout status is not produced and a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed.
+- A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
+- The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
+- An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
-- A job that reads SA state with a double-bit error is still given that state, because the state port has no error flag. The entry is invalidated and the SA is refused from then on.
 - `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor).
@@ -142,7 +144,6 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Inbound results are counted against their SA in lane completion order rather than per-SA order, because the per-SA commit is missing.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet.
 - Only one GCM packet can be open in a lane at a time.
-- Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
 - The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet.
 - The whole block has not been synthesized, and neither `arr_sa` nor `arr_dma` as a whole has been timed. Up to floorplan, `arr_sched`, `arr_host` and `arr_esp` meet 480 MHz, `arr_aes_ghash` misses by 4 ps on an input path, and the DMA's realigner and packer fail only on paths through their combinational ready outputs, which have to be timed inside `arr_dma`.
 - Large memories are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`) until the RAM wrappers map to the macros, so RAM address decode and the read muxes of large flop FIFOs are not timed.
