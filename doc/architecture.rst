@@ -611,18 +611,18 @@ valid and readable, and clears the tag. Injection requests (``err_sched_inject_*
 ``err_sa_inject_*``) arm one RAM, which inverts the chosen code bits of the owner's next
 write and pulses ``inject_applied``.
 
-=========================  ===========  ==============================================
-Port                       Direction    Meaning
-=========================  ===========  ==============================================
-``host_err_reg_req_*``     host to err  register address entering the host pipeline
-``err_host_reg_read_data`` err to host  read data, one cycle later
-``host_err_reg_write_*``   host to err  register write with merged data
-``sched_err_done_*``       sched to err every job's status, once
-``*_scrub_valid/ready``    err to unit  scrub request and index
-``*_scrub_result*``        unit to err  corrected or uncorrectable, with the index
-``*_inject*``              err to unit  arm an injection, and its ``inject_applied``
-``err_host_err*``          err to host  uncorrectable job-table word, for the capture
-=========================  ===========  ==============================================
+==========================  ============  ==============================================
+Port                        Direction     Meaning
+==========================  ============  ==============================================
+``host_err_reg_req_*``      host to err   register address entering the host pipeline
+``err_host_reg_read_data``  err to host   read data, one cycle later
+``host_err_reg_write_*``    host to err   register write with merged data
+``sched_err_done_*``        sched to err  every job's status, once
+``*_scrub_valid/ready``     err to unit   scrub request and index
+``*_scrub_result*``         unit to err   corrected or uncorrectable, with the index
+``*_inject*``               err to unit   arm an injection, and its ``inject_applied``
+``err_host_err*``           err to host   uncorrectable job-table word, for the capture
+==========================  ============  ==============================================
 
 A bus error is contained in its job. The DMA keeps the stream in step with poisoned
 beats, the ESP engine marks the job when a poisoned beat reaches its ingress and completes
