@@ -26,7 +26,7 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
   +-----------+  +-----------+
 ```
 
-The ESP engine also takes job parameters from the scheduler and returns its results to it, and the scheduler, DMA, SA cache and ESP engine report errors to the host unit. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
+The ESP engine also takes job parameters from the scheduler and returns its results to it, and the scheduler, DMA, SA cache, ESP engine and error manager report errors to the host unit. The error manager (`arr_err`, not drawn) counts job statuses, injects bit errors on request and scrubs the SECDED memories of the scheduler and the SA cache. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
 
 ## Build and test
 
@@ -37,7 +37,7 @@ pip install -r dv/requirements.txt
 make lint elab test mutants
 ```
 
-This is the CI command, and `.ci/run` runs it on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `test` runs every unit and top-level cocotb test from random initial state with assertions on, four files at a time. The top-level model is built once, with only its ports public, because the stock runner makes every signal public and that slows the model down. `mutants` plants each of the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
+This is the CI command, and `.ci/run` runs it on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `test` runs every unit and top-level cocotb test from random initial state with assertions on, four files at a time. The top-level model is built once, with only its ports public, because the stock runner makes every signal public and that slows the model down. `mutants` plants each of the 34 deliberate one-line faults (30 across the units and four for the error manager) of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
 
 These targets run outside CI:
 
@@ -51,7 +51,7 @@ These targets run outside CI:
 
 | Path | Contents |
 |---|---|
-| `rtl/` | one folder per unit (`common`, `host`, `sched`, `dma`, `sa`, `esp`, `aes`, `top`), each with its `.f` file list. `rtl/top/top.f` lists the whole design. `rtl/lint_waivers.vlt` holds the Verilator waivers |
+| `rtl/` | one folder per unit (`common`, `host`, `sched`, `dma`, `sa`, `esp`, `aes`, `err`, `top`), each with its `.f` file list. `rtl/top/top.f` lists the whole design. `rtl/lint_waivers.vlt` holds the Verilator waivers |
 | `dv/` | `common/sim.py` (Verilator runner), `unit/` (one testbench per unit), `tb/` (top-level testbench), `model/` (job-level Python model), `murphi/` (protocol models) |
 | `doc/` | interface specification, architecture, design review, protocol models (reStructuredText) |
 | `syn/` | OpenROAD config, SDC, Yosys elaboration script, unit synthesis script |
@@ -149,7 +149,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Large memories are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`) until the RAM wrappers map to the macros, so RAM address decode and the read muxes of large flop FIFOs are not timed.
 
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
-- The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors or double-bit SA errors seen from the ports. The unit testbenches cover these.
+- The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors, or double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - The top-level model simulates at about 2,000 to 4,000 cycles per second, so the top-level tests are short directed and random runs rather than long soaks.
 
-No top-level test fails on this build: all 23 top-level tests pass under `make test`, with assertions on.
+No top-level test fails on this build: all 25 top-level tests pass (`ARR_PREBUILT=top pytest dv/tb`, with the `make perf` run skipped), with assertions on.
