@@ -56,6 +56,13 @@ Testbench                   What it covers
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error
                             in each byte with equal tag latency, back-pressure, reset in traffic,
                             throughput at 1,400 bytes
+``dv/unit/err``             status counts against random done events, saturation and clear,
+                            injection arming for each memory, scrub pacing, order and hold under
+                            back-pressure, scrub result counts and location, reset in traffic
+                            with an access in the first cycle after it, and ``arr_ecc_ram_1r1w``
+                            against a flip-count model under random owner reads and writes,
+                            scrubs and injections (repair, dropped repair on a rewrite, stale
+                            results)
 ==========================  =========================================================================
 
 Top-level tests
@@ -82,7 +89,8 @@ Module                             Tests
                                    of a job behind an earlier job, DECERR on a completion write
                                    followed by ``ring_reset``
 ``top_resets``                     ``rst_n`` and soft reset in mid-traffic, with the used SAs refused
-                                   afterwards
+                                   afterwards, and the error manager's registers at their reset
+                                   values after each
 ``top_replay``                     inbound anti-replay against the replay model: ESN rollover inside
                                    the window, the window edge with packets out of order, copies in
                                    flight on one ring and on three, replays, forgeries and bad padding
@@ -95,6 +103,12 @@ Module                             Tests
 ``top_perf``                       target 1 with IPv4 and IPv6 outer headers over 64 rings and
                                    the same packets on one ring, 1,024 packets each, every job
                                    checked for success against the model
+``top_ecc``                        single- and double-bit errors injected into the job table's
+                                   descriptor and result words and into the SA state word under
+                                   traffic, found by the scrubber and by the retirement read or
+                                   the dispatch lookup; status counts against the records; an
+                                   uncorrectable dirty outbound SA refused until ``sa_add`` with
+                                   no sequence number reused
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
@@ -114,5 +128,9 @@ by reading the plan, and are kept here until their test exists.
   not wait behind them (hash cluster and CBC slots).
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
-* An uncorrectable error in an SA entry during lookup, seen at the top level.
+* Unit watchdogs: a B response held past the ESP watchdog and a read that never
+  returns, with other rings completing and the late response discarded (timeout status).
+* Fault-check failure, waiting for the PKA and the DRBG.
+* Single- and double-bit errors in the SA parameters and keys at the top level, and in
+  the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.

@@ -17,8 +17,6 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 
 # Rows per unit as (control, data), weighted by lines of RTL. The first seven units share 30 rows,
 # and units that land later add their own.
-# Rows per unit as (control, data), weighted by lines of RTL and summing to 30, plus the
-# ChaCha20-Poly1305 lane's four drawn when its unit tests first passed
 SHARES = {
     "common": (1, 0),
     "host": (2, 2),
@@ -29,6 +27,7 @@ SHARES = {
     "sa": (4, 5),
     "hash": (2, 2),
     "chacha": (2, 2),
+    "err": (2, 2),
 }
 
 HEADER = [
@@ -103,6 +102,8 @@ TESTS = {
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
+    "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
+    "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
@@ -124,6 +125,7 @@ UNIT_FILES = {
         "rtl/common/arr_ram_1r1w.sv",
     ],
     "sa": ["rtl/common/arr_aes_iter.sv"],
+    "err": ["rtl/err/arr_err.sv", "rtl/common/arr_ecc_ram_1r1w.sv"],
 }
 
 CONTROL_NAME = re.compile(

@@ -61,6 +61,7 @@ TOP_TESTS = {
         "finding_high_word_changes_in_flight",
         "finding_lifetime_before_high_word",
     ],
+    "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
     "top_target4": ["target4_inbound_gcm"],
 }
 

@@ -82,6 +82,7 @@ module esp_lane_tb
       .sa_esp_window(sa_esp_window),
       .esp_sa_window_wr_valid(esp_sa_window_wr_valid),
       .esp_sa_window_wr(esp_sa_window_wr),
+      .sa_esp_state_error(1'b0),
       .esp_sa_state_wr_valid(esp_sa_state_wr_valid),
       .esp_sa_state_wr_entry(esp_sa_state_wr_entry),
       .esp_sa_state_wr(esp_sa_state_wr),

@@ -26,7 +26,7 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
   +-----------+  +-----------+
 ```
 
-The ESP engine also takes job parameters from the scheduler and returns its results to it, and the scheduler, DMA, SA cache and ESP engine report errors to the host unit. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
+The ESP engine also takes job parameters from the scheduler and returns its results to it, and the scheduler, DMA, SA cache, ESP engine and error manager report errors to the host unit. The error manager (`arr_err`, not drawn) counts job statuses, injects bit errors on request and scrubs the SECDED memories of the scheduler and the SA cache. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
 
 ## Build and test
 
@@ -37,7 +37,7 @@ pip install -r dv/requirements.txt
 make lint elab test mutants
 ```
 
-This is the CI command, and `.ci/run` runs it on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `test` runs every unit and top-level cocotb test from random initial state with assertions on, four files at a time. The top-level model is built once, with only its ports public, because the stock runner makes every signal public and that slows the model down. `mutants` plants each of the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
+This is the CI command, and `.ci/run` runs it on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `test` runs every unit and top-level cocotb test from random initial state with assertions on, four files at a time. The top-level model is built once, with only its ports public, because the stock runner makes every signal public and that slows the model down. `mutants` plants each of the 34 deliberate one-line faults (30 across the units and four for the error manager) of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
 
 These targets run outside CI:
 
@@ -52,7 +52,7 @@ These targets run outside CI:
 
 | Path | Contents |
 |---|---|
-| `rtl/` | one folder per unit (`common`, `host`, `sched`, `dma`, `sa`, `esp`, `aes`, `top`), each with its `.f` file list. `rtl/top/top.f` lists the whole design. `rtl/lint_waivers.vlt` holds the Verilator waivers |
+| `rtl/` | one folder per unit (`common`, `host`, `sched`, `dma`, `sa`, `esp`, `aes`, `err`, `top`), each with its `.f` file list. `rtl/top/top.f` lists the whole design. `rtl/lint_waivers.vlt` holds the Verilator waivers |
 | `dv/` | `common/sim.py` (Verilator runner), `unit/` (one testbench per unit), `tb/` (top-level testbench), `model/` (job-level Python model), `murphi/` (protocol models) |
 | `doc/` | interface specification, architecture, design review, protocol models (reStructuredText) |
 | `syn/` | OpenROAD config, SDC, Yosys elaboration script, unit synthesis script |
@@ -143,10 +143,16 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - With the anti-replay flag clear, an accepted number more than 1,023 below the top still sets its bit, so the written-back window marks a number inside the window as received (`top_replay.anti_replay_flag_clear`, a strict expected failure). Replay checking is off on such an SA, so no status changes.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
+- ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
+- Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
+- Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
+- Error manager partly built. Status counts, error injection and SECDED scrubbing of the job table and of the SA state, parameters and keys are in. There are no unit watchdogs, so the timeout status is not produced and a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed.
+- A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
+- The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
+- An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
-- A job that reads SA state with a double-bit error is still given that state, because the state port has no error flag. The entry is invalidated and the SA is refused from then on.
 - `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
@@ -154,13 +160,13 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane. In the target 1 run R carries a beat on 92% of cycles.
 - Only one GCM packet can be open in a lane at a time.
-- Single-bit errors in the job table are corrected but not reported, and the scheduler has no scrub port.
 - The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet.
 - The whole block has not been synthesized, and neither `arr_sa` nor `arr_dma` as a whole has been timed. Up to floorplan, `arr_sched`, `arr_host` and `arr_esp` meet 480 MHz, `arr_aes_ghash` misses by 4 ps on an input path, and the DMA's realigner and packer fail only on paths through their combinational ready outputs, which have to be timed inside `arr_dma`.
 - Large memories are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`) until the RAM wrappers map to the macros, so RAM address decode and the read muxes of large flop FIFOs are not timed.
 
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
-- The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors or double-bit SA errors seen from the ports. The unit testbenches cover these.
+- The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors, or double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - The top-level model simulates at about 2,000 to 4,000 cycles per second, so the top-level tests are short directed and random runs rather than long soaks.
 
 No top-level test fails on this build: the memory-model test, the 22 top-level cases of `dv/tb/test_top.py` and the target 1 test of `dv/tb/test_perf.py` pass, with assertions on.
+No top-level test fails on this build: all 25 top-level tests pass (`ARR_PREBUILT=top pytest dv/tb`, with the `make perf` run skipped), with assertions on.

@@ -43,9 +43,10 @@ swapped, `==`/`!=` swapped, `<` to `<=`, `>` to `>=`, `>=` to `>`, `^` to `|`, `
 shift reversed, increment reversed or removed, lowest bit of a sized constant flipped, inversion
 removed, and a signal replaced by the next one declared with the same type.
 
-The first 30 rows are shared by lines of RTL among the units of the first build. The hash cluster,
-which landed later, adds four rows of its own.
-The 30 rows are shared by lines of RTL, and the ChaCha20-Poly1305 lane adds four of its own.
+The first 30 rows are shared by lines of RTL among the units of the first build. Units that
+landed later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the
+unit's own tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the inbound commit and
+replay window of the ESP engine, and the error manager (over `arr_err` and `arr_ecc_ram_1r1w`).
 
 | Unit | Control | Data |
 |---|---|---|
@@ -58,6 +59,7 @@ The 30 rows are shared by lines of RTL, and the ChaCha20-Poly1305 lane adds four
 | sa | 4 | 5 |
 | hash | 2 | 2 |
 | chacha | 2 | 2 |
+| err | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
 draw, the SA entry of `UNIT_TESTS` in `draw.py` should name a focused pytest node. `arr_aes_iter`
