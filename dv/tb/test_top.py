@@ -68,8 +68,6 @@ TOP_TESTS = {
 
 # Open design failures, each with the case it shows
 KNOWN_FAILURES = {
-    "top_replay.anti_replay_flag_clear": "with the anti-replay flag clear, an accepted number below the window "
-    "sets its bit, so the written-back window marks a number inside the window as received",
     "top_target4.target4_inbound_gcm": "target 4 missed: 51.98 Gb/s of input payload against 95 Gb/s (every job "
     "completed once with the model's status)",
 }

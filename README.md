@@ -59,7 +59,7 @@ These targets run outside CI:
 
 ## Features in this build
 
-Each of these is shown by the unit tests under `make test`, and the ESP path, SA commands, ring control, errors and resets also by the 23 top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
+Each of these is shown by the unit tests under `make test`, and the ESP path, SA commands, ring control, errors and resets also by the 40 top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
 
 - AXI4-Lite register port with 64 rings, weighted round-robin descriptor fetch, completion-queue and job-slot reservation, interrupt coalescing with message writes, first-error capture and soft reset
 - 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table
@@ -133,7 +133,6 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
 - Target 4 is missed at the top level with 52.0 Gb/s, close to the target 1 figure, so the limit looks like the one that holds target 1 and not the commit. No attempt to raise it was made on the commit side, because the ESP engine alone passes 95 Gb/s.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
-- With the anti-replay flag clear, an accepted number more than 1,023 below the top still sets its bit, so the written-back window marks a number inside the window as received (`top_replay.anti_replay_flag_clear`, a strict expected failure). Replay checking is off on such an SA, so no status changes.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - Third lane stream (LANE2) is tied off, because the third lane is later work.
@@ -156,4 +155,4 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors or double-bit SA errors seen from the ports. The unit testbenches cover these.
 - The top-level model simulates at about 2,000 to 4,000 cycles per second, so the top-level tests are short directed and random runs rather than long soaks.
 
-No top-level test fails on this build: all 23 top-level tests pass under `make test`, with assertions on.
+Of the 40 top-level tests, 39 pass under `make test` with assertions on, and target 4 (`top_target4.target4_inbound_gcm`) is a strict expected failure because its figure is missed.
