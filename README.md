@@ -60,7 +60,7 @@ These targets run outside CI:
 
 ## Features in this build
 
-Each of these is shown by the unit tests under `make test`, and the ESP path, SA commands, ring control, errors and resets also by the 23 top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
+Each of these is shown by the unit tests under `make test`, and the ESP path, SA commands, ring control, errors and resets also by the 40 top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
 
 - AXI4-Lite register port with 64 rings, weighted round-robin descriptor fetch, completion-queue and job-slot reservation, interrupt coalescing with message writes, first-error capture and soft reset
 - 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table
@@ -140,7 +140,6 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - ChaCha20-Poly1305 lane built and tested as a unit (`rtl/chacha`, `dv/unit/chacha`) but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted.
 - Target 4 is missed at the top level with 52.0 Gb/s, close to the target 1 figure, so the limit looks like the one that holds target 1 and not the commit. No attempt to raise it was made on the commit side, because the ESP engine alone passes 95 Gb/s.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
-- With the anti-replay flag clear, an accepted number more than 1,023 below the top still sets its bit, so the written-back window marks a number inside the window as received (`top_replay.anti_replay_flag_clear`, a strict expected failure). Replay checking is off on such an SA, so no status changes.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
@@ -170,3 +169,4 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 No top-level test fails on this build: the memory-model test, the 22 top-level cases of `dv/tb/test_top.py` and the target 1 test of `dv/tb/test_perf.py` pass, with assertions on.
 No top-level test fails on this build: all 25 top-level tests pass (`ARR_PREBUILT=top pytest dv/tb`, with the `make perf` run skipped), with assertions on.
+Of the 40 top-level tests, 39 pass under `make test` with assertions on, and target 4 (`top_target4.target4_inbound_gcm`) is a strict expected failure because its figure is missed.
