@@ -22,15 +22,20 @@ module arr_secded_dec #(
   for (genvar bit_index = 0; bit_index < PARITY_W; bit_index++) begin : gen_syndrome
     logic [DATA_W-1:0] mask;
     for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_mask
-      assign mask[data_index] = 1'(arr_secded_pkg::data_position(data_index) >> bit_index);
+      localparam int unsigned POSITION = arr_secded_pkg::data_position(data_index);
+      assign mask[data_index] = POSITION[bit_index];
     end
     assign syndrome[bit_index] = ^(stored_data & mask) ^ stored_check[bit_index];
   end
 
   // Flip the data bit the syndrome points at; a check-bit error needs no repair
+  logic [2**PARITY_W-1:0] error_position;
+
+  assign error_position = (2 ** PARITY_W)'(overall) << syndrome;
+
   for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_correct
-    localparam logic [PARITY_W-1:0] POSITION = PARITY_W'(arr_secded_pkg::data_position(data_index));
-    assign data[data_index] = stored_data[data_index] ^ (overall && (syndrome == POSITION));
+    localparam int unsigned POSITION = arr_secded_pkg::data_position(data_index);
+    assign data[data_index] = stored_data[data_index] ^ error_position[POSITION];
   end
 
   assign single_error = overall;

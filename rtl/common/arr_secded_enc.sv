@@ -13,7 +13,8 @@ module arr_secded_enc #(
   for (genvar bit_index = 0; bit_index < PARITY_W; bit_index++) begin : gen_check
     logic [DATA_W-1:0] mask;
     for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_mask
-      assign mask[data_index] = 1'(arr_secded_pkg::data_position(data_index) >> bit_index);
+      localparam int unsigned POSITION = arr_secded_pkg::data_position(data_index);
+      assign mask[data_index] = POSITION[bit_index];
     end
     assign check[bit_index] = ^(data & mask);
   end
