@@ -59,59 +59,53 @@ module arr_aes_key_step #(
   localparam logic [7:0] ROUND_CONSTANT = round_constant(SLOT);
 
   // Window words sit at 0..7 forward and 4..11 backward. Each new word is the word NK places
-  // away XORed with its neighbour, or with the substituted word in slot SLOT.
-  function automatic void expand(input logic [255:0] window_words,
-                                 input logic [31:0] substituted_word,
-                                 output logic [31:0] words[12]);
-    logic [31:0] feedback;
-    for (int k = 0; k < 12; k++) begin
-      words[k] = '0;
-    end
-    for (int k = 0; k < 8; k++) begin
-      words[k+(BACKWARD?4 : 0)] = window_words[255-32*k-:32];
-    end
-    for (int slot = 0; slot < 4; slot++) begin
-      if (slot_used(slot)) begin
-        if (BACKWARD) begin
-          feedback = (slot == SLOT) ? substituted_word ^ {ROUND_CONSTANT, 24'h0} : words[2-slot+NK];
-          words[3-slot] = words[3-slot+NK] ^ feedback;
-        end else begin
-          feedback = (slot == SLOT) ? substituted_word ^ {ROUND_CONSTANT, 24'h0} : words[7+slot];
-          words[8+slot] = words[8+slot-NK] ^ feedback;
-        end
-      end
-    end
-  endfunction
+  // away XORed with its neighbour, or with the substituted word in slot SLOT. The words are
+  // wired out per generate block rather than computed in a function, because Verilator inlines
+  // such a function at every call and the lanes hold 84 steps each.
+  localparam int BASE = BACKWARD ? 4 : 0;
+  localparam logic [31:0] ROUND_CONSTANT_WORD = {ROUND_CONSTANT, 24'h0};
 
-  // The word to substitute comes before its slot in the chain, so it never depends on the
-  // substitution itself.
-  function automatic logic [31:0] request_word(input logic [255:0] window_words);
-    logic [31:0] words  [12];
-    logic [31:0] source;
-    expand(window_words, 32'h0, words);
-    source = words[BACKWARD?(2-SLOT+NK) : (7+SLOT)];
-    return ROTATE ? {source[23:0], source[31:24]} : source;
-  endfunction
-
-  function automatic logic [255:0] advance(input logic [255:0] window_words,
-                                           input logic [31:0] substituted_word);
-    logic [ 31:0] words  [12];
-    logic [255:0] result;
-    expand(window_words, substituted_word, words);
-    for (int k = 0; k < 8; k++) begin
-      result[255-32*k-:32] = words[k+(BACKWARD?4-SHIFT : SHIFT)];
-    end
-    return result;
-  endfunction
-
-  if (SLOT < 0) begin : gen_linear
+  if (!ACTIVE) begin : gen_idle
     logic unused_substituted;
     assign unused_substituted = ^substituted;
     assign substitute_request = '0;
-    assign next_window = ACTIVE ? advance(window, 32'h0) : window;
-  end else begin : gen_substitute
-    assign substitute_request = request_word(window);
-    assign next_window = advance(window, substituted);
+    assign next_window = window;
+  end else begin : gen_active
+    for (genvar k = 0; k < 12; k++) begin : gen_word
+      localparam int MADE_IN = BACKWARD ? 3 - k : k - 8;
+      localparam int FAR = BACKWARD ? k + NK : k - NK;
+      localparam int NEAR = BACKWARD ? k + NK - 1 : k - 1;
+      // Some rounds leave a word that neither feeds a later word nor the next window
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [31:0] value;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      if (k >= BASE && k < BASE + 8) begin : gen_window
+        assign value = window[255-32*(k-BASE)-:32];
+      end else if (!slot_used(MADE_IN)) begin : gen_unused
+        assign value = '0;
+      end else if (MADE_IN == SLOT) begin : gen_substituted
+        assign value = gen_word[FAR].value ^ substituted ^ ROUND_CONSTANT_WORD;
+      end else begin : gen_linear
+        assign value = gen_word[FAR].value ^ gen_word[NEAR].value;
+      end
+    end
+
+    for (genvar k = 0; k < 8; k++) begin : gen_next
+      assign next_window[255-32*k-:32] = gen_word[k+(BACKWARD?4-SHIFT : SHIFT)].value;
+    end
+
+    // The word to substitute comes before its slot in the chain, so it never depends on the
+    // substitution itself.
+    if (SLOT < 0) begin : gen_linear
+      logic unused_substituted;
+      assign unused_substituted = ^substituted;
+      assign substitute_request = '0;
+    end else begin : gen_substitute
+      logic [31:0] source;
+      assign source = gen_word[BACKWARD?(2-SLOT+NK) : (7+SLOT)].value;
+      assign substitute_request = ROTATE ? {source[23:0], source[31:24]} : source;
+    end
   end
 
 endmodule
