@@ -5,20 +5,28 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint test elab model synth perf mutants clean
+.PHONY: lint lint-default lint-reduced test models elab model synth perf mutants clean
 
-lint:
+# The two shipped builds lint side by side under make -j
+lint: lint-default lint-reduced
+
+lint-default:
 	$(VERILATOR_LINT) -f $(TOP_F)
-	$(VERILATOR_LINT) -f $(TOP_F) -GPKA_EN=0 -GCHACHA_EN=0
 	slang --top arr_top -f $(TOP_F)
+
+lint-reduced:
+	$(VERILATOR_LINT) -f $(TOP_F) -GPKA_EN=0 -GCHACHA_EN=0
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
 
-# The top-level model is built once up front. Each test file runs in one worker, because the
-# tests of a file share its model.
-JOBS ?= 4
-test:
+# Both shipped top-level models, each built once and reused until its sources change
+models:
 	$(PYTHON) dv/common/sim.py
-	ARR_PREBUILT=top $(PYTHON) -m pytest -q -n $(JOBS) --dist loadfile dv
+
+# Every test file spreads over all workers, because a model is built once under a lock and
+# then shared. Workers build the unit models with two C++ jobs each to keep memory in bounds.
+JOBS ?= $(shell nproc)
+test: models
+	ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load dv
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -41,7 +49,7 @@ perf:
 	ARR_PERF=1 $(PYTHON) -m pytest -q -s dv/tb -k perf
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
-MUTANT_JOBS ?= 8
+MUTANT_JOBS ?= $(shell nproc)
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 

@@ -1,12 +1,25 @@
 """Verilator build and run helpers shared by every cocotb test."""
 
+import fcntl
+import hashlib
+import json
 import os
+import shutil
+import sys
 from pathlib import Path
 
-from cocotb_tools.runner import Verilator, get_runner
+from cocotb_tools.runner import Verilator
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("ARR_BUILD", REPO / "build"))
+
+# ccache keeps its objects in the build folder. Paths inside the tree count as relative, so
+# copies of the tree (the mutants) hit the same objects.
+os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+os.environ.setdefault("CCACHE_BASEDIR", str(REPO))
+
+# C++ jobs per model build
+BUILD_JOBS = int(os.environ.get("ARR_BUILD_JOBS", os.cpu_count() or 1))
 
 VERILATOR_BUILD_ARGS = [
     "--assert",
@@ -20,22 +33,44 @@ VERILATOR_BUILD_ARGS = [
     "-O2",
     "--output-split",
     "20000",
-    "-CFLAGS",
-    "-O1",
+    "--output-split-cfuncs",
+    "2000",
 ]
 
+# Hot code at -O1 as before. Constructors and initial blocks only run once, so -O0 is enough.
+MAKE_ARGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
-class PortsOnlyVerilator(Verilator):
-    """Verilator runner that keeps only the top level and /*verilator public*/ signals visible.
+# Shipped builds of the top level, each built once and run by every top-level test
+TOP_BUILDS = {
+    "top": {},
+    "top_reduced": {"PKA_EN": 0, "CHACHA_EN": 0},
+}
+
+
+class Runner(Verilator):
+    """Verilator runner with our C++ job count, optimization levels and ccache."""
+
+    ports_only = False
+
+    def _build_command(self):
+        verilate, compile_cpp = super()._build_command()
+        if self.ports_only:
+            index = verilate.index("--public-flat-rw")
+            verilate[index : index + 1] = ["--public-depth", "1"]
+        compile_cpp[compile_cpp.index("-j") + 1] = str(BUILD_JOBS)
+        compile_cpp += MAKE_ARGS
+        if shutil.which("ccache"):
+            compile_cpp.append("OBJCACHE=ccache")
+        return [verilate, compile_cpp]
+
+
+class PortsOnlyVerilator(Runner):
+    """Runner that keeps only the top level and /*verilator public*/ signals visible.
 
     The stock runner makes every signal public, which stops Verilator from optimizing the
     whole block and costs most of the top level's simulation speed."""
 
-    def _build_command(self):
-        commands = super()._build_command()
-        index = commands[0].index("--public-flat-rw")
-        commands[0][index : index + 1] = ["--public-depth", "1"]
-        return commands
+    ports_only = True
 
 
 def expand_file_list(path):
@@ -52,19 +87,44 @@ def expand_file_list(path):
     return sources
 
 
+def signature(runner, toplevel, sources, parameters):
+    """Hash of everything a model depends on, so an unchanged model is never built twice."""
+    digest = hashlib.sha256()
+    settings = [toplevel, VERILATOR_BUILD_ARGS, MAKE_ARGS, sorted(parameters.items()), runner.ports_only]
+    digest.update(json.dumps(settings).encode())
+    for source in sources:
+        digest.update(source.encode())
+        digest.update(Path(source).read_bytes())
+    return digest.hexdigest()
+
+
 def build(runner, toplevel, sources, build_dir, parameters=None):
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        build_args=VERILATOR_BUILD_ARGS,
-        parameters=parameters or {},
-        timescale=("1ns", "1ps"),
-    )
+    """Build a model unless build_dir already holds it.
+
+    Test processes share models, so the first one builds under a lock and the others wait for
+    it and then reuse it."""
+    parameters = parameters or {}
+    build_dir.mkdir(parents=True, exist_ok=True)
+    wanted = signature(runner, toplevel, sources, parameters)
+    stamp = build_dir / "model.sha256"
+    with open(build_dir / "model.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == wanted and (build_dir / toplevel).exists():
+            return
+        stamp.unlink(missing_ok=True)
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            build_args=VERILATOR_BUILD_ARGS,
+            parameters=parameters,
+            timescale=("1ns", "1ps"),
+        )
+        stamp.write_text(wanted)
 
 
-# Models built by an earlier step (make test builds the top once for every worker)
-_built = set(filter(None, os.environ.get("ARR_PREBUILT", "").split(",")))
+# Models this process has built or found up to date
+_built = set()
 
 
 def run(
@@ -86,11 +146,11 @@ def run(
         sources += expand_file_list(file_list)
     sources += [str(Path(source).resolve()) for source in extra_sources]
     build_dir = BUILD / build_name
-    runner = PortsOnlyVerilator() if ports_only else get_runner("verilator")
-    # Verilator regenerates the model on every call, so each process builds a model once
+    runner = PortsOnlyVerilator() if ports_only else Runner()
     if build_name not in _built:
         build(runner, toplevel, sources, build_dir, parameters)
         _built.add(build_name)
+
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(
@@ -122,10 +182,13 @@ def check_results(results_xml):
     assert not failed, f"failing tests: {failed}"
 
 
-def build_top(build_name="top"):
-    """Build the top-level model with only its ports public, as the top-level tests use it."""
-    build(PortsOnlyVerilator(), "arr_top", expand_file_list("rtl/top/top.f"), BUILD / build_name)
+def build_top(build_name):
+    """Build one shipped top-level model with only its ports public, as the tests use it."""
+    sources = expand_file_list("rtl/top/top.f")
+    build(PortsOnlyVerilator(), "arr_top", sources, BUILD / build_name, TOP_BUILDS[build_name])
 
 
 if __name__ == "__main__":
-    build_top()
+    # One after the other, so the second build takes most of its objects from ccache
+    for name in sys.argv[1:] or TOP_BUILDS:
+        build_top(name)

@@ -54,28 +54,27 @@ TOP_CASES = [
 ]
 
 
-@pytest.mark.parametrize("module,testcase", TOP_CASES)
-def test_top(module, testcase):
+def run_top(build_name, module, testcase=None, seed=7):
     sim.run(
         toplevel="arr_top",
         file_lists=["rtl/top/top.f"],
         test_module=module,
         testcase=testcase,
-        build_name="top",
+        build_name=build_name,
         test_dir=HERE,
-        seed=7,
+        seed=seed,
+        parameters=sim.TOP_BUILDS[build_name],
+        extra_env={"ARR_TOP_BUILD": build_name},
         ports_only=True,
     )
+
+
+@pytest.mark.parametrize("build_name", sim.TOP_BUILDS)
+@pytest.mark.parametrize("module,testcase", TOP_CASES)
+def test_top(build_name, module, testcase):
+    run_top(build_name, module, testcase)
 
 
 @pytest.mark.skipif(not PERF, reason="throughput run, set ARR_PERF=1")
 def test_perf():
-    sim.run(
-        toplevel="arr_top",
-        file_lists=["rtl/top/top.f"],
-        test_module="top_perf",
-        build_name="top_perf",
-        test_dir=HERE,
-        seed=3,
-        ports_only=True,
-    )
+    run_top("top", "top_perf", seed=3)

@@ -34,10 +34,13 @@ The tools are Verilator 5.052, slang, Verible, Yosys and Python 3 with the packa
 
 ```
 pip install -r dv/requirements.txt
-make lint elab test mutants
+make -j4 lint elab models
+make test mutants
 ```
 
-This is the CI command, and `.ci/run` runs it on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `test` runs every unit and top-level cocotb test from random initial state with assertions on, four files at a time. The top-level model is built once, with only its ports public, because the stock runner makes every signal public and that slows the model down. `mutants` plants each of the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
+These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top` and `top_reduced`, the second with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. Lint and elaboration are single-threaded, so `make -j4` runs them beside the C++ compile of the models. `test` runs every unit test and every top-level test on both top-level models, from random initial state with assertions on, with one pytest worker per core. `mutants` plants each of the 30 deliberate one-line faults of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs.
+
+A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`. That makes the second top-level build and the mutant builds mostly cache hits.
 
 These targets run outside CI:
 
