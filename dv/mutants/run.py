@@ -19,25 +19,42 @@ WORK = REPO / "build" / "mutants"
 COPIED = ["rtl", "dv", "include"]
 
 
+def find_line(lines, row):
+    """Line number of the row's old text, following it when edits above have moved it.
+
+    The recorded line wins while it still holds the text. Otherwise the nearest line holding
+    exactly that text is taken, and a tie between two lines is an error."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number, None
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    if not matches:
+        return None, "line gone"
+    matches.sort(key=lambda match: abs(match - number))
+    if len(matches) > 1 and abs(matches[0] - number) == abs(matches[1] - number):
+        return None, f"line ambiguous ({matches[0]} and {matches[1]})"
+    return matches[0], None
+
+
 def plant(row, copy):
-    """Copy the tree and change the one line, or return why that failed."""
+    """Copy the tree and change the one line. Returns the line used, or why that failed."""
     if copy.exists():
         shutil.rmtree(copy)
     for folder in COPIED:
         shutil.copytree(REPO / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = copy / row["file"]
     if not target.exists():
-        return "line gone"
+        return None, "line gone"
     lines = target.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        return "line gone"
+    number, problem = find_line(lines, row)
+    if problem:
+        return None, problem
     lines[number - 1] = row["new"]
     target.write_text("\n".join(lines))
-    return None
+    return number, None
 
 
-def outcome(row, copy, returncode, log):
+def outcome(wanted, copy, returncode, log):
     """Classify a finished run from the cocotb results files."""
     results = list((copy / "build").glob("**/*.result.xml"))
     cases = {}
@@ -49,7 +66,6 @@ def outcome(row, copy, returncode, log):
         return "killed (assertion)"
     if not cases:
         return "no build" if re.search(r"%Error|Error \d+|CalledProcessError", log) else "no result"
-    wanted = [] if row["testcase"] == "-" else row["testcase"].split(",")
     missing = [name for name in wanted if name not in cases]
     if missing:
         return f"no result ({','.join(missing)} did not run)"
@@ -61,43 +77,73 @@ def outcome(row, copy, returncode, log):
     return "survived"
 
 
-def run_row(row, timeout):
+def last_killers(row):
+    """Testcases that killed the row on its last run. They go first, because one failing
+    testcase is enough, and the row's whole selection runs only if they all pass."""
+    match = re.fullmatch(r"killed \(([\w,]+)\)", row["result"])
+    if not match or match.group(1) == "assertion":
+        return None
+    return match.group(1).split(",")
+
+
+def run_tests(row, copy, env, names, timeout):
+    """Run the row's pytest node, limited to the named cocotb testcases when there are any."""
+    env = dict(env)
+    if names:
+        pattern = "|".join(re.escape(name) for name in names)
+        env["COCOTB_TEST_FILTER"] = rf"\.({pattern})$"
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
+    log_path = copy / "run.log"
+    with log_path.open("a") as log:
+        log.write(f"== testcases: {','.join(names) if names else 'all of the node'}\n")
+        log.flush()
+        try:
+            process = subprocess.run(command, cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                     timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    return outcome(names, copy, process.returncode, log_path.read_text(errors="replace"))
+
+
+def run_row(row, timeout, build_jobs):
     copy = WORK / row["id"]
     started = time.monotonic()
-    problem = plant(row, copy)
+    number, problem = plant(row, copy)
     if problem:
-        return row["id"], problem, 0.0
+        return row["id"], problem, row["line"], 0.0
 
     env = dict(os.environ)
     for name in ("COCOTB_TEST_FILTER", "ARR_BUILD"):
         env.pop(name, None)
-    if row["testcase"] != "-":
-        names = "|".join(re.escape(name) for name in row["testcase"].split(","))
-        env["COCOTB_TEST_FILTER"] = rf"\.({names})$"
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
-    log_path = copy / "run.log"
-    with log_path.open("w") as log:
-        try:
-            process = subprocess.run(command, cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                     timeout=timeout, check=False)
-            returncode = process.returncode
-        except subprocess.TimeoutExpired:
-            return row["id"], "time-out", time.monotonic() - started
-    result = outcome(row, copy, returncode, log_path.read_text(errors="replace"))
-    return row["id"], result, time.monotonic() - started
+    env["ARR_BUILD_JOBS"] = str(build_jobs)
+    # Mutants of one unit differ in one module, so the copies share one ccache
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(REPO))
+
+    selection = [] if row["testcase"] == "-" else row["testcase"].split(",")
+    killers = last_killers(row)
+    result = None
+    if killers and killers != selection:
+        result = run_tests(row, copy, env, killers, timeout)
+    # The model stays built in the copy, so the second run only simulates
+    if result is None or result == "survived" or result.startswith("no result"):
+        result = run_tests(row, copy, env, selection, timeout)
+    return row["id"], result, str(number), time.monotonic() - started
 
 
-def write_results(results):
-    """Fill in the result column and leave every other byte of the table alone."""
+def write_results(results, numbers):
+    """Fill in the result and line columns and leave every other byte of the table alone."""
     lines = TABLE.read_text().split("\n")
+    line_column = COLUMNS.index("line")
     for index, text in enumerate(lines):
         fields = text.split("\t")
         if len(fields) == len(COLUMNS) and fields[0] in results:
+            fields[line_column] = numbers[fields[0]]
             # A recorded waiver or equivalence proof stands while the mutant still survives
             if results[fields[0]] == "survived" and fields[-1].startswith(("waived", "equivalent")):
                 results[fields[0]] = fields[-1]
-                continue
-            fields[-1] = results[fields[0]]
+            else:
+                fields[-1] = results[fields[0]]
             lines[index] = "\t".join(fields)
     TABLE.write_text("\n".join(lines))
 
@@ -105,18 +151,22 @@ def write_results(results):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
-    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="rows run at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="C++ jobs per row's build")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per row")
     arguments = parser.parse_args()
 
     rows = [row for row in read_table() if not arguments.ids or row["id"] in arguments.ids]
     started = time.monotonic()
     results = {}
+    numbers = {}
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        for identifier, result, seconds in pool.map(lambda row: run_row(row, arguments.timeout), rows):
+        runs = pool.map(lambda row: run_row(row, arguments.timeout, arguments.build_jobs), rows)
+        for identifier, result, number, seconds in runs:
             print(f"{identifier}\t{result}\t{seconds:.0f} s", flush=True)
             results[identifier] = result
-    write_results(results)
+            numbers[identifier] = number
+    write_results(results, numbers)
 
     summary = {}
     for result in results.values():

@@ -7,12 +7,19 @@ table is committed before any of its rows is run.
 
 ## Running
 
-`make mutants` runs every row, eight at a time (`MUTANT_JOBS` changes that). A single row can be
-run with `python3 dv/mutants/run.py m07`. For each row the runner copies `rtl/`, `dv/` and
-`include/`, checks that the named line still holds the old text, replaces it with the new text and
-runs the row's pytest node in the copy. When the row names cocotb testcases, only those run
-(through `COCOTB_TEST_FILTER`). Because the copied `dv/common/sim.py` finds the tree from its own
-location, the copy builds from the mutated RTL into its own `build/` folder.
+`make mutants` runs every row, as many at a time as there are cores (`MUTANT_JOBS` changes that). A
+single row can be run with `python3 dv/mutants/run.py m07`. For each row the runner copies `rtl/`,
+`dv/` and `include/`, finds the old text, replaces it with the new text and runs the row's pytest
+node in the copy. When the row names cocotb testcases, only those run (through
+`COCOTB_TEST_FILTER`). Because the copied `dv/common/sim.py` finds the tree from its own location,
+the copy builds from the mutated RTL into its own `build/` folder. Each copy compiles with two C++
+jobs and shares the ccache of the main tree, so only the mutated module and the files Verilator
+regenerates around it are compiled again.
+
+The old text is normally found on the recorded line. When edits above it have moved it, the
+runner takes the nearest line holding exactly that text and writes the new line number into the
+table. Two matches at the same distance are reported as `line ambiguous`, and such a row must be
+corrected by hand.
 
 The runner writes the outcome into the last column of the table and exits with an error unless
 every row is killed, equivalent or waived.
@@ -22,7 +29,8 @@ every row is killed, equivalent or waived.
 | killed | at least one testcase failed, including a failure from the cocotb cycle watchdog or an assertion |
 | survived | every testcase passed |
 | no build | Verilator rejected the mutated RTL, so the row leaves the table |
-| line gone | the line no longer holds the old text, so the row leaves the table |
+| line gone | no line of the file holds the old text, so the row leaves the table |
+| line ambiguous | two lines equally near the recorded one hold the old text |
 | time-out | the wall-clock limit (30 minutes) ran out, which is not a kill |
 | no result | a named testcase did not run |
 | equivalent | eqy proved the mutated module equal to the original |
