@@ -10,34 +10,37 @@ module arr_secded_dec #(
     output logic              double_error
 );
 
+  if (DATA_W > arr_secded_pkg::MAX_DATA_W) begin : gen_width_check
+    $error("arr_secded_dec: DATA_W above MAX_DATA_W");
+  end
+
   logic [DATA_W-1:0] stored_data;
   logic [PARITY_W-1:0] stored_check;
   logic [PARITY_W-1:0] syndrome;
+  logic [DATA_W-1:0] agree[PARITY_W];
+  logic [DATA_W-1:0] flip;
   logic overall;
 
   assign stored_data = code[DATA_W-1:0];
   assign stored_check = code[DATA_W+:PARITY_W];
   assign overall = ^code;
 
+  // Each syndrome bit keeps the data bits whose position agrees with it in that bit
   for (genvar bit_index = 0; bit_index < PARITY_W; bit_index++) begin : gen_syndrome
-    logic [DATA_W-1:0] mask;
-    for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_mask
-      localparam int unsigned POSITION = arr_secded_pkg::data_position(data_index);
-      assign mask[data_index] = POSITION[bit_index];
-    end
-    assign syndrome[bit_index] = ^(stored_data & mask) ^ stored_check[bit_index];
+    localparam logic [DATA_W-1:0] MASK = DATA_W'(arr_secded_pkg::check_mask(DATA_W, bit_index));
+    assign syndrome[bit_index] = ^(stored_data & MASK) ^ stored_check[bit_index];
+    assign agree[bit_index] = syndrome[bit_index] ? MASK : ~MASK;
   end
 
   // Flip the data bit the syndrome points at; a check-bit error needs no repair
-  logic [2**PARITY_W-1:0] error_position;
-
-  assign error_position = (2 ** PARITY_W)'(overall) << syndrome;
-
-  for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_correct
-    localparam int unsigned POSITION = arr_secded_pkg::data_position(data_index);
-    assign data[data_index] = stored_data[data_index] ^ error_position[POSITION];
+  always_comb begin
+    flip = {DATA_W{overall}};
+    for (int bit_index = 0; bit_index < PARITY_W; bit_index++) begin
+      flip &= agree[bit_index];
+    end
   end
 
+  assign data = stored_data ^ flip;
   assign single_error = overall;
   assign double_error = !overall && (syndrome != '0);
 

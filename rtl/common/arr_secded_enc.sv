@@ -8,15 +8,15 @@ module arr_secded_enc #(
     output logic [CODE_W-1:0] code
 );
 
+  if (DATA_W > arr_secded_pkg::MAX_DATA_W) begin : gen_width_check
+    $error("arr_secded_enc: DATA_W above MAX_DATA_W");
+  end
+
   logic [PARITY_W-1:0] check;
 
   for (genvar bit_index = 0; bit_index < PARITY_W; bit_index++) begin : gen_check
-    logic [DATA_W-1:0] mask;
-    for (genvar data_index = 0; data_index < DATA_W; data_index++) begin : gen_mask
-      localparam int unsigned POSITION = arr_secded_pkg::data_position(data_index);
-      assign mask[data_index] = POSITION[bit_index];
-    end
-    assign check[bit_index] = ^(data & mask);
+    localparam logic [DATA_W-1:0] MASK = DATA_W'(arr_secded_pkg::check_mask(DATA_W, bit_index));
+    assign check[bit_index] = ^(data & MASK);
   end
 
   assign code = {^{check, data}, check, data};

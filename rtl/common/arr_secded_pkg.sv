@@ -1,5 +1,7 @@
-// SECDED code sizes and the Hamming position of each data bit
+// SECDED code sizes and the data bits each check bit covers
 package arr_secded_pkg;
+
+  localparam int unsigned MAX_DATA_W = 1024;
 
   function automatic int unsigned parity_bits(int unsigned data_w);
     int unsigned parity;
@@ -14,21 +16,21 @@ package arr_secded_pkg;
     return data_w + parity_bits(data_w) + 1;
   endfunction
 
-  // Data bits take the Hamming positions that are not powers of two, in order
-  function automatic int unsigned data_position(int unsigned index);
+  // Data bits take the Hamming positions that are not powers of two, in order, and check bit
+  // b covers the data bits whose position has bit b set
+  function automatic logic [MAX_DATA_W-1:0] check_mask(int unsigned data_w, int unsigned bit_index);
+    logic [MAX_DATA_W-1:0] mask;
     int unsigned position;
-    int unsigned count;
-    position = 3;
-    count = 0;
-    while (1) begin
-      if ((position & (position - 1)) != 0) begin
-        if (count == index) begin
-          return position;
-        end
-        count++;
-      end
+    mask = '0;
+    position = 2;
+    for (int unsigned data_index = 0; data_index < data_w; data_index++) begin
       position++;
+      while ((position & (position - 1)) == 0) begin
+        position++;
+      end
+      mask[data_index] = 1'(position >> bit_index);
     end
+    return mask;
   endfunction
 
 endpackage
