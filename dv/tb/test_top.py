@@ -85,15 +85,38 @@ TOP_CASES = [
 ]
 
 
-@pytest.mark.parametrize("module,testcase", TOP_CASES)
-def test_top(module, testcase):
+def run_top(build_name, module, testcase=None, seed=7):
     sim.run(
         toplevel="arr_top",
         file_lists=["rtl/top/top.f"],
         test_module=module,
         testcase=testcase,
-        build_name="top",
+        build_name=build_name,
         test_dir=HERE,
-        seed=7,
+        seed=seed,
+        parameters=sim.TOP_BUILDS[build_name],
+        extra_env={"ARR_TOP_BUILD": build_name},
         ports_only=True,
     )
+
+
+# The throughput targets are figures of the shipped default build, and the two eviction soaks
+# exercise nothing that the build parameters change, so the reduced build leaves them to the
+# default one to keep CI within its time
+DEFAULT_ONLY = {
+    "top_target4.target4_inbound_gcm",
+    "top_replay.replay_after_eviction_with_held_writeback",
+    "top_traffic.sa_misses_and_evictions",
+}
+
+TOP_BUILD_CASES = [
+    pytest.param(build_name, *case.values, id=f"{build_name}-{case.id}", marks=case.marks)
+    for build_name in sim.TOP_BUILDS
+    for case in TOP_CASES
+    if build_name == "top" or case.id not in DEFAULT_ONLY
+]
+
+
+@pytest.mark.parametrize("build_name,module,testcase", TOP_BUILD_CASES)
+def test_top(build_name, module, testcase):
+    run_top(build_name, module, testcase)
