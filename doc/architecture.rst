@@ -472,6 +472,213 @@ The lane also has CBC encrypt and decrypt block operations (``LANE_OP_CBC_ENC`` 
 ``LANE_OP_CBC_DEC``), which the ESP engine does not use yet. Only one GCM packet can be
 open in a lane at a time.
 
+Public-key accelerator
+----------------------
+
+The PKA does modular arithmetic on operands of 256 to 4,096 bits in 64-bit words. Its
+arithmetic core (``arr_pka_core``) holds an operand memory, two Montgomery lanes, a
+multiprecision adder and a microcode sequencer. A routine in the microcode ROM runs RSA
+from operands already in the operand memory and ends in a HALT with a status. The job front
+end that fetches a job's operands, unwraps its key and writes its result is not in this
+build, so the core is tested on its own.
+
+=====================  ============================================================
+Module                 Contents
+=====================  ============================================================
+``arr_pka_pkg``        instruction format, operand memory map, stream types, ports
+``arr_pka_ucode_pkg``  the microcode routines as named instruction constants
+``arr_pka_core``       the core and its host access ports
+``arr_pka_mem``        eight operand banks with read and write crossbars
+``arr_pka_mont``       one Montgomery lane with two 64x64 multipliers
+``arr_pka_mul64``      the pipelined 64x64 multiplier
+``arr_pka_addsub``     modular add and subtract, compare, copy, shifts by one bit
+``arr_pka_seq``        sequencer with loops, call stack and the exponent registers
+=====================  ============================================================
+
+Operand memory
+~~~~~~~~~~~~~~
+
+The memory is eight ``arr_ram_1r1w`` banks of 1,024 64-bit words (512 Kbit), in two sides
+of four. A side has a table bank, a modulus bank, a work bank and a factor bank. An
+instruction names an operand by side, bank kind and slot. A slot is ``2^slot_shift`` words
+in the modulus, work and factor banks and ``2^table_shift`` words in the table bank, both
+set per job. A dual instruction names side 0, and lane 1 runs it on the same slots of
+side 1, which is how the two CRT halves run side by side.
+
+Every requester (the A, B and N reads of each lane, the adder, the sequencer or host) gets
+one read of one bank per cycle, with the word back a cycle later. There is no arbitration.
+The microcode places operands so that no two requesters meet on a bank, and the memory's
+checker asserts it. A multiplication reads B and N every cycle, so they must sit in
+different banks. A is read once a row in a slot with no other read and can share a bank
+with either.
+
+For an RSA-CRT job the memory holds:
+
+===========  ====================================  ===================================
+Bank kind    Side 0                                Side 1
+===========  ====================================  ===================================
+modulus      p, dp, c, n                           q, dq, c, e
+factor       R² mod p, 1, qInv, R_f² mod n         R² mod q, 1
+work         X0, X1, m1, temporaries, result       X0, X1, m2
+table        c^k R mod p for k = 0 to 15           c^k R mod q
+===========  ====================================  ===================================
+
+Here R = 2^(64(h+1)) for halves of h words and R_f = 2^(64(2h+1)). A modulus slot keeps
+-N^-1 mod 2^64 in its last word, and every slot is zero above its value. The slot shift
+is 5 for RSA-1024, 6 for RSA-2048 and 7 for RSA-4096.
+
+Montgomery lanes
+~~~~~~~~~~~~~~~~
+
+A lane computes D = A B 2^(-64 rows) mod N word-serially (CIOS). Row i adds a_i B and
+m_i N to the accumulator, one column per cycle, and shifts it down a word. The a_i b_j
+products go to one multiplier and the m_i n_j products to the other. The accumulator
+is an ``arr_ram_1r1w`` of the lane's own, read one column ahead and written with the
+result of the previous column.
+
+The quotient digit m_(i+1) of the next row is needed when that row starts, which is
+before the current row has finished. We therefore form it as::
+
+  m(i+1) = T0 n' + a(i+1) (b0 n')  mod 2^64
+
+where T0 is the new low word, known after the current row's second column. Both products
+go through the multipliers in one spare slot of the row, at position 8, and (b0 n') is
+formed once in the prologue of each multiplication. A row therefore takes
+max(cols + 1, 14) cycles and a multiplication 10 + rows × that. At 2,048 bits (33 words)
+one product takes 1,144 cycles from start to halt.
+
+The lanes keep results lazily reduced. With operands below 2N and R > 4N the result is
+below 2N, so no final subtraction is needed. This is why a half of h words runs with
+h+1 words of operand (the top word holds at most one bit). A multiplication by 1 gives a
+result of at most N, which is how the routines bring values out of the Montgomery domain.
+
+The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
+a four-level carry-save tree that packs the products into seven rows and compresses them
+to two, and a carry-select adder in 32-bit blocks. Each stage has at most one 16x16
+multiply or one 32-bit add with a short carry-select chain, which fits the 2,083 ps cycle
+at the slow corner. In the lane, the column stage compresses five words to two, and the
+carry stage adds them with the three-bit carry of the previous column, a 67-bit carry-select
+add.
+
+Adder and shifter
+~~~~~~~~~~~~~~~~~
+
+``arr_pka_addsub`` reads X, Y and N for each word in three cycles. The first pass keeps two
+candidates per word in its own scratch RAM (for example X+Y and X+Y-N) and the second pass
+copies the one chosen by the final carry and borrow to D. Both passes always run, so the
+time depends only on the word count. Compare sets the equal and less flags for branches.
+Copy zero-extends a value to a longer size, and constant writes a small value with zeros
+above it.
+
+Sequencer and instruction format
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer issues one instruction a cycle and holds it until its unit can take it. A
+multiplication waits for its lanes to accept (a lane accepts the next command as soon as
+it has issued every read of the current one), an adder operation waits for both lanes to
+drain, and a branch or HALT waits for everything to finish.
+
+==================  ======================================================================
+Field               Meaning
+==================  ======================================================================
+``opcode``          operation (see below)
+``dual``            run a multiplication on both lanes, lane 1 on side 1
+``a``, ``b``,       operands as side, bank kind and slot. For ``MULW`` the slot of ``a`` is
+``n``, ``d``        the top four bits of the lane's exponent register
+``rows``, ``cols``  sizes in words: h, h+1, 2h, 2h+1, 2h+2 or 1
+``cond``            branch condition: always, equal, not equal, less, not less, exponent
+                    bit set or clear
+``count_source``    loop count from ``imm``, from the size ``cols``, or from the exponent
+                    bit count
+``target``          branch or call target, or the last instruction of a loop body
+``imm``             loop count, constant value or HALT status
+==================  ======================================================================
+
+The operations are ``MUL``, ``MULW`` (multiply by the table entry that the exponent window
+selects, then shift the window out), the adder operations ``MODADD``, ``MODSUB``, ``CMP``,
+``COPY``, ``CONST``, ``SHL1`` and ``SHR1``, the exponent operations ``EXPINIT``,
+``EXPLOAD``, ``EXPNORM`` and ``EXPSHIFT``, and ``LOOP``, ``CALL``, ``RET``, ``BRANCH`` and
+``HALT``.
+
+A ``LOOP`` pushes its body onto a two-entry loop stack. The instruction at the body's end
+jumps back while the count lasts, with no cycle spent on the loop. Two nested loops may end
+on the same instruction, and a count of zero skips the body. The last instruction of a
+body must not be a branch, call or return. ``CALL`` and ``RET`` use a four-entry stack. A
+third nested loop, a fifth call or a return with an empty stack stop the routine with
+fault status and an error flag, which the microcode never does.
+
+Routines
+~~~~~~~~
+
+=================  =============================================================================
+Routine            Work
+=================  =============================================================================
+``RSA_CRT``        checks c < n, reduces c mod p and mod q, builds the 16-entry tables, raises to
+                   dp and dq with fixed 4-bit windows on both lanes, recombines
+                   m = m2 + q (qInv (m1 - m2) mod p), then checks m^e mod n = c
+``RSA_PUBLIC``     checks c < n and computes c^e mod n
+``POWER_PUBLIC``   subroutine, square and multiply over the public exponent after its leading one
+``MODMUL``         one dual Montgomery product, for the lane tests
+=================  =============================================================================
+
+The private exponentiation does the same operations for every exponent of a size, four
+squarings and one table multiplication per window over every bit of dp and dq, so its
+instruction sequence and its time do not depend on the key. Only ``POWER_PUBLIC``
+branches on exponent bits, and those are the public exponent's. A failed check ends with
+fault status, an input not below n with malformed status. The result slot is only copied
+out by the job front end when the status is success.
+
+Ports
+~~~~~
+
+The unit ``arr_pka`` will connect the core to the block with these ports. They are
+defined in ``arr_pka_pkg`` and ``arr_pkg``, and the front end that drives them is not
+built yet.
+
+==================================  =================  =============================================
+Port                                Type               Carries
+==================================  =================  =============================================
+``sched_pka_job``                   ``pka_job_t``      one job in dispatch order
+``pka_sched_done``                  ``job_done_t``     the job's status
+``pka_dma_rd_cmd``, ``dma_pka_rd``  ``dma_cmd_t``,     key record and input reads on the PKA stream
+                                    ``dma_rd_beat_t``
+``pka_dma_wr_cmd``, ``_wr_data``,   ``dma_cmd_t``,     result writes and their responses
+``dma_pka_wr_resp``                 ``dma_wr_beat_t``,
+                                    ``dma_wr_resp_t``
+``drbg_pka_rand``                   ``rand_word_t``    random words for blinding and nonces
+``pka_keys_unwrap_req``             ``unwrap_req_t``   wrapped key blob, 64 bits a transfer
+``keys_pka_unwrap_rsp``             ``unwrap_rsp_t``   key words in order, integrity result with
+                                                       the last word
+==================================  =================  =============================================
+
+Every port is a valid/ready stream. An unwrap response with ``fail`` set ends the job with
+key unwrap failure, and the words already written to the operand memory are cleared with
+the rest of the job's key material.
+
+PKA testbench
+~~~~~~~~~~~~~
+
+The core has its own cocotb testbench (``dv/unit/pka``). It loads operands through the host
+write port and compares results with Python integers and with keys from the cryptography
+package.
+
+==================================  ==================================================================
+Test                                Checks
+==================================  ==================================================================
+``montgomery_random``               dual products at 256, 512, 1,024 and 2,048 bits, random and
+                                    extreme operands, result below 2N, time independent of the data
+``sequencer_loops_and_calls``       loop counts 0, 1 and 3, shared and separate loop ends, calls
+                                    from loops, a loop in a called routine, calls four deep, branches
+``sequencer_stack_limits``          loop and call stack overflow and return underflow stop with error
+``adder_operations``                modular add and subtract, shifts, compare flags
+``rsa_crt_1024``                    RSA-1024 CRT with check against pow(c, d, n), edge messages
+``rsa_crt_timing_independent``      same cycle count for very different dp of one size
+``rsa_crt_fault_and_malformed``     a wrong dp gives fault, c = n gives malformed
+``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
+``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count
+``rsa_crt_2048_target``             the cycle count against 400,000, an expected failure (see README)
+==================================  ==================================================================
+
 Reset and soft reset
 --------------------
 
