@@ -1,0 +1,117 @@
+"""PKA core: Montgomery lanes, adder and sequencer flow against Python integers."""
+
+import random
+
+import cocotb
+
+from pka_env import (HALT_FAULT, HALT_MALFORMED, HALT_OK, MODMUL, MODULUS, TEST_ADDER,
+                     TEST_CALL_OVERFLOW, TEST_FLOW, TEST_LOOP_OVERFLOW, TEST_RETURN_EMPTY, WORK,
+                     PkaCore)
+
+# Slots of arr_pka_ucode_pkg
+X0, X1, TEMP_A, TEMP_B, TEMP_C, COUNTER, TEMP_D = 0, 1, 3, 4, 7, 8, 9
+PRIME = 0
+
+
+def random_modulus(rng, bits):
+    return rng.getrandbits(bits) | (1 << (bits - 1)) | 1
+
+
+async def montgomery_case(core, bits, operands):
+    """One dual MODMUL; operands is a list of (a, b, n) per side."""
+    half = core.half_words
+    for side, (a, b, n) in enumerate(operands):
+        await core.write_slot(side, MODULUS, PRIME, n, nprime_of=n)
+        await core.write_slot(side, WORK, X0, a)
+        await core.write_slot(side, WORK, TEMP_A, b)
+    status, error, cycles = await core.run(MODMUL)
+    assert (status, error) == (HALT_OK, 0)
+    r_inverse_exponent = 64 * (half + 1)
+    for side, (a, b, n) in enumerate(operands):
+        result = await core.read_value(side, WORK, X1, half + 1)
+        expected = a * b * pow(1 << r_inverse_exponent, -1, n) % n
+        assert result % n == expected, f"{bits} bits side {side}: wrong residue"
+        assert result < 2 * n, f"{bits} bits side {side}: result not below 2N"
+    return cycles
+
+
+@cocotb.test()
+async def montgomery_random(dut):
+    """Dual Montgomery products with random and extreme operands at 256 to 2,048 bits."""
+    rng = random.Random(21)
+    for bits in (256, 512, 1024, 2048):
+        core = PkaCore(dut, bits // 64, 6, 5)
+        if bits == 256:
+            await core.reset()
+        cycle_counts = []
+        for case in range(4):
+            operands = []
+            for _ in range(2):
+                n = random_modulus(rng, bits)
+                if case == 0:
+                    a, b = 2 * n - 1, 2 * n - 1
+                elif case == 1:
+                    a, b = 0, rng.randrange(2 * n)
+                else:
+                    a, b = rng.randrange(2 * n), rng.randrange(2 * n)
+                operands.append((a, b, n))
+            cycle_counts.append(await montgomery_case(core, bits, operands))
+        assert len(set(cycle_counts)) == 1, f"{bits} bits: cycle count depends on data {cycle_counts}"
+        dut._log.info("Montgomery product at %d bits: %d cycles from start to halt", bits, cycle_counts[0])
+
+
+@cocotb.test()
+async def sequencer_loops_and_calls(dut):
+    """Loop counts 0, 1 and 3, nested loops with shared and separate ends, calls from loops,
+    a loop inside a called routine, calls four deep and branches on the compare flags."""
+    core = PkaCore(dut, 1, 5, 4)
+    await core.reset()
+    await core.write_slot(0, MODULUS, PRIME, (1 << 64) - 59)
+    status, error, _ = await core.run(TEST_FLOW)
+    assert (status, error) == (HALT_OK, 0)
+    assert await core.read_value(0, WORK, COUNTER, 1) == 45
+
+
+@cocotb.test()
+async def sequencer_stack_limits(dut):
+    """A third nested loop, a fifth nested call and a return with an empty stack stop the
+    routine with an error, and a routine after them runs normally."""
+    core = PkaCore(dut, 1, 5, 4)
+    await core.reset()
+    for entry in (TEST_LOOP_OVERFLOW, TEST_CALL_OVERFLOW, TEST_RETURN_EMPTY):
+        status, error, _ = await core.run(entry)
+        assert (status, error) == (HALT_FAULT, 1), f"routine at {entry}"
+    await core.write_slot(0, MODULUS, PRIME, (1 << 64) - 59)
+    status, error, _ = await core.run(TEST_FLOW)
+    assert (status, error) == (HALT_OK, 0)
+    assert await core.read_value(0, WORK, COUNTER, 1) == 45
+
+
+@cocotb.test()
+async def adder_operations(dut):
+    """Modular add and subtract, shifts by one and compare against Python integers."""
+    rng = random.Random(22)
+    core = PkaCore(dut, 4, 5, 4)
+    await core.reset()
+    words = 4
+    for case in range(12):
+        n = random_modulus(rng, 64 * words)
+        if case == 0:
+            x, y = n - 1, n - 1
+        elif case == 1:
+            x, y = 0, n - 1
+        elif case == 2:
+            x = y = rng.randrange(n)
+        else:
+            x, y = rng.randrange(n), rng.randrange(n)
+        await core.write_slot(0, MODULUS, PRIME, n)
+        await core.write_slot(0, WORK, X0, x)
+        await core.write_slot(0, WORK, X1, y)
+        status, error, _ = await core.run(TEST_ADDER)
+        assert error == 0
+        assert status == (HALT_MALFORMED if x < y else HALT_OK), "compare flag"
+        mask = (1 << (64 * words)) - 1
+        assert await core.read_value(0, WORK, TEMP_A, words) == (x + y) % n
+        assert await core.read_value(0, WORK, TEMP_B, words) == (x - y) % n
+        assert await core.read_value(0, WORK, TEMP_C, words) == (x << 1) & mask
+        assert await core.read_value(0, WORK, TEMP_D, words) == x >> 1

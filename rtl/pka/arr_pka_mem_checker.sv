@@ -1,0 +1,46 @@
+// Operand memory: at most one reader and one writer per bank and cycle
+module arr_pka_mem_checker
+  import arr_pka_pkg::*;
+(
+    input logic       clk,
+    input mem_read_t  read [NUM_READERS],
+    input mem_write_t write[NUM_WRITERS]
+);
+
+  function automatic logic read_conflict(input mem_read_t requests[NUM_READERS]);
+    for (int i = 0; i < NUM_READERS; i++) begin
+      for (int j = i + 1; j < NUM_READERS; j++) begin
+        if (requests[i].valid && requests[j].valid
+            && requests[i].addr.bank == requests[j].addr.bank) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic write_conflict(input mem_write_t requests[NUM_WRITERS]);
+    for (int i = 0; i < NUM_WRITERS; i++) begin
+      for (int j = i + 1; j < NUM_WRITERS; j++) begin
+        if (requests[i].valid && requests[j].valid
+            && requests[i].addr.bank == requests[j].addr.bank) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  assert_one_reader_per_bank :
+  assert property (@(posedge clk) !read_conflict(read));
+
+  assert_one_writer_per_bank :
+  assert property (@(posedge clk) !write_conflict(write));
+
+endmodule
+
+bind arr_pka_mem arr_pka_mem_checker checker_inst (
+    .clk  (clk),
+    .read (read),
+    .write(write)
+);

@@ -1,0 +1,11 @@
+rtl/pka/arr_pka_pkg.sv
+rtl/pka/arr_pka_ucode_pkg.sv
+rtl/pka/arr_pka_mul64.sv
+rtl/pka/arr_pka_mont.sv
+rtl/pka/arr_pka_mem.sv
+rtl/pka/arr_pka_addsub.sv
+rtl/pka/arr_pka_seq.sv
+rtl/pka/arr_pka_core.sv
+rtl/pka/arr_pka_mont_checker.sv
+rtl/pka/arr_pka_mem_checker.sv
+rtl/pka/arr_pka_seq_checker.sv
