@@ -19,3 +19,7 @@ def run(module):
 
 def test_pka_datapath():
     run("pka_tests")
+
+
+def test_pka_rsa():
+    run("rsa_tests")

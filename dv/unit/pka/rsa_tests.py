@@ -1,0 +1,155 @@
+"""PKA core: the RSA routines against Python integers and the cryptography package."""
+
+import random
+
+import cocotb
+from cryptography.hazmat.primitives.asymmetric import rsa
+
+from pka_env import (FACTOR, HALT_FAULT, HALT_MALFORMED, HALT_OK, MODULUS, RSA_CRT, RSA_PUBLIC,
+                     WORK, PkaCore)
+
+# Slots of arr_pka_ucode_pkg: the job's operands, and the result
+PRIME, EXPONENT, INPUT, MODULUS_SLOT, PUBLIC_EXPONENT = 0, 1, 2, 3, 3
+PRIME_R2, Q_INVERSE, MODULUS_R2 = 0, 2, 3
+RESULT = 5
+
+
+def crt_layout(bits):
+    half = bits // 128
+    slot_shift = max(5, (2 * half + 3 - 1).bit_length())
+    table_shift = max(4, half.bit_length())
+    return half, slot_shift, table_shift
+
+
+async def load_rsa(core, key, message, dp=None):
+    numbers = key.private_numbers()
+    p, q, n, e = numbers.p, numbers.q, numbers.public_numbers.n, numbers.public_numbers.e
+    half = core.half_words
+    r_half = 1 << (64 * (half + 1))
+    r_full = 1 << (64 * (2 * half + 1))
+    await core.write_slot(0, MODULUS, PRIME, p, nprime_of=p)
+    await core.write_slot(0, MODULUS, EXPONENT, numbers.dmp1 if dp is None else dp)
+    await core.write_slot(0, MODULUS, INPUT, message)
+    await core.write_slot(0, MODULUS, MODULUS_SLOT, n, nprime_of=n)
+    await core.write_slot(1, MODULUS, PRIME, q, nprime_of=q)
+    await core.write_slot(1, MODULUS, EXPONENT, numbers.dmq1)
+    await core.write_slot(1, MODULUS, INPUT, message)
+    await core.write_slot(1, MODULUS, PUBLIC_EXPONENT, e)
+    await core.write_slot(0, FACTOR, PRIME_R2, r_half * r_half % p)
+    await core.write_slot(0, FACTOR, Q_INVERSE, numbers.iqmp)
+    await core.write_slot(0, FACTOR, MODULUS_R2, r_full * r_full % n)
+    await core.write_slot(1, FACTOR, PRIME_R2, r_half * r_half % q)
+
+
+async def crt_run(dut, core, key, message, dp=None):
+    await load_rsa(core, key, message, dp)
+    status, error, cycles = await core.run(RSA_CRT, limit=3_000_000)
+    assert error == 0
+    return status, cycles
+
+
+@cocotb.test()
+async def rsa_crt_1024(dut):
+    """RSA-1024 private operation by CRT with its check against pow(c, d, n), including edge
+    messages, and the same cycle count for every message and exponent of the size."""
+    half, slot_shift, table_shift = crt_layout(1024)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    rng = random.Random(23)
+    keys = [rsa.generate_private_key(public_exponent=65537, key_size=1024) for _ in range(2)]
+    cycle_counts = set()
+    for key in keys:
+        numbers = key.private_numbers()
+        n, d = numbers.public_numbers.n, numbers.d
+        for message in (rng.randrange(n), rng.randrange(n), 0, 1, n - 1):
+            status, cycles = await crt_run(dut, core, key, message)
+            assert status == HALT_OK
+            result = await core.read_value(0, WORK, RESULT, 2 * half)
+            assert result == pow(message, d, n), "CRT result differs from pow(c, d, n)"
+            cycle_counts.add(cycles)
+    assert len(cycle_counts) == 1, f"cycle count depends on the key or message: {cycle_counts}"
+    dut._log.info("RSA-1024 CRT with check: %d cycles", cycle_counts.pop())
+
+
+@cocotb.test()
+async def rsa_crt_timing_independent(dut):
+    """Exponents of one size with very different bit patterns take the same cycles."""
+    half, slot_shift, table_shift = crt_layout(1024)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    key = rsa.generate_private_key(public_exponent=65537, key_size=1024)
+    numbers = key.private_numbers()
+    p = numbers.p
+    message = 12345
+    counts = []
+    for dp in (numbers.dmp1, 1, (1 << (p.bit_length() - 1)) - 1, (1 << (p.bit_length() - 2)) | 1):
+        _, cycles = await crt_run(dut, core, key, message, dp)
+        counts.append(cycles)
+    assert len(set(counts)) == 1, f"cycles differ with the exponent: {counts}"
+
+
+@cocotb.test()
+async def rsa_crt_fault_and_malformed(dut):
+    """A wrong dp fails the public-exponent check, and an input not below n is malformed."""
+    half, slot_shift, table_shift = crt_layout(1024)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    key = rsa.generate_private_key(public_exponent=65537, key_size=1024)
+    numbers = key.private_numbers()
+    n = numbers.public_numbers.n
+    status, _ = await crt_run(dut, core, key, 99, dp=numbers.dmp1 ^ 2)
+    assert status == HALT_FAULT
+    status, _ = await crt_run(dut, core, key, n)
+    assert status == HALT_MALFORMED
+    status, _ = await crt_run(dut, core, key, 99)
+    assert status == HALT_OK
+
+
+@cocotb.test()
+async def rsa_public_1024(dut):
+    """RSA-1024 public operation against pow(c, e, n), with e = 65537, 3 and 1."""
+    half, slot_shift, table_shift = crt_layout(1024)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    rng = random.Random(24)
+    key = rsa.generate_private_key(public_exponent=65537, key_size=1024)
+    n = key.private_numbers().public_numbers.n
+    for e in (65537, 3, 1):
+        message = rng.randrange(n)
+        await core.write_slot(0, MODULUS, INPUT, message)
+        await core.write_slot(0, MODULUS, MODULUS_SLOT, n, nprime_of=n)
+        await core.write_slot(1, MODULUS, PUBLIC_EXPONENT, e)
+        r_full = 1 << (64 * (2 * half + 1))
+        await core.write_slot(0, FACTOR, MODULUS_R2, r_full * r_full % n)
+        status, error, _ = await core.run(RSA_PUBLIC)
+        assert (status, error) == (HALT_OK, 0)
+        assert await core.read_value(0, WORK, RESULT, 2 * half) == pow(message, e, n)
+
+
+measured = {}
+
+
+@cocotb.test()
+async def rsa_crt_2048_cycles(dut):
+    """RSA-2048 private operation by CRT with its check: result and cycle count."""
+    half, slot_shift, table_shift = crt_layout(2048)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    key = rsa.generate_private_key(public_exponent=65537, key_size=2048)
+    numbers = key.private_numbers()
+    n, d = numbers.public_numbers.n, numbers.d
+    message = random.Random(25).randrange(n)
+    status, cycles = await crt_run(dut, core, key, message)
+    assert status == HALT_OK
+    assert await core.read_value(0, WORK, RESULT, 2 * half) == pow(message, d, n)
+    measured["rsa2048_crt"] = cycles
+    dut._log.info("RSA-2048 CRT with check: %d cycles from start to halt (target 400,000)", cycles)
+
+
+@cocotb.test(expect_fail=True)
+async def rsa_crt_2048_target(dut):
+    """Known miss: the RSA-2048 CRT operation with its check takes more than 400,000 cycles,
+    because squarings use the full product path. The test turns into a failure once the
+    target is met, so that the known-issue entry is removed with it."""
+    assert "rsa2048_crt" in measured, "rsa_crt_2048_cycles did not run first"
+    assert measured["rsa2048_crt"] <= 400_000
