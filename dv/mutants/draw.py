@@ -15,7 +15,8 @@ SEED = "arrowroot-mutants"
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "testcase", "result"]
 
-# Rows per unit as (control, data), weighted by lines of RTL and summing to 30
+# Rows per unit as (control, data), weighted by lines of RTL: 30 rows, and the PKA's four drawn
+# when its unit tests passed
 SHARES = {
     "common": (1, 0),
     "host": (2, 2),
@@ -24,6 +25,7 @@ SHARES = {
     "aes": (1, 1),
     "esp": (3, 2),
     "sa": (4, 5),
+    "pka": (2, 2),
 }
 
 HEADER = [
@@ -96,11 +98,13 @@ TESTS = {
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
+    "rtl/pka/arr_pka_seq.sv": ("dv/unit/pka/test_pka.py", "-"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
     "esp": ("dv/unit/esp/test_esp.py::test_esp[random_traffic]", "-"),
     "sa": ("dv/unit/sa/test_sa.py::test_sa", "-"),
+    "pka": ("dv/unit/pka/test_pka.py::test_pka_datapath", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw

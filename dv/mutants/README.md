@@ -43,7 +43,8 @@ swapped, `==`/`!=` swapped, `<` to `<=`, `>` to `>=`, `>=` to `>`, `^` to `|`, `
 shift reversed, increment reversed or removed, lowest bit of a sized constant flipped, inversion
 removed, and a signal replaced by the next one declared with the same type.
 
-The 30 rows are shared by lines of RTL.
+The 30 rows are shared by lines of RTL. The PKA's four rows were drawn later, when its unit
+tests first passed, and are added to the 30.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -54,6 +55,7 @@ The 30 rows are shared by lines of RTL.
 | aes | 1 | 1 |
 | esp | 3 | 2 |
 | sa | 4 | 5 |
+| pka | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
 draw, the SA entry of `UNIT_TESTS` in `draw.py` should name a focused pytest node. `arr_aes_iter`
