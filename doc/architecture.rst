@@ -478,15 +478,18 @@ Public-key accelerator
 The PKA does modular arithmetic on operands of 256 to 4,096 bits in 64-bit words. Its
 arithmetic core (``arr_pka_core``) holds an operand memory, two Montgomery lanes, a
 multiprecision adder and a microcode sequencer. A routine in the microcode ROM runs RSA
-from operands already in the operand memory and ends in a HALT with a status. The job front
-end that fetches a job's operands, unwraps its key and writes its result is not in this
-build, so the core is tested on its own.
+from operands already in the operand memory and ends in a HALT with a status. The job
+front end (``arr_pka_job``) loads a job's key record and input into the operand memory,
+starts the routine and writes the result. ``arr_pka`` is not yet connected in ``arr_top``,
+so the unit is tested on its own.
 
 =====================  ============================================================
 Module                 Contents
 =====================  ============================================================
 ``arr_pka_pkg``        instruction format, operand memory map, stream types, ports
 ``arr_pka_ucode_pkg``  the microcode routines as named instruction constants
+``arr_pka``            the unit: front end and core
+``arr_pka_job``        job front end: clears, key record, input, result, completion
 ``arr_pka_core``       the core and its host access ports
 ``arr_pka_mem``        eight operand banks with read and write crossbars
 ``arr_pka_mont``       one Montgomery lane with two 64x64 multipliers
@@ -631,16 +634,14 @@ out by the job front end when the status is success.
 Ports
 ~~~~~
 
-The unit ``arr_pka`` will connect the core to the block with these ports. They are
-defined in ``arr_pka_pkg`` and ``arr_pkg``, and the front end that drives them is not
-built yet.
+``arr_pka`` has these ports, with types from ``arr_pka_pkg`` and ``arr_pkg``.
 
 ==================================  =================  =============================================
 Port                                Type               Carries
 ==================================  =================  =============================================
 ``sched_pka_job``                   ``pka_job_t``      one job in dispatch order
 ``pka_sched_done``                  ``job_done_t``     the job's status
-``pka_dma_rd_cmd``, ``dma_pka_rd``  ``dma_cmd_t``,     key record and input reads on the PKA stream
+``pka_dma_rd_cmd``, ``dma_pka_rd_data``  ``dma_cmd_t``,  key record and input reads on the PKA stream
                                     ``dma_rd_beat_t``
 ``pka_dma_wr_cmd``, ``_wr_data``,   ``dma_cmd_t``,     result writes and their responses
 ``dma_pka_wr_resp``                 ``dma_wr_beat_t``,
@@ -651,16 +652,47 @@ Port                                Type               Carries
                                                        the last word
 ==================================  =================  =============================================
 
-Every port is a valid/ready stream. An unwrap response with ``fail`` set ends the job with
-key unwrap failure, and the words already written to the operand memory are cleared with
-the rest of the job's key material.
+Every port is a valid/ready stream. The random port's ready stays low in this build,
+because only ECC uses random words.
+
+Job front end
+~~~~~~~~~~~~~
+
+The front end takes one job at a time. It decodes the operation byte (``0x00`` RSA public
+operation, ``0x01`` RSA private operation by CRT, other values malformed) and the size,
+which must be a multiple of 128 bits from 1,024 to 4,096. It then clears every bank (1,024
+cycles, all banks at once), reads the key record from ``key_addr`` and the input from
+``src_addr`` on the PKA stream, and starts the routine. On success it writes the result
+to ``dst_addr``. It clears the banks again before the completion, whatever the outcome, so
+no key material outlives the job.
+
+A private key record is wrapped with AES Key Wrap under the device key. Its blob goes word
+by word to the key store's AES core on the unwrap port, and the plaintext words come back
+in order and are written straight to their slots. An integrity failure on the last word
+ends the job with key unwrap failure. A public key record is read in the clear. Both are
+sequences of little-endian 64-bit words, each value least significant word first, with
+h = size/128:
+
+=====================================================  ==========================================
+Private record (11h + 4 words)                         Public record (4h + 2 words)
+=====================================================  ==========================================
+p, q, dp, dq, qInv (h words each), n (2h), e (1),      n (2h), e (1), R_f² mod n (2h),
+R² mod p, R² mod q (h each), R_f² mod n (2h),          -n^-1 mod 2^64 (1)
+-p^-1, -q^-1, -n^-1 mod 2^64 (1 each)
+=====================================================  ==========================================
+
+The input and the result are big-endian byte strings of size/8 bytes, as in PKCS #1, so
+the front end reverses the word order and swaps the bytes of each word. The completion
+status is the first of: malformed (decode), bus error (a read or the write response),
+key unwrap failure, then the routine's status. Only a successful job writes its result.
 
 PKA testbench
 ~~~~~~~~~~~~~
 
-The core has its own cocotb testbench (``dv/unit/pka``). It loads operands through the host
-write port and compares results with Python integers and with keys from the cryptography
-package.
+The PKA has its own cocotb testbench (``dv/unit/pka``). The core tests load operands
+through the host write port, and the unit tests play the DMA and the key store (with the
+cryptography package's AES Key Wrap) under random backpressure. Results are compared with
+Python integers and with keys from the cryptography package.
 
 ==================================  ==================================================================
 Test                                Checks
@@ -677,6 +709,10 @@ Test                                Checks
 ``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
 ``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count
 ``rsa_crt_2048_target``             the cycle count against 400,000, an expected failure (see README)
+``rsa_private_and_public_jobs``     jobs from job port to completion, results written big-endian
+``rsa_job_failures``                corrupted wrap, wrong dp, c = n, bad size and operation, read
+                                    error, each with its status and no result written
+``key_material_cleared``            every operand bank reads zero after a private job
 ==================================  ==================================================================
 
 Reset and soft reset

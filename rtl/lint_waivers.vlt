@@ -10,3 +10,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pka/arr_pka_ucode_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pka/arr_pka_pkg.sv"
 // The PKA's bound checkers use its reset in disable iff, which Verilator counts as a synchronous use of the net
 lint_off -rule SYNCASYNCNET -file "*rtl/pka/arr_pka_core.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/pka/arr_pka.sv"

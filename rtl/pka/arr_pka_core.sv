@@ -1,20 +1,23 @@
 // PKA arithmetic core: operand memory, two Montgomery lanes, the adder and the sequencer.
 // A routine is started with its entry and sizes and runs to a HALT. The operand memory is
-// loaded and read through the host ports while no routine runs.
+// loaded, read and cleared through the host ports while no routine runs.
 module arr_pka_core
   import arr_pka_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      start_valid,
-    output logic                      start_ready,
-    input  seq_start_t                start,
-    output logic                      done_valid,
-    output halt_status_e              done_status,
-    output logic                      done_error,
-    input  mem_read_t                 host_read,
-    output logic         [WORD_W-1:0] host_read_data,
-    input  mem_write_t                host_write
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start_valid,
+    output logic                           start_ready,
+    input  seq_start_t                     start,
+    output logic                           done_valid,
+    output halt_status_e                   done_status,
+    output logic                           done_error,
+    input  mem_read_t                      host_read,
+    output logic         [     WORD_W-1:0] host_read_data,
+    input  mem_write_t                     host_write,
+    input  mem_write_t                     host_mirror_write,
+    input  logic                           clear_valid,
+    input  logic         [BANK_ADDR_W-1:0] clear_offset
 );
 
   mem_read_t read[NUM_READERS];
@@ -45,10 +48,12 @@ module arr_pka_core
   assign host_read_data = read_data[READ_SEQ];
 
   arr_pka_mem memory (
-      .clk      (clk),
-      .read     (read),
-      .read_data(read_data),
-      .write    (write)
+      .clk         (clk),
+      .read        (read),
+      .read_data   (read_data),
+      .write       (write),
+      .clear_valid (clear_valid),
+      .clear_offset(clear_offset)
   );
 
   arr_pka_mont lane0 (
@@ -119,5 +124,6 @@ module arr_pka_core
   );
 
   assign write[WRITE_HOST] = host_write;
+  assign write[WRITE_HOST_MIRROR] = host_mirror_write;
 
 endmodule

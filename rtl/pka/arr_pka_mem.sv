@@ -1,14 +1,16 @@
 // Operand memory: eight 64-bit banks with a read and a write crossbar.
 // Every requester names a physical bank and offset and gets its word a cycle later. The
 // microcode places operands so that no two requesters use one bank port in the same cycle,
-// and the checker holds it to that.
+// and the checker holds it to that. A clear writes zero to one offset of every bank.
 module arr_pka_mem
   import arr_pka_pkg::*;
 (
-    input  logic                    clk,
-    input  mem_read_t               read     [NUM_READERS],
-    output logic       [WORD_W-1:0] read_data[NUM_READERS],
-    input  mem_write_t              write    [NUM_WRITERS]
+    input  logic                         clk,
+    input  mem_read_t                    read        [NUM_READERS],
+    output logic       [     WORD_W-1:0] read_data   [NUM_READERS],
+    input  mem_write_t                   write       [NUM_WRITERS],
+    input  logic                         clear_valid,
+    input  logic       [BANK_ADDR_W-1:0] clear_offset
 );
 
   logic [NUM_BANKS-1:0] bank_read_enable;
@@ -38,6 +40,11 @@ module arr_pka_mem
           bank_write_addr[b]   = write[w].addr.offset;
           bank_write_data[b]   = write[w].data;
         end
+      end
+      if (clear_valid) begin
+        bank_write_enable[b] = 1'b1;
+        bank_write_addr[b]   = clear_offset;
+        bank_write_data[b]   = '0;
       end
     end
   end

@@ -1,10 +1,11 @@
-// Operand memory: at most one reader and one writer per bank and cycle
+// Operand memory: at most one reader and one writer per bank and cycle, clears alone
 module arr_pka_mem_checker
   import arr_pka_pkg::*;
 (
     input logic       clk,
-    input mem_read_t  read [NUM_READERS],
-    input mem_write_t write[NUM_WRITERS]
+    input mem_read_t  read       [NUM_READERS],
+    input mem_write_t write      [NUM_WRITERS],
+    input logic       clear_valid
 );
 
   function automatic logic read_conflict(input mem_read_t requests[NUM_READERS]);
@@ -37,10 +38,23 @@ module arr_pka_mem_checker
   assert_one_writer_per_bank :
   assert property (@(posedge clk) !write_conflict(write));
 
+  function automatic logic any_write(input mem_write_t requests[NUM_WRITERS]);
+    for (int i = 0; i < NUM_WRITERS; i++) begin
+      if (requests[i].valid) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  assert_clear_alone :
+  assert property (@(posedge clk) clear_valid |-> !any_write(write));
+
 endmodule
 
 bind arr_pka_mem arr_pka_mem_checker checker_inst (
-    .clk  (clk),
-    .read (read),
-    .write(write)
+    .clk(clk),
+    .read(read),
+    .write(write),
+    .clear_valid(clear_valid)
 );

@@ -66,11 +66,12 @@ package arr_pka_pkg;
   localparam int unsigned READ_ADDER = 6;
   localparam int unsigned READ_SEQ = 7;
 
-  localparam int unsigned NUM_WRITERS = 4;
+  localparam int unsigned NUM_WRITERS = 5;
   localparam int unsigned WRITE_LANE0 = 0;
   localparam int unsigned WRITE_LANE1 = 1;
   localparam int unsigned WRITE_ADDER = 2;
   localparam int unsigned WRITE_HOST = 3;
+  localparam int unsigned WRITE_HOST_MIRROR = 4;
 
   // Multiplier operand and result streams (fixed latency, no backpressure)
   localparam int unsigned MUL_LATENCY = 4;
@@ -209,6 +210,12 @@ package arr_pka_pkg;
     logic [2:0]              slot_shift;
     logic [2:0]              table_shift;
   } seq_start_t;
+
+  // Job operation byte: class in bits 7:6, operation of the class below
+  localparam logic [7:0] PKA_OP_RSA_PUBLIC = 8'h00;
+  localparam logic [7:0] PKA_OP_RSA_PRIVATE = 8'h01;
+  localparam int unsigned RSA_MIN_HALF_WORDS = 8;
+  localparam int unsigned RSA_MAX_HALF_WORDS = 32;
 
   // Key unwrap port to the key store's AES core. The wrapped blob goes out 64 bits at a
   // time, the plaintext key words come back in order, and the last response word carries

@@ -6,6 +6,9 @@ rtl/pka/arr_pka_mem.sv
 rtl/pka/arr_pka_addsub.sv
 rtl/pka/arr_pka_seq.sv
 rtl/pka/arr_pka_core.sv
+rtl/pka/arr_pka_job.sv
+rtl/pka/arr_pka.sv
 rtl/pka/arr_pka_mont_checker.sv
 rtl/pka/arr_pka_mem_checker.sv
 rtl/pka/arr_pka_seq_checker.sv
+rtl/pka/arr_pka_addsub_checker.sv

@@ -50,6 +50,9 @@ class PkaCore:
         dut.start.value = 0
         dut.host_read.value = 0
         dut.host_write.value = 0
+        dut.host_mirror_write.value = 0
+        dut.clear_valid.value = 0
+        dut.clear_offset.value = 0
         await ClockCycles(dut.clk, 3)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)

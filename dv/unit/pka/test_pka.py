@@ -23,3 +23,14 @@ def test_pka_datapath():
 
 def test_pka_rsa():
     run("rsa_tests")
+
+
+def test_pka_jobs():
+    sim.run(
+        toplevel="arr_pka",
+        file_lists=["rtl/common/common.f", "rtl/pka/pka.f"],
+        test_module="pka_job_tests",
+        build_name="unit_pka/unit",
+        test_dir=HERE,
+        testcase=os.environ.get("ARR_PKA_TEST"),
+    )

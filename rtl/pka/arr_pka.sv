@@ -1,0 +1,119 @@
+// Public-key accelerator: the job front end and the arithmetic core
+module arr_pka
+  import arr_pkg::*;
+  import arr_pka_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         sched_pka_job_valid,
+    output logic         pka_sched_job_ready,
+    input  pka_job_t     sched_pka_job,
+    output logic         pka_sched_done_valid,
+    input  logic         sched_pka_done_ready,
+    output job_done_t    pka_sched_done,
+    output logic         pka_dma_rd_cmd_valid,
+    input  logic         dma_pka_rd_cmd_ready,
+    output dma_cmd_t     pka_dma_rd_cmd,
+    input  logic         dma_pka_rd_data_valid,
+    output logic         pka_dma_rd_data_ready,
+    input  dma_rd_beat_t dma_pka_rd_data,
+    output logic         pka_dma_wr_cmd_valid,
+    input  logic         dma_pka_wr_cmd_ready,
+    output dma_cmd_t     pka_dma_wr_cmd,
+    output logic         pka_dma_wr_data_valid,
+    input  logic         dma_pka_wr_data_ready,
+    output dma_wr_beat_t pka_dma_wr_data,
+    input  logic         dma_pka_wr_resp_valid,
+    output logic         pka_dma_wr_resp_ready,
+    input  dma_wr_resp_t dma_pka_wr_resp,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Random words are for ECC blinding and nonces, which this build does not have yet
+    input  logic         drbg_pka_rand_valid,
+    input  rand_word_t   drbg_pka_rand,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         pka_drbg_rand_ready,
+    output logic         pka_keys_unwrap_req_valid,
+    input  logic         keys_pka_unwrap_req_ready,
+    output unwrap_req_t  pka_keys_unwrap_req,
+    input  logic         keys_pka_unwrap_rsp_valid,
+    output logic         pka_keys_unwrap_rsp_ready,
+    input  unwrap_rsp_t  keys_pka_unwrap_rsp
+);
+
+  logic start_valid;
+  logic start_ready;
+  seq_start_t start;
+  logic core_done_valid;
+  halt_status_e core_done_status;
+  logic core_done_error;
+  mem_read_t host_read;
+  logic [WORD_W-1:0] host_read_data;
+  mem_write_t host_write;
+  mem_write_t host_mirror_write;
+  logic clear_valid;
+  logic [BANK_ADDR_W-1:0] clear_offset;
+
+  assign pka_drbg_rand_ready = 1'b0;
+
+  arr_pka_job front_end (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_valid        (sched_pka_job_valid),
+      .job_ready        (pka_sched_job_ready),
+      .job              (sched_pka_job),
+      .done_valid       (pka_sched_done_valid),
+      .done_ready       (sched_pka_done_ready),
+      .done             (pka_sched_done),
+      .rd_cmd_valid     (pka_dma_rd_cmd_valid),
+      .rd_cmd_ready     (dma_pka_rd_cmd_ready),
+      .rd_cmd           (pka_dma_rd_cmd),
+      .rd_data_valid    (dma_pka_rd_data_valid),
+      .rd_data_ready    (pka_dma_rd_data_ready),
+      .rd_data          (dma_pka_rd_data),
+      .wr_cmd_valid     (pka_dma_wr_cmd_valid),
+      .wr_cmd_ready     (dma_pka_wr_cmd_ready),
+      .wr_cmd           (pka_dma_wr_cmd),
+      .wr_data_valid    (pka_dma_wr_data_valid),
+      .wr_data_ready    (dma_pka_wr_data_ready),
+      .wr_data          (pka_dma_wr_data),
+      .wr_resp_valid    (dma_pka_wr_resp_valid),
+      .wr_resp_ready    (pka_dma_wr_resp_ready),
+      .wr_resp          (dma_pka_wr_resp),
+      .unwrap_req_valid (pka_keys_unwrap_req_valid),
+      .unwrap_req_ready (keys_pka_unwrap_req_ready),
+      .unwrap_req       (pka_keys_unwrap_req),
+      .unwrap_rsp_valid (keys_pka_unwrap_rsp_valid),
+      .unwrap_rsp_ready (pka_keys_unwrap_rsp_ready),
+      .unwrap_rsp       (keys_pka_unwrap_rsp),
+      .start_valid      (start_valid),
+      .start_ready      (start_ready),
+      .start            (start),
+      .core_done_valid  (core_done_valid),
+      .core_done_status (core_done_status),
+      .core_done_error  (core_done_error),
+      .host_read        (host_read),
+      .host_read_data   (host_read_data),
+      .host_write       (host_write),
+      .host_mirror_write(host_mirror_write),
+      .clear_valid      (clear_valid),
+      .clear_offset     (clear_offset)
+  );
+
+  arr_pka_core core (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start_valid),
+      .start_ready      (start_ready),
+      .start            (start),
+      .done_valid       (core_done_valid),
+      .done_status      (core_done_status),
+      .done_error       (core_done_error),
+      .host_read        (host_read),
+      .host_read_data   (host_read_data),
+      .host_write       (host_write),
+      .host_mirror_write(host_mirror_write),
+      .clear_valid      (clear_valid),
+      .clear_offset     (clear_offset)
+  );
+
+endmodule
