@@ -666,25 +666,15 @@ cycles, all banks at once), reads the key record from ``key_addr`` and the input
 to ``dst_addr``. It clears the banks again before the completion, whatever the outcome, so
 no key material outlives the job.
 
-A private key record is wrapped with AES Key Wrap under the device key. Its blob goes word
-by word to the key store's AES core on the unwrap port, and the plaintext words come back
-in order and are written straight to their slots. An integrity failure on the last word
-ends the job with key unwrap failure. A public key record is read in the clear. Both are
-sequences of little-endian 64-bit words, each value least significant word first, with
-h = size/128:
+A private key record (interface specification, RSA jobs) is wrapped with AES Key Wrap
+under the device key. Its blob goes word by word to the key store's AES core on the
+unwrap port, and the plaintext words come back in order and are written straight to
+their slots. An integrity failure on the last word ends the job with key unwrap failure.
+A public key record is read in the clear.
 
-=====================================================  ==========================================
-Private record (11h + 4 words)                         Public record (4h + 2 words)
-=====================================================  ==========================================
-p, q, dp, dq, qInv (h words each), n (2h), e (1),      n (2h), e (1), R_f² mod n (2h),
-R² mod p, R² mod q (h each), R_f² mod n (2h),          -n^-1 mod 2^64 (1)
--p^-1, -q^-1, -n^-1 mod 2^64 (1 each)
-=====================================================  ==========================================
-
-The input and the result are big-endian byte strings of size/8 bytes, as in PKCS #1, so
-the front end reverses the word order and swaps the bytes of each word. The completion
-status is the first of: malformed (decode), bus error (a read or the write response),
-key unwrap failure, then the routine's status. Only a successful job writes its result.
+The input and the result are big-endian byte strings, so the front end reverses the word
+order and swaps the bytes of each word. The operation byte is ``pk_rsa``'s. The ECC
+classes will use bits 7:6 of it, which the scheduler sets from the opcode.
 
 PKA testbench
 ~~~~~~~~~~~~~

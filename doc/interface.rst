@@ -390,6 +390,45 @@ A staged record is rejected with malformed descriptor when ``flags.valid`` is cl
 key size is above 2. It fails with key unwrap failure when the unwrap integrity check
 fails or no device key is loaded. In this build only AES-GCM SAs are accepted.
 
+RSA jobs
+--------
+
+A ``pk_rsa`` descriptor names its operation in byte 8: 0 is the public operation (verify
+or encrypt, c^e mod n) and 1 the private operation by CRT (sign or decrypt, c^d mod n),
+which always checks its result by raising it to e. ``size_bits`` is the modulus size, a
+multiple of 128 from 1,024 to 4,096, and ``curve`` must be 0. The input at ``src_addr``
+and the result at ``dst_addr`` are big-endian byte strings of ``size_bits``/8 bytes, as in
+PKCS #1, so padding is the caller's. The key record at ``key_addr`` is a sequence of
+little-endian 64-bit words, each value least significant word first, with
+h = ``size_bits``/128, R = 2^(64(h+1)) and R_f = 2^(64(2h+1)):
+
+===========  ================================================================================
+Operation    Key record
+===========  ================================================================================
+public       n (2h words), e (1), R_f² mod n (2h), -n^-1 mod 2^64 (1): 4h + 2 words in the
+             clear
+private      p, q, dp, dq, qInv = q^-1 mod p (h words each), n (2h), e (1), R² mod p,
+             R² mod q (h each), R_f² mod n (2h), -p^-1, -q^-1, -n^-1 mod 2^64 (1 each):
+             11h + 4 words, wrapped with AES Key Wrap under the device key (11h + 5 words)
+===========  ================================================================================
+
+p and q must both be exactly ``size_bits``/2 bits long. The job completes with:
+
+==========================  ==========================================================
+Status                      When
+==========================  ==========================================================
+success                     the result is written, ``out_len`` is ``size_bits``/8
+malformed descriptor        another operation, size or curve, or an input not below n
+bus error                   a read of the key record or the input, or the result write
+key unwrap failure          the key record's wrap integrity check fails
+fault-check failure         the private result raised to e does not give the input
+==========================  ==========================================================
+
+When several apply, the first in this order is reported: a descriptor rule, a bus error,
+key unwrap failure, then the input check and the result check. Only a successful job
+writes ``dst_addr``. The PKA's operand memory is cleared before every job completes. In
+this build ``arr_pka`` is not connected, so ``pk_rsa`` completes with malformed descriptor.
+
 ESP processing
 --------------
 

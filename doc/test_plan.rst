@@ -37,6 +37,12 @@ Testbench                   What it covers
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
                             zeroize with pins, SECDED in tags and keys
+``dv/unit/pka``             Montgomery products at 256 to 2,048 bits against Python integers,
+                            adder and shifter, loop and call-stack corner cases, RSA-1024 CRT with
+                            its check and the public operation against ``pow``, a wrong dp, an
+                            input not below n, timing independence of the exponent, the RSA-2048
+                            cycle count, and whole jobs with the testbench as DMA and key store
+                            (AES Key Wrap, corrupted wraps, read errors, memory cleared after)
 ==========================  ======================================================================
 
 Top-level tests
@@ -89,3 +95,13 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * An uncorrectable error in an SA entry during lookup, seen at the top level.
 * Zeroize with jobs in flight at the top level.
+* PKA jobs at the top level against the job-level model: RSA signatures compared with the
+  cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
+  wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in
+  the longer run (``arr_pka`` connected in ``arr_top``).
+* Target 3 at the top level, from doorbell to completion record with 200-cycle read
+  latency and 10% ready drops.
+* RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
+  runs them yet).
+* ECC on P-256 and P-384: scalar multiplication with blinding, on-curve checks of inputs
+  and results, ECDSA sign and verify, ECDH, once the routines and the DRBG exist.

@@ -11,7 +11,7 @@ module arr_pka_job
     input  logic                           rst_n,
     input  logic                           job_valid,
     output logic                           job_ready,
-    // The ring is not needed here, and the curve only once ECC is built
+    // The ring travels with the job but is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  pka_job_t                       job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -133,6 +133,7 @@ module arr_pka_job
   logic [2:0] slot_shift;
   logic [2:0] table_shift;
   status_e status;
+  logic cleared;
   logic [COUNT_W-1:0] key_words;
   logic [COUNT_W-1:0] sent_words;
   logic [3:0] segment_index;
@@ -145,7 +146,7 @@ module arr_pka_job
 
   assign job_half_words = WORD_COUNT_W'(job.size_bits[15:7]);
   assign job_supported = (job.operation == PKA_OP_RSA_PUBLIC || job.operation == PKA_OP_RSA_PRIVATE)
-      && job.size_bits[6:0] == '0 && job.size_bits[15:7] >= 9'(RSA_MIN_HALF_WORDS)
+      && job.curve == '0 && job.size_bits[6:0] == '0 && job.size_bits[15:7] >= 9'(RSA_MIN_HALF_WORDS)
       && job.size_bits[15:7] <= 9'(RSA_MAX_HALF_WORDS);
 
   always_ff @(posedge clk) begin
@@ -189,6 +190,7 @@ module arr_pka_job
       state <= STATE_IDLE;
       status <= ST_SUCCESS;
       clear_count <= '0;
+      cleared <= 1'b1;
     end else begin
       case (state)
         STATE_IDLE: begin
@@ -196,6 +198,7 @@ module arr_pka_job
             status <= job_supported ? ST_SUCCESS : ST_MALFORMED;
             state <= job_supported ? STATE_CLEAR_FRONT : STATE_DONE;
             clear_count <= '0;
+            cleared <= !job_supported;
           end
         end
         STATE_CLEAR_FRONT: begin
@@ -272,7 +275,8 @@ module arr_pka_job
         STATE_CLEAR_BACK: begin
           clear_count <= clear_count + 1'b1;
           if (clear_count == COUNT_W'(BANK_DEPTH - 1)) begin
-            state <= STATE_DONE;
+            state   <= STATE_DONE;
+            cleared <= 1'b1;
           end
         end
         STATE_DONE: begin
@@ -285,8 +289,9 @@ module arr_pka_job
         end
       endcase
 
-      // Errors keep the first cause: a bus error, then a failed unwrap
-      if (rd_data_valid && rd_data_ready && rd_data.error && status == ST_SUCCESS) begin
+      // A bus error outranks a failed unwrap, which outranks the routine's status
+      if (rd_data_valid && rd_data_ready && rd_data.error
+          && (status == ST_SUCCESS || status == ST_KEY_UNWRAP_FAIL)) begin
         status <= ST_BUS_ERROR;
       end
       if (unwrap_rsp_valid && unwrap_rsp.last && unwrap_rsp.fail && status == ST_SUCCESS) begin

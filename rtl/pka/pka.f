@@ -12,3 +12,4 @@ rtl/pka/arr_pka_mont_checker.sv
 rtl/pka/arr_pka_mem_checker.sv
 rtl/pka/arr_pka_seq_checker.sv
 rtl/pka/arr_pka_addsub_checker.sv
+rtl/pka/arr_pka_job_checker.sv

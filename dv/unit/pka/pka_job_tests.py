@@ -179,10 +179,10 @@ class PkaUnit:
                 await FallingEdge(dut.clk)
                 dut.keys_pka_unwrap_rsp_valid.value = 0
 
-    async def run_job(self, job_id, operation, size_bits, limit=2_000_000):
+    async def run_job(self, job_id, operation, size_bits, curve=0, limit=2_000_000):
         dut = self.dut
         await FallingEdge(dut.clk)
-        dut.sched_pka_job.value = ((job_id << 230) | (operation << 216) | (size_bits << 192)
+        dut.sched_pka_job.value = ((job_id << 230) | (operation << 216) | (curve << 208) | (size_bits << 192)
                                    | (KEY_ADDR << 128) | (SRC_ADDR << 64) | DST_ADDR)
         dut.sched_pka_job_valid.value = 1
         while True:
@@ -241,7 +241,8 @@ async def rsa_private_and_public_jobs(dut):
 @cocotb.test()
 async def rsa_job_failures(dut):
     """A corrupted wrap, an inconsistent key (wrong dp), an input not below n, an
-    unsupported size and a read error each complete with their status and write nothing."""
+    unsupported size, operation or curve and read errors each complete with their status
+    and write nothing. A read error outranks a failed unwrap."""
     unit = PkaUnit(dut, 32)
     await unit.reset()
     key = rsa.generate_private_key(public_exponent=65537, key_size=1024)
@@ -266,6 +267,13 @@ async def rsa_job_failures(dut):
     assert (status, out_len, unit.writes) == (ST_MALFORMED, 0, {})
     status, out_len, _ = await unit.run_job(3, 0x40, 1024)
     assert (status, out_len, unit.writes) == (ST_MALFORMED, 0, {})
+    status, out_len, _ = await unit.run_job(4, OP_RSA_PRIVATE, 1024, curve=1)
+    assert (status, out_len, unit.writes) == (ST_MALFORMED, 0, {})
+
+    unit.place(KEY_ADDR, bytes(blob))
+    unit.read_error_at = SRC_ADDR
+    status, out_len, _ = await unit.run_job(7, OP_RSA_PRIVATE, 1024)
+    assert (status, out_len, unit.writes) == (ST_BUS_ERROR, 0, {})
 
     unit.read_error_at = KEY_ADDR
     status, out_len, _ = await private_job(unit, key, 7)

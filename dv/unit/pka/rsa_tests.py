@@ -1,5 +1,6 @@
 """PKA core: the RSA routines against Python integers and the cryptography package."""
 
+import os
 import random
 
 import cocotb
@@ -43,7 +44,7 @@ async def load_rsa(core, key, message, dp=None):
 
 async def crt_run(dut, core, key, message, dp=None):
     await load_rsa(core, key, message, dp)
-    status, error, cycles = await core.run(RSA_CRT, limit=3_000_000)
+    status, error, cycles = await core.run(RSA_CRT, limit=6_000_000)
     assert error == 0
     return status, cycles
 
@@ -153,3 +154,19 @@ async def rsa_crt_2048_target(dut):
     target is met, so that the known-issue entry is removed with it."""
     assert "rsa2048_crt" in measured, "rsa_crt_2048_cycles did not run first"
     assert measured["rsa2048_crt"] <= 400_000
+
+
+@cocotb.test(skip=os.environ.get("ARR_LONG") != "1")
+async def rsa_crt_4096(dut):
+    """RSA-4096 private operation by CRT with its check, the largest slot and table sizes."""
+    half, slot_shift, table_shift = crt_layout(4096)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    key = rsa.generate_private_key(public_exponent=65537, key_size=4096)
+    numbers = key.private_numbers()
+    n, d = numbers.public_numbers.n, numbers.d
+    message = random.Random(26).randrange(n)
+    status, cycles = await crt_run(dut, core, key, message)
+    assert status == HALT_OK
+    assert await core.read_value(0, WORK, RESULT, 2 * half) == pow(message, d, n)
+    dut._log.info("RSA-4096 CRT with check: %d cycles from start to halt", cycles)
