@@ -92,6 +92,12 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
 | `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
 | `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
+| PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,144 cycles from start to halt | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
+| PKA core, RSA-1024 CRT with its check | 100,392 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
+| PKA core, RSA-2048 CRT with its check | 443,400 cycles (target 3 is 400,000) | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA core, RSA-4096 CRT with its check | 3,035,144 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
+| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,739 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| `arr_pka_mul64` at the WC corner, 2,083 ps clock | 28,601 cells, worst setup slack +464 ps (minimum period 1,619 ps) | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
 | SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
