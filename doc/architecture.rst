@@ -697,8 +697,10 @@ Test                                Checks
 ``rsa_crt_timing_independent``      same cycle count for very different dp of one size
 ``rsa_crt_fault_and_malformed``     a wrong dp gives fault, c = n gives malformed
 ``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
-``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count
-``rsa_crt_2048_target``             the cycle count against 400,000, an expected failure (see README)
+``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count (``ARR_LONG=1``)
+``rsa_crt_2048_target``             the cycle count against 400,000, an expected failure (see README,
+                                    ``ARR_LONG=1``)
+``rsa_crt_4096``                    RSA-4096 CRT with check (``ARR_LONG=1``)
 ``rsa_private_and_public_jobs``     jobs from job port to completion, results written big-endian
 ``rsa_job_failures``                corrupted wrap, wrong dp, c = n, bad size and operation, read
                                     error, each with its status and no result written

@@ -130,7 +130,10 @@ async def rsa_public_1024(dut):
 measured = {}
 
 
-@cocotb.test()
+SHORT_RUN = os.environ.get("ARR_LONG") != "1"
+
+
+@cocotb.test(skip=SHORT_RUN)
 async def rsa_crt_2048_cycles(dut):
     """RSA-2048 private operation by CRT with its check: result and cycle count."""
     half, slot_shift, table_shift = crt_layout(2048)
@@ -147,7 +150,7 @@ async def rsa_crt_2048_cycles(dut):
     dut._log.info("RSA-2048 CRT with check: %d cycles from start to halt (target 400,000)", cycles)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test(skip=SHORT_RUN, expect_fail=True)
 async def rsa_crt_2048_target(dut):
     """Known miss: the RSA-2048 CRT operation with its check takes more than 400,000 cycles,
     because squarings use the full product path. The test turns into a failure once the
@@ -156,7 +159,7 @@ async def rsa_crt_2048_target(dut):
     assert measured["rsa2048_crt"] <= 400_000
 
 
-@cocotb.test(skip=os.environ.get("ARR_LONG") != "1")
+@cocotb.test(skip=SHORT_RUN)
 async def rsa_crt_4096(dut):
     """RSA-4096 private operation by CRT with its check, the largest slot and table sizes."""
     half, slot_shift, table_shift = crt_layout(4096)

@@ -94,7 +94,7 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,144 cycles from start to halt | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
 | PKA core, RSA-1024 CRT with its check | 100,392 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
-| PKA core, RSA-2048 CRT with its check | 443,400 cycles (target 3 is 400,000) | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA core, RSA-2048 CRT with its check | 443,400 cycles (target 3 is 400,000) | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
 | PKA core, RSA-4096 CRT with its check | 3,035,144 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
 | PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,739 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
 | `arr_pka_mul64` at the WC corner, 2,083 ps clock | 28,601 cells, worst setup slack +464 ps (minimum period 1,619 ps) | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
@@ -110,7 +110,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
-| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured at the top level, the PKA is not yet connected. The core alone takes 443,400 cycles from start to halt (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`), a miss |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured at the top level, the PKA is not yet connected. The core alone takes 443,400 cycles from start to halt (`ARR_LONG=1`, `dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`), a miss |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
 
 ## Units for place and route
