@@ -7,11 +7,14 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waiv
 
 .PHONY: lint test elab model synth perf mutants clean
 
+# The PKA is linted on its own until arr_top instantiates it
 lint:
 	$(VERILATOR_LINT) -f $(TOP_F)
 	$(VERILATOR_LINT) -f $(TOP_F) -GPKA_EN=0 -GCHACHA_EN=0
 	slang --top arr_top -f $(TOP_F)
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
+	verilator --lint-only -Wall --top-module arr_pka rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/pka/pka.f
+	slang --top arr_pka -f rtl/common/common.f -f rtl/pka/pka.f
 
 # The top-level model is built once up front. Each test file runs in one worker, because the
 # tests of a file share its model.
