@@ -3,6 +3,8 @@
 // word. The quotient digit of the next row is formed during the current row in a spare slot,
 // as m = T0*n' + a*(b0*n'), so rows follow each other without waiting on the multipliers
 // once the row is longer than the quotient loop. Results below 2N go to operand memory.
+// In narrow mode the top words of B and N are known to be at most 1 and 0, so the top column
+// is a select of a_i added in the top stage, and the multipliers skip it.
 module arr_pka_mont
   import arr_pka_pkg::*;
 (
@@ -50,12 +52,19 @@ module arr_pka_mont
     logic                    first_row;
     logic                    last_row;
     logic                    last_col;
+    logic                    narrow;
     word_addr_t              d;
   } slot_t;
 
   state_e state;
+
+  // The lane counts columns with issue_cols, so the command's own cols field is not read
+  /* verilator lint_off UNUSEDSIGNAL */
   mont_cmd_t cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic [POSITION_W-1:0] period;
+  logic [WORD_COUNT_W-1:0] issue_cols;
   logic [POSITION_W-1:0] prologue_count;
   logic [WORD_COUNT_W-1:0] row;
   logic [POSITION_W-1:0] position;
@@ -86,10 +95,36 @@ module arr_pka_mont
   assign last_position = (position == period - 1'b1);
   assign last_row = (row == cmd_q.rows - 1'b1);
   assign column_read = (state == STATE_ROWS) && (position != POSITION_W'(SPARE_POSITION))
-      && (column_index < cmd_q.cols);
+      && (column_index < issue_cols);
   assign spare_read = (state == STATE_ROWS) && (position == POSITION_W'(SPARE_POSITION))
       && !last_row;
   assign cmd_ready = (state == STATE_IDLE);
+
+  // Top words of B and N, read at the end of the prologue of a narrow product. The read must
+  // not come earlier, because the previous product writes its own top word up to nine cycles
+  // after its last issue, and B is often that result.
+  localparam int unsigned TOP_READ_COUNT = PROLOGUE_CYCLES - 2;
+
+  logic top_read;
+  logic top_read_s1;
+  logic b_top_bit;
+
+  assign top_read = (state == STATE_PROLOGUE) && (prologue_count == POSITION_W'(TOP_READ_COUNT))
+      && cmd_q.narrow;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_read_s1 <= 1'b0;
+    end else begin
+      top_read_s1 <= top_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (top_read_s1) begin
+      b_top_bit <= mem_data_b[0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,11 +165,17 @@ module arr_pka_mont
     end
   end
 
+  // Row period: every issued column plus the spare slot
+  logic [WORD_COUNT_W-1:0] cmd_issue_cols;
+
+  assign cmd_issue_cols = cmd.cols - WORD_COUNT_W'(cmd.narrow);
+
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_ready) begin
       cmd_q <= cmd;
-      if (cmd.cols + 1'b1 > WORD_COUNT_W'(MIN_PERIOD)) begin
-        period <= POSITION_W'(cmd.cols) + 1'b1;
+      issue_cols <= cmd_issue_cols;
+      if (cmd_issue_cols + 1'b1 > WORD_COUNT_W'(MIN_PERIOD)) begin
+        period <= POSITION_W'(cmd_issue_cols) + 1'b1;
       end else begin
         period <= POSITION_W'(MIN_PERIOD);
       end
@@ -151,6 +192,14 @@ module arr_pka_mont
       mem_read_b.addr  = cmd_q.b;
       mem_read_n.valid = 1'b1;
       mem_read_n.addr  = cmd_q.nprime;
+    end
+    if (top_read) begin
+      mem_read_b.valid = 1'b1;
+      mem_read_b.addr = cmd_q.b;
+      mem_read_b.addr.offset = cmd_q.b.offset + BANK_ADDR_W'(issue_cols);
+      mem_read_n.valid = 1'b1;
+      mem_read_n.addr = cmd_q.n;
+      mem_read_n.addr.offset = cmd_q.n.offset + BANK_ADDR_W'(issue_cols);
     end
     if (state == STATE_PROLOGUE && prologue_count == POSITION_W'(MUL_LATENCY + 1)) begin
       mem_read_a.valid = 1'b1;
@@ -193,7 +242,8 @@ module arr_pka_mont
         slot_s1.col <= column_index;
         slot_s1.first_row <= (row == '0);
         slot_s1.last_row <= last_row;
-        slot_s1.last_col <= (column_index == cmd_q.cols - 1'b1);
+        slot_s1.last_col <= (column_index == issue_cols - 1'b1);
+        slot_s1.narrow <= cmd_q.narrow;
         slot_s1.d <= cmd_q.d;
       end
     end
@@ -408,10 +458,12 @@ module arr_pka_mont
 
   assign column_total = sum_y + carry_y + ((slot_y.col == '0) ? '0 : COLUMN_W'(column_carry));
 
+  // The first-row flag has been used by the top base before a slot reaches this stage
+  /* verilator lint_off UNUSEDSIGNAL */
   slot_t slot_z;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WORD_W-1:0] word_z;
-  logic [WORD_W-1:0] top_ab_z;
-  logic [WORD_W-1:0] top_mn_z;
+  logic [WORD_W:0] top_pair_z;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,27 +477,38 @@ module arr_pka_mont
     if (slot_y.valid) begin
       word_z <= column_total[WORD_W-1:0];
       column_carry <= column_total[COLUMN_W-1:WORD_W];
-      top_ab_z <= high_ab;
-      top_mn_z <= high_mn;
+      top_pair_z <= (WORD_W + 1)'(high_ab) + (WORD_W + 1)'(high_mn);
     end
     if (slot_z.valid && slot_z.col == WORD_COUNT_W'(1)) begin
       t0_next <= word_z;
     end
   end
 
-  // Top stage: the word above the last column
+  // Top stage: the word above the last column, or in narrow mode the top column and the word
+  // above it. The top of the previous row and the a_i select are added when the last column
+  // is issued, which keeps the top stage at two words and a carry.
   localparam int unsigned TOP_W = WORD_W + 2;
 
   logic [TOP_W-1:0] top_total;
+  logic [TOP_W-1:0] top_base;
   logic [1:0] top_word;
   logic top_valid;
   logic [WORD_COUNT_W-1:0] top_col;
   logic top_last_row;
+  logic top_narrow;
   word_addr_t top_d;
   logic [WORD_W-1:0] word_top;
+  logic [WORD_W-1:0] top_select;
 
-  assign top_total = TOP_W'(top_ab_z) + TOP_W'(top_mn_z) + TOP_W'(column_carry)
-      + (slot_z.first_row ? '0 : TOP_W'(top_word));
+  assign top_select = (slot_s1.narrow && b_top_bit) ? a_current : '0;
+
+  always_ff @(posedge clk) begin
+    if (slot_s1.valid && slot_s1.kind == SLOT_COLUMN && slot_s1.last_col) begin
+      top_base <= TOP_W'(top_select) + (slot_s1.first_row ? '0 : TOP_W'(top_word));
+    end
+  end
+
+  assign top_total = TOP_W'(top_pair_z) + TOP_W'(column_carry) + top_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,7 +524,19 @@ module arr_pka_mont
       top_word <= top_total[TOP_W-1:WORD_W];
       top_col <= slot_z.col;
       top_last_row <= slot_z.last_row;
+      top_narrow <= slot_z.narrow;
       top_d <= slot_z.d;
+    end
+  end
+
+  // Word above the top column of a narrow product, written to memory after the last row
+  logic upper_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_valid <= 1'b0;
+    end else begin
+      upper_valid <= top_valid && top_last_row && top_narrow;
     end
   end
 
@@ -481,7 +556,13 @@ module arr_pka_mont
     result_word = word_z;
     result_last_row = slot_z.last_row;
     result_d = slot_z.d;
-    if (top_valid) begin
+    if (upper_valid) begin
+      result_valid = 1'b1;
+      result_index = top_col + 1'b1;
+      result_word = WORD_W'(top_word);
+      result_last_row = 1'b1;
+      result_d = top_d;
+    end else if (top_valid) begin
       result_valid = 1'b1;
       result_index = top_col;
       result_word = word_top;
@@ -506,7 +587,7 @@ module arr_pka_mont
   end
 
   assign busy = (state != STATE_IDLE) || slot_s1.valid || slot_y.valid || slot_z.valid
-      || top_valid || (|{slot_pipe[0].valid, slot_pipe[1].valid, slot_pipe[2].valid,
+      || top_valid || upper_valid || top_read_s1 || (|{slot_pipe[0].valid, slot_pipe[1].valid, slot_pipe[2].valid,
       slot_pipe[3].valid});
 
 endmodule

@@ -10,8 +10,13 @@ module arr_pka_mont_checker
     input logic [WORD_COUNT_W-1:0] cmd_cols,
     input logic                    top_valid,
     input logic                    top_last_row,
+    input logic                    top_narrow,
     input logic [             1:0] top_word,
-    input logic                    column_result
+    input logic                    upper_valid,
+    input logic                    column_result,
+    input logic                    top_read_s1,
+    input logic [      WORD_W-1:0] mem_data_b,
+    input logic [      WORD_W-1:0] mem_data_n
 );
 
   // Column 1 must exist for the quotient loop, and the accumulator holds 127 words
@@ -20,14 +25,25 @@ module arr_pka_mont_checker
       (cmd_valid && cmd_ready) |-> (cmd_cols >= WORD_COUNT_W'(3) && cmd_rows != '0
       && cmd_cols < WORD_COUNT_W'(127)));
 
-  // A final result is below 2N < 2^(64 cols), so nothing is left above the last word
+  // A final result is below 2N < 2^(64 cols), so nothing is left above the last word. In
+  // narrow mode N < 2^(64 (cols - 1)) and the top word holds at most the bit of 2N.
   assert_result_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (top_valid && top_last_row) |-> top_word == '0);
+      (top_valid && top_last_row) |-> (top_narrow ? top_word <= 2'd1 : top_word == '0));
 
-  // The top stage and the column stage never write in the same cycle
+  // Narrow mode: the top word of B is 0 or 1 and that of N is zero. The memory data is checked
+  // in the cycle it arrives with an immediate assertion, because the sampled value of the read
+  // port is not the word of this lane's read in Verilator.
+  always @(posedge clk) begin
+    if (rst_n && top_read_s1) begin
+      assert_narrow_operands : assert (mem_data_b <= WORD_W'(1) && mem_data_n == '0);
+    end
+  end
+
+  // The top stage, the upper word and the column stage never write in the same cycle
   assert_one_result_word :
-  assert property (@(posedge clk) disable iff (!rst_n) !(top_valid && column_result));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({top_valid, upper_valid, column_result}));
 
 endmodule
 
@@ -40,6 +56,11 @@ bind arr_pka_mont arr_pka_mont_checker checker_inst (
     .cmd_cols     (cmd.cols),
     .top_valid    (top_valid),
     .top_last_row (top_last_row),
+    .top_narrow   (top_narrow),
     .top_word     (top_word),
-    .column_result(column_result)
+    .upper_valid  (upper_valid),
+    .column_result(column_result),
+    .top_read_s1  (top_read_s1),
+    .mem_data_b   (mem_data_b),
+    .mem_data_n   (mem_data_n)
 );

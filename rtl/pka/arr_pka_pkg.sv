@@ -83,8 +83,11 @@ package arr_pka_pkg;
 
   // Montgomery lane command: D = A * B * 2^(-64 rows) mod N, with A < 2^(64 rows) and
   // A * B < 2^(64 rows) * N. The result is below 2N. nprime holds -N^-1 mod 2^64, which the
-  // microcode keeps in the last word of the modulus slot.
+  // microcode keeps in the last word of the modulus slot. With narrow set, the top word of
+  // B must be 0 or 1 and that of N zero, and the lane forms the top column without the
+  // multipliers, so a row takes one cycle less.
   typedef struct packed {
+    logic                    narrow;
     word_addr_t              a;
     word_addr_t              b;
     word_addr_t              n;

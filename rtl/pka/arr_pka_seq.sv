@@ -107,6 +107,7 @@ module arr_pka_seq
           + (BANK_ADDR_W'(1) << job_slot_shift) - 1'b1;
       lane_cmd[lane].rows = rows_words;
       lane_cmd[lane].cols = cols_words;
+      lane_cmd[lane].narrow = (instr.cols == SIZE_HALF_LAZY) || (instr.cols == SIZE_FULL_LAZY);
     end
   end
 
