@@ -547,13 +547,34 @@ before the current row has finished. We therefore form it as::
 where T0 is the new low word, known after the current row's second column. Both products
 go through the multipliers in one spare slot of the row, at position 8, and (b0 n') is
 formed once in the prologue of each multiplication. A row therefore takes
-max(cols + 1, 14) cycles and a multiplication 10 + rows × that. At 2,048 bits (33 words)
-one product takes 1,144 cycles from start to halt.
+max(issued columns + 1, 14) cycles and a multiplication 10 + rows × that.
 
 The lanes keep results lazily reduced. With operands below 2N and R > 4N the result is
 below 2N, so no final subtraction is needed. This is why a half of h words runs with
 h+1 words of operand (the top word holds at most one bit). A multiplication by 1 gives a
 result of at most N, which is how the routines bring values out of the Montgomery domain.
+
+Every multiplication of the microcode runs at a lazy size (cols is h+1 or 2h+1), where the
+top word of N is zero and the top word of B is 0 or 1. For these sizes the sequencer sets
+the command's ``narrow`` bit, and the lane issues only cols - 1 columns to the
+multipliers. The top column is formed without them: its a_i b_top term is a_i or zero and
+its m_i n_top term is zero. The top stage adds a_i (when b_top is 1) and the previous
+row's top word to the carries of the last issued column, and gives two words, the top
+column and the small word above it. In the last row the second word goes to memory one
+cycle after the first. For a 1,024-bit half (17 words) a row takes 17 cycles instead of 18.
+
+The lane reads the top words of B and N at prologue count 8 rather than with b0. B is
+often the previous product's result, and its top word is written up to nine cycles after
+that product's last issue, which is after the next product's early prologue. The checker
+asserts that both top words are in range.
+
+At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
+CRT operation with its check takes 420,461 cycles (``ARR_LONG=1``,
+``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
+target 3. The two halves take 1,299 products each at 17 rows of 17 cycles plus the prologue (about
+388,400 cycles, side by side on the two lanes), the check about 22,800 and the rest about
+9,300. A squaring still costs a full product, and a squaring path that drops the repeated
+a_i a_j products is what is left to reach the target.
 
 The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
 a four-level carry-save tree that packs the products into seven rows and compresses them
@@ -561,7 +582,10 @@ to two, and a carry-select adder in 32-bit blocks. Each stage has at most one 16
 multiply or one 32-bit add with a short carry-select chain, which fits the 2,083 ps cycle
 at the slow corner. In the lane, the column stage compresses five words to two, and the
 carry stage adds them with the three-bit carry of the previous column, a 67-bit carry-select
-add.
+add. Beside it the carry stage sums the two high words of the column for the top stage. The
+top stage adds that sum, the column carry and a base register (previous top word plus the
+a_i select), which is formed when the last column is issued, so it stays a two-word add as
+before.
 
 Adder and shifter
 ~~~~~~~~~~~~~~~~~
@@ -689,6 +713,8 @@ Test                                Checks
 ==================================  ==================================================================
 ``montgomery_random``               dual products at 256, 512, 1,024 and 2,048 bits, random and
                                     extreme operands, result below 2N, time independent of the data
+``montgomery_top_word_extremes``    dual products at 256, 640, 1,024 and 2,048 bits with top words
+                                    of A and B of 0 and 1 and the largest and smallest moduli
 ``sequencer_loops_and_calls``       loop counts 0, 1 and 3, shared and separate loop ends, calls
                                     from loops, a loop in a called routine, calls four deep, branches
 ``sequencer_stack_limits``          loop and call stack overflow and return underflow stop with error

@@ -61,6 +61,33 @@ async def montgomery_random(dut):
 
 
 @cocotb.test()
+async def montgomery_top_word_extremes(dut):
+    """Lazy-size products, whose top column the lane forms without the multipliers: top words
+    of A and B of 0 and 1, the largest and smallest moduli of the size, at 256 to 2,048 bits."""
+    rng = random.Random(27)
+    for bits in (256, 640, 1024, 2048):
+        core = PkaCore(dut, bits // 64, 6, 5)
+        if bits == 256:
+            await core.reset()
+        top = 1 << bits
+        largest = top - 1
+        smallest = (top >> 1) + 1
+        random_n = random_modulus(rng, bits)
+        cases = [
+            ((2 * largest - 1, 2 * largest - 1, largest), (top, top, random_n)),
+            ((2 * smallest - 1, 1, smallest), (1, 2 * random_n - 1, random_n)),
+            ((top, rng.randrange(top), random_n), (rng.randrange(top), top, largest)),
+            ((2 * random_n - 1, top, random_n), (0, 2 * largest - 1, largest)),
+        ]
+        cycle_counts = []
+        for operands in cases:
+            for a, b, n in operands:
+                assert a < 2 * n and b < 2 * n
+            cycle_counts.append(await montgomery_case(core, bits, list(operands)))
+        assert len(set(cycle_counts)) == 1, f"{bits} bits: cycle count depends on data {cycle_counts}"
+
+
+@cocotb.test()
 async def sequencer_loops_and_calls(dut):
     """Loop counts 0, 1 and 3, nested loops with shared and separate ends, calls from loops,
     a loop inside a called routine, calls four deep and branches on the compare flags."""

@@ -92,9 +92,9 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
 | `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
 | `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
-| PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,144 cycles from start to halt | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
-| PKA core, RSA-1024 CRT with its check | 100,392 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
-| PKA core, RSA-2048 CRT with its check | 443,400 cycles (target 3 is 400,000) | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles from start to halt | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
+| PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
+| PKA core, RSA-2048 CRT with its check | 420,461 cycles (target 3 is 400,000) | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
 | PKA core, RSA-4096 CRT with its check | 3,035,144 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
 | PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,739 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
 | `arr_pka_mul64` at the WC corner, 2,083 ps clock | 28,601 cells, worst setup slack +464 ps (minimum period 1,619 ps) | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
@@ -111,7 +111,7 @@ The throughput runs use a memory model with 200-cycle read latency.
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed: best 51.8 Gb/s at the top level after two attempts (`make perf`), although the ESP engine alone reaches 108.8 Gb/s with 10% backpressure |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
-| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured at the top level, the PKA is not yet connected. The core alone takes 443,400 cycles from start to halt (`ARR_LONG=1`, `dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`), a miss |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured at the top level, the PKA is not yet connected. The core alone takes 420,461 cycles from start to halt (`ARR_LONG=1`, `dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`), a miss after two attempts |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
 
 ## Units for place and route
@@ -132,7 +132,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - Target 1 is missed at the top level after two attempts: the best figure is 51.8 Gb/s with IPv4 and with IPv6 outer headers (`make perf`), about one packet per 104 cycles. The first attempt measured 50.8 Gb/s. The second raised the header stream to eight reads in flight, because every outbound job reads its first bytes there and two reads of 200 cycles each matched the rate seen, but it gained only 1 Gb/s, so the limit lies elsewhere in how the top level feeds the ESP engine (which alone sustains 46.6 to 49.4 cycles per packet) and has not been found.
 - The `make perf` test also fails its own check that every job succeeds: 64 of its 2,304 jobs complete without success. The scoreboard found each of their records equal to the model's, so the model expects those statuses too, and the test's assumption has not been looked at.
 - PKA not connected. `arr_pka` (RSA from 1,024 to 4,096 bits) is built and tested as a unit but not instantiated in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes still complete with malformed descriptor and `PKA_EN` has no effect.
-- Target 3 is missed in the unit: the RSA-2048 CRT operation with its check takes 443,400 cycles on the core. The two 1,024-bit halves take about 1,299 Montgomery products each at 17 rows of 18 cycles plus a 10-cycle prologue (about 411,000 cycles, both halves at once), the check about 23,000 and the rest about 9,000. Squarings use the full product path, and a squaring path that skips the repeated a_i a_j products is the planned fix. The expected failure `rsa_crt_2048_target` holds the figure against 400,000.
+- Target 3 is missed in the unit: the RSA-2048 CRT operation with its check takes 420,461 cycles on the core (443,400 before the lane's narrow mode). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The expected failure `rsa_crt_2048_target` holds the figure against 400,000.
 - ECC not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH routines. ECDSA signing and scalar blinding also wait for the DRBG's random port, which `arr_pka` has but does not use yet.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
