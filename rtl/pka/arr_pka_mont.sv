@@ -587,7 +587,7 @@ module arr_pka_mont
   end
 
   assign busy = (state != STATE_IDLE) || slot_s1.valid || slot_y.valid || slot_z.valid
-      || top_valid || upper_valid || top_read_s1 || (|{slot_pipe[0].valid, slot_pipe[1].valid, slot_pipe[2].valid,
-      slot_pipe[3].valid});
+      || top_valid || upper_valid || top_read_s1 || (|{slot_pipe[0].valid, slot_pipe[1].valid,
+      slot_pipe[2].valid, slot_pipe[3].valid});
 
 endmodule

@@ -42,8 +42,9 @@ module arr_pka_mont_checker
 
   // The top stage, the upper word and the column stage never write in the same cycle
   assert_one_result_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({top_valid, upper_valid, column_result}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {top_valid, upper_valid, column_result}
+  ));
 
 endmodule
 
