@@ -98,7 +98,7 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | PKA core, RSA-4096 CRT with its check | 2,948,333 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
 | PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,370 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
 | `arr_pka_mul64` at the WC corner, 2,083 ps clock | 28,601 cells, worst setup slack +464 ps (minimum period 1,619 ps) | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
-| `arr_pka_mont` (one Montgomery lane), same conditions | 67,402 cells, worst setup slack +61 ps on the operand read address leaving the lane (minimum period 2,022 ps); the accumulator RAM is mocked as the flow does for memories over 4,096 bits | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
+| `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst setup slack +54 ps on the operand read address leaving the lane (minimum period 2,029 ps); the accumulator RAM is mocked as the flow does for memories over 4,096 bits | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
 | SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
