@@ -31,14 +31,10 @@ module arr_pka_mont_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (top_valid && top_last_row) |-> (top_narrow ? top_word <= 2'd1 : top_word == '0));
 
-  // Narrow mode: the top word of B is 0 or 1 and that of N is zero. The memory data is checked
-  // in the cycle it arrives with an immediate assertion, because the sampled value of the read
-  // port is not the word of this lane's read in Verilator.
-  always @(posedge clk) begin
-    if (rst_n && top_read_s1) begin
-      assert_narrow_operands : assert (mem_data_b <= WORD_W'(1) && mem_data_n == '0);
-    end
-  end
+  // Narrow mode: the top word of B is 0 or 1 and that of N is zero
+  assert_narrow_operands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      top_read_s1 |-> (mem_data_b <= WORD_W'(1) && mem_data_n == '0));
 
   // The top stage, the upper word and the column stage never write in the same cycle
   assert_one_result_word :
