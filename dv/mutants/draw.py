@@ -28,6 +28,7 @@ SHARES = {
     "hash": (2, 2),
     "chacha": (2, 2),
     "err": (2, 2),
+    "pka": (2, 2),
 }
 
 HEADER = [
@@ -104,6 +105,7 @@ TESTS = {
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
     "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
+    "rtl/pka/arr_pka_seq.sv": ("dv/unit/pka/test_pka.py", "-"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),
@@ -111,6 +113,7 @@ UNIT_TESTS = {
     "sa": ("dv/unit/sa/test_sa.py::test_sa", "-"),
     "hash": ("dv/unit/hash/test_hash.py::test_hash", "-"),
     "chacha": ("dv/unit/chacha/test_chacha.py::test_chacha_lane", "-"),
+    "pka": ("dv/unit/pka/test_pka.py::test_pka_datapath", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw

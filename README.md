@@ -107,6 +107,13 @@ Each of these is shown by the unit tests under `make test`, and the ESP path, SA
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | `arr_chacha_core` (ChaCha20 ring), same conditions | 41,471 cells, worst slack +184 ps on an input path (minimum period 1,899 ps) | `make synth UNIT=arr_chacha_core UNIT_F=<list of rtl/common/common.f and rtl/chacha/chacha.f>` |
 | `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path (minimum period 1,973 ps) | same with `UNIT=arr_chacha_poly_mul` |
+| PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles from start to halt | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
+| PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
+| PKA core, RSA-2048 CRT with its check | 420,461 cycles (target 3 is 400,000) | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA core, RSA-4096 CRT with its check | 2,948,333 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
+| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,370 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| `arr_pka_mul64` at the WC corner, 2,083 ps clock | 28,601 cells, worst setup slack +464 ps (minimum period 1,619 ps) | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
+| `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst setup slack +54 ps on the operand read address leaving the lane (minimum period 2,029 ps); the accumulator RAM is mocked as the flow does for memories over 4,096 bits | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
 | SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
@@ -121,6 +128,8 @@ The throughput runs use a memory model with 200-cycle read latency.
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured, the hash cluster and the CBC path are not built |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured, the PKA is not built |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | missed at the top level: 51.98 Gb/s (`make test`, `top_target4.target4_inbound_gcm`, every record equal to the model's), while the ESP engine with the commit reaches 111.1 Gb/s with 10% backpressure in `dv/unit/esp` |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | not measured at the top level, the PKA is not yet connected. The core alone takes 420,461 cycles from start to halt (`ARR_LONG=1`, `dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`), a miss after two attempts |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | not measured, the per-SA inbound commit is not built |
 
 ## Units for place and route
 
@@ -139,6 +148,11 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 - Target 1 is met with only 0.1% to spare. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). With W ready low on 10% of cycles, W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. The IPv6 figure (99.0 Gb/s) is below 100 Gb/s for the same reason, with one more beat per packet. Taking the outbound header read off the HDR stream (below) would shorten the fill and free R, but would not change the W count.
 - PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
+- Target 1 is missed at the top level after two attempts: the best figure is 51.8 Gb/s with IPv4 and with IPv6 outer headers (`make perf`), about one packet per 104 cycles. The first attempt measured 50.8 Gb/s. The second raised the header stream to eight reads in flight, because every outbound job reads its first bytes there and two reads of 200 cycles each matched the rate seen, but it gained only 1 Gb/s, so the limit lies elsewhere in how the top level feeds the ESP engine (which alone sustains 46.6 to 49.4 cycles per packet) and has not been found.
+- The `make perf` test also fails its own check that every job succeeds: 64 of its 2,304 jobs complete without success. The scoreboard found each of their records equal to the model's, so the model expects those statuses too, and the test's assumption has not been looked at.
+- PKA not connected. `arr_pka` (RSA from 1,024 to 4,096 bits) is built and tested as a unit but not instantiated in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes still complete with malformed descriptor and `PKA_EN` has no effect.
+- Target 3 is missed in the unit: the RSA-2048 CRT operation with its check takes 420,461 cycles on the core (443,400 before the lane's narrow mode). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The expected failure `rsa_crt_2048_target` holds the figure against 400,000.
+- ECC not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH routines. ECDSA signing and scalar blinding also wait for the DRBG's random port, which `arr_pka` has but does not use yet.
 - DRBG not built. `drbg` jobs complete with malformed descriptor, the entropy port is unused, and CBC IVs cannot come from the DRBG.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need (`arr_hash`) is built and passes its unit tests, but it is not yet connected in `arr_top`, so `make lint` checks it on its own.
 - ChaCha20-Poly1305 lane built and tested as a unit (`rtl/chacha`, `dv/unit/chacha`) but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted.
