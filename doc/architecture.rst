@@ -1035,8 +1035,8 @@ Port                                Type               Carries
 ==================================  =================  =============================================
 ``sched_pka_job``                   ``pka_job_t``      one job in dispatch order
 ``pka_sched_done``                  ``job_done_t``     the job's status
-``pka_dma_rd_cmd``, ``dma_pka_rd_data``  ``dma_cmd_t``,  key record and input reads on the PKA stream
-                                    ``dma_rd_beat_t``
+``pka_dma_rd_cmd``,                 ``dma_cmd_t``,     key record and input reads on the PKA stream
+``dma_pka_rd_data``                 ``dma_rd_beat_t``
 ``pka_dma_wr_cmd``, ``_wr_data``,   ``dma_cmd_t``,     result writes and their responses
 ``dma_pka_wr_resp``                 ``dma_wr_beat_t``,
                                     ``dma_wr_resp_t``
