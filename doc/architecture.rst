@@ -1030,21 +1030,21 @@ Ports
 
 ``arr_pka`` has these ports, with types from ``arr_pka_pkg`` and ``arr_pkg``.
 
-==================================  =================  =============================================
-Port                                Type               Carries
-==================================  =================  =============================================
-``sched_pka_job``                   ``pka_job_t``      one job in dispatch order
-``pka_sched_done``                  ``job_done_t``     the job's status
-``pka_dma_rd_cmd``,                 ``dma_cmd_t``,     key record and input reads on the PKA stream
+==================================  ===================  =============================================
+Port                                Type                 Carries
+==================================  ===================  =============================================
+``sched_pka_job``                   ``pka_job_t``        one job in dispatch order
+``pka_sched_done``                  ``job_done_t``       the job's status
+``pka_dma_rd_cmd``,                 ``dma_cmd_t``,       key record and input reads on the PKA stream
 ``dma_pka_rd_data``                 ``dma_rd_beat_t``
-``pka_dma_wr_cmd``,                 ``dma_cmd_t``,     result writes and their responses
+``pka_dma_wr_cmd``,                 ``dma_cmd_t``,       result writes and their responses
 ``pka_dma_wr_data``,                ``dma_wr_beat_t``,
 ``dma_pka_wr_resp``                 ``dma_wr_resp_t``
-``drbg_pka_rand``                   ``rand_word_t``    random words for blinding and nonces
-``pka_keys_unwrap_req``             ``unwrap_req_t``   wrapped key blob, 64 bits a transfer
-``keys_pka_unwrap_rsp``             ``unwrap_rsp_t``   key words in order, integrity result with
-                                                       the last word
-==================================  =================  =============================================
+``drbg_pka_rand``                   ``rand_word_t``      random words for blinding and nonces
+``pka_keys_unwrap_req``             ``unwrap_req_t``     wrapped key blob, 64 bits a transfer
+``keys_pka_unwrap_rsp``             ``unwrap_rsp_t``     key words in order, integrity result with
+                                                         the last word
+==================================  ===================  =============================================
 
 Every port is a valid/ready stream. The random port's ready stays low in this build,
 because only ECC uses random words.
