@@ -67,8 +67,6 @@ TOP_TESTS = {
 
 # Open design failures, each with the case it shows
 KNOWN_FAILURES = {
-    "top_target4.target4_inbound_gcm": "target 4 missed: 51.98 Gb/s of input payload against 95 Gb/s (every job "
-    "completed once with the model's status)",
 }
 
 TOP_CASES = [
