@@ -1,8 +1,8 @@
 // Job scheduler. Each fetched descriptor gets a slot from the free list, is decoded and
 // validated, is written into the job table and linked at the tail of its ring, and then
-// goes to its class queue: the ordered SA lookup stream, or the immediate path for jobs
-// that complete at once. Engine results are stored as they arrive, and the reorder and
-// completion writer retire each ring's jobs in fetch order as CQ writes.
+// goes to its class queue: the ordered SA lookup stream, the DRBG queue, or the immediate
+// path for jobs that complete at once. Engine results are stored as they arrive, and the
+// reorder and completion writer retire each ring's jobs in fetch order as CQ writes.
 module arr_sched
   import arr_pkg::*;
   import arr_sched_pkg::*;
@@ -29,6 +29,9 @@ module arr_sched
     output logic                            sched_esp_job_valid,
     output logic         [       JOB_W-1:0] sched_esp_job_id,
     output esp_job_t                        sched_esp_job,
+    output logic                            sched_drbg_job_valid,
+    input  logic                            drbg_sched_job_ready,
+    output drbg_job_t                       sched_drbg_job,
     input  logic         [NUM_DONE_SRC-1:0] engine_sched_done_valid,
     output logic         [NUM_DONE_SRC-1:0] sched_engine_done_ready,
     input  job_done_t    [NUM_DONE_SRC-1:0] engine_sched_done,
@@ -78,6 +81,14 @@ module arr_sched
   logic immediate_pop_ready;
   immediate_t immediate_pop;
   logic [QUEUE_COUNT_W-1:0] immediate_count;
+  logic drbg_push;
+  logic drbg_pop_valid;
+  logic drbg_pop_ready;
+  drbg_job_t drbg_pop;
+  // Depth is for the checker and debug only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QUEUE_COUNT_W-1:0] drbg_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Done inputs
   logic [NUM_DONE_SRC-1:0] done_slice_valid;
@@ -209,6 +220,37 @@ module arr_sched
       .pop_ready (immediate_pop_ready),
       .pop_data  (immediate_pop),
       .count     (immediate_count)
+  );
+
+  // DRBG jobs in arrival order. The queue holds every slot, so a DRBG that stops taking
+  // jobs never backs up into decode or the other classes.
+  assign drbg_push = alloc_valid && (alloc.route == ROUTE_DRBG);
+
+  arr_sched_queue #(
+      .T    (drbg_job_t),
+      .DEPTH(NUM_JOBS)
+  ) drbg_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(drbg_push),
+      .push_data (alloc.drbg_job),
+      .pop_valid (drbg_pop_valid),
+      .pop_ready (drbg_pop_ready),
+      .pop_data  (drbg_pop),
+      .count     (drbg_count)
+  );
+
+  arr_reg_slice #(
+      .T(drbg_job_t)
+  ) drbg_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drbg_pop_valid),
+      .in_ready (drbg_pop_ready),
+      .in_data  (drbg_pop),
+      .out_valid(sched_drbg_job_valid),
+      .out_ready(drbg_sched_job_ready),
+      .out_data (sched_drbg_job)
   );
 
   // Done inputs, registered per source

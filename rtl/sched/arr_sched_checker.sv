@@ -82,10 +82,11 @@ module arr_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> retire_count != '0 && retire_count <= 3'd4);
 
-  // This build has no PKA or DRBG queue, so decode must never pick those classes
+  // This build has no PKA queue, so decode must never pick that class
   assert_alloc_route :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> alloc_route inside {arr_sched_pkg::ROUTE_LOOKUP, arr_sched_pkg::ROUTE_IMMEDIATE});
+      alloc_valid |-> alloc_route inside {arr_sched_pkg::ROUTE_LOOKUP, arr_sched_pkg::ROUTE_IMMEDIATE,
+                                          arr_sched_pkg::ROUTE_DRBG});
 
   // Slot ownership
   assert_alloc_free_slot :

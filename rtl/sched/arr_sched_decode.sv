@@ -22,9 +22,10 @@ module arr_sched_decode
 
   // Engines built into this configuration
   localparam bit PKA_PRESENT = 1'b0;
-  localparam bit DRBG_PRESENT = 1'b0;
+  localparam bit DRBG_PRESENT = 1'b1;
 
   localparam logic [31:0] SG_LIMIT = 32'(SG_MAX);
+  localparam logic [31:0] DRBG_BYTES_LIMIT = 32'd65536;
 
   logic s1_valid;
   fetch_desc_t s1_desc;
@@ -35,11 +36,11 @@ module arr_sched_decode
   desc_t desc;
   desc_esp_t esp;
   desc_sa_t sa;
-  // Only the reserved fields of these bodies are checked until their engines land
+  // Only the reserved fields of the PK body are checked until its engine lands
   /* verilator lint_off UNUSEDSIGNAL */
   desc_pk_t pk;
-  desc_drbg_t drbg;
   /* verilator lint_on UNUSEDSIGNAL */
+  desc_drbg_t drbg;
   logic flush_all;
   logic header_ok;
   logic esp_ok;
@@ -109,7 +110,8 @@ module arr_sched_decode
   assign sa_reserved_ok = (sa.reserved_12 == '0) && (sa.reserved_24 == '0);
 
   assign pk_ok = (pk.reserved_12 == '0) && (pk.reserved_40 == '0);
-  assign drbg_ok = (drbg.reserved_12 == '0) && (drbg.reserved_24 == '0);
+  assign drbg_ok = (drbg.reserved_12 == '0) && (drbg.reserved_24 == '0)
+      && (drbg.byte_count != '0) && (drbg.byte_count <= DRBG_BYTES_LIMIT);
 
   // Dispatch class
   always_comb begin
@@ -184,6 +186,11 @@ module arr_sched_decode
     decoded.esp_job.iv = esp.iv;
     decoded.esp_job.iv_drbg = desc.flags[DESC_FLAG_IV_DRBG];
     decoded.esp_job.ring = s1_desc.ring;
+
+    decoded.drbg_job.job = s1_job;
+    decoded.drbg_job.ring = s1_desc.ring;
+    decoded.drbg_job.byte_count = drbg.byte_count[LEN_W-1:0];
+    decoded.drbg_job.dst_addr = drbg.dst_addr;
 
     decoded.info.desc_index = s1_desc.desc_index;
     decoded.info.cookie = desc.cookie;

@@ -21,6 +21,7 @@ OP_PK_ECDH = 0x22
 OP_DRBG = 0x30
 OPCODES = [OP_ESP_OUT, OP_ESP_IN, OP_SA_ADD, OP_SA_DELETE, OP_SA_FLUSH, OP_PK_RSA, OP_PK_ECDSA, OP_PK_ECDH, OP_DRBG]
 ESP_OPCODES = (OP_ESP_OUT, OP_ESP_IN)
+DRBG_BYTES_MAX = 65536
 SA_OPCODES = (OP_SA_ADD, OP_SA_DELETE, OP_SA_FLUSH)
 
 FLAG_IV_DRBG = 0x01
@@ -74,6 +75,7 @@ ESP_JOB = Layout(
         ("ring", 6),
     ]
 )
+DRBG_JOB = Layout([("job", 8), ("ring", 6), ("byte_count", 17), ("dst_addr", 64)])
 JOB_DONE = Layout([("job", 8), ("status", 8), ("soft_lifetime", 1), ("out_len", 32), ("info", 32)])
 DMA_CMD = Layout([("job", 8), ("slot", 5), ("sg_count", 5), ("addr", 64), ("offset", 17), ("length", 17)])
 WR_BEAT = Layout([("data", 256), ("bytes", 6), ("last", 1)])
@@ -135,7 +137,12 @@ def classify(data, fetch_error=False):
             return ("immediate", ST_MALFORMED)
         op = {OP_SA_ADD: SA_OP_ADD, OP_SA_DELETE: SA_OP_DELETE}.get(opcode, SA_OP_FLUSH_ALL if flush_all else SA_OP_FLUSH)
         return ("lookup", op, None if flush_all else sa_index, record_addr)
-    # PKA and DRBG engines are not in this build
+    if opcode == OP_DRBG:
+        byte_count, res12, dst_addr = struct.unpack_from("<IIQ", data, 8)
+        if res12 or any(data[24:64]) or byte_count == 0 or byte_count > DRBG_BYTES_MAX:
+            return ("immediate", ST_MALFORMED)
+        return ("drbg", byte_count, dst_addr)
+    # The PKA is not in this build
     return ("immediate", ST_MALFORMED)
 
 
@@ -180,6 +187,13 @@ FAULTS = {
     "sa_reserved_12": (SA_OPCODES, lambda d, rng: _set(d, 12 + rng.randrange(4), bytes([1 << rng.randrange(8)]))),
     "sa_reserved_24": (SA_OPCODES, lambda d, rng: _set(d, 24 + rng.randrange(40), bytes([1 << rng.randrange(8)]))),
     "sa_record_addr": ((OP_SA_DELETE, OP_SA_FLUSH), lambda d, rng: _set(d, 16, struct.pack("<Q", 64 << rng.randrange(40)))),
+    "drbg_byte_count_zero": ((OP_DRBG,), lambda d, rng: _set(d, 8, struct.pack("<I", 0))),
+    "drbg_byte_count_big": (
+        (OP_DRBG,),
+        lambda d, rng: _set(d, 8, struct.pack("<I", rng.choice([65537, 1 << 17, (1 << 17) + 1, 0xFFFFFFFF]))),
+    ),
+    "drbg_reserved_12": ((OP_DRBG,), lambda d, rng: _set(d, 12 + rng.randrange(4), bytes([1 << rng.randrange(8)]))),
+    "drbg_reserved_24": ((OP_DRBG,), lambda d, rng: _set(d, 24 + rng.randrange(40), bytes([1 << rng.randrange(8)]))),
 }
 
 
@@ -217,7 +231,8 @@ def random_valid_descriptor(rng, opcode, cookie):
     elif opcode in (OP_PK_RSA, OP_PK_ECDSA, OP_PK_ECDH):
         body = pk_body()
     elif opcode == OP_DRBG:
-        body = drbg_body()
+        byte_count = rng.choice([1, 16, 17, rng.randrange(1, DRBG_BYTES_MAX + 1), DRBG_BYTES_MAX])
+        body = drbg_body(byte_count, rng.getrandbits(64))
     else:
         raise ValueError(opcode)
     return descriptor(opcode, cookie, body, flags)

@@ -72,6 +72,7 @@ RESET_LOW_OUTPUTS = (
     "sched_host_retire_valid",
     "sched_sa_req_valid",
     "sched_esp_job_valid",
+    "sched_drbg_job_valid",
     "sched_engine_done_ready",
     "sched_dma_wr_cmd_valid",
     "sched_dma_wr_data_valid",
@@ -97,6 +98,7 @@ class Env:
             desc_rate=0.7,
             fault_rate=0.2,
             sa_ready=0.7,
+            drbg_ready=0.3,
             done_delay=(0, 40),
             done_rate=0.8,
             cmd_ready=0.7,
@@ -120,6 +122,7 @@ class Env:
         self.host_current = None
         self.lookup_order = collections.deque()
         self.esp_order = collections.deque()
+        self.drbg_order = collections.deque()
         self.slots = {}
         self.done_queues = [collections.deque() for _ in range(NUM_DONE_SRC)]
         self.done_current = [None] * NUM_DONE_SRC
@@ -165,6 +168,7 @@ class Env:
         dut.host_sched_ring_clear_valid.value = 0
         dut.host_sched_ring_clear_ring.value = 0
         dut.sa_sched_req_ready.value = 0
+        dut.drbg_sched_job_ready.value = 0
         dut.engine_sched_done_valid.value = 0
         dut.engine_sched_done.value = 0
         dut.dma_sched_wr_cmd_ready.value = 0
@@ -238,6 +242,8 @@ class Env:
             self.lookup_order.append(job)
             if job.is_esp:
                 self.esp_order.append(job)
+        elif job.handling[0] == "drbg":
+            self.drbg_order.append(job)
 
     # SA lookup sink and engines
     def esp_monitor(self):
@@ -283,6 +289,23 @@ class Env:
                 self.check_request(job, request)
                 self.schedule_done(job)
         dut.sa_sched_req_ready.value = int(ready)
+
+    def drbg_step(self):
+        dut = self.dut
+        ready = self.rng.random() < self.knobs["drbg_ready"]
+        if int(dut.sched_drbg_job_valid.value):
+            fields = model.DRBG_JOB.unpack(int(dut.sched_drbg_job.value))
+            assert self.drbg_order, f"drbg job {fields} without a drbg descriptor"
+            if ready:
+                job = self.drbg_order.popleft()
+                _, byte_count, dst_addr = job.handling
+                self.bind_slot(job, fields["job"])
+                expected = {"job": job.slot, "ring": job.ring, "byte_count": byte_count, "dst_addr": dst_addr}
+                assert fields == expected, f"drbg job ring {job.ring} index {job.desc_index}: {fields} != {expected}"
+                job.requested = True
+                self.stats["drbg_jobs"] += 1
+                self.schedule_done(job)
+        dut.drbg_sched_job_ready.value = int(ready)
 
     def check_request(self, job, request):
         _, op, sa_index, record_addr = job.handling
@@ -499,6 +522,7 @@ class Env:
         self.esp_monitor()
         self.host_step(ready)
         self.sa_step()
+        self.drbg_step()
         self.done_step()
         self.cq_step()
         self.clear_step()
@@ -527,7 +551,7 @@ class Env:
         await self.run_until(self.idle, limit, "drain")
         for _ in range(50):
             await self.step()
-        assert not self.lookup_order and not self.esp_order
+        assert not self.lookup_order and not self.esp_order and not self.drbg_order
         assert not self.slots, f"slots still held: {sorted(self.slots)}"
         assert len(self.err_events) == self.errors_expected
 
@@ -595,6 +619,26 @@ async def slot_exhaustion(dut):
     env.knobs["hold_done"] = False
     env.release_done()
     await env.drain()
+    env.report(dut._log)
+
+
+@cocotb.test()
+async def drbg_blocked(dut):
+    """A DRBG that takes no job holds up neither the lookup stream nor the immediate path."""
+    env = Env(dut, seed=909, drbg_ready=0.0, ring_limit=max(1, NUM_JOBS // 8))
+    env.make_job_weights = {model.OP_ESP_OUT: 6, model.OP_ESP_IN: 6, model.OP_SA_ADD: 1, model.OP_PK_RSA: 1}
+    await env.start()
+    rng = random.Random(9)
+    env.script.append((0, model.random_valid_descriptor(rng, model.OP_DRBG, rng.getrandbits(32))))
+    await env.run_until(lambda: env.sent == 1, 1000, "drbg descriptor")
+    env.to_send = 1200
+    await env.run_until(lambda: env.to_send == 0, 200000, "traffic behind the DRBG")
+    await env.run_until(lambda: env.retired >= 1000, 200000, "records behind the DRBG")
+    assert len(env.drbg_order) == 1 and env.stats["drbg_jobs"] == 0
+    assert env.stats["lookup_requests"] > 0 and env.stats["opcode_20"] > 0
+    env.knobs["drbg_ready"] = 0.7
+    await env.drain()
+    assert env.stats["drbg_jobs"] == 1
     env.report(dut._log)
 
 
