@@ -50,12 +50,36 @@
 #define ARR_ERR_STATUS_UNIT_MASK       0x000000F0u
 #define ARR_ERR_STATUS_CODE_SHIFT      8
 #define ARR_ERR_STATUS_CODE_MASK       0x0000FF00u
+#define ARR_ERR_UNIT_DRBG              9u
 
 /* ARR_REG_ERR_INFO fields */
 #define ARR_ERR_INFO_JOB_SHIFT         0
 #define ARR_ERR_INFO_JOB_MASK          0x000000FFu
 #define ARR_ERR_INFO_RING_SHIFT        8
 #define ARR_ERR_INFO_RING_MASK         0x00003F00u
+
+/* DRBG registers */
+#define ARR_REG_DRBG_CMD              0x0400u
+#define ARR_REG_DRBG_STATUS           0x0404u
+#define ARR_REG_DRBG_RCT_CUTOFF       0x0408u
+#define ARR_REG_DRBG_APT_CUTOFF       0x040Cu
+#define ARR_REG_DRBG_RESEED_INTERVAL  0x0410u
+#define ARR_REG_DRBG_EXTRA_BASE       0x0420u
+#define ARR_REG_DRBG_EXTRA(word)      (ARR_REG_DRBG_EXTRA_BASE + 4u * (word))
+#define ARR_DRBG_EXTRA_WORDS          8
+
+#define ARR_DRBG_CMD_INSTANTIATE       (1u << 0)
+#define ARR_DRBG_CMD_RESEED            (1u << 1)
+#define ARR_DRBG_CMD_UNINSTANTIATE     (1u << 2)
+#define ARR_DRBG_CMD_EXTRA             (1u << 8)
+#define ARR_DRBG_STATUS_INSTANTIATED   (1u << 0)
+#define ARR_DRBG_STATUS_HEALTH_FAILED  (1u << 1)
+#define ARR_DRBG_STATUS_BUSY           (1u << 2)
+
+#define ARR_DRBG_RCT_CUTOFF_DEFAULT    21u
+#define ARR_DRBG_APT_CUTOFF_DEFAULT    311u
+#define ARR_DRBG_RESEED_INTERVAL_DEFAULT 1024u
+#define ARR_DRBG_BYTES_MAX             65536u
 
 /* Per-ring registers */
 #define ARR_RING_REG_BASE        0x2000u

@@ -367,11 +367,12 @@ package arr_pkg;
     logic [ADDR_W-1:0] addr;
   } err_event_t;
 
-  localparam int unsigned NUM_ERR_SRC = 4;
+  localparam int unsigned NUM_ERR_SRC = 5;
   localparam int unsigned ERR_SRC_SCHED = 0;
   localparam int unsigned ERR_SRC_DMA = 1;
   localparam int unsigned ERR_SRC_SA = 2;
   localparam int unsigned ERR_SRC_ESP = 3;
+  localparam int unsigned ERR_SRC_DRBG = 4;
 
   // Host to scheduler: one fetched descriptor; a failed fetch still delivers its place
   typedef struct packed {

@@ -8,6 +8,7 @@
 module arr_host
   import arr_pkg::*;
   import arr_host_pkg::*;
+  import arr_drbg_pkg::*;
 #(
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS = 256,
@@ -70,6 +71,17 @@ module arr_host
     input  logic              sa_host_key_loaded,
     input  logic              sa_host_zeroize_busy,
 
+    output logic                              host_drbg_cmd_valid,
+    output drbg_cmd_e                         host_drbg_cmd,
+    output logic                              host_drbg_extra_valid,
+    output logic      [    EXTRA_BYTES*8-1:0] host_drbg_extra,
+    output logic      [     RCT_CUTOFF_W-1:0] host_drbg_rct_cutoff,
+    output logic      [     APT_CUTOFF_W-1:0] host_drbg_apt_cutoff,
+    output logic      [RESEED_INTERVAL_W-1:0] host_drbg_reseed_interval,
+    input  logic                              drbg_host_instantiated,
+    input  logic                              drbg_host_health_failed,
+    input  logic                              drbg_host_busy,
+
     input  logic                esp_host_sa_irq_valid,
     output logic                host_esp_sa_irq_ready,
     input  logic [SA_IDX_W-1:0] esp_host_sa_irq_sa,
@@ -101,6 +113,7 @@ module arr_host
   logic [AXIL_DATA_W-1:0] strobe_mask;
   logic [AXIL_DATA_W-1:0] ring_read_data;
   logic [AXIL_DATA_W-1:0] global_read_data;
+  logic [AXIL_DATA_W-1:0] drbg_read_data;
   logic ring_write_valid;
   logic global_write_valid;
   logic [AXIL_ADDR_W-1:0] write_addr;
@@ -200,7 +213,7 @@ module arr_host
       if (decode_ring_space) begin
         read_data <= ring_read_data;
       end else if (decode_req.addr < RING_REG_BASE) begin
-        read_data <= global_read_data;
+        read_data <= global_read_data | drbg_read_data;
       end else begin
         read_data <= '0;
       end
@@ -252,6 +265,28 @@ module arr_host
       .host_sa_zeroize     (host_sa_zeroize),
       .sa_host_key_loaded  (sa_host_key_loaded),
       .sa_host_zeroize_busy(sa_host_zeroize_busy)
+  );
+
+  arr_host_drbg drbg_regs (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .reg_write_valid          (global_write_valid),
+      .reg_write_addr           (write_addr[AXIL_ADDR_W-1:2]),
+      .reg_write_data           (write_data),
+      .reg_write_bits           (write_bits),
+      .reg_read_addr            (decode_req.addr[AXIL_ADDR_W-1:2]),
+      .reg_read_data            (drbg_read_data),
+      .zeroize                  (host_sa_zeroize),
+      .host_drbg_cmd_valid      (host_drbg_cmd_valid),
+      .host_drbg_cmd            (host_drbg_cmd),
+      .host_drbg_extra_valid    (host_drbg_extra_valid),
+      .host_drbg_extra          (host_drbg_extra),
+      .host_drbg_rct_cutoff     (host_drbg_rct_cutoff),
+      .host_drbg_apt_cutoff     (host_drbg_apt_cutoff),
+      .host_drbg_reseed_interval(host_drbg_reseed_interval),
+      .drbg_host_instantiated   (drbg_host_instantiated),
+      .drbg_host_health_failed  (drbg_host_health_failed),
+      .drbg_host_busy           (drbg_host_busy)
   );
 
   arr_host_rings #(

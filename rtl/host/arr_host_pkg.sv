@@ -53,6 +53,28 @@ package arr_host_pkg;
     logic [3:0]             strb;
   } reg_req_t;
 
+  // DRBG registers, a window of their own in the global space
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_BASE = 16'h0400;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_CMD = 16'h0400;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_STATUS = 16'h0404;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_RCT_CUTOFF = 16'h0408;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_APT_CUTOFF = 16'h040C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_RESEED_INTERVAL = 16'h0410;
+  localparam logic [AXIL_ADDR_W-1:0] REG_DRBG_EXTRA = 16'h0420;
+  localparam int unsigned DRBG_WINDOW_WORDS = 16;
+  localparam int unsigned DRBG_EXTRA_WORDS = 8;
+
+  // REG_DRBG_CMD bits (write one to start)
+  localparam int unsigned DRBG_CMD_INSTANTIATE_BIT = 0;
+  localparam int unsigned DRBG_CMD_RESEED_BIT = 1;
+  localparam int unsigned DRBG_CMD_UNINSTANTIATE_BIT = 2;
+  localparam int unsigned DRBG_CMD_EXTRA_BIT = 8;
+
+  // REG_DRBG_STATUS bits
+  localparam int unsigned DRBG_STATUS_INSTANTIATED = 0;
+  localparam int unsigned DRBG_STATUS_HEALTH_FAILED = 1;
+  localparam int unsigned DRBG_STATUS_BUSY = 2;
+
   // Ring and queue sizes are clamped to 2..16
   function automatic logic [INDEX_W-1:0] size_mask(input logic [4:0] size);
     logic [4:0] clamped;

@@ -105,6 +105,15 @@ module host_tb
   retire_t retire;
   err_event_t [NUM_ERR_SRC-1:0] err;
 
+  // DRBG registers, covered at the top level
+  logic drbg_cmd_valid;
+  arr_drbg_pkg::drbg_cmd_e drbg_cmd;
+  logic drbg_extra_valid;
+  logic [arr_drbg_pkg::EXTRA_BYTES*8-1:0] drbg_extra;
+  logic [arr_drbg_pkg::RCT_CUTOFF_W-1:0] drbg_rct_cutoff;
+  logic [arr_drbg_pkg::APT_CUTOFF_W-1:0] drbg_apt_cutoff;
+  logic [arr_drbg_pkg::RESEED_INTERVAL_W-1:0] drbg_reseed_interval;
+
   arr_reset_sync block_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
@@ -220,6 +229,16 @@ module host_tb
       .host_sa_zeroize            (sa_zeroize),
       .sa_host_key_loaded         (sa_key_loaded),
       .sa_host_zeroize_busy       (sa_zeroize_busy),
+      .host_drbg_cmd_valid        (drbg_cmd_valid),
+      .host_drbg_cmd              (drbg_cmd),
+      .host_drbg_extra_valid      (drbg_extra_valid),
+      .host_drbg_extra            (drbg_extra),
+      .host_drbg_rct_cutoff       (drbg_rct_cutoff),
+      .host_drbg_apt_cutoff       (drbg_apt_cutoff),
+      .host_drbg_reseed_interval  (drbg_reseed_interval),
+      .drbg_host_instantiated     (1'b0),
+      .drbg_host_health_failed    (1'b0),
+      .drbg_host_busy             (1'b0),
       .esp_host_sa_irq_valid      (sa_irq_valid),
       .host_esp_sa_irq_ready      (sa_irq_ready),
       .esp_host_sa_irq_sa         (sa_irq_sa),

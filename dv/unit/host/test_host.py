@@ -10,7 +10,7 @@ HERE = Path(__file__).parent
 def test_host():
     sim.run(
         toplevel="host_tb",
-        file_lists=["rtl/common/common.f", "rtl/host/host.f"],
+        file_lists=["rtl/common/common.f", "rtl/drbg/drbg.f", "rtl/host/host.f"],
         extra_sources=[HERE / "host_tb.sv"],
         test_module="host_tests",
         build_name="unit_host",
@@ -22,7 +22,7 @@ def test_host_small_slot_pool():
     """Four rings and eight jobs leave no shared slots."""
     sim.run(
         toplevel="host_tb",
-        file_lists=["rtl/common/common.f", "rtl/host/host.f"],
+        file_lists=["rtl/common/common.f", "rtl/drbg/drbg.f", "rtl/host/host.f"],
         extra_sources=[HERE / "host_tb.sv"],
         test_module="host_tests",
         build_name="unit_host_small",
