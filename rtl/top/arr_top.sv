@@ -4,6 +4,7 @@
 // register port stay up, so accepted bursts finish cleanly before the core restarts.
 module arr_top
   import arr_pkg::*;
+  import arr_drbg_pkg::*;
 #(
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS = 256,
@@ -77,12 +78,10 @@ module arr_top
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
-    // Entropy source, unused until the DRBG is in the build
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Entropy source
     input  logic       entropy_valid,
     output logic       entropy_ready,
     input  logic [7:0] entropy_data,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Device key
     input logic [255:0] device_key,
@@ -147,6 +146,28 @@ module arr_top
   logic sched_sa_req_valid;
   logic sa_sched_req_ready;
   sa_req_t sched_sa_req;
+
+  logic sched_drbg_job_valid;
+  logic drbg_sched_job_ready;
+  drbg_job_t sched_drbg_job;
+
+  logic host_drbg_cmd_valid;
+  drbg_cmd_e host_drbg_cmd;
+  logic host_drbg_extra_valid;
+  logic [EXTRA_BYTES*8-1:0] host_drbg_extra;
+  logic [RCT_CUTOFF_W-1:0] host_drbg_rct_cutoff;
+  logic [APT_CUTOFF_W-1:0] host_drbg_apt_cutoff;
+  logic [RESEED_INTERVAL_W-1:0] host_drbg_reseed_interval;
+  logic drbg_host_instantiated;
+  logic drbg_host_health_failed;
+  logic drbg_host_busy;
+
+  // The random-word port waits for its consumers, the CBC IV path and the PKA
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic drbg_rand_valid;
+  rand_word_t drbg_rand_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rand_drbg_ready;
 
   logic sched_esp_job_valid;
   logic [JOB_W-1:0] sched_esp_job_id;
@@ -265,6 +286,16 @@ module arr_top
       .host_sa_zeroize            (host_sa_zeroize),
       .sa_host_key_loaded         (sa_host_key_loaded),
       .sa_host_zeroize_busy       (sa_host_zeroize_busy),
+      .host_drbg_cmd_valid        (host_drbg_cmd_valid),
+      .host_drbg_cmd              (host_drbg_cmd),
+      .host_drbg_extra_valid      (host_drbg_extra_valid),
+      .host_drbg_extra            (host_drbg_extra),
+      .host_drbg_rct_cutoff       (host_drbg_rct_cutoff),
+      .host_drbg_apt_cutoff       (host_drbg_apt_cutoff),
+      .host_drbg_reseed_interval  (host_drbg_reseed_interval),
+      .drbg_host_instantiated     (drbg_host_instantiated),
+      .drbg_host_health_failed    (drbg_host_health_failed),
+      .drbg_host_busy             (drbg_host_busy),
       .esp_host_sa_irq_valid      (esp_host_sa_irq_valid),
       .host_esp_sa_irq_ready      (host_esp_sa_irq_ready),
       .esp_host_sa_irq_sa         (esp_host_sa_irq_sa),
@@ -292,6 +323,9 @@ module arr_top
       .sched_esp_job_valid        (sched_esp_job_valid),
       .sched_esp_job_id           (sched_esp_job_id),
       .sched_esp_job              (sched_esp_job),
+      .sched_drbg_job_valid       (sched_drbg_job_valid),
+      .drbg_sched_job_ready       (drbg_sched_job_ready),
+      .sched_drbg_job             (sched_drbg_job),
       .engine_sched_done_valid    (engine_sched_done_valid),
       .sched_engine_done_ready    (sched_engine_done_ready),
       .engine_sched_done          (engine_sched_done),
@@ -436,14 +470,54 @@ module arr_top
     );
   end
 
+  // DRBG
+  assign rand_drbg_ready = 1'b0;
+
+  arr_drbg drbg (
+      .clk                      (clk),
+      .rst_n                    (core_rst_n),
+      .entropy_valid            (entropy_valid),
+      .entropy_ready            (entropy_ready),
+      .entropy_data             (entropy_data),
+      .host_drbg_cmd_valid      (host_drbg_cmd_valid),
+      .host_drbg_cmd            (host_drbg_cmd),
+      .host_drbg_extra_valid    (host_drbg_extra_valid),
+      .host_drbg_extra          (host_drbg_extra),
+      .host_drbg_rct_cutoff     (host_drbg_rct_cutoff),
+      .host_drbg_apt_cutoff     (host_drbg_apt_cutoff),
+      .host_drbg_reseed_interval(host_drbg_reseed_interval),
+      .host_drbg_zeroize        (host_sa_zeroize),
+      .drbg_host_instantiated   (drbg_host_instantiated),
+      .drbg_host_health_failed  (drbg_host_health_failed),
+      .drbg_host_busy           (drbg_host_busy),
+      .sched_drbg_job_valid     (sched_drbg_job_valid),
+      .drbg_sched_job_ready     (drbg_sched_job_ready),
+      .sched_drbg_job           (sched_drbg_job),
+      .drbg_sched_done_valid    (engine_sched_done_valid[DONE_SRC_DRBG]),
+      .sched_drbg_done_ready    (sched_engine_done_ready[DONE_SRC_DRBG]),
+      .drbg_sched_done          (engine_sched_done[DONE_SRC_DRBG]),
+      .drbg_dma_wr_cmd_valid    (wr_cmd_valid[STREAM_DRBG]),
+      .dma_drbg_wr_cmd_ready    (wr_cmd_ready[STREAM_DRBG]),
+      .drbg_dma_wr_cmd          (wr_cmd[STREAM_DRBG]),
+      .drbg_dma_wr_data_valid   (wr_data_valid[STREAM_DRBG]),
+      .dma_drbg_wr_data_ready   (wr_data_ready[STREAM_DRBG]),
+      .drbg_dma_wr_data         (wr_data[STREAM_DRBG]),
+      .dma_drbg_wr_resp_valid   (wr_resp_valid[STREAM_DRBG]),
+      .drbg_dma_wr_resp_ready   (wr_resp_ready[STREAM_DRBG]),
+      .dma_drbg_wr_resp         (wr_resp[STREAM_DRBG]),
+      .drbg_rand_valid          (drbg_rand_valid),
+      .rand_drbg_ready          (rand_drbg_ready),
+      .drbg_rand_word           (drbg_rand_word),
+      .drbg_host_err_valid      (unit_host_err_valid[ERR_SRC_DRBG]),
+      .drbg_host_err            (unit_host_err[ERR_SRC_DRBG])
+  );
+
   // Engines not in this build: their streams and done ports stay idle
   assign engine_sched_done_valid[DONE_SRC_PKA] = 1'b0;
   assign engine_sched_done[DONE_SRC_PKA] = '0;
-  assign engine_sched_done_valid[DONE_SRC_DRBG] = 1'b0;
-  assign engine_sched_done[DONE_SRC_DRBG] = '0;
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : gen_idle_stream
-    if (stream == STREAM_LANE2 || stream == STREAM_PKA || stream == STREAM_DRBG) begin : gen_idle
+    if (stream == STREAM_LANE2 || stream == STREAM_PKA) begin : gen_idle
       assign rd_cmd_valid[stream]  = 1'b0;
       assign rd_cmd[stream]        = '0;
       assign rd_data_ready[stream] = 1'b1;
@@ -453,7 +527,7 @@ module arr_top
       assign wr_data[stream]       = '0;
       assign wr_resp_ready[stream] = 1'b1;
     end
-    if (stream == STREAM_CQ || stream == STREAM_MSG) begin : gen_write_only
+    if (stream == STREAM_CQ || stream == STREAM_MSG || stream == STREAM_DRBG) begin : gen_write_only
       assign rd_cmd_valid[stream]  = 1'b0;
       assign rd_cmd[stream]        = '0;
       assign rd_data_ready[stream] = 1'b1;
@@ -466,8 +540,6 @@ module arr_top
       assign wr_resp_ready[stream] = 1'b1;
     end
   end
-
-  assign entropy_ready = 1'b0;
 
   // DMA
   arr_dma dma (

@@ -1,4 +1,5 @@
 -f rtl/common/common.f
+-f rtl/drbg/drbg.f
 -f rtl/host/host.f
 -f rtl/sched/sched.f
 -f rtl/dma/dma.f
