@@ -146,6 +146,11 @@ as a fetch error, and the scheduler completes them with bus error.
 ahead of ring interrupts, the rings take turns, and up to 4 message writes are open at
 once. ``arr_host_global`` keeps the first-error capture described under Errors.
 
+The DRBG registers sit in ``arr_host_drbg``, which decodes its own 16-word window at
+0x0400 from the write-back stage and ORs its read data into the global read path. A
+command write leaves as a one-cycle pulse with the 32 extra bytes beside it, and the
+extra words are cleared in the cycle after, once the DRBG has sampled them.
+
 Job scheduler
 -------------
 
@@ -181,17 +186,22 @@ next cycle, which is at least three cycles before their lookup request can leave
 queue.
 
 Each class queue holds ``NUM_JOBS`` entries in a RAM, so no queue can fill and a blocked
-class never holds up another. There are two classes in this build:
+class never holds up another. There are three classes in this build:
 
 * the SA lookup stream, which carries ``esp_out``, ``esp_in``, ``sa_add``, ``sa_delete``
   and ``sa_flush`` in arrival order across all rings,
+* the DRBG queue, which hands each ``drbg`` job to the DRBG as a ``drbg_job_t`` with
+  valid/ready, through a register slice, in arrival order across all rings,
 * the immediate path, which completes malformed descriptors and failed fetches through
   the done arbiter like any engine result.
 
-The PKA and DRBG classes are listed in ``route_e`` but have no queue yet. Their presence
-is set by ``PKA_PRESENT`` and ``DRBG_PRESENT`` in ``arr_sched_decode``, and while these
-are 0 the PKA and DRBG opcodes complete with malformed descriptor. A checker assertion
-fails if decode ever picks a class without a queue.
+The DRBG returns its results on the ``DONE_SRC_DRBG`` done port. A DRBG that stops
+taking jobs (a 64 KB job in progress, for example) only fills its own queue, so ESP and
+SA jobs keep flowing past it.
+
+The PKA class is listed in ``route_e`` but has no queue yet. ``PKA_PRESENT`` in
+``arr_sched_decode`` is 0, so the PK opcodes complete with malformed descriptor. A checker
+assertion fails if decode ever picks a class without a queue.
 
 Validation follows the interface specification (Descriptors). Three points are our
 reading of it. The ``IV_DRBG`` and ``FLUSH_ALL`` flags are accepted on all opcodes and
@@ -347,10 +357,10 @@ LANE2   5   read, write  64 beats     32 beats      idle in this build
 PKA     6   read, write  64 beats     32 beats      idle in this build
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
-DRBG    9   write                     32 beats      idle in this build
+DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
 ======  ==  ===========  ===========  ============  =============================
 
-The three idle streams are tied off in ``arr_top``. Only HDR and the lane streams accept
+The two idle streams are tied off in ``arr_top``. Only HDR and the lane streams accept
 SG commands.
 
 SA cache and key store
@@ -542,8 +552,14 @@ DRBG
 
 The DRBG is CTR_DRBG with AES-256 and the derivation function, as NIST SP 800-90A
 (sections 10.2.1 and 10.3.2) defines it, without prediction resistance. It sits in
-``rtl/drbg`` and is not yet connected to the scheduler, the DMA or the register port, so
-at the top level the entropy port stays idle and ``drbg`` jobs are still refused.
+``rtl/drbg`` and runs on ``core_rst_n``. In ``arr_top`` it takes jobs from the
+scheduler's DRBG queue, writes on the DRBG stream, answers on ``DONE_SRC_DRBG``, reports
+a health failure as error source ``ERR_SRC_DRBG`` and is controlled from
+``arr_host_drbg``. Zeroize reaches it on the same pulse as the SA cache.
+
+The random-word port has no consumer yet. Its ready input is tied low in ``arr_top``
+with a waiver until the CBC IV path and the PKA use it, so the 16-word buffer fills with
+two refills right after each instantiate and stays full.
 
 ==================  ===============================================================
 Module              Contents
@@ -602,14 +618,15 @@ bus error                   DMA read or write error, failed descriptor fetch, sh
 malformed descriptor        scheduler validation, unparsable packet, output too large,
                             invalid staged SA record, SPI mismatch
 uncorrectable memory error  SECDED in the job table or the SA cache, poisoned SA
+fault-check failure         DRBG, a ``drbg`` job while it is not instantiated or has failed
 ==========================  ===============================================================
 
-Replay reject, timeout and fault-check failure are not produced yet, because the
-engines and checks that raise them are not built.
+Replay reject and timeout are not produced yet, because the engines and checks that
+raise them are not built.
 
 Units also report errors as ``err_event_t`` to ``arr_host_global``, which keeps the first
 one in ``ERR_STATUS``, ``ERR_INFO`` and ``ERR_ADDR``. On a tie the lower source wins
-(scheduler, DMA, SA cache, ESP engine, then descriptor fetch, CQ write and message
+(scheduler, DMA, SA cache, ESP engine, DRBG, then descriptor fetch, CQ write and message
 write), and any event that loses or finds the capture taken sets the overflow bit.
 ``STATUS.FATAL`` follows a captured timeout or uncorrectable memory error.
 
@@ -625,8 +642,7 @@ These parts of the architecture are not in this build:
 
 * the PKA (RSA-CRT, ECDSA and ECDH with the microcoded sequencer), so ``pk_*`` opcodes
   complete with malformed descriptor,
-* the DRBG and the entropy port behind it (``entropy_ready`` is tied low), so ``drbg``
-  jobs complete with malformed descriptor and CBC IVs cannot come from the DRBG,
+* a consumer of the DRBG's random-word port, so CBC IVs cannot come from the DRBG,
 * the ChaCha20-Poly1305 lane,
 * the hash cluster, and with it AES-CBC, AES-CTR and NULL encryption with HMAC (staged
   SA records with a cipher other than AES-GCM are rejected as malformed),

@@ -48,6 +48,11 @@ the ready outputs of the register port rise on the third edge. A register reques
 from the first cycle after reset is accepted then and completes normally. Every register
 then holds its reset value, every ring is stopped and empty, and no device key is loaded.
 
+The entropy port takes a sample only while the DRBG is drawing entropy (the start-up
+samples, an instantiate or a reseed), so ``entropy_ready`` stays low after either reset
+until software writes an instantiate command. A sample held on the port from the first
+cycle after a reset simply waits until then, and it is the first sample used.
+
 ``rst_n`` resets the memory path too: it must be asserted only together with a reset of
 the memory system (interconnect and memory controller), because the block forgets any
 burst it had in flight. To recover from a fatal error without resetting the memory
@@ -104,13 +109,55 @@ Reads of unmapped offsets return 0 with OKAY. Writes to read-only registers are 
 
 The first error reported by any unit is captured in ``ERR_STATUS``, ``ERR_INFO`` and
 ``ERR_ADDR``. When two arrive in one cycle the lower source wins: scheduler, DMA, SA
-cache, ESP engine, then the descriptor fetch (unit DMA, address of the descriptor), a
+cache, ESP engine, DRBG, then the descriptor fetch (unit DMA, address of the descriptor), a
 completion-record write (unit scheduler) and an interrupt message write (unit host).
 For a completion-record write ``ERR_ADDR`` is the queue entry of the first record that
 was not delivered. ``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
 error, and clears with the capture or a soft reset. The error interrupt is sent on each
 capture when ``ERR_IRQ_ADDR`` is not 0. An SA interrupt is dropped while
 ``SA_IRQ_ADDR`` is 0.
+
+DRBG registers
+~~~~~~~~~~~~~~
+
+=======  ========================  ======  =====================================================
+Offset   Name                      Access  Contents
+=======  ========================  ======  =====================================================
+0x0400   ``DRBG_CMD``              WO      bit 0 instantiate, bit 1 reseed, bit 2
+                                           uninstantiate, bit 8 ``EXTRA`` (use the 32 bytes
+                                           of ``DRBG_EXTRA``); reads 0
+0x0404   ``DRBG_STATUS``           RO      bit 0 instantiated, bit 1 health test failed,
+                                           bit 2 busy
+0x0408   ``DRBG_RCT_CUTOFF``       RW      bits 7:0 repetition-count cutoff, reset 21
+0x040C   ``DRBG_APT_CUTOFF``       RW      bits 9:0 adaptive-proportion cutoff in a window
+                                           of 512 samples, reset 311
+0x0410   ``DRBG_RESEED_INTERVAL``  RW      generate requests between reseeds, reset 1,024
+0x0420   ``DRBG_EXTRA0-7``         WO      personalization string or additional input,
+-0x043C                                    32 bytes; word ``i`` holds bytes 4i to 4i+3 with
+                                           byte 4i in bits 7:0; reads 0
+=======  ========================  ======  =====================================================
+
+The DRBG is CTR_DRBG with AES-256 and the derivation function (NIST SP 800-90A), without
+prediction resistance. The entropy source is taken to carry 1 bit of min-entropy per
+8-bit sample. An instantiate first runs 1,024 start-up samples through the health tests
+and then uses 384 samples, and a reseed uses 256. With ``EXTRA`` set, the 32 bytes of
+``DRBG_EXTRA`` are the personalization string of an instantiate or the additional input
+of a reseed. Without it the string is empty. ``DRBG_EXTRA`` is cleared once a command has
+taken it, and by zeroize. A generate request past ``DRBG_RESEED_INTERVAL`` reseeds from
+the entropy port first.
+
+If more than one command bit is set, uninstantiate wins over instantiate and instantiate
+over reseed. A command written while another is still pending replaces it. A reseed of a
+DRBG that is not instantiated is dropped. For example, software brings the DRBG up by
+writing the personalization string to ``DRBG_EXTRA0-7``, writing 0x101 to ``DRBG_CMD``
+and polling ``DRBG_STATUS`` until it reads 1.
+
+The repetition-count and adaptive-proportion tests (NIST SP 800-90B section 4.4) see
+every accepted sample. The cutoffs are used as written, so they should be changed only
+while the DRBG is idle. A failure sets ``DRBG_STATUS.HEALTH_FAILED``, clears the working
+state, lowers ``entropy_ready`` and is captured in ``ERR_STATUS`` as unit 9 (DRBG) with
+status fault-check failure. Only an instantiate clears the failure. Uninstantiate,
+zeroize (``KEY_CMD`` bit 1) and either reset also clear the working state.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -258,8 +305,8 @@ PK body: byte 8 ``operation``, byte 9 ``curve``, bytes 10-11 ``size_bits``, byte
 must be 0, bytes 16-23 ``key_addr``, bytes 24-31 ``src_addr``, bytes 32-39 ``dst_addr``,
 bytes 40-63 must be 0.
 
-DRBG body: bytes 8-11 ``byte_count``, bytes 12-15 must be 0, bytes 16-23 ``dst_addr``,
-bytes 24-63 must be 0.
+DRBG body: bytes 8-11 ``byte_count`` (1 to 65,536), bytes 12-15 must be 0, bytes 16-23
+``dst_addr`` (any alignment), bytes 24-63 must be 0.
 
 SG entries are 16 bytes: bytes 0-7 address, bytes 8-11 length, bytes 12-15 must be 0.
 The list itself must be 16-byte aligned. Entries are used in order and may start and
@@ -269,9 +316,9 @@ entries hold fewer bytes than the transfer needs, the job completes with bus err
 A descriptor is malformed, and completes at once with malformed descriptor without
 touching anything else, when any of these holds: an unknown opcode, a reserved bit or
 byte not 0, ``sa_index`` of 65,536 or more, ``src_len`` 0 or above 65,535, ``dst_len``
-0, an SG count above 16. In this build the opcodes ``pk_rsa``, ``pk_ecdsa``,
-``pk_ecdh`` and ``drbg`` also complete with malformed descriptor, because their engines
-are not present.
+0, an SG count above 16, a ``byte_count`` of 0 or above 65,536. In this build the opcodes
+``pk_rsa``, ``pk_ecdsa`` and ``pk_ecdh`` also complete with malformed descriptor, because
+their engine is not present.
 
 Completion record
 -----------------
@@ -312,7 +359,8 @@ Code  Status                      Raised by
 9     timeout                     a unit watchdog
 10    uncorrectable memory error  double-bit error in the SA entry or job slot, or a
                                   poisoned SA
-11    fault-check failure         PKA result check, DRBG health test
+11    fault-check failure         PKA result check; a ``drbg`` job while the DRBG is
+                                  not instantiated or has failed its health test
 ====  ==========================  =====================================================
 
 A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
@@ -320,6 +368,24 @@ would not fit) writes nothing and has ``info`` 0. Inbound jobs write their outpu
 the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave
 undefined bytes in its output buffer, and its ``out_len`` is 0. An inbound job may also
 write the bytes past ``out_len`` up to the ciphertext length (the decrypted trailer).
+
+DRBG jobs
+---------
+
+A ``drbg`` job writes ``byte_count`` random bytes to ``dst_addr`` and completes with
+``out_len`` equal to ``byte_count`` and ``info`` 0. The DRBG serves its jobs one at a
+time in the order the scheduler received them across all rings, and its records keep the
+order of their rings like any other job. A ``drbg`` job never waits for an ESP or SA job,
+nor they for it.
+
+Each job is generated in requests of up to 64 blocks (1,024 bytes), each one generate
+call of SP 800-90A with its own update, and the job's bytes are the generated blocks in
+order, cut to ``byte_count``. A job that arrives while the DRBG is not instantiated or has
+failed completes with fault-check failure and writes nothing. If the DRBG fails, or is
+uninstantiated or zeroized, while a job is writing, the job completes with fault-check
+failure and its destination holds the bytes generated before the failure followed by
+zeros up to ``byte_count``. Software must not use those bytes. A write error completes
+the job with bus error, and its destination is undefined.
 
 SA records
 ----------
@@ -484,6 +550,7 @@ Ordering
   reset is reported done.
 * Zeroize waits for jobs that hold an SA entry to finish, writes back dirty state, then
   clears the cached keys, the device key and the table key and invalidates the cache.
+  It also clears the DRBG's working state at once, as an uninstantiate does.
   Jobs looked up after the zeroize started miss and complete with key unwrap failure
   until the device key is loaded again.
 * The host SA table and the completion queues are written only by the block. Software

@@ -23,7 +23,8 @@ Testbench                   What it covers
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
-                            SECDED, reset in traffic, a 4-ring 8-job build
+                            SECDED, reset in traffic, a stalled DRBG queue beside the other
+                            classes, a 4-ring 8-job build
 ``dv/unit/dma``             SG layouts, lengths from 1 byte to 64 KB, every alignment, 4 KB
                             crossings, interleaved slots on one stream, SLVERR and DECERR on first,
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
@@ -64,6 +65,11 @@ Module                             Tests
                                    followed by ``ring_reset``
 ``top_resets``                     ``rst_n`` and soft reset in mid-traffic, with the used SAs refused
                                    afterwards
+``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
+                                   every byte replayed through the CTR_DRBG model with a short reseed
+                                   interval, a stuck entropy source and its captured error,
+                                   reinstantiate, zeroize, the entropy port through ``rst_n`` and
+                                   soft reset with a sample held from the first cycle
 ``top_perf`` (``make perf``)       target 1 with IPv4 and IPv6 outer headers
 =================================  ================================================================
 

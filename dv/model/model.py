@@ -14,7 +14,8 @@ SEQ_LIMIT_ESN = 2**64 - 1
 
 ESP_OPCODES = (H.OP_ESP_OUT, H.OP_ESP_IN)
 SA_OPCODES = (H.OP_SA_ADD, H.OP_SA_DELETE, H.OP_SA_FLUSH)
-ABSENT_OPCODES = (H.OP_PK_RSA, H.OP_PK_ECDSA, H.OP_PK_ECDH, H.OP_DRBG)
+ABSENT_OPCODES = (H.OP_PK_RSA, H.OP_PK_ECDSA, H.OP_PK_ECDH)
+DRBG_BYTES_MAX = H.DRBG_BYTES_MAX
 KNOWN_FLAGS = H.DESC_FLAG_IV_DRBG | H.DESC_FLAG_FLUSH_ALL
 
 
@@ -114,6 +115,8 @@ class Model:
         self.bus_error_ranges = []
         self.sa_irq_expected = []
         self.commands = {}
+        # The testbench sets this once it has seen the DRBG instantiated
+        self.drbg_usable = False
 
     # configuration
     def load_device_key(self, key):
@@ -121,6 +124,7 @@ class Model:
 
     def zeroize(self):
         self.device_key = None
+        self.drbg_usable = False
 
     def add_bus_error(self, start, end):
         self.bus_error_ranges.append((start, end))
@@ -199,6 +203,9 @@ class Model:
             if opcode != H.OP_SA_ADD and record_addr != 0:
                 return True
             return False
+        if opcode == H.OP_DRBG:
+            _, _, _, _, byte_count, reserved_12, _, tail = struct.unpack(layouts.DRBG_FORMAT, desc)
+            return byte_count == 0 or byte_count > DRBG_BYTES_MAX or reserved_12 != 0 or any(tail)
         return True
 
     # entry point
@@ -211,9 +218,27 @@ class Model:
             return expected
         if opcode in SA_OPCODES:
             return self._sa_command(expected, desc)
+        if opcode == H.OP_DRBG:
+            return self._drbg(expected, desc)
         if any_generation_since is not None:
             return self._ambiguous(expected, desc, sa_base, any_generation_since)
         return self._esp(expected, desc, sa_base)
+
+    # DRBG jobs: the record here, the bytes from the testbench's replay of the DRBG
+    def _drbg(self, expected, desc):
+        _, _, _, _, byte_count, _, dst_addr, _ = struct.unpack(layouts.DRBG_FORMAT, desc)
+        expected.dst = [(dst_addr, byte_count)]
+        expected.info = 0
+        if not self.drbg_usable:
+            expected.status = H.ST_FAULT_CHECK
+            expected.note = "DRBG not instantiated"
+        elif self._hits_bus_error(expected.dst):
+            expected.status = H.ST_BUS_ERROR
+            expected.note = "bus error"
+        else:
+            expected.status = H.ST_SUCCESS
+            expected.out_len = byte_count
+        return expected
 
     # SA commands
     def _sa_command(self, expected, desc):

@@ -45,6 +45,7 @@ TOP_TESTS = {
     ],
     "top_errors": ["job_bus_errors", "slverr_last_beat_behind_earlier_job", "cq_write_error_then_ring_reset"],
     "top_resets": ["rst_n_mid_traffic", "soft_reset_mid_traffic"],
+    "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
 }
 
 TOP_CASES = [

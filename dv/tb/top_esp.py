@@ -300,7 +300,11 @@ def malformed_variants(env, sa_index):
         ("pk_rsa", layouts.pk_descriptor(H.OP_PK_RSA, cookie(), src_addr=src, dst_addr=dst)),
         ("pk_ecdsa", layouts.pk_descriptor(H.OP_PK_ECDSA, cookie(), curve=1, size_bits=256)),
         ("pk_ecdh", layouts.pk_descriptor(H.OP_PK_ECDH, cookie(), curve=1, size_bits=256)),
-        ("drbg", layouts.drbg_descriptor(H.OP_DRBG, cookie(), 64, dst)),
+        ("drbg byte_count 0", layouts.drbg_descriptor(H.OP_DRBG, cookie(), 0, dst)),
+        ("drbg byte_count 65537", layouts.drbg_descriptor(H.OP_DRBG, cookie(), 65537, dst)),
+        ("drbg byte_count 2^17 + 1", layouts.drbg_descriptor(H.OP_DRBG, cookie(), (1 << 17) + 1, dst)),
+        ("drbg byte 12", patch(layouts.drbg_descriptor(H.OP_DRBG, cookie(), 64, dst), 12, 1)),
+        ("drbg byte 63", patch(layouts.drbg_descriptor(H.OP_DRBG, cookie(), 64, dst), 63, 0x80)),
     ]
     return variants, dst
 

@@ -1,0 +1,340 @@
+"""drbg jobs through the whole block, checked against the CTR_DRBG model."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from driver import Env, inner_packet, sa_fields
+from model import layouts
+from model.drbg import CtrDrbg
+from model.header import H
+from top_esp import add_sas, bring_up
+from top_regs import check_idle_in_reset, first_access_after_reset
+
+RINGS = (0, 1, 2, 3)
+CHUNK_BLOCKS = 64
+REFILL_BLOCKS = 8
+# The random-word port has no consumer yet, so its 16-word buffer is filled by two
+# refills right after each instantiate and never again
+REFILLS_AFTER_INSTANTIATE = 2
+LONG_STALL = 300_000
+
+
+class Entropy:
+    """Drives the entropy port from a byte stream, one byte per accepted transfer."""
+
+    def __init__(self, dut, stream, seed, rate=0.9):
+        self.dut = dut
+        self.stream = stream
+        self.rng = random.Random(seed)
+        self.rate = rate
+        self.taken = 0
+        self.quiet = False
+        self.violations = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            offer = self.taken < len(self.stream) and self.rng.random() < self.rate
+            dut.entropy_valid.value = int(offer)
+            dut.entropy_data.value = self.stream[self.taken] if offer else 0
+            await RisingEdge(dut.clk)
+            ready = int(dut.entropy_ready.value)
+            if ready and self.quiet:
+                self.violations.append(self.taken)
+            if offer and ready:
+                self.taken += 1
+
+
+def healthy_stream(rng, length):
+    return bytearray(rng.randbytes(length))
+
+
+def clone(drbg):
+    twin = CtrDrbg(drbg.entropy, drbg.reseed_interval)
+    twin.position, twin.key, twin.v, twin.counter = drbg.position, drbg.key, drbg.v, drbg.counter
+    return twin
+
+
+def job_output(drbg, byte_count):
+    """One job's bytes: a generate call per chunk of up to 64 blocks."""
+    blocks = (byte_count + 15) // 16
+    out = b""
+    while blocks:
+        step = min(blocks, CHUNK_BLOCKS)
+        out += drbg.generate(step)
+        blocks -= step
+    return out[:byte_count]
+
+
+def replay_jobs(drbg, jobs):
+    """Find the order the DRBG served the jobs in, and check every byte against the model.
+
+    jobs holds (name, bytes seen). The next job is the one whose bytes follow the current
+    state. When several match we take the longest, because a short job can match by
+    chance on its few bytes but a long one cannot."""
+    left = list(jobs)
+    order = []
+    while left:
+        first = clone(drbg).generate(1)
+        matches = []
+        for name, seen in left:
+            if seen[:16] != first[: len(seen[:16])]:
+                continue
+            trial = clone(drbg)
+            if job_output(trial, len(seen)) == seen:
+                matches.append((len(seen), name, seen, trial))
+        assert matches, f"after {order}: no job output follows the model state ({[name for name, _ in left]} left)"
+        _, name, seen, trial = max(matches, key=lambda match: match[0])
+        left.remove((name, seen))
+        order.append(name)
+        drbg.position, drbg.key, drbg.v, drbg.counter = trial.position, trial.key, trial.v, trial.counter
+    return order
+
+
+async def drbg_command(env, bits, extra=None):
+    if extra is not None:
+        assert len(extra) == 4 * H.DRBG_EXTRA_WORDS
+        for word in range(H.DRBG_EXTRA_WORDS):
+            await env.regs.write(H.REG_DRBG_EXTRA_BASE + 4 * word, int.from_bytes(extra[4 * word : 4 * word + 4], "little"))
+        bits |= H.DRBG_CMD_EXTRA
+    await env.regs.write(H.REG_DRBG_CMD, bits)
+    await ClockCycles(env.dut.clk, 8)
+
+
+async def drbg_idle(env, limit_cycles=200_000):
+    """DRBG_STATUS once BUSY has read 0 twice in a row."""
+    clear = 0
+    for _ in range(limit_cycles // 32):
+        status = await env.regs.read(H.REG_DRBG_STATUS)
+        clear = clear + 1 if not status & H.DRBG_STATUS_BUSY else 0
+        if clear == 2:
+            return status
+        await ClockCycles(env.dut.clk, 32)
+    raise AssertionError(f"DRBG_STATUS.BUSY still set (0x{status:x})")
+
+
+async def instantiate(env, source, drbg, personalization=b""):
+    # Nothing draws entropy between commands, so the model starts where the port stopped
+    drbg.position = source.taken
+    await drbg_command(env, H.DRBG_CMD_INSTANTIATE, personalization or None)
+    status = await drbg_idle(env)
+    assert status == H.DRBG_STATUS_INSTANTIATED, f"DRBG_STATUS 0x{status:x} after instantiate"
+    drbg.instantiate(personalization)
+    for _ in range(REFILLS_AFTER_INSTANTIATE):
+        drbg.generate(REFILL_BLOCKS)
+    env.model.drbg_usable = True
+
+
+def post_drbg(env, ring, byte_count):
+    dst, _ = env.reserve(byte_count, tag=f"drbg{env.epoch}")
+    expected = env.post(ring, layouts.drbg_descriptor(H.OP_DRBG, env.next_cookie(), byte_count, dst))
+    expected.note = f"drbg {byte_count} bytes on ring {ring}"
+    return expected
+
+
+def check_outputs(env, drbg, jobs):
+    """Every successful job's bytes against the model, in the order the DRBG chose."""
+    served = []
+    for expected in jobs:
+        assert expected.status == H.ST_SUCCESS, expected.note
+        address, byte_count = expected.dst[0]
+        served.append((f"ring {expected.ring} desc {expected.index} ({byte_count} B)", env.memory.read(address, byte_count)))
+    return replay_jobs(drbg, served)
+
+
+def untouched(env, jobs):
+    for expected in jobs:
+        address, byte_count = expected.dst[0]
+        assert env.memory.read(address, byte_count) == bytes(byte_count), f"{expected.note}: destination written"
+
+
+async def doorbells(env, rings=RINGS):
+    for number in rings:
+        await env.doorbell(number)
+
+
+async def error_capture(env):
+    status = await env.regs.read(H.REG_ERR_STATUS)
+    unit = (status & H.ERR_STATUS_UNIT_MASK) >> H.ERR_STATUS_UNIT_SHIFT
+    code = (status & H.ERR_STATUS_CODE_MASK) >> H.ERR_STATUS_CODE_SHIFT
+    return status & H.ERR_STATUS_VALID, unit, code
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def jobs_with_esp_traffic(dut):
+    env = await bring_up(dut, seed=61, rings=RINGS)
+    rng = env.rng
+    source = Entropy(dut, healthy_stream(rng, 60_000), seed=61)
+
+    interval = 5
+    await env.regs.write(H.REG_DRBG_RESEED_INTERVAL, interval)
+    assert await env.regs.read(H.REG_DRBG_RESEED_INTERVAL) == interval
+    drbg = CtrDrbg(source.stream, interval)
+    await instantiate(env, source, drbg, personalization=rng.randbytes(32))
+
+    outbound = [sa_fields(rng, 700 + k) for k in range(2)]
+    await add_sas(env, 0, outbound)
+
+    # Several lengths around the beat, block and chunk sizes, on three rings, with ESP
+    # jobs interleaved on ring 3 and alone on ring 0
+    lengths = [1, 15, 16, 17, 31, 32, 33, 100, 1023, 1024, 1025, 2047, 4096, 12345, 65536, 3, 250]
+    jobs = []
+    for position, byte_count in enumerate(lengths):
+        jobs.append(post_drbg(env, RINGS[1 + position % 3], byte_count))
+        env.esp_out(0, outbound[position % 2].index, inner_packet(rng, rng.randrange(64, 1400)))
+        if position % 3 == 2:
+            env.esp_out(3, outbound[0].index, inner_packet(rng, rng.randrange(64, 600)))
+    await doorbells(env)
+    await env.wait_done(timeout_cycles=2_000_000, stall_cycles=LONG_STALL)
+
+    order = check_outputs(env, drbg, jobs)
+    dut._log.info("DRBG served %s", order)
+    assert drbg.position == source.taken, f"model drew {drbg.position} samples, the port gave {source.taken}"
+    assert source.taken > 1024 + 384 + 256, "no reseed at the programmed interval"
+    env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def health_failure_and_recovery(dut):
+    env = await bring_up(dut, seed=62, rings=RINGS)
+    rng = env.rng
+    source = Entropy(dut, healthy_stream(rng, 30_000), seed=62)
+    drbg = CtrDrbg(source.stream, H.DRBG_RESEED_INTERVAL_DEFAULT)
+    await instantiate(env, source, drbg)
+    outbound = sa_fields(rng, 710)
+    await add_sas(env, 0, [outbound])
+
+    # A stuck source fails the repetition count during the reseed
+    stuck = source.taken + 40
+    source.stream[stuck : stuck + 600] = bytes([0x3C]) * 600
+    await drbg_command(env, H.DRBG_CMD_RESEED)
+    status = await drbg_idle(env)
+    assert status == H.DRBG_STATUS_HEALTH_FAILED, f"DRBG_STATUS 0x{status:x} after a stuck source"
+    env.model.drbg_usable = False
+    valid, unit, code = await error_capture(env)
+    assert valid and unit == H.ERR_UNIT_DRBG and code == H.ST_FAULT_CHECK, (valid, unit, code)
+    taken_at_failure = source.taken
+    assert stuck + H.DRBG_RCT_CUTOFF_DEFAULT - 1 <= taken_at_failure <= stuck + 600
+
+    # Jobs now fail at once and write nothing, while ESP jobs run on
+    failed = [post_drbg(env, RINGS[1 + k % 3], byte_count) for k, byte_count in enumerate([16, 100, 4096, 65536])]
+    for expected in failed:
+        assert expected.status == H.ST_FAULT_CHECK
+    for _ in range(6):
+        env.esp_out(0, outbound.index, inner_packet(rng, rng.randrange(64, 1400)))
+    await doorbells(env)
+    await env.wait_done()
+    untouched(env, failed)
+    assert env.error_interrupts, "no error interrupt for the health failure"
+    assert source.taken == taken_at_failure, "entropy taken after the health failure"
+
+    # Reinstantiate from a healthy source clears the failure
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+    source.stream[source.taken :] = healthy_stream(rng, len(source.stream) - source.taken)
+    await instantiate(env, source, drbg, personalization=rng.randbytes(32))
+    jobs = [post_drbg(env, RINGS[1 + k % 3], byte_count) for k, byte_count in enumerate([5, 64, 1025, 20000])]
+    for _ in range(4):
+        env.esp_out(0, outbound.index, inner_packet(rng, rng.randrange(64, 1400)))
+    await doorbells(env)
+    await env.wait_done(timeout_cycles=1_000_000, stall_cycles=LONG_STALL)
+    check_outputs(env, drbg, jobs)
+    assert not (await error_capture(env))[0], "error captured after recovery"
+
+    # Zeroize drops the DRBG state with the keys
+    await env.regs.write(H.REG_KEY_CMD, H.KEY_CMD_ZEROIZE)
+    env.model.zeroize()
+    status = await drbg_idle(env)
+    assert status == 0, f"DRBG_STATUS 0x{status:x} after zeroize"
+    refused = [post_drbg(env, 2, byte_count) for byte_count in (48, 777)]
+    await env.doorbell(2)
+    await env.wait_done()
+    untouched(env, refused)
+    env.finish()
+
+
+async def quiet_reset_release(env, source, idle_cycles=300):
+    """After a reset the held sample waits, because nothing draws entropy before an instantiate."""
+    await ClockCycles(env.dut.clk, idle_cycles)
+    status = await env.regs.read(H.REG_DRBG_STATUS)
+    assert status == 0, f"DRBG_STATUS 0x{status:x} after reset"
+    for offset, value in (
+        (H.REG_DRBG_RCT_CUTOFF, H.DRBG_RCT_CUTOFF_DEFAULT),
+        (H.REG_DRBG_APT_CUTOFF, H.DRBG_APT_CUTOFF_DEFAULT),
+        (H.REG_DRBG_RESEED_INTERVAL, H.DRBG_RESEED_INTERVAL_DEFAULT),
+    ):
+        assert await env.regs.read(offset) == value, f"0x{offset:04x} not at its reset value"
+
+
+async def run_one_job(env, source, drbg, ring, byte_count):
+    await env.configure()
+    for number in RINGS:
+        await env.setup_ring(number)
+    await instantiate(env, source, drbg)
+    jobs = [post_drbg(env, ring, byte_count)]
+    await env.doorbell(ring)
+    await env.wait_done(stall_cycles=LONG_STALL)
+    check_outputs(env, drbg, jobs)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def entropy_port_resets(dut):
+    env = Env(dut, seed=63)
+    rng = env.rng
+    await env.hold_inputs_in_reset()
+    source = Entropy(dut, healthy_stream(rng, 40_000), seed=63, rate=1.0)
+    drbg = CtrDrbg(source.stream, H.DRBG_RESEED_INTERVAL_DEFAULT)
+
+    # rst_n from power-up, with a sample offered throughout
+    source.quiet = True
+    await check_idle_in_reset(dut, 8)
+    await first_access_after_reset(env)
+    await quiet_reset_release(env, source)
+    assert source.taken == 0 and not source.violations, "entropy taken before an instantiate"
+    env.start_collector()
+    source.quiet = False
+    await run_one_job(env, source, drbg, 1, 1000)
+
+    # rst_n in the middle of an instantiate that is drawing samples
+    await drbg_command(env, H.DRBG_CMD_INSTANTIATE)
+    start = source.taken
+    while source.taken < start + 500:
+        await ClockCycles(dut.clk, 16)
+    dut.rst_n.value = 0
+    env.memory.hold_reset(True)
+    await ReadOnly()
+    source.quiet = True
+    taken_in_reset = source.taken
+    await check_idle_in_reset(dut, 6)
+    env.memory.hold_reset(False)
+    env.after_block_reset()
+    await first_access_after_reset(env)
+    await quiet_reset_release(env, source)
+    assert source.taken == taken_in_reset and not source.violations, "entropy taken in or after rst_n"
+    source.quiet = False
+    await run_one_job(env, source, drbg, 2, 333)
+
+    # Soft reset in the middle of an instantiate
+    await drbg_command(env, H.DRBG_CMD_INSTANTIATE)
+    start = source.taken
+    while source.taken < start + 500:
+        await ClockCycles(dut.clk, 16)
+    await env.regs.write(H.REG_CTRL, H.CTRL_SOFT_RESET)
+    # The core reset follows the register write through its synchronizer
+    await ClockCycles(dut.clk, 4)
+    source.quiet = True
+    taken_in_reset = source.taken
+    for _ in range(20_000):
+        if not await env.regs.read(H.REG_STATUS) & H.STATUS_SOFT_RESET_BUSY:
+            break
+        await ClockCycles(dut.clk, 16)
+    else:
+        raise AssertionError("STATUS.SOFT_RESET_BUSY never cleared")
+    env.after_block_reset()
+    await quiet_reset_release(env, source)
+    assert source.taken == taken_in_reset and not source.violations, "entropy taken in or after the soft reset"
+    source.quiet = False
+    await run_one_job(env, source, drbg, 3, 4097)
+    env.finish()
