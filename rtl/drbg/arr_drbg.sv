@@ -99,6 +99,9 @@ module arr_drbg
   logic pick_command;
   logic pick_refill;
   logic pick_job;
+  logic job_wants;
+  logic core_free;
+  logic refill_last_q;
 
   // Random buffer
   logic rand_push;
@@ -238,13 +241,23 @@ module arr_drbg
 
   assign usable = core_instantiated && !health_failed;
   assign rand_low = (32'(rand_count) + RAND_REFILL_BLOCKS <= RAND_DEPTH);
+  assign job_wants = (job_state_q == J_WRITE) && (job_blocks_left_q != '0) && !job_fault_q;
+  assign core_free = !core_busy_q && core_req_ready && !cmd_pending_q && usable;
   assign pick_command = !core_busy_q && core_req_ready && cmd_pending_q && !abort
       && (((cmd_q == DRBG_CMD_INSTANTIATE) && instantiate_ready_q && !startup_active)
           || ((cmd_q == DRBG_CMD_RESEED) && usable));
-  assign pick_refill = !core_busy_q && core_req_ready && !cmd_pending_q && usable
-      && rand_low && !rand_flush_q;
-  assign pick_job = !core_busy_q && core_req_ready && !cmd_pending_q && usable && !rand_low
-      && (job_state_q == J_WRITE) && (job_blocks_left_q != '0) && !job_fault_q;
+
+  // Refills and job chunks take turns when both wait, so a busy consumer cannot starve a job
+  assign pick_refill = core_free && rand_low && !rand_flush_q && !(job_wants && refill_last_q);
+  assign pick_job = core_free && job_wants && !pick_refill;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_last_q <= 1'b0;
+    end else if (pick_refill || pick_job) begin
+      refill_last_q <= pick_refill;
+    end
+  end
   assign core_req_valid = pick_command || pick_refill || pick_job;
 
   always_comb begin

@@ -230,7 +230,7 @@ async def expect_job(bench, job, byte_count):
     return bench.writes[job][1]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def reset_and_first_cycle(dut):
     bench = Bench(dut, 1, healthy_stream(random.Random(1), 4000))
     await bench.start()
@@ -257,7 +257,7 @@ async def reset_and_first_cycle(dut):
     assert int(dut.entropy_ready.value) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def jobs_of_every_size(dut):
     bench = Bench(dut, 2, healthy_stream(random.Random(2), 4000))
     await bench.start()
@@ -280,7 +280,7 @@ async def jobs_of_every_size(dut):
     assert len(produced) == sum(sizes)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def personalization_reseed_and_interval(dut):
     bench = Bench(dut, 3, healthy_stream(random.Random(3), 6000), reseed_interval=2)
     await bench.start()
@@ -301,7 +301,7 @@ async def personalization_reseed_and_interval(dut):
     assert bench.taken > STARTUP_SAMPLES + INSTANTIATE_SAMPLES + 2 * RESEED_SAMPLES
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def random_port_interleaved_with_jobs(dut):
     bench = Bench(dut, 4, healthy_stream(random.Random(4), 6000), reseed_interval=5)
     await bench.start()
@@ -331,7 +331,7 @@ async def failing_instantiate(bench, stream_fault):
     return int(bench.dut.drbg_host_health_failed.value), int(bench.dut.drbg_host_instantiated.value)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def repetition_count_cutoff(dut):
     cutoff = 21
     rng = random.Random(5)
@@ -378,7 +378,7 @@ async def repetition_count_cutoff(dut):
     assert bench.writes[10][1] == bench.replay_requests()["job"][:100]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def adaptive_proportion_cutoff(dut):
     cutoff = 311
     rng = random.Random(6)
@@ -419,7 +419,7 @@ async def adaptive_proportion_cutoff(dut):
     assert window_start < bench.taken <= window_start + 512
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def failure_in_mid_job(dut):
     stream = healthy_stream(random.Random(7), 8000)
     bench = Bench(dut, 7, stream, reseed_interval=1)
@@ -441,7 +441,7 @@ async def failure_in_mid_job(dut):
     assert payload[len(good):] == bytes(4096 - len(good))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def uninstantiate_and_zeroize(dut):
     bench = Bench(dut, 8, healthy_stream(random.Random(8), 8000))
     await bench.start()
@@ -468,7 +468,7 @@ async def uninstantiate_and_zeroize(dut):
     assert int(dut.drbg_host_instantiated.value) == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def bus_error_and_malformed(dut):
     bench = Bench(dut, 9, healthy_stream(random.Random(9), 4000))
     await bench.start()
@@ -488,7 +488,7 @@ async def bus_error_and_malformed(dut):
     assert bench.writes[7][1] == expected[208:208 + 77]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def random_port_rate(dut):
     bench = Bench(dut, 10, healthy_stream(random.Random(10), 6000))
     await bench.start()
