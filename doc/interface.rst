@@ -133,7 +133,7 @@ Offset   Name                      Access  Contents
                                            of 512 samples, reset 311
 0x0410   ``DRBG_RESEED_INTERVAL``  RW      generate requests between reseeds, reset 1,024
 0x0420   ``DRBG_EXTRA0-7``         WO      personalization string or additional input,
--0x043C                                    32 bytes; word ``i`` holds bytes 4i to 4i+3 with
+0x043C                                     32 bytes; word ``i`` holds bytes 4i to 4i+3 with
                                            byte 4i in bits 7:0; reads 0
 =======  ========================  ======  =====================================================
 

@@ -25,7 +25,6 @@ module arr_sched_decode
   localparam bit DRBG_PRESENT = 1'b1;
 
   localparam logic [31:0] SG_LIMIT = 32'(SG_MAX);
-  localparam logic [31:0] DRBG_BYTES_LIMIT = 32'd65536;
 
   logic s1_valid;
   fetch_desc_t s1_desc;
@@ -95,6 +94,8 @@ module arr_sched_decode
   assign flush_all = desc.flags[DESC_FLAG_FLUSH_ALL];
 
   // Validation rules
+  localparam logic [31:0] DRBG_BYTES_LIMIT = 32'd65536;
+
   assign header_ok = (desc.flags[7:2] == '0) && (desc.reserved_2 == '0);
 
   assign esp_ok = (esp.sa_index[31:SA_IDX_W] == '0)
