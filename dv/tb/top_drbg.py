@@ -16,7 +16,7 @@ RINGS = (0, 1, 2, 3)
 CHUNK_BLOCKS = 64
 REFILL_BLOCKS = 8
 # The random-word port has no consumer yet, so its 16-word buffer is filled by two
-# refills right after each instantiate and never again
+# refills after each instantiate and never again
 REFILLS_AFTER_INSTANTIATE = 2
 LONG_STALL = 300_000
 
@@ -69,28 +69,64 @@ def job_output(drbg, byte_count):
     return out[:byte_count]
 
 
-def replay_jobs(drbg, jobs):
-    """Find the order the DRBG served the jobs in, and check every byte against the model.
+def replay_jobs(drbg, jobs, refills=0):
+    """Find the order of the DRBG's generate calls, and check every byte against the model.
 
-    jobs holds (name, bytes seen). The next job is the one whose bytes follow the current
-    state. When several match we take the longest, because a short job can match by
-    chance on its few bytes but a long one cannot."""
-    left = list(jobs)
+    jobs holds (name, bytes seen). Each job is generated in chunks of up to 64 blocks, and
+    the DRBG may put its refills (8 blocks each, unseen) between any two calls. A refill
+    waits at most one job chunk, so every refill falls within the first 2 * refills calls.
+    A job starts where its first bytes follow the current state, longest candidates first,
+    because a short job can match by chance on its few bytes but a long one cannot."""
+    left = dict(jobs)
     order = []
-    while left:
-        first = clone(drbg).generate(1)
-        matches = []
-        for name, seen in left:
-            if seen[:16] != first[: len(seen[:16])]:
+    window = 2 * refills
+
+    def step(state, current, offset, refills, calls):
+        if current is None and not left:
+            for _ in range(refills):
+                state.generate(REFILL_BLOCKS)
+            return state
+        options = []
+        if current is not None:
+            options.append(("chunk", current))
+        else:
+            first = clone(state).generate(1)
+            for name, seen in sorted(left.items(), key=lambda item: -len(item[1])):
+                if seen[:16] == first[: len(seen[:16])]:
+                    options.append(("start", name))
+        if refills and calls < window:
+            options.append(("refill", None))
+        for kind, what in options:
+            trial = clone(state)
+            if kind == "refill":
+                trial.generate(REFILL_BLOCKS)
+                result = step(trial, current, offset, refills - 1, calls + 1)
+                if result is not None:
+                    return result
                 continue
-            trial = clone(drbg)
-            if job_output(trial, len(seen)) == seen:
-                matches.append((len(seen), name, seen, trial))
-        assert matches, f"after {order}: no job output follows the model state ({[name for name, _ in left]} left)"
-        _, name, seen, trial = max(matches, key=lambda match: match[0])
-        left.remove((name, seen))
-        order.append(name)
-        drbg.position, drbg.key, drbg.v, drbg.counter = trial.position, trial.key, trial.v, trial.counter
+            name = what
+            seen = left[name] if kind == "start" else jobs_by_name[name]
+            start = 0 if kind == "start" else offset
+            blocks = min(CHUNK_BLOCKS, (len(seen) - start + 15) // 16)
+            out = trial.generate(blocks)[: len(seen) - start]
+            if out != seen[start : start + len(out)]:
+                continue
+            if kind == "start":
+                del left[name]
+                order.append(name)
+            end = start + len(out)
+            result = step(trial, None if end == len(seen) else name, end, refills, calls + 1)
+            if result is not None:
+                return result
+            if kind == "start":
+                left[name] = seen
+                order.pop()
+        return None
+
+    jobs_by_name = dict(jobs)
+    final = step(clone(drbg), None, 0, refills, 0)
+    assert final is not None, f"no order of generate calls reproduces the job outputs ({sorted(jobs_by_name)})"
+    drbg.position, drbg.key, drbg.v, drbg.counter = final.position, final.key, final.v, final.counter
     return order
 
 
@@ -123,8 +159,7 @@ async def instantiate(env, source, drbg, personalization=b""):
     status = await drbg_idle(env)
     assert status == H.DRBG_STATUS_INSTANTIATED, f"DRBG_STATUS 0x{status:x} after instantiate"
     drbg.instantiate(personalization)
-    for _ in range(REFILLS_AFTER_INSTANTIATE):
-        drbg.generate(REFILL_BLOCKS)
+    drbg.refills = REFILLS_AFTER_INSTANTIATE
     env.model.drbg_usable = True
 
 
@@ -142,7 +177,9 @@ def check_outputs(env, drbg, jobs):
         assert expected.status == H.ST_SUCCESS, expected.note
         address, byte_count = expected.dst[0]
         served.append((f"ring {expected.ring} desc {expected.index} ({byte_count} B)", env.memory.read(address, byte_count)))
-    return replay_jobs(drbg, served)
+    order = replay_jobs(drbg, served, drbg.refills)
+    drbg.refills = 0
+    return order
 
 
 def untouched(env, jobs):
