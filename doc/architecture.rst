@@ -559,7 +559,7 @@ a health failure as error source ``ERR_SRC_DRBG`` and is controlled from
 
 The random-word port has no consumer yet. Its ready input is tied low in ``arr_top``
 with a waiver until the CBC IV path and the PKA use it, so the 16-word buffer fills with
-two refills right after each instantiate and stays full.
+two refills after each instantiate and stays full.
 
 ==================  ===============================================================
 Module              Contents
