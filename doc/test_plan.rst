@@ -23,7 +23,8 @@ Testbench                   What it covers
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
-                            SECDED, reset in traffic, a 4-ring 8-job build
+                            SECDED, reset in traffic, a stalled DRBG queue beside the other
+                            classes, a 4-ring 8-job build
 ``dv/unit/dma``             SG layouts, lengths from 1 byte to 64 KB, every alignment, 4 KB
                             crossings, interleaved slots on one stream, SLVERR and DECERR on first,
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
@@ -115,6 +116,11 @@ Module                             Tests
                                    the dispatch lookup; status counts against the records; an
                                    uncorrectable dirty outbound SA refused until ``sa_add`` with
                                    no sequence number reused
+``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
+                                   every byte replayed through the CTR_DRBG model with a short reseed
+                                   interval, a stuck entropy source and its captured error,
+                                   reinstantiate, zeroize, the entropy port through ``rst_n`` and
+                                   soft reset with a sample held from the first cycle
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order

@@ -22,7 +22,7 @@ module arr_sched_decode
 
   // Engines built into this configuration
   localparam bit PKA_PRESENT = 1'b0;
-  localparam bit DRBG_PRESENT = 1'b0;
+  localparam bit DRBG_PRESENT = 1'b1;
 
   localparam logic [31:0] SG_LIMIT = 32'(SG_MAX);
 
@@ -35,11 +35,11 @@ module arr_sched_decode
   desc_t desc;
   desc_esp_t esp;
   desc_sa_t sa;
-  // Only the reserved fields of these bodies are checked until their engines land
+  // Only the reserved fields of the PK body are checked until its engine lands
   /* verilator lint_off UNUSEDSIGNAL */
   desc_pk_t pk;
-  desc_drbg_t drbg;
   /* verilator lint_on UNUSEDSIGNAL */
+  desc_drbg_t drbg;
   logic flush_all;
   logic header_ok;
   logic esp_ok;
@@ -94,6 +94,8 @@ module arr_sched_decode
   assign flush_all = desc.flags[DESC_FLAG_FLUSH_ALL];
 
   // Validation rules
+  localparam logic [31:0] DRBG_BYTES_LIMIT = 32'd65536;
+
   assign header_ok = (desc.flags[7:2] == '0) && (desc.reserved_2 == '0);
 
   assign esp_ok = (esp.sa_index[31:SA_IDX_W] == '0)
@@ -109,7 +111,8 @@ module arr_sched_decode
   assign sa_reserved_ok = (sa.reserved_12 == '0) && (sa.reserved_24 == '0);
 
   assign pk_ok = (pk.reserved_12 == '0) && (pk.reserved_40 == '0);
-  assign drbg_ok = (drbg.reserved_12 == '0) && (drbg.reserved_24 == '0);
+  assign drbg_ok = (drbg.reserved_12 == '0) && (drbg.reserved_24 == '0)
+      && (drbg.byte_count != '0) && (drbg.byte_count <= DRBG_BYTES_LIMIT);
 
   // Dispatch class
   always_comb begin
@@ -184,6 +187,11 @@ module arr_sched_decode
     decoded.esp_job.iv = esp.iv;
     decoded.esp_job.iv_drbg = desc.flags[DESC_FLAG_IV_DRBG];
     decoded.esp_job.ring = s1_desc.ring;
+
+    decoded.drbg_job.job = s1_job;
+    decoded.drbg_job.ring = s1_desc.ring;
+    decoded.drbg_job.byte_count = drbg.byte_count[LEN_W-1:0];
+    decoded.drbg_job.dst_addr = drbg.dst_addr;
 
     decoded.info.desc_index = s1_desc.desc_index;
     decoded.info.cookie = desc.cookie;

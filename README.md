@@ -1,6 +1,7 @@
 # Arrowroot-CAE
 
 Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each ESP job on one of two AES-GCM lanes and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build contains the AES-GCM ESP path from descriptor to completion record. The public-key, DRBG and ChaCha20-Poly1305 engines are not built yet, and the hash cluster is not yet connected (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each ESP job on one of two AES-GCM lanes and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build contains the AES-GCM ESP path from descriptor to completion record. It also serves `drbg` jobs from a CTR_DRBG fed by the entropy port. The public-key, ChaCha20-Poly1305 and hash engines are not built yet (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -160,6 +161,8 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
 - Error manager not built. There are no unit watchdogs, so the timeout status is not produced, and no SECDED scrubbing of the SA cache or job table.
+- PKA not built. The `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor, and `PKA_EN` has no effect.
+- The DRBG's random-word port has no consumer, so CBC IVs cannot come from the DRBG.
 - ChaCha20-Poly1305 lane not built, so `CHACHA_EN` has no effect.
 - Hash cluster not built, so AES-CBC, AES-CTR and NULL encryption with HMAC are missing. Only AES-GCM SAs are accepted.
 - Per-SA inbound commit not built. Inbound SAs get no anti-replay check and no ESN high-word inference, because both belong to the commit.
