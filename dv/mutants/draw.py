@@ -29,13 +29,15 @@ SHARES = {
     "chacha": (2, 2),
     "err": (2, 2),
     "pka": (2, 2),
+    "drbg": (2, 2),
 }
 
 HEADER = [
     "# Deliberate test bugs. Every row is a fault planted by dv/mutants/run.py in a copy of the",
     "# tree under build/mutants/<id>/ and never in the product RTL.",
-    "# Rows per unit (control + data): common 1+0, host 2+2, sched 2+2, dma 2+3, aes 1+1, esp 3+2,",
-    "# sa 4+5, hash 2+2. Each unit's rows are drawn with `draw.py <unit>` once its unit tests pass.",
+    "# Rows per unit (control + data): common 1+0, host 2+2, sched 2+2, dma 2+3, aes 1+1, esp 3+2",
+    "# and 2+2 for the inbound commit, sa 4+5, hash 2+2, chacha 2+2, err 2+2, pka 2+2, drbg 2+2.",
+    "# Each unit's rows are drawn with `draw.py <unit>` once its unit tests pass.",
     "# Rows are only ever added, and a row is removed only when it does not build or its line is",
     "# gone.",
 ]
@@ -114,6 +116,7 @@ UNIT_TESTS = {
     "hash": ("dv/unit/hash/test_hash.py::test_hash", "-"),
     "chacha": ("dv/unit/chacha/test_chacha.py::test_chacha_lane", "-"),
     "pka": ("dv/unit/pka/test_pka.py::test_pka_datapath", "-"),
+    "drbg": ("dv/unit/drbg/test_drbg.py", "-"),
 }
 
 # arr_aes_iter is only used by the SA key expansion, so its lines belong to the SA draw

@@ -54,8 +54,8 @@ removed, and a signal replaced by the next one declared with the same type.
 The first 30 rows are shared by lines of RTL among the units of the first build. Units that
 landed later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the
 unit's own tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the inbound commit and
-replay window of the ESP engine, the error manager (over `arr_err` and `arr_ecc_ram_1r1w`) and
-the PKA.
+replay window of the ESP engine, the error manager (over `arr_err` and `arr_ecc_ram_1r1w`), the
+PKA and the DRBG.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -64,12 +64,13 @@ the PKA.
 | sched | 2 | 2 |
 | dma | 2 | 3 |
 | aes | 1 | 1 |
-| esp | 3 | 2 |
+| esp | 3 + 2 | 2 + 2 |
 | sa | 4 | 5 |
 | hash | 2 | 2 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
 | pka | 2 | 2 |
+| drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
 draw, the SA entry of `UNIT_TESTS` in `draw.py` should name a focused pytest node. `arr_aes_iter`
