@@ -1220,10 +1220,11 @@ at that entropy and alpha = 2^-20 (21 for the repetition count, 311 in a window 
 for the adaptive proportion), and both are programmable.
 
 Generate requests come from two places. When the 16-word random buffer has room for
-eight more words, the core generates eight blocks into it, and otherwise a pending
-``drbg`` job gets its next chunk of up to 64 blocks. Each request is one generate call
-with its own update, so a 64 KB job cannot starve the IV and PKA consumers. A request
-past the reseed interval reseeds from the entropy port first.
+eight more words it asks for a refill of eight blocks, and a pending ``drbg`` job asks for
+its next chunk of up to 64 blocks. When both wait they take turns, so a consumer that
+drains the buffer as fast as it fills cannot starve a job, and a 64 KB job cannot starve
+the IV and PKA consumers either. Each request is one generate call with its own update. A
+request past the reseed interval reseeds from the entropy port first.
 
 A health failure, an uninstantiate command or zeroize clears the key, V and the random
 buffer at once. From then on the random port answers every request with a fault word
