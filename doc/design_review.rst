@@ -127,7 +127,8 @@ Faults found in the plan
        four to a burst, interrupt messages at most one per 32 records, AW runs ahead of
        W, and W has no idle cycle between bursts. The target is measured with IPv4 outer
        headers and the IPv6 figure is reported.
-     - ``make perf`` (target 1 with IPv4 and with IPv6 outer headers)
+     - ``dv/tb/test_perf.py::test_perf_target1`` in ``make test`` (IPv4 100.1 Gb/s, IPv6
+       99.0 Gb/s, W carrying a beat on 97.7% of the cycles it may)
    * - DR-11
      - An eight-stage ChaCha20 ring gives exactly 512 bits of keystream per 10 cycles, so
        with the Poly1305 key block a 1,400-byte packet moves only 487 bits per 10 cycles.
