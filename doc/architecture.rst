@@ -61,7 +61,7 @@ Parameter       Default  Effect
 ==============  =======  ================================================================
 ``NUM_RINGS``   64       ring count, reduced for small simulations and proofs
 ``NUM_JOBS``    256      job slots, reduced together with ``NUM_RINGS``
-``PKA_EN``      1        no effect yet, because the PKA is not in this build
+``PKA_EN``      1        no effect yet, because the PKA is not wired
 ``CHACHA_EN``   1        no effect yet, because the ChaCha20-Poly1305 lane is not wired
 ==============  =======  ================================================================
 
@@ -1332,17 +1332,15 @@ Not built yet
 
 These parts of the architecture are not in this build:
 
-* the PKA (RSA-CRT, ECDSA and ECDH with the microcoded sequencer), so ``pk_*`` opcodes
-  complete with malformed descriptor,
+* the PKA in ``arr_top`` (the unit runs RSA and has its own testbench, but no scheduler
+  class, DMA stream or key-store unwrap port drives it yet), and ECC with ECDSA and ECDH,
+  so ``pk_*`` opcodes complete with malformed descriptor,
 * a consumer of the DRBG's random-word port, so CBC IVs cannot come from the DRBG,
-* the ChaCha20-Poly1305 lane,
-* AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
-  than AES-GCM are rejected as malformed). The hash cluster they need is built and tested
-  as a unit but not yet connected,
 * the ChaCha20-Poly1305 lane in ``arr_top`` (the lane is built and has its own
   testbench, but no framer, DMA stream or SA path drives it yet),
-* the hash cluster, and with it AES-CBC, AES-CTR and NULL encryption with HMAC (staged
-  SA records with a cipher other than AES-GCM are rejected as malformed),
+* AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
+  than AES-GCM are rejected as malformed). The hash cluster they need is built and tested
+  as a unit but not yet connected, and the CBC slots of the lanes are not built,
 * the unit watchdogs of the error manager, with the timeout status and ring quiesce
   under its control. The plan is a start and an end event per engine class and job into
   ``arr_err``, a programmable limit per class, and a timeout back to the unit, which
