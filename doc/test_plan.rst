@@ -70,6 +70,12 @@ Testbench                   What it covers
                             input not below n, timing independence of the exponent, the RSA-2048
                             cycle count, and whole jobs with the testbench as DMA and key store
                             (AES Key Wrap, corrupted wraps, read errors, memory cleared after)
+``dv/unit/drbg``            CTR_DRBG against the model from SP 800-90A with the ``cryptography``
+                            AES: instantiate with and without a personalization string, jobs of
+                            1 byte to 4 KB, reseed by command and by interval, the random port
+                            interleaved with jobs, both health tests at the cutoff and one sample
+                            short, a failure in mid-job, uninstantiate and zeroize mid-job, a
+                            write error, malformed sizes, reset in a job, random-port rate
 ==========================  =========================================================================
 
 Top-level tests
@@ -142,7 +148,8 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * Unit watchdogs: a B response held past the ESP watchdog and a read that never
   returns, with other rings completing and the late response discarded (timeout status).
-* Fault-check failure, waiting for the PKA and the DRBG.
+* Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
+  (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.
