@@ -319,7 +319,8 @@ module arr_aes_lane (
   // Output FIFO
   logic [CREDIT_W-1:0] out_ram_count;
 
-  arr_aes_out_fifo #(
+  arr_ram_fifo #(
+      .T    (lane_out_t),
       .DEPTH(OUT_FIFO_DEPTH)
   ) out_fifo (
       .clk      (clk),

@@ -80,13 +80,13 @@ module arr_chacha_lane (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allocate_ptr <= '0;
+      allocate_ptr   <= '0;
       intake_context <= '0;
       intake_counter <= 32'd1;
       intake_quarter <= '0;
     end else if (block_accept) begin
       if (block_is_setup) begin
-        allocate_ptr <= allocate_ptr + 1'b1;
+        allocate_ptr   <= allocate_ptr + 1'b1;
         intake_context <= allocate_ptr;
         intake_counter <= 32'd1;
         intake_quarter <= '0;
@@ -111,7 +111,7 @@ module arr_chacha_lane (
   chacha_beat_t beat;
   logic [BEAT_FIFO_COUNT_W-1:0] beat_count;
 
-  arr_chacha_ram_fifo #(
+  arr_ram_fifo #(
       .T    (chacha_beat_t),
       .DEPTH(BEAT_DEPTH)
   ) beat_fifo (
@@ -194,7 +194,7 @@ module arr_chacha_lane (
   logic [511:0] keystream;
   logic [KEYSTREAM_COUNT_W-1:0] keystream_ram_count;
 
-  arr_chacha_ram_fifo #(
+  arr_ram_fifo #(
       .T    (logic [511:0]),
       .DEPTH(KEYSTREAM_DEPTH)
   ) keystream_fifo (
@@ -402,7 +402,7 @@ module arr_chacha_lane (
   logic merge_ready;
   chacha_lane_out_t merge_beat;
 
-  arr_chacha_ram_fifo #(
+  arr_ram_fifo #(
       .T    (chacha_out_entry_t),
       .DEPTH(OUT_DEPTH)
   ) out_fifo (

@@ -1,5 +1,4 @@
 rtl/chacha/arr_chacha_pkg.sv
-rtl/chacha/arr_chacha_ram_fifo.sv
 rtl/chacha/arr_chacha_step.sv
 rtl/chacha/arr_chacha_core.sv
 rtl/chacha/arr_chacha_poly_mul.sv

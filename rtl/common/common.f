@@ -2,6 +2,8 @@ rtl/common/arr_pkg.sv
 rtl/common/arr_secded_pkg.sv
 rtl/common/arr_fifo.sv
 rtl/common/arr_fifo_checker.sv
+rtl/common/arr_ram_fifo.sv
+rtl/common/arr_ram_fifo_checker.sv
 rtl/common/arr_ram_1rw.sv
 rtl/common/arr_ram_1r1w.sv
 rtl/common/arr_ecc_ram_1r1w.sv

@@ -1,22 +1,25 @@
-// Output FIFO on a 1R1W RAM with a registered head and one skid entry
-module arr_aes_out_fifo #(
+// FIFO on a 1R1W RAM with a registered head and one skid entry. The writer keeps ram_count
+// below DEPTH.
+module arr_ram_fifo #(
+    parameter  type         T       = logic             [7:0],
     parameter  int unsigned DEPTH   = 64,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
     localparam int unsigned PTR_W   = $clog2(DEPTH)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             in_valid,
-    input  arr_pkg::lane_out_t               in_data,
-    output logic                             out_valid,
-    input  logic                             out_ready,
-    output arr_pkg::lane_out_t               out_data,
-    output logic               [COUNT_W-1:0] ram_count
+    input  logic               clk,
+    // The bound checker uses rst_n in disable iff, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic               rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic               in_valid,
+    input  T                   in_data,
+    output logic               out_valid,
+    input  logic               out_ready,
+    output T                   out_data,
+    output logic [COUNT_W-1:0] ram_count
 );
 
-  import arr_pkg::*;
-
-  localparam int unsigned WIDTH = $bits(lane_out_t);
+  localparam int unsigned WIDTH = $bits(T);
 
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
@@ -24,7 +27,7 @@ module arr_aes_out_fifo #(
   logic read_pending;
   logic [WIDTH-1:0] read_data;
   logic skid_valid;
-  lane_out_t skid_data;
+  T skid_data;
   logic pop;
 
   assign pop = out_valid && out_ready;

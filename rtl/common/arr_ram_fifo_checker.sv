@@ -1,17 +1,18 @@
-// Output FIFO invariants
-module arr_aes_out_fifo_checker #(
+// RAM FIFO invariants
+module arr_ram_fifo_checker #(
+    parameter int unsigned WIDTH   = 8,
     parameter int unsigned DEPTH   = 64,
     parameter int unsigned COUNT_W = 7
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             in_valid,
-    input logic                             out_valid,
-    input logic                             out_ready,
-    input arr_pkg::lane_out_t               out_data,
-    input logic               [COUNT_W-1:0] ram_count,
-    input logic                             skid_valid,
-    input logic                             read_pending
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [COUNT_W-1:0] ram_count,
+    input logic               skid_valid,
+    input logic               read_pending
 );
 
   logic output_stalled;
@@ -39,7 +40,8 @@ module arr_aes_out_fifo_checker #(
 
 endmodule
 
-bind arr_aes_out_fifo arr_aes_out_fifo_checker #(
+bind arr_ram_fifo arr_ram_fifo_checker #(
+    .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W)
 ) checker_inst (
