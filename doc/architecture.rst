@@ -735,7 +735,8 @@ Module                         Contents
 ``arr_chacha_poly_mul``        six-stage multiply-add mod 2^130 - 5
 ``arr_chacha_poly_final``      final reduction and the add of s
 ``arr_chacha_wide_add``        pipelined adder, 32 or 33 bits per stage
-``arr_chacha_ram_fifo``        FIFO on the 1R1W RAM wrapper with a registered head
+``arr_ram_fifo``               FIFO on the 1R1W RAM wrapper with a registered head, shared
+                               with the AES lanes (``rtl/common``)
 =============================  =========================================================
 
 At intake every beat goes into a 64-entry beat FIFO. The setup beat takes one of 8 key
