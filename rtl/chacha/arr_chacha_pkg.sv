@@ -19,14 +19,8 @@ package arr_chacha_pkg;
     logic [LANE_PACKET_W-1:0] packet;
   } chacha_lane_in_t;
 
-  typedef struct packed {
-    logic                     tag_beat;
-    logic                     last;
-    logic [4:0]               bytes;
-    logic [127:0]             data;
-    logic                     icv_match;
-    logic [LANE_PACKET_W-1:0] packet;
-  } chacha_lane_out_t;
+  // The output beats are the AES lane's, so the framer's egress takes either lane
+  typedef arr_pkg::lane_out_t chacha_lane_out_t;
 
   // Buffer sizes
   localparam int unsigned BEAT_DEPTH = 64;
