@@ -66,39 +66,6 @@ TOP_TESTS = {
     "top_target4": ["target4_inbound_gcm"],
 }
 
-# Open design failures, each with the case it shows
-KNOWN_FAILURES = {
-}
-
-TOP_CASES = [
-    pytest.param(
-        module,
-        testcase,
-        id=f"{module}.{testcase}",
-        marks=[pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[f"{module}.{testcase}"])]
-        if f"{module}.{testcase}" in KNOWN_FAILURES
-        else [],
-    )
-    for module, testcases in TOP_TESTS.items()
-    for testcase in testcases
-]
-
-
-def run_top(build_name, module, testcase=None, seed=7):
-    sim.run(
-        toplevel="arr_top",
-        file_lists=["rtl/top/top.f"],
-        test_module=module,
-        testcase=testcase,
-        build_name=build_name,
-        test_dir=HERE,
-        seed=seed,
-        parameters=sim.TOP_BUILDS[build_name],
-        extra_env={"ARR_TOP_BUILD": build_name},
-        ports_only=True,
-    )
-
-
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the
 # default one to keep CI within its time
@@ -108,14 +75,26 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
 }
 
-TOP_BUILD_CASES = [
-    pytest.param(build_name, *case.values, id=f"{build_name}-{case.id}", marks=case.marks)
+TOP_CASES = [
+    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}")
     for build_name in sim.TOP_BUILDS
-    for case in TOP_CASES
-    if build_name == "top" or case.id not in DEFAULT_ONLY
+    for module, testcases in TOP_TESTS.items()
+    for testcase in testcases
+    if build_name == "top" or f"{module}.{testcase}" not in DEFAULT_ONLY
 ]
 
 
-@pytest.mark.parametrize("build_name,module,testcase", TOP_BUILD_CASES)
+@pytest.mark.parametrize("build_name,module,testcase", TOP_CASES)
 def test_top(build_name, module, testcase):
-    run_top(build_name, module, testcase)
+    sim.run(
+        toplevel="arr_top",
+        file_lists=["rtl/top/top.f"],
+        test_module=module,
+        testcase=testcase,
+        build_name=build_name,
+        test_dir=HERE,
+        seed=7,
+        parameters=sim.TOP_BUILDS[build_name],
+        extra_env={"ARR_TOP_BUILD": build_name},
+        ports_only=True,
+    )
