@@ -130,7 +130,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
-The two target figures in `make test` were taken on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it. `make test` on the final tree checks the same thresholds.
+The target 1 figures were printed by `make perf` on the final tree. The target 4 figure was printed on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it, and `make test` on the final tree checks the same threshold.
 
 ## Requirement targets
 
