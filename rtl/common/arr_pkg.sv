@@ -431,6 +431,7 @@ package arr_pkg;
     logic                  inbound;
     logic [SA_IDX_W-1:0]   sa_index;
     logic [SA_ENTRY_W-1:0] entry;
+    cipher_e               cipher;
   } sa_hit_t;
 
   // Scheduler to ESP: job parameters, written once per ESP job

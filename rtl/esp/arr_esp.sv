@@ -1,13 +1,14 @@
-// ESP engine for the AES-GCM path. Pinned hits fetch their packet headers, pass the per-SA
-// dispatch (sequence numbers, lifetimes, the replay pre-check and ESN inference, state
-// write-back) and go to the AES lane with less queued work, whose ingress and egress build or
-// strip the ESP framing. Inbound results wait for their SA's earlier jobs in the commit order
+// ESP engine. Pinned hits wait in the queue of their dispatch class, fetch their packet headers,
+// pass the per-SA dispatch (sequence numbers, lifetimes, the replay pre-check and ESN
+// inference, state write-back) and go to a lane of their class, whose ingress and egress build
+// or strip the ESP framing. Inbound results wait for their SA's earlier jobs in the commit order
 // and come back through dispatch to be judged against the window, and every job completes once.
 module arr_esp
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
-    parameter int unsigned NUM_JOBS = NUM_JOBS_MAX
+    parameter int unsigned NUM_JOBS  = NUM_JOBS_MAX,
+    parameter bit          CHACHA_EN = 1'b0
 ) (
     input  logic                                          clk,
     // The bound checkers use rst_n in disable iff, which Verilator counts as a
@@ -76,6 +77,36 @@ module arr_esp
     output err_event_t                                    esp_host_err
 );
 
+  // Class queues
+  logic classes_fetch_valid;
+  logic fetch_classes_ready;
+  sa_hit_t classes_fetch_hit;
+  logic dispatch_release_valid;
+  esp_class_e dispatch_release_class;
+  logic [NUM_CLASSES-1:0] dispatch_select_valid;
+  logic [NUM_CLASSES-1:0] select_dispatch_ready;
+  // The ChaCha class queue stays empty and unread in the build without the lane
+  /* verilator lint_off UNUSEDSIGNAL */
+  esp_dispatched_t [NUM_CLASSES-1:0] dispatch_select_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  arr_esp_classes #(
+      .NUM_JOBS (NUM_JOBS),
+      .CHACHA_EN(CHACHA_EN)
+  ) classes (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sa_esp_hit_valid      (sa_esp_hit_valid),
+      .esp_sa_hit_ready      (esp_sa_hit_ready),
+      .sa_esp_hit            (sa_esp_hit),
+      .classes_fetch_valid   (classes_fetch_valid),
+      .fetch_classes_ready   (fetch_classes_ready),
+      .classes_fetch_hit     (classes_fetch_hit),
+      .dispatch_release_valid(dispatch_release_valid),
+      .dispatch_release_class(dispatch_release_class),
+      .select_release_valid  (dispatch_select_valid & select_dispatch_ready)
+  );
+
   // Header fetch and parse
   logic fetch_parse_valid;
   logic parse_fetch_ready;
@@ -92,9 +123,9 @@ module arr_esp
       .sched_esp_job_valid   (sched_esp_job_valid),
       .sched_esp_job_id      (sched_esp_job_id),
       .sched_esp_job         (sched_esp_job),
-      .sa_esp_hit_valid      (sa_esp_hit_valid),
-      .esp_sa_hit_ready      (esp_sa_hit_ready),
-      .sa_esp_hit            (sa_esp_hit),
+      .sa_esp_hit_valid      (classes_fetch_valid),
+      .esp_sa_hit_ready      (fetch_classes_ready),
+      .sa_esp_hit            (classes_fetch_hit),
       .esp_dma_hdr_cmd_valid (esp_dma_hdr_cmd_valid),
       .dma_esp_hdr_cmd_ready (dma_esp_hdr_cmd_ready),
       .esp_dma_hdr_cmd       (esp_dma_hdr_cmd),
@@ -121,9 +152,6 @@ module arr_esp
   logic commit_dispatch_valid;
   logic dispatch_commit_ready;
   esp_parsed_t commit_dispatch_job;
-  logic dispatch_select_valid;
-  logic select_dispatch_ready;
-  esp_dispatched_t dispatch_select_job;
   logic dispatch_finish_valid;
   logic finish_dispatch_ready;
   esp_lane_done_t dispatch_finish_job;
@@ -133,7 +161,9 @@ module arr_esp
   logic reject_dispatch_ready;
   esp_lane_done_t dispatch_reject_job;
 
-  arr_esp_dispatch dispatch (
+  arr_esp_dispatch #(
+      .CHACHA_EN(CHACHA_EN)
+  ) dispatch (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .parse_dispatch_valid      (parse_dispatch_valid),
@@ -162,6 +192,8 @@ module arr_esp
       .dispatch_select_valid     (dispatch_select_valid),
       .select_dispatch_ready     (select_dispatch_ready),
       .dispatch_select_job       (dispatch_select_job),
+      .dispatch_release_valid    (dispatch_release_valid),
+      .dispatch_release_class    (dispatch_release_class),
       .dispatch_finish_valid     (dispatch_finish_valid),
       .finish_dispatch_ready     (finish_dispatch_ready),
       .dispatch_finish_job       (dispatch_finish_job),
@@ -170,7 +202,7 @@ module arr_esp
       .esp_host_sa_irq_sa        (esp_host_sa_irq_sa)
   );
 
-  // Lane selection by queued bytes
+  // GCM lane selection by queued bytes
   logic [NUM_LANES-1:0][QUEUE_BYTES_W-1:0] queued_bytes;
   logic [NUM_LANES-1:0] select_ingress_valid;
   logic [NUM_LANES-1:0] ingress_select_ready;
@@ -184,10 +216,10 @@ module arr_esp
       lane_choice = ~lane_choice;
     end
     select_ingress_valid = '0;
-    select_ingress_valid[lane_choice] = dispatch_select_valid;
+    select_ingress_valid[lane_choice] = dispatch_select_valid[CLASS_GCM];
   end
 
-  assign select_dispatch_ready = ingress_select_ready[lane_choice];
+  assign select_dispatch_ready[CLASS_GCM] = ingress_select_ready[lane_choice];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,10 +228,15 @@ module arr_esp
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         queued_bytes[lane] <= queued_bytes[lane] +
             ((select_ingress_valid[lane] && ingress_select_ready[lane]) ?
-             QUEUE_BYTES_W'(dispatch_select_job.text_len) : '0) -
+             QUEUE_BYTES_W'(dispatch_select_job[CLASS_GCM].text_len) : '0) -
             (dequeue_valid[lane] ? QUEUE_BYTES_W'(dequeue_bytes[lane]) : '0);
       end
     end
+  end
+
+  // ChaCha20-Poly1305 class
+  if (!CHACHA_EN) begin : gen_no_chacha
+    assign select_dispatch_ready[CLASS_CHACHA] = 1'b1;
   end
 
   // Framer pair per lane
@@ -219,7 +256,7 @@ module arr_esp
         .rst_n                       (rst_n),
         .select_ingress_valid        (select_ingress_valid[lane]),
         .ingress_select_ready        (ingress_select_ready[lane]),
-        .select_ingress_job          (dispatch_select_job),
+        .select_ingress_job          (dispatch_select_job[CLASS_GCM]),
         .ingress_select_dequeue_valid(dequeue_valid[lane]),
         .ingress_select_dequeue_bytes(dequeue_bytes[lane]),
         .esp_dma_rd_cmd_valid        (esp_dma_rd_cmd_valid[lane]),

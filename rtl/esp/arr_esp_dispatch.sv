@@ -9,55 +9,58 @@ module arr_esp_dispatch
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
-    parameter int unsigned DISPATCH_DEPTH = 8,
-    parameter int unsigned FINISH_DEPTH = 8,
-    parameter int unsigned REJECT_DEPTH = 4,
-    parameter int unsigned IRQ_DEPTH = 16
+    parameter bit          CHACHA_EN     = 1'b1,
+    parameter int unsigned CLASS_CREDITS = 24,
+    parameter int unsigned FINISH_DEPTH  = 8,
+    parameter int unsigned REJECT_DEPTH  = 4,
+    parameter int unsigned IRQ_DEPTH     = 16
 ) (
-    input  logic                              clk,
+    input  logic                               clk,
     // The bound checkers use rst_n in disable iff, which Verilator counts as a
     // synchronous use of the reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                              rst_n,
+    input  logic                               rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                              parse_dispatch_valid,
-    output logic                              dispatch_parse_ready,
-    input  esp_parsed_t                       parse_dispatch_job,
-    input  logic                              commit_dispatch_valid,
-    output logic                              dispatch_commit_ready,
-    input  esp_parsed_t                       commit_dispatch_job,
-    output logic                              esp_sa_state_rd_valid,
-    output logic             [SA_ENTRY_W-1:0] esp_sa_state_rd_entry,
+    input  logic                               parse_dispatch_valid,
+    output logic                               dispatch_parse_ready,
+    input  esp_parsed_t                        parse_dispatch_job,
+    input  logic                               commit_dispatch_valid,
+    output logic                               dispatch_commit_ready,
+    input  esp_parsed_t                        commit_dispatch_job,
+    output logic                               esp_sa_state_rd_valid,
+    output logic             [ SA_ENTRY_W-1:0] esp_sa_state_rd_entry,
     // The fixed port latency is asserted by the checker, not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                              sa_esp_state_rd_valid,
+    input  logic                               sa_esp_state_rd_valid,
     /* verilator lint_on UNUSEDSIGNAL */
     // The authentication algorithm belongs to the hash path, which is not built
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sa_params_t                        sa_esp_params,
+    input  sa_params_t                         sa_esp_params,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sa_state_t                         sa_esp_state,
-    input  logic                              sa_esp_state_error,
-    input  sa_window_t                        sa_esp_window,
-    output logic                              esp_sa_state_wr_valid,
-    output logic             [SA_ENTRY_W-1:0] esp_sa_state_wr_entry,
-    output sa_state_t                         esp_sa_state_wr,
-    output logic                              esp_sa_window_wr_valid,
-    output sa_window_t                        esp_sa_window_wr,
-    output logic                              dispatch_commit_link_valid,
-    output esp_commit_link_t                  dispatch_commit_link,
-    output logic                              dispatch_reject_valid,
-    input  logic                              reject_dispatch_ready,
-    output esp_lane_done_t                    dispatch_reject_job,
-    output logic                              dispatch_select_valid,
-    input  logic                              select_dispatch_ready,
-    output esp_dispatched_t                   dispatch_select_job,
-    output logic                              dispatch_finish_valid,
-    input  logic                              finish_dispatch_ready,
-    output esp_lane_done_t                    dispatch_finish_job,
-    output logic                              esp_host_sa_irq_valid,
-    input  logic                              host_esp_sa_irq_ready,
-    output logic             [  SA_IDX_W-1:0] esp_host_sa_irq_sa
+    input  sa_state_t                          sa_esp_state,
+    input  logic                               sa_esp_state_error,
+    input  sa_window_t                         sa_esp_window,
+    output logic                               esp_sa_state_wr_valid,
+    output logic             [ SA_ENTRY_W-1:0] esp_sa_state_wr_entry,
+    output sa_state_t                          esp_sa_state_wr,
+    output logic                               esp_sa_window_wr_valid,
+    output sa_window_t                         esp_sa_window_wr,
+    output logic                               dispatch_commit_link_valid,
+    output esp_commit_link_t                   dispatch_commit_link,
+    output logic                               dispatch_reject_valid,
+    input  logic                               reject_dispatch_ready,
+    output esp_lane_done_t                     dispatch_reject_job,
+    output logic             [NUM_CLASSES-1:0] dispatch_select_valid,
+    input  logic             [NUM_CLASSES-1:0] select_dispatch_ready,
+    output esp_dispatched_t  [NUM_CLASSES-1:0] dispatch_select_job,
+    output logic                               dispatch_release_valid,
+    output esp_class_e                         dispatch_release_class,
+    output logic                               dispatch_finish_valid,
+    input  logic                               finish_dispatch_ready,
+    output esp_lane_done_t                     dispatch_finish_job,
+    output logic                               esp_host_sa_irq_valid,
+    input  logic                               host_esp_sa_irq_ready,
+    output logic             [   SA_IDX_W-1:0] esp_host_sa_irq_sa
 );
 
   localparam int unsigned STAGES = 9;
@@ -67,7 +70,6 @@ module arr_esp_dispatch
 
   // Issue
   logic [INFLIGHT_W-1:0] inflight;
-  logic [$clog2(DISPATCH_DEPTH+1)-1:0] dispatch_count;
   logic [$clog2(FINISH_DEPTH+1)-1:0] finish_count;
   logic [$clog2(IRQ_DEPTH+1)-1:0] irq_count;
   logic [$clog2(REJECT_DEPTH+1)-1:0] reject_count;
@@ -84,8 +86,8 @@ module arr_esp_dispatch
   // lanes are blocked behind inbound results that have not been committed yet.
   assign commit_room = (32'(finish_count) + 32'(inflight) < FINISH_DEPTH) &&
       (32'(irq_count) + 32'(inflight) < IRQ_DEPTH);
-  assign job_room = commit_room && (32'(dispatch_count) + 32'(inflight) < DISPATCH_DEPTH) &&
-      (32'(reject_count) + 32'(inflight) < REJECT_DEPTH);
+  // Class credits taken before the header fetch hold each job's place in its class queue
+  assign job_room = commit_room && (32'(reject_count) + 32'(inflight) < REJECT_DEPTH);
   assign pick_commit = commit_room && commit_dispatch_valid &&
       !(valid_s1 && op_s1.hit.entry == commit_dispatch_job.hit.entry);
   assign pick_job = job_room && !pick_commit && parse_dispatch_valid &&
@@ -237,7 +239,8 @@ module arr_esp_dispatch
       mode_fit = op_s4.fit_transport;
     end
     checked.malformed = mode_bad || !mode_fit || (op_s4.hit.inbound != sa_esp_params.inbound) ||
-        (sa_esp_params.cipher != CIPHER_AES_GCM) ||
+        !cipher_supported(sa_esp_params.cipher, CHACHA_EN) ||
+        (sa_esp_params.cipher != op_s4.hit.cipher) ||
         (op_s4.hit.inbound && op_s4.spi != sa_esp_params.spi);
     checked.exhausted = sa_esp_params.esn ? (&state_current.seq) :
         ((state_current.seq[63:32] != '0) || (&state_current.seq[31:0]));
@@ -483,7 +486,6 @@ module arr_esp_dispatch
 
   // Output queues. Issue reserved a place in each, so their ready outputs are only checked.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic dispatch_in_ready;
   logic finish_in_ready;
   logic irq_in_ready;
   logic reject_in_ready;
@@ -516,20 +518,35 @@ module arr_esp_dispatch
     end
   end
 
-  arr_fifo #(
-      .T    (esp_dispatched_t),
-      .DEPTH(DISPATCH_DEPTH)
-  ) dispatch_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fixed_valid && to_lane),
-      .in_ready (dispatch_in_ready),
-      .in_data  (finished),
-      .out_valid(dispatch_select_valid),
-      .out_ready(select_dispatch_ready),
-      .out_data (dispatch_select_job),
-      .count    (dispatch_count)
-  );
+  // Class queues, one per lane group
+  localparam int unsigned CLASS_DEPTH = 1 << $clog2(CLASS_CREDITS + 1);
+
+  esp_class_e fixed_class;
+
+  assign fixed_class = cipher_class(fixed_record.hit.cipher, CHACHA_EN);
+  assign dispatch_release_valid = fixed_valid && !fixed_record.commit && !to_lane;
+  assign dispatch_release_class = fixed_class;
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : gen_class
+    // Credits keep the RAM count below the depth
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(CLASS_DEPTH+1)-1:0] class_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    arr_ram_fifo #(
+        .T    (esp_dispatched_t),
+        .DEPTH(CLASS_DEPTH)
+    ) class_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (fixed_valid && to_lane && fixed_class == esp_class_e'(class_index)),
+        .in_data  (finished),
+        .out_valid(dispatch_select_valid[class_index]),
+        .out_ready(select_dispatch_ready[class_index]),
+        .out_data (dispatch_select_job[class_index]),
+        .ram_count(class_count)
+    );
+  end
 
   arr_fifo #(
       .T    (esp_lane_done_t),

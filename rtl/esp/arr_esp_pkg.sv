@@ -16,6 +16,28 @@ package arr_esp_pkg;
   localparam int unsigned QUEUE_BYTES_W = 24;
   localparam int unsigned WINDOW_INDEX_W = $clog2(REPLAY_WINDOW_BITS);
 
+  // Dispatch classes. Each class has its own hit queue, credits and dispatched-job queue, so
+  // a class whose lanes are busy never holds up another.
+  localparam int unsigned NUM_CLASSES = 2;
+  localparam int unsigned CLASS_W = 1;
+
+  typedef enum logic [CLASS_W-1:0] {
+    CLASS_GCM    = CLASS_W'(0),
+    CLASS_CHACHA = CLASS_W'(1)
+  } esp_class_e;
+
+  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them
+  function automatic esp_class_e cipher_class(input cipher_e cipher, input bit chacha_en);
+    if (chacha_en && cipher == CIPHER_CHACHA) begin
+      return CLASS_CHACHA;
+    end
+    return CLASS_GCM;
+  endfunction
+
+  function automatic bit cipher_supported(input cipher_e cipher, input bit chacha_en);
+    return (cipher == CIPHER_AES_GCM) || (chacha_en && cipher == CIPHER_CHACHA);
+  endfunction
+
   localparam logic [7:0] IP_PROTO_ESP = 8'd50;
   localparam logic [7:0] IP_PROTO_IPV4 = 8'd4;
   localparam logic [7:0] IP_PROTO_IPV6 = 8'd41;

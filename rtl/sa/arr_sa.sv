@@ -470,6 +470,24 @@ module arr_sa
   assign engine_done_ready = done_ready;
   assign lookup_done_ready = done_ready && !engine_done_valid;
 
+  // Cipher of each entry, so the ESP can queue a hit by class before it reads the parameters.
+  // An entry is always installed before its first hit, so the table needs no reset.
+  localparam int unsigned CIPHER_CODE_W = 3;
+
+  logic [CIPHER_CODE_W-1:0] entry_cipher[SA_ENTRIES];
+  sa_hit_t lookup_hit_classed;
+
+  always_ff @(posedge clk) begin
+    if (install_valid && install_ready) begin
+      entry_cipher[install_entry] <= CIPHER_CODE_W'(install_params.cipher);
+    end
+  end
+
+  always_comb begin
+    lookup_hit_classed = lookup_hit;
+    lookup_hit_classed.cipher = cipher_e'(8'(entry_cipher[lookup_hit.entry]));
+  end
+
   // Port slices
   arr_reg_slice #(
       .T(sa_hit_t)
@@ -478,7 +496,7 @@ module arr_sa
       .rst_n    (rst_n),
       .in_valid (lookup_hit_valid),
       .in_ready (lookup_hit_ready),
-      .in_data  (lookup_hit),
+      .in_data  (lookup_hit_classed),
       .out_valid(sa_esp_hit_valid),
       .out_ready(esp_sa_hit_ready),
       .out_data (sa_esp_hit)

@@ -492,7 +492,8 @@ module arr_sa_lookup
           job: b_q.req.job,
           inbound: (b_q.req.op == SA_OP_ESP_IN),
           sa_index: b_q.req.sa_index,
-          entry: hit_entry
+          entry: hit_entry,
+          cipher: CIPHER_NULL
       };
   assign done_next = '{
           job: b_q.req.job,

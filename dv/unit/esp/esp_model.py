@@ -42,7 +42,7 @@ ESP_JOB = Struct(
     ("src_addr", 64), ("src_len", 17), ("src_sg_count", 5), ("dst_addr", 64), ("dst_len", 17),
     ("dst_sg_count", 5), ("iv", 128), ("iv_drbg", 1), ("ring", 6),
 )
-SA_HIT = Struct(("job", 8), ("inbound", 1), ("sa_index", 16), ("entry", 10))
+SA_HIT = Struct(("job", 8), ("inbound", 1), ("sa_index", 16), ("entry", 10), ("cipher", 8))
 SA_PARAMS = Struct(
     ("inbound", 1), ("tunnel", 1), ("esn", 1), ("replay_enable", 1), ("outer_ipv6", 1),
     ("cipher", 8), ("auth", 8), ("key_size", 2), ("spi", 32), ("salt", 32), ("soft_bytes", 64),

@@ -198,7 +198,8 @@ class Environment:
             dut.sa_esp_hit_valid.value = self.hit_valid
             if head is not None:
                 dut.sa_esp_hit.value = SA_HIT.pack(job=head.id, inbound=int(head.sa.inbound),
-                                                   sa_index=head.sa.index, entry=head.sa.entry)
+                                                   sa_index=head.sa.index, entry=head.sa.entry,
+                                                   cipher=1)
 
             # SA state and key ports, fixed latency
             due = [read for read in self.state_reads if read[0] == cycle]

@@ -47,7 +47,7 @@ def unpack(fields, value):
 
 
 REQ = [("job", 8), ("op", 3), ("sa_index", 16), ("record_addr", 64)]
-HIT = [("job", 8), ("inbound", 1), ("sa_index", 16), ("entry", 10)]
+HIT = [("job", 8), ("inbound", 1), ("sa_index", 16), ("entry", 10), ("cipher", 8)]
 DONE = [("job", 8), ("status", 8), ("soft_lifetime", 1), ("out_len", 32), ("info", 32)]
 CMD = [("job", 8), ("slot", 5), ("sg_count", 5), ("addr", 64), ("offset", 17), ("length", 17)]
 RD_BEAT = [("data", 256), ("bytes", 6), ("last", 1), ("error", 1), ("job", 8), ("slot", 5)]
@@ -547,6 +547,9 @@ class Esp:
         for name, value in check["model"]["params"].items():
             if params[name] != value:
                 self.errors.append(f"SA {check['hit']['sa_index']} param {name} {params[name]:#x} != {value:#x}")
+        if check["hit"]["cipher"] != check["model"]["params"]["cipher"]:
+            self.errors.append(f"SA {check['hit']['sa_index']} hit cipher {check['hit']['cipher']} "
+                               f"!= {check['model']['params']['cipher']}")
 
     def _check_keys(self):
         check = self.checks.popleft()
