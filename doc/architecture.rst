@@ -376,18 +376,20 @@ and replayed through the pipeline ahead of new requests when the entry completes
 SA keeps request order while other SAs pass. Requests that fail complete straight to the
 scheduler.
 
-==================  ==================================================================
-Module              Contents
-==================  ==================================================================
-``arr_sa``          port registers, wiring, error reports
-``arr_sa_lookup``   tag and poison lookup, pin counts, miss table, parked requests
-``arr_sa_engine``   fills, evictions, SA commands, flush-all, zeroize, error repair
-``arr_sa_store``    parameters, state, keys and replay windows behind the ESP ports
-``arr_sa_victim``   victim buffer, state write-back and the SA stream's write port
-``arr_sa_keys``     device key, table key, key unwrap, sealing and derived keys
-``arr_sa_ecc_ram``  1R1W RAM with SECDED on each 64-bit chunk
-``arr_sa_gf_mul``   GF(2^128) multiplier, 8 bits of one operand per cycle
-==================  ==================================================================
+======================  ==================================================================
+Module                  Contents
+======================  ==================================================================
+``arr_sa``              port registers, wiring, error reports
+``arr_sa_lookup``       tag and poison lookup, pin counts, miss table, parked requests
+``arr_sa_engine``       sequencer for fills, SA commands, flush-all, zeroize, error repair
+``arr_sa_evict``        eviction into the victim buffer, repair reads of the state word
+``arr_sa_table_write``  open mark, ``sa_delete`` and ``sa_add`` writes to the host table
+``arr_sa_store``        parameters, state, keys and replay windows behind the ESP ports
+``arr_sa_victim``       victim buffer, state write-back and the SA stream's write port
+``arr_sa_keys``         device key, table key, key unwrap, sealing and derived keys
+``arr_sa_ecc_ram``      1R1W RAM with SECDED on each 64-bit chunk
+``arr_sa_gf_mul``       GF(2^128) multiplier, 8 bits of one operand per cycle
+======================  ==================================================================
 
 The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
 table SA) in one cycle and decides in the next. One engine works the miss entries in

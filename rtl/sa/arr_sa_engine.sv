@@ -1,11 +1,11 @@
 // SA miss, fill and command engine
 //
 // The engine takes miss-table entries in allocation order and runs each to completion:
-// a fill evicts the reserved way to the victim buffer, waits for any write-back of its
-// own SA, reads and checks the table record, opens the sealed keys, marks the record
-// open and installs the entry. SA commands drain their SA's pins first and then add,
-// delete or flush it. Flush-all, zeroize and error repair run here too, so every change
-// to tags, entries and the host table has one writer.
+// a fill evicts the reserved way to the victim buffer (arr_sa_evict), waits for any
+// write-back of its own SA, reads and checks the table record, opens the sealed keys,
+// marks the record open and installs the entry. SA commands drain their SA's pins first
+// and then add, delete or flush it. Flush-all, zeroize and error repair run here too, so
+// every change to tags, entries and the host table has one writer.
 module arr_sa_engine
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -120,26 +120,15 @@ module arr_sa_engine
     S_DISPATCH,
     S_PINS,
     S_DROP,
-    S_EVICT_STATE,
-    S_EVICT_STATE_WAIT,
-    S_EVICT_PUSH,
-    S_EVICT_WINDOW,
-    S_EVICT_POISON,
+    S_EVICT,
     S_VICTIM_WAIT,
     S_READ_CMD,
     S_READ_DATA,
     S_CHECK,
     S_KEY_REQUEST,
     S_KEY_WAIT,
-    S_MARK_CMD,
-    S_MARK_BEAT,
-    S_RESP_WAIT,
+    S_WRITE,
     S_INSTALL,
-    S_TABLE_CMD,
-    S_TABLE_READ,
-    S_TABLE_BEAT,
-    S_DELETE_CMD,
-    S_DELETE_BEAT,
     S_UNPOISON,
     S_POISON,
     S_FINISH,
@@ -149,15 +138,15 @@ module arr_sa_engine
     S_SCAN_DRAIN,
     S_ZERO_PINS,
     S_ZERO_KEYS,
-    S_REPAIR_READ,
-    S_REPAIR_WAIT,
-    S_REPAIR_POISON,
+    S_REPAIR,
     S_REPAIR_TAG
   } step_e;
 
   step_e step_q;
   step_e return_q;
-  step_e resp_next_q;
+  table_write_e write_kind_q;
+  logic write_done;
+  logic write_error;
 
   // Current entry
   sa_miss_t job_q;
@@ -173,12 +162,12 @@ module arr_sa_engine
   logic evict_keep_open_q;
   logic evict_drop_q;
   logic evict_only_dirty_q;
-  logic evict_error_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  sa_state_word_t evict_word_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0] window_issued_q;
-  logic [2:0] window_received_q;
+  logic evict_done;
+  logic evict_error;
+  sa_state_word_t evict_word;
+  logic evict_poison;
+  logic [SA_IDX_W-1:0] evict_poison_index;
+  logic evict_state_read;
 
   // Record
   logic [3:0] beat_q;
@@ -189,21 +178,17 @@ module arr_sa_engine
   logic [SA_ENTRY_W-1:0] scan_entry_q;
   logic scan_zeroize_q;
   logic zeroize_pending_q;
-  logic repair_store_q;
-  logic [SA_ENTRY_W-1:0] repair_entry_q;
 
   // Staged record for sa_add
   logic [3:0] stage_read_addr;
   logic stage_read;
-  logic table_beat_valid_q;
-  logic [3:0] table_read_q;
+  logic [3:0] table_beat;
 
   logic miss_fifo_valid;
   logic miss_fifo_pop;
   sa_miss_t miss_head;
-  logic store_error_pending;
-  logic [SA_ENTRY_W-1:0] store_error_head;
-  logic store_error_pop;
+  logic repair_pending;
+  logic [SA_ENTRY_W-1:0] repair_pending_entry;
 
   logic done_fifo_ready;
   logic engine_poison_taken;
@@ -243,21 +228,6 @@ module arr_sa_engine
       .count    ()
   );
 
-  arr_fifo #(
-      .T    (logic [SA_ENTRY_W-1:0]),
-      .DEPTH(4)
-  ) store_error_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (store_error_valid),
-      .in_ready (),
-      .in_data  (store_error_entry),
-      .out_valid(store_error_pending),
-      .out_ready(store_error_pop),
-      .out_data (store_error_head),
-      .count    ()
-  );
-
   assign record_addr = table_base + ADDR_W'({job_q.sa_index, 9'h0});
   assign match_sa = job_q.sa_index;
   assign pin_query_entry = job_q.entry;
@@ -272,11 +242,11 @@ module arr_sa_engine
       .key_keys        (key_result_keys),
       .sa_index        (job_q.sa_index),
       .op              (job_q.op),
-      .evict_word      (evict_word_q),
+      .evict_word      (evict_word),
       .evict_keep_open (evict_keep_open_q),
       .stage_read      (stage_read),
       .stage_read_addr (stage_read_addr),
-      .table_beat      (table_read_q),
+      .table_beat      (table_beat),
       .record_valid    (record_valid),
       .record_malformed(record_malformed),
       .record_open     (record_open),
@@ -294,35 +264,59 @@ module arr_sa_engine
   );
 
   // Port drives
-  assign miss_fifo_pop = (step_q == S_IDLE) && miss_fifo_valid && !repair_valid && !store_error_pending &&
-                         !zeroize_pending_q;
-  assign store_error_pop = (step_q == S_REPAIR_TAG) && repair_store_q;
-  assign state_read_valid = (step_q == S_EVICT_STATE) || (step_q == S_REPAIR_READ);
-  assign state_read_entry = (step_q == S_REPAIR_READ) ? repair_entry_q : evict_entry_q;
+  assign miss_fifo_pop = (step_q == S_IDLE) && miss_fifo_valid && !repair_pending && !zeroize_pending_q;
+  assign state_read_valid = evict_state_read;
+  assign state_read_entry = evict_entry_q;
 
   assign window_write_valid = (step_q == S_READ_DATA) && rd_data_valid && job_q.has_way &&
                               (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
                               (beat_q >= 4'd3) && (beat_q < 4'd7);
   assign window_write_addr = {job_q.entry, 2'(beat_q - 4'd3)};
   assign window_write_data = rd_data.data;
-  assign window_read_valid = (step_q == S_EVICT_WINDOW) && (window_issued_q < 3'd4);
-  assign window_read_addr = {evict_entry_q, window_issued_q[1:0]};
 
-  always_comb begin
-    push_valid = 1'b0;
-    push_data  = evict_beat0;
-    push_last  = 1'b0;
-    push_drop  = 1'b0;
-    if (step_q == S_EVICT_PUSH) begin
-      push_valid = 1'b1;
-    end else if (step_q == S_EVICT_WINDOW && window_result_valid) begin
-      push_valid = 1'b1;
-      push_data  = window_result;
-      push_last  = (window_received_q == 3'd3);
-      push_drop  = evict_error_q || window_result_error;
-    end
-  end
-  assign push_sa = evict_word_q.sa_index;
+  arr_sa_evict evict (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active             ((step_q == S_EVICT) || (step_q == S_REPAIR)),
+      .repair             (step_q == S_REPAIR),
+      .lookup_repair_valid(repair_valid),
+      .lookup_repair_entry(repair_entry),
+      .lookup_repair_done (repair_done),
+      .store_error_valid  (store_error_valid),
+      .store_error_entry  (store_error_entry),
+      .repair_pending     (repair_pending),
+      .repair_entry       (repair_pending_entry),
+      .repair_start       ((step_q == S_IDLE) && repair_pending),
+      .repair_finish      (step_q == S_REPAIR_TAG),
+      .entry              (evict_entry_q),
+      .sa_index           (evict_sa_q),
+      .sa_known           (evict_sa_known_q),
+      .only_dirty         (evict_only_dirty_q),
+      .done               (evict_done),
+      .error_raise        (evict_error),
+      .word               (evict_word),
+      .poison_valid       (evict_poison),
+      .poison_index       (evict_poison_index),
+      .poison_taken       (engine_poison_taken),
+      .state_read_valid   (evict_state_read),
+      .state_read_ready   (state_read_ready),
+      .state_result_valid (state_result_valid),
+      .state_result       (state_result),
+      .state_result_error (state_result_error),
+      .window_read_valid  (window_read_valid),
+      .window_read_ready  (window_read_ready),
+      .window_read_addr   (window_read_addr),
+      .window_result_valid(window_result_valid),
+      .window_result      (window_result),
+      .window_result_error(window_result_error),
+      .push_valid         (push_valid),
+      .push_ready         (push_ready),
+      .push_sa            (push_sa),
+      .push_data          (push_data),
+      .push_last          (push_last),
+      .push_drop          (push_drop),
+      .first_beat         (evict_beat0)
+  );
 
   assign rd_cmd_valid = (step_q == S_READ_CMD);
   always_comb begin
@@ -343,55 +337,34 @@ module arr_sa_engine
   end
   assign rd_data_ready = (step_q == S_READ_DATA) && (!window_write_valid || window_write_ready);
 
-  assign eng_cmd_valid = (step_q == S_MARK_CMD) || (step_q == S_TABLE_CMD) || (step_q == S_DELETE_CMD);
-  always_comb begin
-    eng_cmd = '{
-        job: job_q.job,
-        slot: '0,
-        sg_count: '0,
-        addr: record_addr,
-        offset: LEN_W'(SA_STATE_OFFSET),
-        length: LEN_W'(BEAT_BYTES)
-    };
-    if (step_q == S_TABLE_CMD) begin
-      eng_cmd.offset = '0;
-      eng_cmd.length = LEN_W'(FILL_READ_BYTES);
-    end else if (step_q == S_DELETE_CMD) begin
-      eng_cmd.offset = '0;
-      eng_cmd.length = LEN_W'(2);
-    end
-  end
-
-  always_comb begin
-    eng_beat_valid = 1'b0;
-    eng_beat = '{data: '0, bytes: BEAT_COUNT_W'(32), last: 1'b1};
-    unique case (step_q)
-      S_MARK_BEAT: begin
-        eng_beat_valid = 1'b1;
-        eng_beat.data  = mark_beat;
-      end
-      S_DELETE_BEAT: begin
-        eng_beat_valid = 1'b1;
-        eng_beat.bytes = BEAT_COUNT_W'(2);
-        eng_beat.data  = delete_beat;
-      end
-      S_TABLE_BEAT: begin
-        eng_beat_valid = table_beat_valid_q || (table_read_q >= 4'd9);
-        eng_beat.last  = (table_read_q == 4'd10);
-        eng_beat.data  = table_beat_data;
-        eng_beat.bytes = table_beat_bytes;
-      end
-      default: ;
-    endcase
-  end
-
-  // Staging RAM reads run one beat ahead of the write port
-  assign stage_read = (step_q == S_TABLE_READ) ||
-                      ((step_q == S_TABLE_BEAT) && eng_beat_ready && eng_beat_valid && table_read_q < 4'd8);
-  assign stage_read_addr = (step_q == S_TABLE_READ) ? 4'd0 : table_read_q + 4'd1;
+  arr_sa_table_write table_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (step_q == S_WRITE),
+      .kind            (write_kind_q),
+      .job             (job_q.job),
+      .record_addr     (record_addr),
+      .done            (write_done),
+      .error           (write_error),
+      .mark_beat       (mark_beat),
+      .delete_beat     (delete_beat),
+      .table_beat_data (table_beat_data),
+      .table_beat_bytes(table_beat_bytes),
+      .stage_read      (stage_read),
+      .stage_read_addr (stage_read_addr),
+      .table_beat      (table_beat),
+      .eng_cmd_valid   (eng_cmd_valid),
+      .eng_cmd_ready   (eng_cmd_ready),
+      .eng_cmd         (eng_cmd),
+      .eng_beat_valid  (eng_beat_valid),
+      .eng_beat_ready  (eng_beat_ready),
+      .eng_beat        (eng_beat),
+      .eng_resp_valid  (eng_resp_valid),
+      .eng_resp_error  (eng_resp_error)
+  );
 
   assign key_request_valid = (step_q == S_KEY_REQUEST);
-  assign key_request_seal = (job_q.op == SA_OP_ADD);
+  assign key_request_seal  = (job_q.op == SA_OP_ADD);
   assign key_request_index = job_q.sa_index;
 
   always_comb begin
@@ -433,23 +406,15 @@ module arr_sa_engine
       tag_write_tag   = '0;
     end else if (step_q == S_REPAIR_TAG) begin
       tag_write_valid = 1'b1;
-      tag_write_entry = repair_entry_q;
+      tag_write_entry = evict_entry_q;
       tag_write_tag   = '0;
     end
   end
 
   // Poison updates: write-back failures first, the engine's own when the port is free
-  assign engine_poison = (step_q == S_POISON) || (step_q == S_UNPOISON) || (step_q == S_EVICT_POISON) ||
-                         (step_q == S_REPAIR_POISON);
-  always_comb begin
-    engine_poison_index = job_q.sa_index;
-    engine_poison_value = (step_q != S_UNPOISON);
-    if (step_q == S_EVICT_POISON) begin
-      engine_poison_index = evict_sa_q;
-    end else if (step_q == S_REPAIR_POISON) begin
-      engine_poison_index = evict_word_q.sa_index;
-    end
-  end
+  assign engine_poison = (step_q == S_POISON) || (step_q == S_UNPOISON) || evict_poison;
+  assign engine_poison_index = evict_poison ? evict_poison_index : job_q.sa_index;
+  assign engine_poison_value = (step_q != S_UNPOISON);
 
   arr_sa_events events (
       .clk(clk),
@@ -487,7 +452,6 @@ module arr_sa_engine
   assign key_zeroize  = (step_q == S_ZERO_KEYS);
   assign zeroize_busy = zeroize_pending_q;
   assign lookup_stop  = zeroize_pending_q || (step_q == S_INIT);
-  assign repair_done  = (step_q == S_REPAIR_TAG) && !repair_store_q;
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -495,7 +459,7 @@ module arr_sa_engine
       step_q <= S_INIT;
       scan_entry_q <= '0;
       return_q <= S_IDLE;
-      resp_next_q <= S_IDLE;
+      write_kind_q <= WRITE_MARK;
       complete_valid <= 1'b0;
       complete_replay <= 1'b0;
       complete_id <= '0;
@@ -511,6 +475,16 @@ module arr_sa_engine
       end
       if (engine_error_taken) begin
         engine_error_q <= 1'b0;
+      end
+      if (evict_error) begin
+        engine_error_q <= 1'b1;
+        engine_error_event_q <= '{
+            unit: UNIT_SA,
+            code: ST_UNCORRECTABLE,
+            ring: '0,
+            job: '0,
+            addr: ADDR_W'(evict_entry_q)
+        };
       end
       if (wb_done_valid && wb_done_error &&
           (wb_done_sa == job_q.sa_index || (job_q.op == SA_OP_FLUSH_ALL && !scan_zeroize_q))) begin
@@ -529,14 +503,9 @@ module arr_sa_engine
         end
 
         S_IDLE: begin
-          if (repair_valid) begin
-            repair_store_q <= 1'b0;
-            repair_entry_q <= repair_entry;
-            step_q <= S_REPAIR_READ;
-          end else if (store_error_pending) begin
-            repair_store_q <= 1'b1;
-            repair_entry_q <= store_error_head;
-            step_q <= S_REPAIR_READ;
+          if (repair_pending) begin
+            evict_entry_q <= repair_pending_entry;
+            step_q <= S_REPAIR;
           end else if (zeroize_pending_q) begin
             if (lookup_idle && !miss_fifo_valid) begin
               step_q <= S_ZERO_PINS;
@@ -564,7 +533,7 @@ module arr_sa_engine
             SA_OP_ESP_OUT, SA_OP_ESP_IN: begin
               if (job_q.victim_valid) begin
                 return_q <= S_VICTIM_WAIT;
-                step_q   <= S_EVICT_STATE;
+                step_q   <= S_EVICT;
               end else begin
                 step_q <= S_VICTIM_WAIT;
               end
@@ -594,7 +563,7 @@ module arr_sa_engine
               evict_only_dirty_q <= 1'b1;
               evict_sa_q <= job_q.sa_index;
               return_q <= S_FLUSH_WAIT;
-              step_q <= S_EVICT_STATE;
+              step_q <= S_EVICT;
             end else begin
               return_q <= S_VICTIM_WAIT;
               step_q   <= S_DROP;
@@ -608,72 +577,8 @@ module arr_sa_engine
           end
         end
 
-        // Eviction of one entry into the victim buffer
-        S_EVICT_STATE: begin
-          if (state_read_ready) begin
-            step_q <= S_EVICT_STATE_WAIT;
-          end
-        end
-        S_EVICT_STATE_WAIT: begin
-          if (state_result_valid) begin
-            evict_word_q <= state_result;
-            evict_error_q <= state_result_error;
-            window_issued_q <= '0;
-            window_received_q <= '0;
-            if (!evict_sa_known_q) begin
-              evict_sa_q <= state_result.sa_index;
-            end
-            if (state_result_error) begin
-              step_q <= (evict_sa_known_q) ? S_EVICT_POISON : (evict_drop_q ? S_DROP : return_q);
-              engine_error_q <= 1'b1;
-              engine_error_event_q <= '{
-                  unit: UNIT_SA,
-                  code: ST_UNCORRECTABLE,
-                  ring: '0,
-                  job: '0,
-                  addr: ADDR_W'(evict_entry_q)
-              };
-            end else if (!state_result.valid || (evict_only_dirty_q && !state_result.dirty)) begin
-              step_q <= evict_drop_q ? S_DROP : return_q;
-            end else begin
-              step_q <= S_EVICT_PUSH;
-            end
-          end
-        end
-        S_EVICT_PUSH: begin
-          if (push_ready) begin
-            step_q <= S_EVICT_WINDOW;
-          end
-        end
-        S_EVICT_WINDOW: begin
-          if (window_read_valid && window_read_ready) begin
-            window_issued_q <= window_issued_q + 3'd1;
-          end
-          if (window_result_valid) begin
-            window_received_q <= window_received_q + 3'd1;
-            if (window_result_error) begin
-              evict_error_q <= 1'b1;
-            end
-            if (window_received_q == 3'd3) begin
-              if (evict_error_q || window_result_error) begin
-                evict_sa_q <= evict_word_q.sa_index;
-                step_q <= S_EVICT_POISON;
-                engine_error_q <= 1'b1;
-                engine_error_event_q <= '{
-                    unit: UNIT_SA,
-                    code: ST_UNCORRECTABLE,
-                    ring: '0,
-                    job: '0,
-                    addr: ADDR_W'(evict_entry_q)
-                };
-              end else begin
-                step_q <= evict_drop_q ? S_DROP : return_q;
-              end
-            end
-          end
-        end
-        S_EVICT_POISON: begin
-          if (engine_poison_taken) begin
+        S_EVICT: begin
+          if (evict_done) begin
             step_q <= evict_drop_q ? S_DROP : return_q;
           end
         end
@@ -713,7 +618,8 @@ module arr_sa_engine
           if (read_error_q) begin
             status_q <= ST_BUS_ERROR;
           end else if (job_q.op == SA_OP_DELETE) begin
-            step_q <= S_DELETE_CMD;
+            write_kind_q <= WRITE_DELETE;
+            step_q <= S_WRITE;
           end else if (job_q.op == SA_OP_ADD) begin
             if (staged_malformed) begin
               status_q <= ST_MALFORMED;
@@ -745,35 +651,31 @@ module arr_sa_engine
               status_q <= ST_KEY_UNWRAP_FAIL;
               step_q   <= S_FINISH;
             end else if (job_q.op == SA_OP_ADD) begin
-              step_q <= S_TABLE_CMD;
+              write_kind_q <= WRITE_TABLE;
+              step_q <= S_WRITE;
             end else begin
-              step_q <= S_MARK_CMD;
+              write_kind_q <= WRITE_MARK;
+              step_q <= S_WRITE;
             end
           end
         end
 
-        // Open mark before the entry can be used
-        S_MARK_CMD: begin
-          if (eng_cmd_ready) begin
-            step_q <= S_MARK_BEAT;
-          end
-        end
-        S_MARK_BEAT: begin
-          if (eng_beat_ready) begin
-            resp_next_q <= S_INSTALL;
-            step_q <= S_RESP_WAIT;
-          end
-        end
-        S_RESP_WAIT: begin
-          if (eng_resp_valid) begin
-            if (eng_resp_error) begin
+        // Table writes, the open mark landing before the entry can be used
+        S_WRITE: begin
+          if (write_done) begin
+            if (write_error) begin
               status_q <= ST_BUS_ERROR;
               step_q   <= S_FINISH;
             end else begin
-              step_q <= resp_next_q;
+              unique case (write_kind_q)
+                WRITE_MARK: step_q <= S_INSTALL;
+                WRITE_TABLE: step_q <= S_UNPOISON;
+                default: step_q <= S_FINISH;
+              endcase
             end
           end
         end
+
         S_INSTALL: begin
           if (install_ready) begin
             send_done_q <= 1'b0;
@@ -782,42 +684,9 @@ module arr_sa_engine
           end
         end
 
-        // sa_add: copy the staged record with the sealed blob into the table
-        S_TABLE_CMD: begin
-          if (eng_cmd_ready) begin
-            step_q <= S_TABLE_READ;
-          end
-        end
-        S_TABLE_READ: begin
-          table_read_q <= '0;
-          table_beat_valid_q <= 1'b1;
-          step_q <= S_TABLE_BEAT;
-        end
-        S_TABLE_BEAT: begin
-          if (eng_beat_valid && eng_beat_ready) begin
-            table_read_q <= table_read_q + 4'd1;
-            if (eng_beat.last) begin
-              table_beat_valid_q <= 1'b0;
-              resp_next_q <= S_UNPOISON;
-              step_q <= S_RESP_WAIT;
-            end
-          end
-        end
         S_UNPOISON: begin
           if (engine_poison_taken) begin
             step_q <= S_FINISH;
-          end
-        end
-
-        S_DELETE_CMD: begin
-          if (eng_cmd_ready) begin
-            step_q <= S_DELETE_BEAT;
-          end
-        end
-        S_DELETE_BEAT: begin
-          if (eng_beat_ready) begin
-            resp_next_q <= S_FINISH;
-            step_q <= S_RESP_WAIT;
           end
         end
 
@@ -852,7 +721,7 @@ module arr_sa_engine
           evict_drop_q <= scan_zeroize_q;
           evict_only_dirty_q <= !scan_zeroize_q;
           return_q <= S_SCAN_NEXT;
-          step_q <= S_EVICT_STATE;
+          step_q <= S_EVICT;
         end
         S_SCAN_NEXT: begin
           scan_entry_q <= scan_entry_q + 1'b1;
@@ -881,27 +750,8 @@ module arr_sa_engine
         end
 
         // Uncorrectable tag or entry: name the SA from its state word and poison it
-        S_REPAIR_READ: begin
-          if (state_read_ready) begin
-            step_q <= S_REPAIR_WAIT;
-          end
-        end
-        S_REPAIR_WAIT: begin
-          if (state_result_valid) begin
-            evict_word_q <= state_result;
-            engine_error_q <= 1'b1;
-            engine_error_event_q <= '{
-                unit: UNIT_SA,
-                code: ST_UNCORRECTABLE,
-                ring: '0,
-                job: '0,
-                addr: ADDR_W'(repair_entry_q)
-            };
-            step_q <= (!state_result_error && state_result.valid) ? S_REPAIR_POISON : S_REPAIR_TAG;
-          end
-        end
-        S_REPAIR_POISON: begin
-          if (engine_poison_taken) begin
+        S_REPAIR: begin
+          if (evict_done) begin
             step_q <= S_REPAIR_TAG;
           end
         end

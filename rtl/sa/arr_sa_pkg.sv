@@ -26,6 +26,12 @@ package arr_sa_pkg;
     logic [SA_IDX_W-1:0] sa_index;
   } sa_tag_t;
 
+  typedef enum logic [1:0] {
+    WRITE_MARK,
+    WRITE_TABLE,
+    WRITE_DELETE
+  } table_write_e;
+
   typedef struct packed {
     sa_state_t           state;
     logic [SA_IDX_W-1:0] sa_index;

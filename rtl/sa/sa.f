@@ -7,6 +7,8 @@ rtl/sa/arr_sa_lookup.sv
 rtl/sa/arr_sa_victim.sv
 rtl/sa/arr_sa_record.sv
 rtl/sa/arr_sa_events.sv
+rtl/sa/arr_sa_evict.sv
+rtl/sa/arr_sa_table_write.sv
 rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv

@@ -182,7 +182,6 @@ Weaknesses found and left:
 - Mutant row m40 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
-- `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
