@@ -2,20 +2,38 @@
 // Every accepted block flows through the pipeline at one per cycle and never stalls, because a
 // block that makes an output beat is taken only when a FIFO entry is reserved for it. GCM tags
 // leave from the GHASH fold a fixed number of cycles after the length block, and data beats are
-// delayed by the same amount so that each tag follows its packet's last data beat.
+// delayed by the same amount so that each tag follows its packet's last data beat. CBC encrypt
+// packets run in the slots beside the pipeline and share its input cycles with the block stream.
 module arr_aes_lane (
-    input  logic               clk,
+    input  logic                                         clk,
     // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic               rst_n,
+    input  logic                                         rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic               esp_lane_valid,
-    output logic               lane_esp_ready,
-    input  arr_pkg::lane_in_t  esp_lane_block,
-    output logic               lane_esp_valid,
-    input  logic               esp_lane_ready,
-    output arr_pkg::lane_out_t lane_esp_block
+    input  logic                                         esp_lane_valid,
+    output logic                                         lane_esp_ready,
+    input  arr_pkg::lane_in_t                            esp_lane_block,
+    output logic                                         lane_esp_valid,
+    input  logic                                         esp_lane_ready,
+    output arr_pkg::lane_out_t                           lane_esp_block,
+    input  logic                                         esp_lane_cbc_open_valid,
+    output logic                                         lane_esp_cbc_open_ready,
+    input  arr_pkg::cbc_open_t                           esp_lane_cbc_open,
+    input  logic                                         esp_lane_cbc_write_valid,
+    output logic                                         lane_esp_cbc_write_ready,
+    input  arr_pkg::cbc_beat_t                           esp_lane_cbc_write,
+    output logic                                         lane_esp_cbc_credit_valid,
+    output logic               [arr_pkg::CBC_SLOT_W-1:0] lane_esp_cbc_credit_slot,
+    output logic                                         lane_esp_cbc_done_valid,
+    output logic               [arr_pkg::CBC_SLOT_W-1:0] lane_esp_cbc_done_slot,
+    output logic                                         lane_esp_cbc_done_last,
+    input  logic                                         esp_lane_cbc_read_valid,
+    output logic                                         lane_esp_cbc_read_ready,
+    input  logic               [arr_pkg::CBC_SLOT_W-1:0] esp_lane_cbc_read_slot,
+    output logic                                         lane_esp_cbc_data_valid,
+    input  logic                                         esp_lane_cbc_data_ready,
+    output arr_pkg::cbc_beat_t                           lane_esp_cbc_data
 );
 
   import arr_pkg::*;
@@ -25,18 +43,79 @@ module arr_aes_lane (
   localparam int unsigned POWERS_COUNT_W = $clog2(POWERS_DEPTH + 1);
   localparam int unsigned FINISH_DELAY = 3;
 
+  logic round_valid[ROUND_MAX+1];
+  aes_stage_t round_stage[ROUND_MAX+1];
+  logic [127:0] cipher_state;
+  lane_side_t cipher_side;
+
+  // CBC encrypt slots
+  logic cbc_lane_pick;
+  logic cbc_lane_issue_valid;
+  lane_in_t cbc_lane_block;
+  logic [CBC_SLOT_W-1:0] cbc_lane_slot;
+  logic [CBC_INDEX_W-1:0] cbc_lane_index;
+  logic lane_cbc_allow;
+  logic lane_cbc_exit_valid;
+  logic lane_cbc_soon_valid;
+  logic [CBC_SLOT_W-1:0] lane_cbc_soon_slot;
+  logic stream_ready_next;
+
+  // A slot that held the pipeline while a block was waiting on the stream skips one pick,
+  // so GCM and CBC decrypt take every other cycle when both sides are busy.
+  assign lane_cbc_allow = !(esp_lane_valid && !lane_esp_ready && cbc_lane_issue_valid &&
+                            stream_ready_next);
+
+  arr_aes_cbc_slots cbc_slots (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .esp_lane_cbc_open_valid  (esp_lane_cbc_open_valid),
+      .lane_esp_cbc_open_ready  (lane_esp_cbc_open_ready),
+      .esp_lane_cbc_open        (esp_lane_cbc_open),
+      .esp_lane_cbc_write_valid (esp_lane_cbc_write_valid),
+      .lane_esp_cbc_write_ready (lane_esp_cbc_write_ready),
+      .esp_lane_cbc_write       (esp_lane_cbc_write),
+      .lane_esp_cbc_credit_valid(lane_esp_cbc_credit_valid),
+      .lane_esp_cbc_credit_slot (lane_esp_cbc_credit_slot),
+      .lane_esp_cbc_done_valid  (lane_esp_cbc_done_valid),
+      .lane_esp_cbc_done_slot   (lane_esp_cbc_done_slot),
+      .lane_esp_cbc_done_last   (lane_esp_cbc_done_last),
+      .esp_lane_cbc_read_valid  (esp_lane_cbc_read_valid),
+      .lane_esp_cbc_read_ready  (lane_esp_cbc_read_ready),
+      .esp_lane_cbc_read_slot   (esp_lane_cbc_read_slot),
+      .lane_esp_cbc_data_valid  (lane_esp_cbc_data_valid),
+      .esp_lane_cbc_data_ready  (esp_lane_cbc_data_ready),
+      .lane_esp_cbc_data        (lane_esp_cbc_data),
+      .lane_cbc_allow           (lane_cbc_allow),
+      .cbc_lane_pick            (cbc_lane_pick),
+      .cbc_lane_issue_valid     (cbc_lane_issue_valid),
+      .cbc_lane_block           (cbc_lane_block),
+      .cbc_lane_slot            (cbc_lane_slot),
+      .cbc_lane_index           (cbc_lane_index),
+      .lane_cbc_soon_valid      (lane_cbc_soon_valid),
+      .lane_cbc_soon_slot       (lane_cbc_soon_slot),
+      .lane_cbc_exit_valid      (lane_cbc_exit_valid),
+      .lane_cbc_exit_slot       (cipher_side.slot),
+      .lane_cbc_exit_index      (cipher_side.index),
+      .lane_cbc_exit_last       (cipher_side.last),
+      .lane_cbc_exit_data       (cipher_state)
+  );
+
+  // Block into the pipeline, from the stream or a slot
+  logic stream_accept;
   logic block_accept;
+  lane_in_t lane_block;
   logic block_has_output;
   logic block_is_cipher;
   logic block_is_cbc;
 
-  assign block_accept = esp_lane_valid && lane_esp_ready;
-  assign block_is_cbc = (esp_lane_block.op == LANE_OP_CBC_ENC) ||
-      (esp_lane_block.op == LANE_OP_CBC_DEC);
-  assign block_is_cipher = block_is_cbc || (esp_lane_block.op == LANE_OP_J0) ||
-      (esp_lane_block.op == LANE_OP_DATA);
-  assign block_has_output = block_is_cbc || (esp_lane_block.op == LANE_OP_DATA) ||
-      (esp_lane_block.op == LANE_OP_LEN);
+  assign stream_accept = esp_lane_valid && lane_esp_ready;
+  assign block_accept = stream_accept || cbc_lane_issue_valid;
+  assign lane_block = cbc_lane_issue_valid ? cbc_lane_block : esp_lane_block;
+  assign block_is_cbc = (lane_block.op == LANE_OP_CBC_ENC) || (lane_block.op == LANE_OP_CBC_DEC);
+  assign block_is_cipher = block_is_cbc || (lane_block.op == LANE_OP_J0) ||
+      (lane_block.op == LANE_OP_DATA);
+  assign block_has_output = !cbc_lane_issue_valid && (block_is_cbc ||
+      (lane_block.op == LANE_OP_DATA) || (lane_block.op == LANE_OP_LEN));
 
   // Input stage
   aes_stage_t block_s0_next;
@@ -44,49 +123,49 @@ module arr_aes_lane (
   logic [127:0] whitening_key;
 
   always_comb begin
-    block_s0_next.side.op = esp_lane_block.op;
-    block_s0_next.side.first = esp_lane_block.first;
-    block_s0_next.side.last = esp_lane_block.last;
-    block_s0_next.side.inbound = esp_lane_block.inbound;
-    block_s0_next.side.bytes = esp_lane_block.bytes;
-    block_s0_next.side.packet = esp_lane_block.packet;
-    block_s0_next.key_size = esp_lane_block.key_size;
-    block_s0_next.decrypt = (esp_lane_block.op == LANE_OP_CBC_DEC);
+    block_s0_next.side.op = lane_block.op;
+    block_s0_next.side.first = lane_block.first;
+    block_s0_next.side.last = lane_block.last;
+    block_s0_next.side.inbound = lane_block.inbound;
+    block_s0_next.side.bytes = lane_block.bytes;
+    block_s0_next.side.packet = lane_block.packet;
+    block_s0_next.side.from_slot = cbc_lane_issue_valid;
+    block_s0_next.side.slot = cbc_lane_slot;
+    block_s0_next.side.index = cbc_lane_index;
+    block_s0_next.key_size = lane_block.key_size;
+    block_s0_next.decrypt = (lane_block.op == LANE_OP_CBC_DEC);
     block_s0_next.cipher = block_is_cipher;
 
     // The side data is what the finish stage needs, which is the block to mask for CTR, the
     // chaining value for CBC decrypt or the ICV of the length block.
-    unique case (esp_lane_block.op)
-      LANE_OP_J0, LANE_OP_DATA: cipher_input = esp_lane_block.counter;
-      LANE_OP_CBC_ENC: cipher_input = esp_lane_block.data ^ esp_lane_block.counter;
-      default: cipher_input = esp_lane_block.data;
+    unique case (lane_block.op)
+      LANE_OP_J0, LANE_OP_DATA: cipher_input = lane_block.counter;
+      LANE_OP_CBC_ENC: cipher_input = lane_block.data ^ lane_block.counter;
+      default: cipher_input = lane_block.data;
     endcase
-    unique case (esp_lane_block.op)
-      LANE_OP_CBC_DEC: block_s0_next.side.data = esp_lane_block.counter;
-      LANE_OP_LEN: block_s0_next.side.data = esp_lane_block.icv;
-      default: block_s0_next.side.data = esp_lane_block.data;
+    unique case (lane_block.op)
+      LANE_OP_CBC_DEC: block_s0_next.side.data = lane_block.counter;
+      LANE_OP_LEN: block_s0_next.side.data = lane_block.icv;
+      default: block_s0_next.side.data = lane_block.data;
     endcase
 
     if (block_s0_next.decrypt) begin
-      block_s0_next.window = esp_lane_block.key;
-      unique case (esp_lane_block.key_size)
-        KEY_128: whitening_key = esp_lane_block.key[255:128];
-        KEY_192: whitening_key = esp_lane_block.key[191:64];
-        default: whitening_key = esp_lane_block.key[127:0];
+      block_s0_next.window = lane_block.key;
+      unique case (lane_block.key_size)
+        KEY_128: whitening_key = lane_block.key[255:128];
+        KEY_192: whitening_key = lane_block.key[191:64];
+        default: whitening_key = lane_block.key[127:0];
       endcase
     end else begin
-      whitening_key = esp_lane_block.key[255:128];
-      unique case (esp_lane_block.key_size)
-        KEY_128: block_s0_next.window = {128'h0, esp_lane_block.key[255:128]};
-        KEY_192: block_s0_next.window = {64'h0, esp_lane_block.key[255:64]};
-        default: block_s0_next.window = esp_lane_block.key;
+      whitening_key = lane_block.key[255:128];
+      unique case (lane_block.key_size)
+        KEY_128: block_s0_next.window = {128'h0, lane_block.key[255:128]};
+        KEY_192: block_s0_next.window = {64'h0, lane_block.key[255:64]};
+        default: block_s0_next.window = lane_block.key;
       endcase
     end
     block_s0_next.state = block_is_cipher ? cipher_input ^ whitening_key : cipher_input;
   end
-
-  logic round_valid[ROUND_MAX+1];
-  aes_stage_t round_stage[ROUND_MAX+1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,6 +178,21 @@ module arr_aes_lane (
   always_ff @(posedge clk) begin
     if (block_accept) begin
       round_stage[0] <= block_s0_next;
+    end
+  end
+
+  // A slot block in the last round position but one leaves the pipeline two cycles later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_cbc_soon_valid <= 1'b0;
+    end else begin
+      lane_cbc_soon_valid <= round_valid[ROUND_MAX-1] && round_stage[ROUND_MAX-1].side.from_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (round_valid[ROUND_MAX-1]) begin
+      lane_cbc_soon_slot <= round_stage[ROUND_MAX-1].side.slot;
     end
   end
 
@@ -117,8 +211,6 @@ module arr_aes_lane (
   end
 
   // Finish stage
-  logic [127:0] cipher_state;
-  lane_side_t cipher_side;
   logic [127:0] cipher_mask;
   logic [127:0] ctr_output;
 
@@ -135,9 +227,10 @@ module arr_aes_lane (
   logic [LANE_PACKET_W-1:0] finish_packet;
 
   assign cipher_state = round_stage[ROUND_MAX].state;
-  assign cipher_side  = round_stage[ROUND_MAX].side;
-  assign cipher_mask  = byte_mask(cipher_side.bytes);
-  assign ctr_output   = (cipher_side.data ^ cipher_state) & cipher_mask;
+  assign cipher_side = round_stage[ROUND_MAX].side;
+  assign cipher_mask = byte_mask(cipher_side.bytes);
+  assign lane_cbc_exit_valid = round_valid[ROUND_MAX] && cipher_side.from_slot;
+  assign ctr_output = (cipher_side.data ^ cipher_state) & cipher_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +266,7 @@ module arr_aes_lane (
           finish_block <= cipher_side.inbound ? cipher_side.data & cipher_mask : ctr_output;
         end
         LANE_OP_CBC_ENC: begin
-          finish_beat_valid <= 1'b1;
+          finish_beat_valid <= !cipher_side.from_slot;
         end
         LANE_OP_CBC_DEC: begin
           finish_beat_valid <= 1'b1;
@@ -201,12 +294,12 @@ module arr_aes_lane (
   logic [$bits(hash_powers_t)-1:0] powers_head;
 
   assign powers_push = '{
-          h1: esp_lane_block.hash_h1,
-          h2: esp_lane_block.hash_h2,
-          h3: esp_lane_block.hash_h3,
-          h4: esp_lane_block.hash_h4
+          h1: lane_block.hash_h1,
+          h2: lane_block.hash_h2,
+          h3: lane_block.hash_h3,
+          h4: lane_block.hash_h4
       };
-  assign powers_push_valid = block_accept && esp_lane_block.first && !block_is_cbc;
+  assign powers_push_valid = stream_accept && lane_block.first && !block_is_cbc;
   assign powers_read = round_valid[ROUND_MAX] && cipher_side.first &&
       (cipher_side.op != LANE_OP_CBC_ENC) && (cipher_side.op != LANE_OP_CBC_DEC);
 
@@ -355,13 +448,16 @@ module arr_aes_lane (
     end
   end
 
+  assign stream_ready_next = (credit_next != '0) &&
+      (powers_count_next < POWERS_COUNT_W'(POWERS_DEPTH));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_count   <= CREDIT_W'(OUT_FIFO_DEPTH);
       lane_esp_ready <= 1'b0;
     end else begin
       credit_count   <= credit_next;
-      lane_esp_ready <= (credit_next != '0) && (powers_count_next < POWERS_COUNT_W'(POWERS_DEPTH));
+      lane_esp_ready <= stream_ready_next && !cbc_lane_pick;
     end
   end
 

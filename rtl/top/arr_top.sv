@@ -212,6 +212,35 @@ module arr_top
   logic [NUM_LANES-1:0] esp_lane_ready;
   lane_out_t [NUM_LANES-1:0] lane_esp_block;
 
+  // CBC encrypt slots of each lane, idle until the ESP engine drives them
+  logic [NUM_LANES-1:0] esp_lane_cbc_open_valid;
+  cbc_open_t [NUM_LANES-1:0] esp_lane_cbc_open;
+  logic [NUM_LANES-1:0] esp_lane_cbc_write_valid;
+  cbc_beat_t [NUM_LANES-1:0] esp_lane_cbc_write;
+  logic [NUM_LANES-1:0] esp_lane_cbc_read_valid;
+  logic [NUM_LANES-1:0][CBC_SLOT_W-1:0] esp_lane_cbc_read_slot;
+  logic [NUM_LANES-1:0] esp_lane_cbc_data_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_LANES-1:0] lane_esp_cbc_open_ready;
+  logic [NUM_LANES-1:0] lane_esp_cbc_write_ready;
+  logic [NUM_LANES-1:0] lane_esp_cbc_credit_valid;
+  logic [NUM_LANES-1:0][CBC_SLOT_W-1:0] lane_esp_cbc_credit_slot;
+  logic [NUM_LANES-1:0] lane_esp_cbc_done_valid;
+  logic [NUM_LANES-1:0][CBC_SLOT_W-1:0] lane_esp_cbc_done_slot;
+  logic [NUM_LANES-1:0] lane_esp_cbc_done_last;
+  logic [NUM_LANES-1:0] lane_esp_cbc_read_ready;
+  logic [NUM_LANES-1:0] lane_esp_cbc_data_valid;
+  cbc_beat_t [NUM_LANES-1:0] lane_esp_cbc_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign esp_lane_cbc_open_valid = '0;
+  assign esp_lane_cbc_open = '0;
+  assign esp_lane_cbc_write_valid = '0;
+  assign esp_lane_cbc_write = '0;
+  assign esp_lane_cbc_read_valid = '0;
+  assign esp_lane_cbc_read_slot = '0;
+  assign esp_lane_cbc_data_ready = '1;
+
   logic [NUM_ERR_SRC-1:0] unit_host_err_valid;
   err_event_t [NUM_ERR_SRC-1:0] unit_host_err;
 
@@ -561,14 +590,31 @@ module arr_top
   // AES lanes
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_lane
     arr_aes_lane aes_lane (
-        .clk           (clk),
-        .rst_n         (core_rst_n),
-        .esp_lane_valid(esp_lane_valid[lane]),
-        .lane_esp_ready(lane_esp_ready[lane]),
-        .esp_lane_block(esp_lane_block[lane]),
-        .lane_esp_valid(lane_esp_valid[lane]),
-        .esp_lane_ready(esp_lane_ready[lane]),
-        .lane_esp_block(lane_esp_block[lane])
+        .clk                      (clk),
+        .rst_n                    (core_rst_n),
+        .esp_lane_valid           (esp_lane_valid[lane]),
+        .lane_esp_ready           (lane_esp_ready[lane]),
+        .esp_lane_block           (esp_lane_block[lane]),
+        .lane_esp_valid           (lane_esp_valid[lane]),
+        .esp_lane_ready           (esp_lane_ready[lane]),
+        .lane_esp_block           (lane_esp_block[lane]),
+        .esp_lane_cbc_open_valid  (esp_lane_cbc_open_valid[lane]),
+        .lane_esp_cbc_open_ready  (lane_esp_cbc_open_ready[lane]),
+        .esp_lane_cbc_open        (esp_lane_cbc_open[lane]),
+        .esp_lane_cbc_write_valid (esp_lane_cbc_write_valid[lane]),
+        .lane_esp_cbc_write_ready (lane_esp_cbc_write_ready[lane]),
+        .esp_lane_cbc_write       (esp_lane_cbc_write[lane]),
+        .lane_esp_cbc_credit_valid(lane_esp_cbc_credit_valid[lane]),
+        .lane_esp_cbc_credit_slot (lane_esp_cbc_credit_slot[lane]),
+        .lane_esp_cbc_done_valid  (lane_esp_cbc_done_valid[lane]),
+        .lane_esp_cbc_done_slot   (lane_esp_cbc_done_slot[lane]),
+        .lane_esp_cbc_done_last   (lane_esp_cbc_done_last[lane]),
+        .esp_lane_cbc_read_valid  (esp_lane_cbc_read_valid[lane]),
+        .lane_esp_cbc_read_ready  (lane_esp_cbc_read_ready[lane]),
+        .esp_lane_cbc_read_slot   (esp_lane_cbc_read_slot[lane]),
+        .lane_esp_cbc_data_valid  (lane_esp_cbc_data_valid[lane]),
+        .esp_lane_cbc_data_ready  (esp_lane_cbc_data_ready[lane]),
+        .lane_esp_cbc_data        (lane_esp_cbc_data[lane])
     );
   end
 
