@@ -20,7 +20,12 @@ module arr_aes_lane_checker #(
     input logic                              beat_delayed_valid,
     input logic                              powers_push_valid,
     input logic                              powers_read,
-    input logic               [POWERS_W-1:0] powers_count
+    input logic               [POWERS_W-1:0] powers_count,
+    input logic                              stream_accept,
+    input logic                              cbc_lane_issue_valid,
+    input logic                              lane_cbc_exit_valid,
+    input logic                              finish_beat_valid,
+    input logic                              finish_valid
 );
 
   // Reset
@@ -58,6 +63,24 @@ module arr_aes_lane_checker #(
   assert_tag_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(ghash_tag_valid && beat_delayed_valid));
 
+  // Pipeline input and CBC slot blocks
+  assert_one_input :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stream_accept && cbc_lane_issue_valid));
+
+  logic slot_exit_last_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_exit_last_cycle <= 1'b0;
+    end else begin
+      slot_exit_last_cycle <= lane_cbc_exit_valid;
+    end
+  end
+
+  assert_slot_block_no_fifo_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_exit_last_cycle |-> finish_valid && !finish_beat_valid);
+
   // H power queue
   assert_powers_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -74,20 +97,25 @@ bind arr_aes_lane arr_aes_lane_checker #(
     .POWERS_DEPTH(arr_aes_pkg::POWERS_DEPTH),
     .POWERS_W    (POWERS_COUNT_W)
 ) checker_inst (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .esp_lane_valid    (esp_lane_valid),
-    .lane_esp_ready    (lane_esp_ready),
-    .esp_lane_block    (esp_lane_block),
-    .lane_esp_valid    (lane_esp_valid),
-    .esp_lane_ready    (esp_lane_ready),
-    .lane_esp_block    (lane_esp_block),
-    .credit_count      (credit_count),
-    .out_ram_count     (out_ram_count),
-    .merge_valid       (merge_valid),
-    .ghash_tag_valid   (ghash_tag_valid),
-    .beat_delayed_valid(delay_valid[FINISH_DELAY]),
-    .powers_push_valid (powers_push_valid),
-    .powers_read       (powers_read),
-    .powers_count      (powers_count)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .esp_lane_valid      (esp_lane_valid),
+    .lane_esp_ready      (lane_esp_ready),
+    .esp_lane_block      (esp_lane_block),
+    .lane_esp_valid      (lane_esp_valid),
+    .esp_lane_ready      (esp_lane_ready),
+    .lane_esp_block      (lane_esp_block),
+    .credit_count        (credit_count),
+    .out_ram_count       (out_ram_count),
+    .merge_valid         (merge_valid),
+    .ghash_tag_valid     (ghash_tag_valid),
+    .beat_delayed_valid  (delay_valid[FINISH_DELAY]),
+    .powers_push_valid   (powers_push_valid),
+    .powers_read         (powers_read),
+    .powers_count        (powers_count),
+    .stream_accept       (stream_accept),
+    .cbc_lane_issue_valid(cbc_lane_issue_valid),
+    .lane_cbc_exit_valid (lane_cbc_exit_valid),
+    .finish_beat_valid   (finish_beat_valid),
+    .finish_valid        (finish_valid)
 );
