@@ -51,11 +51,12 @@ swapped, `==`/`!=` swapped, `<` to `<=`, `>` to `>=`, `>=` to `>`, `^` to `|`, `
 shift reversed, increment reversed or removed, lowest bit of a sized constant flipped, inversion
 removed, and a signal replaced by the next one declared with the same type.
 
-The first 30 rows are shared by lines of RTL among the units of the first build. Units that
-landed later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the
-unit's own tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the inbound commit and
-replay window of the ESP engine, the error manager (over `arr_err` and `arr_ecc_ram_1r1w`), the
-PKA and the DRBG.
+The first 30 rows are shared by lines of RTL among the units of the first build. Units that landed
+later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the unit's own
+tests passed: the CBC slots of the AES lane, the hash cluster, the ChaCha20-Poly1305 lane, the
+inbound commit and replay window of the ESP engine, the error manager (over `arr_err` and
+`arr_ecc_ram_1r1w`), the PKA and the DRBG. The CBC slot rows come from `draw.py aes --files
+rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -63,7 +64,7 @@ PKA and the DRBG.
 | host | 2 | 2 |
 | sched | 2 | 2 |
 | dma | 2 | 3 |
-| aes | 1 | 1 |
+| aes | 1 + 2 | 1 + 2 |
 | esp | 3 + 2 | 2 + 2 |
 | sa | 4 | 5 |
 | hash | 2 | 2 |
