@@ -82,7 +82,7 @@ SA cache            ``arr_sa``         1,024-entry SA cache, victim buffer, key 
                                        key engine, SA commands, zeroize
 ESP engine          ``arr_esp``        header fetch and parse, per-SA dispatch, lane
                                        ingress and egress for AES-GCM
-AES lanes           ``arr_aes_lane``   two 28-stage AES pipelines with GHASH
+AES lanes           ``arr_aes_lane``   two 28-stage AES pipelines with GHASH and CBC slots
 ==================  =================  ====================================================
 
 Shared modules live in ``rtl/common``: the package ``arr_pkg``, the RAM wrappers
@@ -500,7 +500,7 @@ AES lanes
 ---------
 
 Each ``arr_aes_lane`` is a 28-stage AES pipeline with on-the-fly key expansion, a GHASH
-unit and a 64-entry output FIFO. The key travels with each block and each round position
+unit, a 64-entry output FIFO and 28 CBC encrypt slots. The key travels with each block and each round position
 has a key step (``arr_aes_key_step``), so consecutive blocks may use different keys
 and key sizes.
 
@@ -518,9 +518,93 @@ latency, so each tag leaves right after its packet's last data beat. The powers 
 come with a packet's first block and wait in a 16-entry queue until that block leaves
 the last round.
 
-The lane also has CBC encrypt and decrypt block operations (``LANE_OP_CBC_ENC`` and
-``LANE_OP_CBC_DEC``), which the ESP engine does not use yet. Only one GCM packet can be
-open in a lane at a time.
+Only one GCM packet can be open in a lane at a time.
+
+CBC in the lane
+~~~~~~~~~~~~~~~
+
+CBC decrypt streams like GCM. Every ciphertext block is known up front, so the blocks
+enter back to back on the block stream (``LANE_OP_CBC_DEC``, the decrypt key schedule from
+``sa_keys_t.decrypt_key``) with the previous ciphertext block, or the IV for the first
+block, in ``counter``. The lane XORs it into the decrypted block on the way out, and the
+plaintext leaves through the output FIFO in order with the GCM beats.
+
+CBC encrypt cannot stream, because each block needs the ciphertext of the one before. A
+lane therefore has 28 CBC slots (``arr_aes_cbc_slots``) beside the pipeline, one packet
+each, so that 28 packets can interleave in the 28 round stages. A slot holds the key and
+IV, a 128-byte input window and a 128-byte output window. The framer fills the input
+window with plaintext beats and drains the output window in bursts of at most four beats,
+and the windows are granted with the slot, so a slow write burst of one packet never
+blocks the others.
+
+Each cycle the pipeline input takes one block from the block stream or from a slot. A
+slot is ready when it is open, has no block in flight, has a block in its input window
+and has room in its output window. Slots are picked round-robin. When the stream and the
+slots both have work they take turns, and the stream gets every cycle while no slot is
+ready, so GCM keeps its rate of one block per cycle.
+
+The pick runs one cycle ahead of the pipeline input, while the window, key and chaining
+value RAMs are read. A slot block reaches the last round 29 cycles after it enters (the
+whitening stage plus 28 round stages). We would lose two more cycles per block if the
+slot waited for its ciphertext to be written back before being picked again. So the lane
+tells the slots which slot's block is two cycles from the end, that slot is picked first
+in the following cycle, and its next block enters in the cycle the ciphertext leaves,
+with that ciphertext as its chaining value. A slot that cannot go at that moment falls
+back to the normal pick, with the chaining value from its RAM.
+
+=============================  =====  ================  ====================================
+Port                           Dir    Type              Meaning
+=============================  =====  ================  ====================================
+``esp_lane_cbc_open_valid``    in     bit               open a slot
+``lane_esp_cbc_open_ready``    out    bit               high every cycle out of reset (flop)
+``esp_lane_cbc_open``          in     ``cbc_open_t``    slot, key, key size, IV
+``esp_lane_cbc_write_valid``   in     bit               a plaintext beat is offered
+``lane_esp_cbc_write_ready``   out    bit               high every cycle out of reset (flop)
+``esp_lane_cbc_write``         in     ``cbc_beat_t``    slot, last, blocks (1 or 2), data
+``lane_esp_cbc_credit_valid``  out    bit               one input window beat is free again
+                                                        (flop, shown for one cycle)
+``lane_esp_cbc_credit_slot``   out    5 bits            slot of that beat (flop)
+``lane_esp_cbc_done_valid``    out    bit               one output window beat is complete
+                                                        (flop, shown for one cycle)
+``lane_esp_cbc_done_slot``     out    5 bits            slot of that beat (flop)
+``lane_esp_cbc_done_last``     out    bit               it is the packet's final beat (flop)
+``esp_lane_cbc_read_valid``    in     bit               read a slot's next output beat
+``lane_esp_cbc_read_ready``    out    bit               a response entry is reserved (flop)
+``esp_lane_cbc_read_slot``     in     5 bits            slot to read
+``lane_esp_cbc_data_valid``    out    bit               a read response is offered
+``esp_lane_cbc_data_ready``    in     bit               the response is taken
+``lane_esp_cbc_data``          out    ``cbc_beat_t``    slot, last, blocks, ciphertext
+=============================  =====  ================  ====================================
+
+A beat carries two blocks in FIPS-197 order, the first in bits 255 to 128. Every beat of
+a packet carries two blocks except the final one, which may carry one, and in a response
+with one block the lower half is zero.
+
+A slot's life goes like this, for slot 5 and a 1,504-byte packet (94 blocks, 47 beats):
+
+1. The framer opens slot 5 with one handshake. Slot numbers are the framer's to allocate,
+   and only a closed slot may be opened.
+2. From the next cycle on the framer may write beats to slot 5, one credit each. The slot
+   starts with four credits and gets one back with every ``lane_esp_cbc_credit`` pulse.
+   The 47th beat has ``last`` set, and nothing more is written to the slot.
+3. Every ``lane_esp_cbc_done`` pulse for slot 5 announces one more complete ciphertext
+   beat, the 47th with ``done_last``. The framer reads slot 5 only as often as beats have
+   been announced, so it can start a four-beat write burst once four pulses have arrived.
+4. Slot 5 closes when the read request for its final beat is accepted and can be opened
+   again in the next cycle, while that beat is still in the response FIFO.
+
+Credit and done pulses are never held, so the framer must count them in the cycle they
+are shown. The framer keeps the DMA realignment state of each slot's source and
+destination, so the lane sees only dense beats. The bound checker
+(``arr_aes_cbc_slots_checker``) asserts each of these rules.
+
+Measured in ``dv/unit/aes`` (see the test plan), one packet alone runs at one block per
+29 cycles when each output beat is read as soon as it is announced. When the framer
+reads only whole four-beat bursts, the ninth block of every window has no output room at
+its turn and waits three cycles for the first read, which gives 29.35 cycles per block.
+With 28 packets of 1,504 bytes open and nothing else on the lane, the slots fill 0.92 of
+the input cycles, against a ceiling of 28/29. So a slot yields a 64-byte hash block about
+every 117 cycles rather than the 112 that the target 2 budget assumes.
 
 Hash cluster
 ------------
@@ -1177,6 +1261,10 @@ Staged SA record                  ``arr_sa``        16 beats                  ye
 ESP job parameters                ``arr_esp``       256                       no
 Lane output FIFO                  ``arr_aes_lane``  64                        no
 GHASH powers queue                ``arr_aes_lane``  16                        no
+CBC input windows                 ``arr_aes_lane``  2 banks of 112 x 129      no
+CBC output windows                ``arr_aes_lane``  112 x 128 and 112 x 130   no
+CBC keys and IVs                  ``arr_aes_lane``  28 x 386                  no
+CBC chaining values               ``arr_aes_lane``  28 x 128                  no
 ================================  ================  ========================  ======
 
 Ring state (about 32k bits) and the scheduler's per-slot next pointers are flops.

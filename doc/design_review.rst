@@ -67,7 +67,10 @@ Faults found in the plan
      - Realignment state is kept per job context, that is per stream for streaming jobs
        and per CBC slot.
      - ``interleaved_slots`` in ``dv/unit/dma`` (six jobs on their own slots cut into
-       128-byte commands on one stream). The 28 CBC jobs wait for CBC (planned)
+       128-byte commands on one stream), and ``cbc_interleaved_28_backpressure`` in
+       ``dv/unit/aes`` (window bursts of 28 CBC slots interleaved on one lane). The 28
+       CBC jobs with their own byte offsets at the top level wait for the ESP side
+       (planned)
    * - DR-5
      - Eight tenants stop draining their completion queues. Their done jobs hold
        8 x 32 = 256 slots and fetch stops on all 64 rings. A ring halted by a bus error
@@ -87,8 +90,10 @@ Faults found in the plan
      - high
      - Each CBC slot gets its own 128-byte input and output windows with the slot, and
        CBC bursts are at most 4 beats.
-     - 28 CBC encrypt jobs on one lane under W backpressure, checked for completion and
-       data (planned)
+     - ``cbc_interleaved_28_backpressure`` in ``dv/unit/aes`` (48 packets with 28 slots
+       open at once, four-beat reads at 40% response ready, every byte checked and every
+       packet finished). The top-level run under W backpressure waits for the ESP side
+       (planned)
    * - DR-7
      - Every miss ran an AES Key Wrap unwrap (6n serial AES operations, 450 to 1,800
        cycles) on the one iterative core, so fills were limited to about one per 400

@@ -30,7 +30,12 @@ Testbench                   What it covers
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
                             mid-transfer, throughput with 200-cycle read latency and 10% drops
 ``dv/unit/aes``             GCM at every key size against ``AESGCM``, inbound tag compare, CBC
-                            blocks, back-to-back keys, random back-pressure, throughput
+                            blocks, back-to-back keys, random back-pressure, throughput. CBC
+                            slots against the cryptography CBC mode: every key size and 1 to 94
+                            blocks, 28 packets open under read back-pressure with slots reopened
+                            the cycle after they close, CBC decrypt streaming at one block per
+                            cycle, GCM and CBC decrypt on the stream beside 28 encrypting slots,
+                            reset with slots open, and the encrypt rate alone and with 28 open
 ``dv/unit/esp``             outbound and inbound GCM in tunnel and transport mode against scapy,
                             ESN, lifetimes, sequence exhaustion, ICV and padding errors, malformed
                             packets, bus errors, throughput. ``replay_tests`` checks the inbound
@@ -144,6 +149,9 @@ by reading the plan, and are kept here until their test exists.
 * Inbound CBC with HMAC-SHA-256 at 25 Gb/s with AES-GCM traffic on the same lanes,
   checking that the streaming HMAC jobs are interleaved per packet and that GCM jobs do
   not wait behind them (hash cluster and CBC slots).
+* 28 CBC encrypt jobs on one lane at the top level under W backpressure, each with its own
+  source and destination byte offsets and SG layout (DR-4, DR-6), once the ESP engine
+  drives the CBC slots.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
 * Unit watchdogs: a B response held past the ESP watchdog and a read that never
