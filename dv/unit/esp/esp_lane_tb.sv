@@ -138,7 +138,14 @@ module esp_lane_tb
         .esp_lane_block(esp_lane_block[lane]),
         .lane_esp_valid(lane_esp_valid[lane]),
         .esp_lane_ready(esp_lane_ready[lane]),
-        .lane_esp_block(lane_esp_block[lane])
+        .lane_esp_block(lane_esp_block[lane]),
+        .esp_lane_cbc_open_valid(1'b0),
+        .esp_lane_cbc_open('0),
+        .esp_lane_cbc_write_valid(1'b0),
+        .esp_lane_cbc_write('0),
+        .esp_lane_cbc_read_valid(1'b0),
+        .esp_lane_cbc_read_slot('0),
+        .esp_lane_cbc_data_ready(1'b1)
     );
   end
 
