@@ -99,6 +99,9 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | ESP engine with lane model, 1,400-byte inbound tunnel packets with ESN and anti-replay, every one through the pre-check and the commit | 45.6 cycles per packet (117.9 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
 | Same with 10% backpressure on each DMA stream | 48.4 cycles per packet (111.1 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
+| AES lane, CBC decrypt packets back to back on the block stream | 1.0000 block per cycle (343 blocks in 343 cycles) | `make test` (`dv/unit/aes`, `cbc_decrypt_stream`) |
+| AES lane, one CBC encrypt packet in a slot (1,504 bytes), each output beat read when announced / only whole 4-beat reads | 29.00 / 29.35 cycles per block | `make test` (`dv/unit/aes`, `cbc_rate_one_packet`) |
+| AES lane, 28 CBC encrypt slots open with 1,504-byte packets, nothing else on the lane | 0.9225 blocks per cycle (2,632 blocks in 2,853 cycles, ceiling 28/29) | `make test` (`dv/unit/aes`, `cbc_rate_28_open`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
@@ -137,7 +140,7 @@ The target 1 figures were printed by `make perf` on the final tree. The target 4
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met: 100.1 Gb/s with IPv4 outer headers, 99.0 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`) |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster is built as a unit, but the CBC slots and the ESP integration are not |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster and the lanes' CBC slots are built as units, but the ESP integration is not |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed after two attempts: 420,461 cycles on the PKA core (`ARR_LONG=1`, `rsa_crt_2048_target` is a strict expected failure). Not yet measured at the top level, because the PKA is not connected |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
@@ -165,8 +168,9 @@ Features not built or not connected:
 
 - Target 3 is missed after two attempts. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix.
 - The PKA is not connected in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor and `PKA_EN` has no effect. ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, and nothing uses the PKA's random port. Private keys are unwrapped through a port of the unit that the testbench drives, because the key store side is not built.
-- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need is built and tested as a unit, but the CBC slots in the lanes, the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
+- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster and the CBC slots in the AES lanes are built and tested as units (the slots' ports are tied off in `arr_top`), but the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
 - The ChaCha20-Poly1305 lane is built and tested as a unit but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted. The third lane stream (LANE2) is tied off. Each packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
+- A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random-word port has no consumer, so CBC IVs cannot come from the DRBG and the PKA gets no random words.
 - The error manager has no unit watchdogs, so the timeout status is not produced, a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
