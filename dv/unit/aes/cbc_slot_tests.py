@@ -347,8 +347,8 @@ async def cbc_rate_one_packet(dut):
 
 @cocotb.test()
 async def cbc_reset_in_traffic(dut):
-    """Reset with slots open and blocks in flight closes every slot. Slot packets opened in the
-    first cycles after reset complete correctly."""
+    """Reset with slots open and blocks in flight closes every slot. An open offered in the
+    first cycle after reset is not taken, and the packets opened after it complete correctly."""
     await start(dut)
     rng = random.Random(1707)
     bench = LaneBench(dut, rng, [random_cbc(rng) for _ in range(20)])
@@ -365,7 +365,13 @@ async def cbc_reset_in_traffic(dut):
         assert not int(dut.lane_esp_cbc_open_ready.value)
         assert not int(dut.lane_esp_cbc_read_ready.value)
         assert not int(dut.lane_esp_cbc_data_valid.value)
+    # An open offered in the first cycle after reset meets a low ready and is not taken
+    dut.esp_lane_cbc_open.value = pack(CBC_OPEN_FIELDS, random_cbc(rng).open_fields(0))
+    dut.esp_lane_cbc_open_valid.value = 1
     dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.cbc_slots.slot_open.value) == 0, "open taken in the first cycle after reset"
+    dut.esp_lane_cbc_open_valid.value = 0
     bench = LaneBench(dut, rng, [random_cbc(rng) for _ in range(30)], data_ready=0.7)
     await bench.run()
     bench.check()
