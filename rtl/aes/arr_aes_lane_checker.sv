@@ -67,6 +67,14 @@ module arr_aes_lane_checker #(
   assert_one_input :
   assert property (@(posedge clk) disable iff (!rst_n) !(stream_accept && cbc_lane_issue_valid));
 
+  // Every slot block leaves the last round a fixed time after it enters, which the return
+  // pick relies on
+  localparam int unsigned SLOT_BLOCK_LATENCY = 2 * arr_aes_pkg::ROUND_MAX + 1;
+
+  assert_slot_block_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbc_lane_issue_valid |-> ##SLOT_BLOCK_LATENCY lane_cbc_exit_valid);
+
   logic slot_exit_last_cycle;
 
   always_ff @(posedge clk or negedge rst_n) begin
