@@ -545,7 +545,8 @@ Port                       Dir    Type                 Meaning
                                                        outer states
 ``lane_hash_chunk_valid``  in     bit                  a chunk is offered
 ``hash_lane_chunk_ready``  out    bit                  the chunk is taken (flop)
-``lane_hash_chunk``        in     ``hash_chunk_t``     context, kind, bytes, last, data
+``lane_hash_chunk``        in     ``hash_chunk_t``     context, kind (data, ICV or abort),
+                                                       bytes, last, data
 ``hash_lane_room``         out    32 bits              context c has room for a full chunk
                                                        (flop)
 ``hash_esp_result_valid``  out    bit                  a result is offered
@@ -573,12 +574,23 @@ only while ``hash_lane_room[c]`` is 1. The bit does not count the chunks still i
 port's register slice (up to two), so it is a hint and not a credit. A context takes
 chunks from the cycle after its open.
 
+A job that fails before its closing chunk (a read bus error, for example) sends an abort
+chunk in place of the closing chunk, and nothing more for that context. Because the abort
+travels in the chunk stream, it lands behind every chunk the producer sent before it. The
+cluster grants no further block of an aborted context and returns no result for it. The
+context is free again as soon as no core holds one of its blocks, which is at most one
+block time later. A job that fails after its closing chunk simply drops its result.
+
 The result comes back once per open, after the closing chunk, in any order between
 contexts. Its ``digest`` holds the full digest in plain mode and the truncated ICV for HMAC
 (12, 16, 24 or 32 bytes), left-aligned with zeros behind. ``icv_match`` is 1 when an
 inbound ICV equals the expected one, and 0 otherwise and in the other modes. Every byte
 of the ICV is compared and the compare takes the same cycles for a match and a mismatch.
-The context is free again in the cycle after its result is taken.
+An inbound context that did not receive every ICV half its algorithm needs (half 0 for
+SHA-1 and SHA-256, both halves for SHA-384 and SHA-512) reports a mismatch. We keep a
+received flag per half and context for this, because the ICV table still holds the halves
+of the context's previous job. The context is free again in the cycle after its result is
+taken.
 
 =========================  ==================================================================
 Module                     Contents
@@ -595,7 +607,8 @@ Contexts and buffers
 ~~~~~~~~~~~~~~~~~~~~
 
 The context table is kept in flops: algorithm, mode, message length, the bytes buffered
-and not yet read by a core (``fill``), and the closed, owned, marker and tail flags. Each
+and not yet read by a core (``fill``), and the closed, owned, marker, tail, aborted and
+ICV-received flags. Each
 context has a 256-byte ring in the block buffer, which holds two blocks (two 64-byte
 halves for SHA-1 and SHA-256, two 128-byte halves for SHA-384 and SHA-512). The buffer is
 16 byte-wide 1R1W banks, because the RAM macros have no write mask. A chunk is rotated by
@@ -680,9 +693,8 @@ the ICV length, so no byte is skipped and nothing depends on the data.
 Known limits
 ~~~~~~~~~~~~
 
-The cluster has no abort. A job that fails in the ESP engine still closes its context and
-drops the result. A chunk for a context with two blocks waiting blocks the chunks of every
-other context behind it until a core takes one of the two, unless the producer follows
+A chunk for a context with two blocks waiting blocks the chunks of every other context
+behind it until a core takes one of the two, unless the producer follows
 ``hash_lane_room``.
 ChaCha20-Poly1305 lane
 ----------------------

@@ -51,7 +51,10 @@ Testbench                   What it covers
                             every byte with equal cycle counts for match and mismatch, 32 contexts
                             interleaved under result back-pressure, results held until the credits
                             run out, reset in traffic, one idle cycle per block and SHA-256
-                            throughput with every core busy
+                            throughput with every core busy, jobs aborted before and while their
+                            blocks run (no result, every context free again), and an inbound
+                            context missing one or both ICV halves on a context whose previous
+                            job left a matching ICV
 ``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
                             example, keystream from block 1, every length from 0 to 64 bytes,
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error

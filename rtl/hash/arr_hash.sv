@@ -29,6 +29,7 @@ module arr_hash
   logic contexts_result_icv_valid;
   logic [CONTEXT_W:0] contexts_result_icv_addr;
   logic [127:0] contexts_result_icv_data;
+  logic [NUM_CONTEXTS-1:0] contexts_result_icv_complete;
   logic [NUM_CONTEXTS-1:0] contexts_dispatch_available;
   logic [NUM_CONTEXTS-1:0] contexts_dispatch_continuable;
   logic [NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash;
@@ -62,6 +63,7 @@ module arr_hash
       .contexts_result_icv_valid        (contexts_result_icv_valid),
       .contexts_result_icv_addr         (contexts_result_icv_addr),
       .contexts_result_icv_data         (contexts_result_icv_data),
+      .contexts_result_icv_complete     (contexts_result_icv_complete),
       .contexts_dispatch_available      (contexts_dispatch_available),
       .contexts_dispatch_continuable    (contexts_dispatch_continuable),
       .contexts_dispatch_ends_hash      (contexts_dispatch_ends_hash),
@@ -176,6 +178,7 @@ module arr_hash
       .contexts_result_icv_valid     (contexts_result_icv_valid),
       .contexts_result_icv_addr      (contexts_result_icv_addr),
       .contexts_result_icv_data      (contexts_result_icv_data),
+      .contexts_result_icv_complete  (contexts_result_icv_complete),
       .hash_esp_result_valid         (hash_esp_result_valid),
       .esp_hash_result_ready         (esp_hash_result_ready),
       .hash_esp_result               (hash_esp_result),

@@ -71,6 +71,7 @@ module arr_hash_checker
   logic [NUM_CONTEXTS-1:0] model_open;
   logic [NUM_CONTEXTS-1:0] model_closed;
   logic [NUM_CONTEXTS-1:0] model_owned;
+  logic [NUM_CONTEXTS-1:0] model_aborted;
   hash_alg_e model_alg[NUM_CONTEXTS];
   hash_mode_e model_mode[NUM_CONTEXTS];
   logic [LENGTH_W-1:0] model_length[NUM_CONTEXTS];
@@ -93,6 +94,7 @@ module arr_hash_checker
       model_open   <= '0;
       model_closed <= '0;
       model_owned  <= '0;
+      model_aborted <= '0;
       busy_before  <= '0;
       for (int i = 0; i < NUM_CONTEXTS; i++) begin
         model_length[i] <= '0;
@@ -107,6 +109,7 @@ module arr_hash_checker
         model_open[hash_esp_open_context] <= 1'b1;
         model_closed[hash_esp_open_context] <= 1'b0;
         model_owned[hash_esp_open_context] <= 1'b0;
+        model_aborted[hash_esp_open_context] <= 1'b0;
         model_alg[hash_esp_open_context] <= esp_hash_open.alg;
         model_mode[hash_esp_open_context] <= esp_hash_open.mode;
         model_length[hash_esp_open_context] <= '0;
@@ -119,6 +122,9 @@ module arr_hash_checker
         if (lane_hash_chunk.last) begin
           model_closed[lane_hash_chunk.context_id] <= 1'b1;
         end
+      end
+      if (chunk_fire && (lane_hash_chunk.kind == CHUNK_ABORT)) begin
+        model_aborted[lane_hash_chunk.context_id] <= 1'b1;
       end
       if (dispatch_core_grant != '0) begin
         model_granted[dispatch_core_job.context_id] <=
@@ -142,15 +148,26 @@ module arr_hash_checker
     end
   end
 
-  // Ports against the model
+  // Ports against the model. An aborted context is free again once no core holds it.
   assert_open_free_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_fire |-> !model_open[hash_esp_open_context]);
+      open_fire |-> !model_open[hash_esp_open_context] ||
+                    (model_aborted[hash_esp_open_context] &&
+                     !model_owned[hash_esp_open_context]));
 
   assert_chunk_open_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       chunk_fire |-> model_open[lane_hash_chunk.context_id] &&
-                     !model_closed[lane_hash_chunk.context_id]);
+                     !model_closed[lane_hash_chunk.context_id] &&
+                     !model_aborted[lane_hash_chunk.context_id]);
+
+  assert_chunk_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_fire |-> lane_hash_chunk.kind inside {CHUNK_DATA, CHUNK_ICV, CHUNK_ABORT});
+
+  assert_no_result_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hash_esp_result_valid |-> !model_aborted[hash_esp_result.context_id]);
 
   assert_result_after_close :
   assert property (@(posedge clk) disable iff (!rst_n)

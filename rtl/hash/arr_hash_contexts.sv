@@ -1,7 +1,8 @@
 // Context table, chunk intake and block buffers of the hash cluster. Each context owns two
 // block-sized halves of a byte-banked buffer, and a chunk is written through a byte rotator
 // straight to its position, so no merge register is needed. The table tells the dispatcher
-// which contexts have a block ready and describes the next block, padding included.
+// which contexts have a block ready and describes the next block, padding included. An abort
+// chunk stops a context's blocks, and the context is freed once no core holds it.
 module arr_hash_contexts
   import arr_hash_pkg::*;
 (
@@ -22,6 +23,7 @@ module arr_hash_contexts
     output logic                                contexts_result_icv_valid,
     output logic             [     CONTEXT_W:0] contexts_result_icv_addr,
     output logic             [           127:0] contexts_result_icv_data,
+    output logic             [NUM_CONTEXTS-1:0] contexts_result_icv_complete,
     // Dispatch view
     output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_available,
     output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
@@ -53,6 +55,9 @@ module arr_hash_contexts
   logic [NUM_CONTEXTS-1:0] context_closed;
   logic [NUM_CONTEXTS-1:0] context_marker_done;
   logic [NUM_CONTEXTS-1:0] context_tail_done;
+  logic [NUM_CONTEXTS-1:0] context_aborted;
+  logic [NUM_CONTEXTS-1:0] context_icv_low;
+  logic [NUM_CONTEXTS-1:0] context_icv_high;
   hash_alg_e context_alg[NUM_CONTEXTS];
   hash_mode_e context_mode[NUM_CONTEXTS];
   logic [LENGTH_W-1:0] context_length[NUM_CONTEXTS];
@@ -68,10 +73,13 @@ module arr_hash_contexts
       logic [FILL_W-1:0] tail_room;
       tail_room = block_fill(context_alg[i]) - (wide(context_alg[i]) ? 9'd17 : 9'd9);
       contexts_dispatch_continuable[i] = context_open[i] && !context_tail_done[i] &&
+          !context_aborted[i] &&
           (context_closed[i] || (context_fill[i] >= block_fill(context_alg[i])));
       contexts_dispatch_available[i] = contexts_dispatch_continuable[i] && !context_owned[i];
       contexts_dispatch_ends_hash[i] = context_closed[i] &&
           (context_marker_done[i] || (context_fill[i] <= tail_room));
+      contexts_result_icv_complete[i] = context_icv_low[i] &&
+          (context_icv_high[i] || (icv_bytes(context_alg[i]) <= 7'd16));
     end
   end
 
@@ -129,7 +137,7 @@ module arr_hash_contexts
   assign chunk_alg = context_alg[chunk.context_id];
 
   // A data chunk waits until its bytes fit in the two halves
-  assign chunk_accept = chunk_valid && ((chunk.kind == CHUNK_ICV) ||
+  assign chunk_accept = chunk_valid && ((chunk.kind != CHUNK_DATA) ||
       ({4'b0, chunk.bytes} + chunk_fill <= {block_fill(
       chunk_alg
   ), 1'b0}));
@@ -184,7 +192,7 @@ module arr_hash_contexts
   assign open_fire = esp_hash_open_valid && hash_esp_open_ready;
 
   always_comb begin
-    open_next = context_open;
+    open_next = context_open & ~(context_aborted & ~context_owned);
     if (result_contexts_retire_valid) begin
       open_next[result_contexts_retire_context] = 1'b0;
     end
@@ -219,6 +227,9 @@ module arr_hash_contexts
       context_closed <= '0;
       context_marker_done <= '0;
       context_tail_done <= '0;
+      context_aborted <= '0;
+      context_icv_low <= '0;
+      context_icv_high <= '0;
       hash_lane_room <= '0;
       for (int i = 0; i < NUM_CONTEXTS; i++) begin
         context_alg[i] <= HASH_SHA1;
@@ -244,6 +255,18 @@ module arr_hash_contexts
         context_fill[i]   <= fill;
         hash_lane_room[i] <= (fill + 9'd16 <= {block_fill(context_alg[i]), 1'b0});
 
+        if (chunk_accept && (chunk.context_id == CONTEXT_W'(i))) begin
+          if (chunk.kind == CHUNK_ABORT) begin
+            context_aborted[i] <= 1'b1;
+          end
+          if ((chunk.kind == CHUNK_ICV) && !chunk.icv_half) begin
+            context_icv_low[i] <= 1'b1;
+          end
+          if ((chunk.kind == CHUNK_ICV) && chunk.icv_half) begin
+            context_icv_high[i] <= 1'b1;
+          end
+        end
+
         if (dispatch_contexts_claim_valid &&
             (dispatch_contexts_claim_context == CONTEXT_W'(i))) begin
           context_owned[i] <= 1'b1;
@@ -267,6 +290,9 @@ module arr_hash_contexts
           context_closed[i] <= 1'b0;
           context_marker_done[i] <= 1'b0;
           context_tail_done[i] <= 1'b0;
+          context_aborted[i] <= 1'b0;
+          context_icv_low[i] <= 1'b0;
+          context_icv_high[i] <= 1'b0;
           context_alg[i] <= esp_hash_open_alg;
           context_mode[i] <= esp_hash_open_mode;
           context_length[i] <= '0;

@@ -23,9 +23,10 @@ package arr_hash_pkg;
     HASH_HMAC_IN  = 2'd2
   } hash_mode_e;
 
-  typedef enum logic {
-    CHUNK_DATA = 1'b0,
-    CHUNK_ICV  = 1'b1
+  typedef enum logic [1:0] {
+    CHUNK_DATA  = 2'd0,
+    CHUNK_ICV   = 2'd1,
+    CHUNK_ABORT = 2'd2
   } hash_chunk_kind_e;
 
   // Open request. The states are chaining values in digest byte order, left-aligned.

@@ -1,6 +1,7 @@
 // Result queue, ICV truncation and constant-time compare of the hash cluster. Every result takes
 // the same three cycles from the queue to the output register, and the compare ORs the
-// difference of every ICV byte, so a match and a mismatch are indistinguishable in time.
+// difference of every ICV byte, so a match and a mismatch are indistinguishable in time. A
+// context that never received its expected ICV reports a mismatch.
 module arr_hash_result
   import arr_hash_pkg::*;
 (
@@ -12,6 +13,7 @@ module arr_hash_result
     input  logic                         contexts_result_icv_valid,
     input  logic         [  CONTEXT_W:0] contexts_result_icv_addr,
     input  logic         [        127:0] contexts_result_icv_data,
+    input  logic         [NUM_CONTEXTS-1:0] contexts_result_icv_complete,
     output logic                         hash_esp_result_valid,
     input  logic                         esp_hash_result_ready,
     output hash_result_t                 hash_esp_result,
@@ -120,7 +122,8 @@ module arr_hash_result
     if (second_valid) begin
       hash_esp_result.context_id <= second_entry.context_id;
       hash_esp_result.digest <= digest & keep_mask;
-      hash_esp_result.icv_match <= (second_entry.mode == HASH_HMAC_IN) && !difference;
+      hash_esp_result.icv_match <= (second_entry.mode == HASH_HMAC_IN) && !difference &&
+          contexts_result_icv_complete[second_entry.context_id];
     end
   end
 

@@ -145,10 +145,13 @@ def pack_open(mode, alg, inner, outer):
     return (mode << 1026) | (alg << 1024) | (inner_value << 512) | outer_value
 
 
-def pack_chunk(context, data=b"", last=False, icv_half=None):
+CHUNK_DATA, CHUNK_ICV, CHUNK_ABORT = 0, 1, 2
+
+
+def pack_chunk(context, data=b"", last=False, icv_half=None, abort=False):
     value = int.from_bytes(data.ljust(16, b"\0"), "big")
-    kind = 0 if icv_half is None else 1
-    return ((context << 136) | (kind << 135) | (int(last) << 134) | (len(data) << 129)
+    kind = CHUNK_ABORT if abort else CHUNK_DATA if icv_half is None else CHUNK_ICV
+    return ((context << 137) | (kind << 135) | (int(last) << 134) | (len(data) << 129)
             | ((icv_half or 0) << 128) | value)
 
 

@@ -17,7 +17,8 @@ NUM_CONTEXTS = 32
 class Job:
     """One message with its chunks, expected result and timing record."""
 
-    def __init__(self, rng, alg, mode, message, key=b"", icv_error=None, chunking="random"):
+    def __init__(self, rng, alg, mode, message, key=b"", icv_error=None, chunking="random",
+                 abort_after=None, icv_halves=None):
         self.alg, self.mode, self.message, self.key = alg, mode, message, key
         self.expected = model.expected(alg, mode, key, message)
         if mode == PLAIN:
@@ -28,7 +29,13 @@ class Job:
         if icv_error is not None:
             byte, bit = icv_error
             self.icv[byte] ^= 1 << bit
+        self.icv_halves = icv_halves
         self.chunks = self._split(rng, chunking)
+        if abort_after is not None:
+            # A failed job stops somewhere before its closing chunk and aborts instead
+            self.chunks = self.chunks[:min(abort_after, len(self.chunks) - 1)]
+            self.chunks.append(("abort", b"", None))
+        self.aborted = abort_after is not None
         self.context = None
         self.close_cycle = None
         self.result_cycle = None
@@ -49,6 +56,8 @@ class Job:
             halves = [("icv", icv[:16], 0)]
             if len(self.expected) > 16:
                 halves.append(("icv", icv[16:], 1))
+            if self.icv_halves is not None:
+                halves = halves[:self.icv_halves]
             where = rng.randint(0, len(chunks) - 1)
             chunks[where:where] = halves
         return chunks
@@ -59,7 +68,8 @@ class Job:
             f"alg {self.alg} mode {self.mode} length {len(self.message)}: digest "
             f"{digest[:size].hex()} expected {self.expected.hex()}")
         assert digest[size:] == bytes(64 - size), "bytes past the ICV are not zero"
-        want = int(self.mode == HMAC_IN and bytes(self.icv) == self.expected)
+        want = int(self.mode == HMAC_IN and bytes(self.icv) == self.expected and
+                   (self.icv_halves is None or 16 * self.icv_halves >= len(self.expected)))
         assert match == want, f"icv_match {match}, expected {want}"
 
 
@@ -151,9 +161,11 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
                 kind, data, extra = job.chunks.pop(0)
                 if kind == "data":
                     word = model.pack_chunk(job.context, data, last=extra)
+                elif kind == "abort":
+                    word = model.pack_chunk(job.context, abort=True)
                 else:
                     word = model.pack_chunk(job.context, data, icv_half=extra)
-                offered = (job, kind == "data" and extra)
+                offered = (job, kind == "data" and extra, kind == "abort")
                 dut.lane_hash_chunk.value = word
                 dut.lane_hash_chunk_valid.value = 1
             else:
@@ -161,6 +173,11 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
         if offered is not None and int(dut.hash_lane_chunk_ready.value):
             if offered[1]:
                 offered[0].close_cycle = cycle
+            if offered[2]:
+                # No result may follow, so the context leaves the open set now
+                by_context.pop(offered[0].context)
+                active.remove(offered[0])
+                finished += 1
             offered = None
 
         # Results
@@ -350,6 +367,53 @@ async def reset_mid_traffic(dut):
     after = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
                  rng.randbytes(rng.randint(0, 600)), key=rng.randbytes(24)) for _ in range(40)]
     await run_jobs(dut, after, rng, arrival=0.8, result_ready=0.7, opened=[first])
+
+
+@cocotb.test()
+async def abort_frees_context(dut):
+    """Jobs aborted at random points, some with blocks on a core: no result comes back for them,
+    every context is free again, and later jobs on the reused contexts hash correctly."""
+    await start(dut)
+    rng = random.Random(9)
+    jobs = []
+    for index in range(120):
+        alg = rng.choice(ALGS)
+        mode = rng.choice((PLAIN, HMAC_OUT, HMAC_IN))
+        length = rng.choice((0, 40, rng.randint(200, 1500)))
+        abort_after = rng.choice((0, 1, rng.randint(2, 100))) if index % 3 == 0 else None
+        jobs.append(Job(rng, alg, mode, rng.randbytes(length), key=rng.randbytes(32),
+                        abort_after=abort_after))
+    await run_jobs(dut, jobs, rng, arrival=0.8, result_ready=0.7, use_room=True)
+    aborted = sum(job.aborted for job in jobs)
+    dut._log.info("%d jobs, %d aborted", len(jobs), aborted)
+
+    # Every one of the 32 contexts must open again at once
+    await ClockCycles(dut.clk, 20)
+    refill = [Job(rng, rng.choice(ALGS), HMAC_OUT, rng.randbytes(rng.randint(0, 300)),
+                  key=rng.randbytes(20)) for _ in range(NUM_CONTEXTS)]
+    await run_jobs(dut, refill, rng, hold_results=200)
+    assert sorted(job.context for job in refill) == list(range(NUM_CONTEXTS)), \
+        "not every context was free after the aborts"
+
+
+@cocotb.test()
+async def inbound_without_icv_chunks(dut):
+    """An inbound context that gets no ICV chunk, or only the first half of a 24 or 32-byte ICV,
+    reports a mismatch although the context's previous job left a matching ICV behind."""
+    await start(dut)
+    rng = random.Random(10)
+    for alg in ALGS:
+        key = rng.randbytes(32)
+        message = rng.randbytes(rng.randint(0, 400))
+        cases = [0, 1] if model.ICV_BYTES[alg] > 16 else [0]
+        for halves in cases:
+            previous = Job(rng, alg, HMAC_IN, message, key=key)
+            await run_jobs(dut, [previous], rng)
+            await ClockCycles(dut.clk, 3)
+            job = Job(rng, alg, HMAC_IN, message, key=key, icv_halves=halves)
+            await run_jobs(dut, [job], rng)
+            assert job.context == previous.context, "the second job did not reuse the context"
+            await ClockCycles(dut.clk, 3)
 
 
 async def count_waits(dut, counter, stop):
