@@ -552,6 +552,16 @@ Port                       Dir    Type                 Meaning
 ``hash_esp_result_valid``  out    bit                  a result is offered
 ``esp_hash_result_ready``  in     bit                  the result is taken
 ``hash_esp_result``        out    ``hash_result_t``    context, digest or ICV, ICV match
+``sa_hash_open_valid``     in     bit                  the SA engine opens a state context
+``hash_sa_open_ready``     out    bit                  a context is free for the SA engine
+``hash_sa_open_context``   out    5 bits               the context an SA open gets (flop)
+``sa_hash_open_alg``       in     ``hash_alg_e``       algorithm of the state context
+``sa_hash_chunk_valid``    in     bit                  the SA engine offers a chunk
+``hash_sa_chunk_ready``    out    bit                  the SA chunk is taken
+``sa_hash_chunk``          in     ``hash_chunk_t``     as for the lane
+``hash_sa_result_valid``   out    bit                  a state context's result is offered
+``sa_hash_result_ready``   in     bit                  the SA engine takes it
+``hash_sa_result``         out    ``hash_result_t``    context and chaining value
 ``hash_core_busy``         out    8 bits               core k is running a round (flop)
 =========================  =====  ===================  =====================================
 
@@ -592,10 +602,24 @@ received flag per half and context for this, because the ICV table still holds t
 of the context's previous job. The context is free again in the cycle after its result is
 taken.
 
+State contexts serve ``sa_add``, which needs the chaining values after one block of the
+HMAC key XOR ipad and one block of the key XOR opad. The SA engine opens a context on its
+own port with only an algorithm, sends exactly one block (64 bytes for SHA-1 and SHA-256,
+128 for SHA-384 and SHA-512) as 16-byte chunks with ``last`` on the final one, and gets
+the chaining value back on its own result port, 20, 32 or 64 bytes left-aligned (SHA-384
+returns all eight words, because that is what an HMAC inner state needs). A state context
+adds no padding and no length, so its message must be a whole number of blocks. The ESP
+side never sees these contexts. The readies of the two requesters are exclusive. A
+requester that has been waiting gets the open or chunk port in the next cycle from a turn
+flop, which costs the other side at most a cycle per SA open or chunk. The contexts take
+one bit more (who opened them), and each result goes back to its opener.
+
 =========================  ==================================================================
 Module                     Contents
 =========================  ==================================================================
 ``arr_hash``               wiring
+``arr_hash_requests``      open and chunk turns between the ESP side and the SA engine,
+                           result routing
 ``arr_hash_contexts``      context table, free-context pick, chunk intake, block buffers
 ``arr_hash_dispatch``      block grants, result credits, loader with padding, chaining and
                            outer state tables, write-back arbiter

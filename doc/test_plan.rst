@@ -54,7 +54,9 @@ Testbench                   What it covers
                             throughput with every core busy, jobs aborted before and while their
                             blocks run (no result, every context free again), and an inbound
                             context missing one or both ICV halves on a context whose previous
-                            job left a matching ICV
+                            job left a matching ICV, and HMAC key blocks compressed on the SA port beside
+                            packet traffic, checked against the model's compression function and
+                            then used as the states of HMAC jobs
 ``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
                             example, keystream from block 1, every length from 0 to 64 bytes,
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error

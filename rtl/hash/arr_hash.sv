@@ -1,4 +1,5 @@
-// Hash cluster: 32 contexts, eight SHA cores, padding, HMAC and the ICV compare
+// Hash cluster: 32 contexts, eight SHA cores, padding, HMAC, the ICV compare, and state
+// contexts for the SA engine's HMAC key blocks
 module arr_hash
   import arr_hash_pkg::*;
 (
@@ -19,17 +20,77 @@ module arr_hash
     output logic                            hash_esp_result_valid,
     input  logic                            esp_hash_result_ready,
     output hash_result_t                    hash_esp_result,
+    input  logic                            sa_hash_open_valid,
+    output logic                            hash_sa_open_ready,
+    output logic         [   CONTEXT_W-1:0] hash_sa_open_context,
+    input  hash_alg_e                       sa_hash_open_alg,
+    input  logic                            sa_hash_chunk_valid,
+    output logic                            hash_sa_chunk_ready,
+    input  hash_chunk_t                     sa_hash_chunk,
+    output logic                            hash_sa_result_valid,
+    input  logic                            sa_hash_result_ready,
+    output hash_result_t                    hash_sa_result,
     output logic         [   NUM_CORES-1:0] hash_core_busy
 );
 
+  // Requesters
+  logic open_valid;
+  logic open_ready;
+  logic [CONTEXT_W-1:0] open_context;
+  hash_open_t open_request;
+  logic open_sa;
   logic open_fire;
-  assign open_fire = esp_hash_open_valid && hash_esp_open_ready;
+  logic chunk_valid;
+  logic chunk_ready;
+  hash_chunk_t chunk;
+  logic result_valid;
+  logic result_ready;
+  logic result_for_sa;
+  hash_result_t result_data;
+
+  arr_hash_requests requests (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .esp_hash_open_valid          (esp_hash_open_valid),
+      .hash_esp_open_ready          (hash_esp_open_ready),
+      .esp_hash_open                (esp_hash_open),
+      .sa_hash_open_valid           (sa_hash_open_valid),
+      .hash_sa_open_ready           (hash_sa_open_ready),
+      .sa_hash_open_alg             (sa_hash_open_alg),
+      .contexts_requests_open_ready (open_ready),
+      .requests_contexts_open_valid (open_valid),
+      .requests_contexts_open       (open_request),
+      .requests_contexts_open_sa    (open_sa),
+      .lane_hash_chunk_valid        (lane_hash_chunk_valid),
+      .hash_lane_chunk_ready        (hash_lane_chunk_ready),
+      .lane_hash_chunk              (lane_hash_chunk),
+      .sa_hash_chunk_valid          (sa_hash_chunk_valid),
+      .hash_sa_chunk_ready          (hash_sa_chunk_ready),
+      .sa_hash_chunk                (sa_hash_chunk),
+      .contexts_requests_chunk_ready(chunk_ready),
+      .requests_contexts_chunk_valid(chunk_valid),
+      .requests_contexts_chunk      (chunk),
+      .result_requests_valid        (result_valid),
+      .result_requests_for_sa       (result_for_sa),
+      .requests_result_ready        (result_ready),
+      .hash_esp_result_valid        (hash_esp_result_valid),
+      .esp_hash_result_ready        (esp_hash_result_ready),
+      .hash_sa_result_valid         (hash_sa_result_valid),
+      .sa_hash_result_ready         (sa_hash_result_ready)
+  );
+
+  assign open_fire = open_valid && open_ready;
+  assign hash_esp_open_context = open_context;
+  assign hash_sa_open_context = open_context;
+  assign hash_esp_result = result_data;
+  assign hash_sa_result = result_data;
 
   // Context table and buffers
   logic contexts_result_icv_valid;
   logic [CONTEXT_W:0] contexts_result_icv_addr;
   logic [127:0] contexts_result_icv_data;
   logic [NUM_CONTEXTS-1:0] contexts_result_icv_complete;
+  logic [NUM_CONTEXTS-1:0] contexts_result_for_sa;
   logic [NUM_CONTEXTS-1:0] contexts_dispatch_available;
   logic [NUM_CONTEXTS-1:0] contexts_dispatch_continuable;
   logic [NUM_CONTEXTS-1:0] contexts_dispatch_ends_hash;
@@ -51,19 +112,21 @@ module arr_hash
   arr_hash_contexts contexts (
       .clk                              (clk),
       .rst_n                            (rst_n),
-      .esp_hash_open_valid              (esp_hash_open_valid),
-      .hash_esp_open_ready              (hash_esp_open_ready),
-      .hash_esp_open_context            (hash_esp_open_context),
-      .esp_hash_open_alg                (esp_hash_open.alg),
-      .esp_hash_open_mode               (esp_hash_open.mode),
-      .lane_hash_chunk_valid            (lane_hash_chunk_valid),
-      .hash_lane_chunk_ready            (hash_lane_chunk_ready),
-      .lane_hash_chunk                  (lane_hash_chunk),
+      .request_open_valid               (open_valid),
+      .request_open_ready               (open_ready),
+      .request_open_context             (open_context),
+      .request_open_alg                 (open_request.alg),
+      .request_open_mode                (open_request.mode),
+      .request_open_sa                  (open_sa),
+      .request_chunk_valid              (chunk_valid),
+      .request_chunk_ready              (chunk_ready),
+      .request_chunk                    (chunk),
       .hash_lane_room                   (hash_lane_room),
       .contexts_result_icv_valid        (contexts_result_icv_valid),
       .contexts_result_icv_addr         (contexts_result_icv_addr),
       .contexts_result_icv_data         (contexts_result_icv_data),
       .contexts_result_icv_complete     (contexts_result_icv_complete),
+      .contexts_result_for_sa           (contexts_result_for_sa),
       .contexts_dispatch_available      (contexts_dispatch_available),
       .contexts_dispatch_continuable    (contexts_dispatch_continuable),
       .contexts_dispatch_ends_hash      (contexts_dispatch_ends_hash),
@@ -107,8 +170,8 @@ module arr_hash
       .clk                              (clk),
       .rst_n                            (rst_n),
       .open_fire                        (open_fire),
-      .open_context                     (hash_esp_open_context),
-      .open_request                     (esp_hash_open),
+      .open_context                     (open_context),
+      .open_request                     (open_request),
       .core_dispatch_request            (core_dispatch_request),
       .core_dispatch_live               (core_dispatch_live),
       .core_dispatch_running            (core_dispatch_running),
@@ -179,9 +242,11 @@ module arr_hash
       .contexts_result_icv_addr      (contexts_result_icv_addr),
       .contexts_result_icv_data      (contexts_result_icv_data),
       .contexts_result_icv_complete  (contexts_result_icv_complete),
-      .hash_esp_result_valid         (hash_esp_result_valid),
-      .esp_hash_result_ready         (esp_hash_result_ready),
-      .hash_esp_result               (hash_esp_result),
+      .contexts_result_for_sa        (contexts_result_for_sa),
+      .hash_esp_result_valid         (result_valid),
+      .esp_hash_result_ready         (result_ready),
+      .hash_esp_result               (result_data),
+      .result_for_sa                 (result_for_sa),
       .result_contexts_retire_valid  (result_contexts_retire_valid),
       .result_contexts_retire_context(result_contexts_retire_context)
   );

@@ -9,21 +9,23 @@ module arr_hash_contexts
     input  logic                                clk,
     input  logic                                rst_n,
     // Open
-    input  logic                                esp_hash_open_valid,
-    output logic                                hash_esp_open_ready,
-    output logic             [   CONTEXT_W-1:0] hash_esp_open_context,
-    input  hash_alg_e                           esp_hash_open_alg,
-    input  hash_mode_e                          esp_hash_open_mode,
+    input  logic                                request_open_valid,
+    output logic                                request_open_ready,
+    output logic             [   CONTEXT_W-1:0] request_open_context,
+    input  hash_alg_e                           request_open_alg,
+    input  hash_mode_e                          request_open_mode,
+    input  logic                                request_open_sa,
     // Chunks
-    input  logic                                lane_hash_chunk_valid,
-    output logic                                hash_lane_chunk_ready,
-    input  hash_chunk_t                         lane_hash_chunk,
+    input  logic                                request_chunk_valid,
+    output logic                                request_chunk_ready,
+    input  hash_chunk_t                         request_chunk,
     output logic             [NUM_CONTEXTS-1:0] hash_lane_room,
     // Expected ICV bytes
     output logic                                contexts_result_icv_valid,
     output logic             [     CONTEXT_W:0] contexts_result_icv_addr,
     output logic             [           127:0] contexts_result_icv_data,
     output logic             [NUM_CONTEXTS-1:0] contexts_result_icv_complete,
+    output logic             [NUM_CONTEXTS-1:0] contexts_result_for_sa,
     // Dispatch view
     output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_available,
     output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
@@ -58,6 +60,7 @@ module arr_hash_contexts
   logic [NUM_CONTEXTS-1:0] context_aborted;
   logic [NUM_CONTEXTS-1:0] context_icv_low;
   logic [NUM_CONTEXTS-1:0] context_icv_high;
+  logic [NUM_CONTEXTS-1:0] context_sa;
   hash_alg_e context_alg[NUM_CONTEXTS];
   hash_mode_e context_mode[NUM_CONTEXTS];
   logic [LENGTH_W-1:0] context_length[NUM_CONTEXTS];
@@ -72,6 +75,9 @@ module arr_hash_contexts
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       logic [FILL_W-1:0] tail_room;
       tail_room = block_fill(context_alg[i]) - (wide(context_alg[i]) ? 9'd17 : 9'd9);
+      if (context_mode[i] == HASH_STATE) begin
+        tail_room = block_fill(context_alg[i]);
+      end
       contexts_dispatch_continuable[i] = context_open[i] && !context_tail_done[i] &&
           !context_aborted[i] &&
           (context_closed[i] || (context_fill[i] >= block_fill(context_alg[i])));
@@ -106,10 +112,15 @@ module arr_hash_contexts
     end
     contexts_dispatch_block.data_bytes = (fill >= block) ? block[7:0] : fill[7:0];
     contexts_dispatch_block.marker = context_closed[dispatch_contexts_lookup_context] &&
-        (fill < block) && !context_marker_done[dispatch_contexts_lookup_context];
-    contexts_dispatch_block.length = contexts_dispatch_ends_hash[dispatch_contexts_lookup_context];
+        (fill < block) && !context_marker_done[dispatch_contexts_lookup_context] &&
+        (context_mode[dispatch_contexts_lookup_context] != HASH_STATE);
+    contexts_dispatch_block.length =
+        contexts_dispatch_ends_hash[dispatch_contexts_lookup_context] &&
+        (context_mode[dispatch_contexts_lookup_context] != HASH_STATE);
     contexts_dispatch_block.bit_length = 40'(message_bits_base) << 3;
   end
+
+  assign contexts_result_for_sa = context_sa;
 
   // Chunk intake
   logic chunk_valid;
@@ -124,9 +135,9 @@ module arr_hash_contexts
   ) chunk_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (lane_hash_chunk_valid),
-      .in_ready (hash_lane_chunk_ready),
-      .in_data  (lane_hash_chunk),
+      .in_valid (request_chunk_valid),
+      .in_ready (request_chunk_ready),
+      .in_data  (request_chunk),
       .out_valid(chunk_valid),
       .out_ready(chunk_accept),
       .out_data (chunk)
@@ -189,7 +200,7 @@ module arr_hash_contexts
   logic [CONTEXT_W-1:0] free_context;
   logic free_found;
 
-  assign open_fire = esp_hash_open_valid && hash_esp_open_ready;
+  assign open_fire = request_open_valid && request_open_ready;
 
   always_comb begin
     open_next = context_open & ~(context_aborted & ~context_owned);
@@ -197,7 +208,7 @@ module arr_hash_contexts
       open_next[result_contexts_retire_context] = 1'b0;
     end
     if (open_fire) begin
-      open_next[hash_esp_open_context] = 1'b1;
+      open_next[request_open_context] = 1'b1;
     end
     free_found   = 1'b0;
     free_context = '0;
@@ -211,11 +222,11 @@ module arr_hash_contexts
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hash_esp_open_ready   <= 1'b0;
-      hash_esp_open_context <= '0;
+      request_open_ready   <= 1'b0;
+      request_open_context <= '0;
     end else begin
-      hash_esp_open_ready   <= free_found;
-      hash_esp_open_context <= free_context;
+      request_open_ready   <= free_found;
+      request_open_context <= free_context;
     end
   end
 
@@ -230,6 +241,7 @@ module arr_hash_contexts
       context_aborted <= '0;
       context_icv_low <= '0;
       context_icv_high <= '0;
+      context_sa <= '0;
       hash_lane_room <= '0;
       for (int i = 0; i < NUM_CONTEXTS; i++) begin
         context_alg[i] <= HASH_SHA1;
@@ -280,12 +292,12 @@ module arr_hash_contexts
           if (contexts_dispatch_block.marker) begin
             context_marker_done[i] <= 1'b1;
           end
-          if (contexts_dispatch_block.length) begin
+          if (contexts_dispatch_ends_hash[i]) begin
             context_tail_done[i] <= 1'b1;
           end
         end
 
-        if (open_fire && (hash_esp_open_context == CONTEXT_W'(i))) begin
+        if (open_fire && (request_open_context == CONTEXT_W'(i))) begin
           context_owned[i] <= 1'b0;
           context_closed[i] <= 1'b0;
           context_marker_done[i] <= 1'b0;
@@ -293,8 +305,9 @@ module arr_hash_contexts
           context_aborted[i] <= 1'b0;
           context_icv_low[i] <= 1'b0;
           context_icv_high[i] <= 1'b0;
-          context_alg[i] <= esp_hash_open_alg;
-          context_mode[i] <= esp_hash_open_mode;
+          context_sa[i] <= request_open_sa;
+          context_alg[i] <= request_open_alg;
+          context_mode[i] <= request_open_mode;
           context_length[i] <= '0;
           context_fill[i] <= '0;
           hash_lane_room[i] <= 1'b1;

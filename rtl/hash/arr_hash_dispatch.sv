@@ -115,7 +115,7 @@ module arr_hash_dispatch
   );
 
   function automatic block_role_e final_role(input hash_mode_e mode);
-    return (mode == HASH_PLAIN) ? ROLE_LAST : ROLE_INNER_LAST;
+    return hmac_mode(mode) ? ROLE_INNER_LAST : ROLE_LAST;
   endfunction
 
   always_comb begin
@@ -404,8 +404,10 @@ module arr_hash_dispatch
     if (open_fire) begin
       chain_write_words = words_of_state(
         open_request.alg,
-        (open_request.mode == HASH_PLAIN) ? initial_state(
-          open_request.alg) : open_request.inner_state
+        hmac_mode(
+          open_request.mode
+        ) ? open_request.inner_state : initial_state(
+          open_request.alg)
       );
     end
   end

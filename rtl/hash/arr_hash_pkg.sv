@@ -17,10 +17,12 @@ package arr_hash_pkg;
     HASH_SHA512 = 2'd3
   } hash_alg_e;
 
+  // A state context compresses whole blocks without padding and returns the chaining value
   typedef enum logic [1:0] {
     HASH_PLAIN    = 2'd0,
     HASH_HMAC_OUT = 2'd1,
-    HASH_HMAC_IN  = 2'd2
+    HASH_HMAC_IN  = 2'd2,
+    HASH_STATE    = 2'd3
   } hash_mode_e;
 
   typedef enum logic [1:0] {
@@ -118,6 +120,10 @@ package arr_hash_pkg;
     hash_block_info_t     block;
   } hash_load_t;
 
+  function automatic logic hmac_mode(input hash_mode_e mode);
+    return (mode == HASH_HMAC_OUT) || (mode == HASH_HMAC_IN);
+  endfunction
+
   function automatic logic wide(input hash_alg_e alg);
     return (alg == HASH_SHA384) || (alg == HASH_SHA512);
   endfunction
@@ -135,6 +141,15 @@ package arr_hash_pkg;
       HASH_SHA1:   return 7'd20;
       HASH_SHA256: return 7'd32;
       HASH_SHA384: return 7'd48;
+      default:     return 7'd64;
+    endcase
+  endfunction
+
+  // Chaining value of a state context. SHA-384 returns all eight words.
+  function automatic logic [6:0] state_bytes(input hash_alg_e alg);
+    unique case (alg)
+      HASH_SHA1:   return 7'd20;
+      HASH_SHA256: return 7'd32;
       default:     return 7'd64;
     endcase
   endfunction

@@ -5,20 +5,22 @@
 module arr_hash_result
   import arr_hash_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         dispatch_result_valid,
-    input  hash_out_t                    dispatch_result,
-    output logic                         result_dispatch_pop,
-    input  logic                         contexts_result_icv_valid,
-    input  logic         [  CONTEXT_W:0] contexts_result_icv_addr,
-    input  logic         [        127:0] contexts_result_icv_data,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            dispatch_result_valid,
+    input  hash_out_t                       dispatch_result,
+    output logic                            result_dispatch_pop,
+    input  logic                            contexts_result_icv_valid,
+    input  logic         [     CONTEXT_W:0] contexts_result_icv_addr,
+    input  logic         [           127:0] contexts_result_icv_data,
     input  logic         [NUM_CONTEXTS-1:0] contexts_result_icv_complete,
-    output logic                         hash_esp_result_valid,
-    input  logic                         esp_hash_result_ready,
-    output hash_result_t                 hash_esp_result,
-    output logic                         result_contexts_retire_valid,
-    output logic         [CONTEXT_W-1:0] result_contexts_retire_context
+    input  logic         [NUM_CONTEXTS-1:0] contexts_result_for_sa,
+    output logic                            hash_esp_result_valid,
+    input  logic                            esp_hash_result_ready,
+    output hash_result_t                    hash_esp_result,
+    output logic                            result_for_sa,
+    output logic                            result_contexts_retire_valid,
+    output logic         [   CONTEXT_W-1:0] result_contexts_retire_context
 );
 
   // Queue
@@ -109,8 +111,11 @@ module arr_hash_result
 
   always_comb begin
     digest = state_of_words(second_entry.alg, second_entry.words);
-    keep_bytes = (second_entry.mode == HASH_PLAIN) ? digest_bytes(second_entry.alg) :
-        icv_bytes(second_entry.alg);
+    unique case (second_entry.mode)
+      HASH_PLAIN: keep_bytes = digest_bytes(second_entry.alg);
+      HASH_STATE: keep_bytes = state_bytes(second_entry.alg);
+      default:    keep_bytes = icv_bytes(second_entry.alg);
+    endcase
     for (int i = 0; i < STATE_W / 8; i++) begin
       keep_mask[STATE_W-1-8*i-:8] = (7'(i) < keep_bytes) ? 8'hff : 8'h00;
     end
@@ -121,6 +126,7 @@ module arr_hash_result
   always_ff @(posedge clk) begin
     if (second_valid) begin
       hash_esp_result.context_id <= second_entry.context_id;
+      result_for_sa <= contexts_result_for_sa[second_entry.context_id];
       hash_esp_result.digest <= digest & keep_mask;
       hash_esp_result.icv_match <= (second_entry.mode == HASH_HMAC_IN) && !difference &&
           contexts_result_icv_complete[second_entry.context_id];

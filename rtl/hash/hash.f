@@ -6,5 +6,6 @@ rtl/hash/arr_hash_dispatch.sv
 rtl/hash/arr_hash_dispatch_checker.sv
 rtl/hash/arr_hash_result.sv
 rtl/hash/arr_hash_result_checker.sv
+rtl/hash/arr_hash_requests.sv
 rtl/hash/arr_hash.sv
 rtl/hash/arr_hash_checker.sv

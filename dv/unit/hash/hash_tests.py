@@ -81,6 +81,11 @@ async def start(dut):
     dut.lane_hash_chunk_valid.value = 0
     dut.lane_hash_chunk.value = 0
     dut.esp_hash_result_ready.value = 0
+    dut.sa_hash_open_valid.value = 0
+    dut.sa_hash_open_alg.value = 0
+    dut.sa_hash_chunk_valid.value = 0
+    dut.sa_hash_chunk.value = 0
+    dut.sa_hash_result_ready.value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     assert int(dut.hash_lane_chunk_ready.value) == 0, "chunk ready high in reset"
@@ -414,6 +419,89 @@ async def inbound_without_icv_chunks(dut):
             await run_jobs(dut, [job], rng)
             assert job.context == previous.context, "the second job did not reuse the context"
             await ClockCycles(dut.clk, 3)
+
+
+async def sa_key_states(dut, rng, requests, results, result_ready=0.6):
+    """The SA engine's side: one state context per key block, blocks sent as 16-byte chunks
+    with gaps, results taken under backpressure."""
+    pending = {}
+
+    async def collect():
+        while len(results) < len(requests):
+            await FallingEdge(dut.clk)
+            ready = int(rng.random() < result_ready)
+            dut.sa_hash_result_ready.value = ready
+            if int(dut.hash_sa_result_valid.value) and ready:
+                context, match, digest = model.unpack_result(int(dut.hash_sa_result.value))
+                assert context in pending, f"SA result for context {context}, not an SA context"
+                results[pending.pop(context)] = (match, digest)
+        # The last result is taken at the coming edge, so ready stays up through it
+        await FallingEdge(dut.clk)
+        dut.sa_hash_result_ready.value = 0
+
+    collector = cocotb.start_soon(collect())
+    # Inputs change at falling edges. Ready is a flop, so its value then decides the next edge.
+    await FallingEdge(dut.clk)
+    for index, (alg, block) in enumerate(requests):
+        dut.sa_hash_open_alg.value = alg
+        dut.sa_hash_open_valid.value = 1
+        while not int(dut.hash_sa_open_ready.value):
+            await FallingEdge(dut.clk)
+        context = int(dut.hash_sa_open_context.value)
+        assert context not in pending, f"context {context} handed to the SA twice"
+        pending[context] = index
+        await FallingEdge(dut.clk)
+        dut.sa_hash_open_valid.value = 0
+        for start in range(0, len(block), 16):
+            while rng.random() < 0.3:
+                dut.sa_hash_chunk_valid.value = 0
+                await FallingEdge(dut.clk)
+            last = start + 16 >= len(block)
+            dut.sa_hash_chunk.value = model.pack_chunk(context, block[start:start + 16], last=last)
+            dut.sa_hash_chunk_valid.value = 1
+            while not int(dut.hash_sa_chunk_ready.value):
+                await FallingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+        dut.sa_hash_chunk_valid.value = 0
+    await collector
+
+
+@cocotb.test()
+async def sa_state_contexts_beside_traffic(dut):
+    """The SA port compresses HMAC key blocks into inner and outer states while packets run on
+    the ESP port. The states equal the model's compression function, and HMAC jobs opened with
+    them give the hmac module's ICVs."""
+    await start(dut)
+    rng = random.Random(11)
+    keys = []
+    requests = []
+    for _ in range(12):
+        alg = rng.choice(ALGS)
+        key = rng.randbytes(model.KEY_BYTES[alg])
+        keys.append((alg, key))
+        padded = key.ljust(BLOCK[alg], b"\0")
+        requests.append((alg, bytes(byte ^ 0x36 for byte in padded)))
+        requests.append((alg, bytes(byte ^ 0x5C for byte in padded)))
+    traffic = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
+                   rng.randbytes(rng.randint(0, 1500)), key=rng.randbytes(32))
+               for _ in range(60)]
+    results = {}
+    side = cocotb.start_soon(sa_key_states(dut, rng, requests, results))
+    await run_jobs(dut, traffic, rng, arrival=0.8, result_ready=0.7, use_room=True)
+    await side
+    for index, (alg, block) in enumerate(requests):
+        match, digest = results[index]
+        want = model.serialize(alg, model.compress(alg, list(model.IV[alg]), block))
+        assert digest == want, f"request {index} alg {alg}: state {digest.hex()}, expected {want.hex()}"
+        assert match == 0, f"request {index}: icv_match set on a state context"
+
+    # The states from the SA port key HMAC jobs on the ESP port
+    jobs = []
+    for index, (alg, key) in enumerate(keys):
+        job = Job(rng, alg, HMAC_OUT, rng.randbytes(rng.randint(0, 600)), key=key)
+        job.inner, job.outer = results[2 * index][1], results[2 * index + 1][1]
+        jobs.append(job)
+    await run_jobs(dut, jobs, rng)
 
 
 async def count_waits(dut, counter, stop):
