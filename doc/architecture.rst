@@ -414,6 +414,26 @@ seals the key material under the table key. A fill opens the sealed blob. Both e
 deriving H to H^4 and the AES decryption key. The blob formats are in the interface
 specification (SA records). Only AES-GCM SAs are accepted in this build.
 
+HMAC key states
+~~~~~~~~~~~~~~~
+
+An HMAC SA needs two SHA compressions at ``sa_add``, one of the key block XOR ipad and one
+XOR opad, and none afterwards, because the sealed blob keeps the two states instead of the
+key (the layout is in the interface specification, SA records). We run these compressions
+on the hash cluster through its SA port as state contexts, rather than on a SHA core of
+the SA unit's own. Two blocks of 65 or 81 cycles per ``sa_add`` would leave a ninth core
+(about 34,000 cells, the size of one synthesized cluster core) idle nearly all the time.
+Going through the ESP engine instead would put ``sa_add`` behind packet jobs in its
+dispatch queues. The cost is small. The SA engine waits for a free context, which the
+cluster hands out as soon as any packet's result is taken, and each SA open or chunk takes
+the cluster's port from the ESP side for at most one cycle. A fill is not affected, since
+it only opens the sealed states (13 AES operations for a 96-byte SHA-1 or SHA-256 blob
+and 21 for a 160-byte SHA-384 or SHA-512 blob, against 5 for AES-GCM).
+
+Note that the key XOR pad bytes stay in the context's block buffer until that context's
+next job overwrites them. No port reads the buffer, but zeroize does not clear it. In this
+build the SA engine does not yet use the SA port, and ``sa_add`` refuses HMAC SAs.
+
 ESP engine
 ----------
 

@@ -530,13 +530,42 @@ acknowledged. The write-back of an evicted entry clears ``open``. ``sa_flush`` w
 the state back with ``open`` still set, because the entry stays cached and may change
 again. A fill that finds ``open`` or ``poisoned`` set poisons the SA.
 
-Key material is 32 bytes: the AES key left-aligned (16, 24 or 32 bytes) and zero
-padding. The staged record carries it wrapped with AES Key Wrap with Padding (RFC 5649)
-under the device key as an AES-256 key: ``blob_length`` 40, ``blob_format`` 1. ``sa_add``
-unwraps it and writes the table record with the key material sealed by AES-SIV (RFC 5297)
-under the table key, with one associated-data string, the record's index as 4 bytes
-little-endian: ``blob`` is the 16-byte synthetic IV followed by the 32-byte ciphertext,
-``blob_length`` 48, ``blob_format`` 2. The table key is 64 bytes, the AES-256 encryption
+Key material begins with a 32-byte AES field: the AES key left-aligned (16, 24 or 32
+bytes by ``key_size``) and zero padding, all zero for NULL encryption. For an HMAC SA the
+staged key material goes on with the HMAC key, whose length RFC 2404 and RFC 4868 fix at
+the digest size (20, 32, 48 or 64 bytes). The staged record carries the key material
+wrapped with AES Key Wrap with Padding (RFC 5649) under the device key as an AES-256 key,
+with ``blob_format`` 1.
+
+``sa_add`` unwraps it. For an HMAC SA it then computes the HMAC inner and outer states,
+the chaining values after one compression of the key, padded with zeros to the block size
+and XORed with 0x36 bytes (inner) or 0x5C bytes (outer). The states replace the key,
+which is never stored. They are kept in digest byte order, each in a 32-byte field
+(SHA-1's 20 bytes and zeros, or SHA-256's 32 bytes) or a 64-byte field (the eight 64-bit
+words of SHA-384 or SHA-512, so SHA-384 keeps all eight). The sealed key material is the
+AES field, the inner state field and the outer state field, in that order, or the AES
+field alone for AES-GCM.
+
+The table record holds the key material sealed by AES-SIV (RFC 5297) under the table key,
+with one associated-data string, the record's index as 4 bytes little-endian: ``blob`` is
+the 16-byte synthetic IV followed by the ciphertext, with ``blob_format`` 2.
+
+===================================  ========  ================  =================
+``cipher`` and ``auth``              key size  staged material,  sealed material,
+                                               wrapped blob      sealed blob
+===================================  ========  ================  =================
+AES-GCM, none                        0 to 2    32, 40            32, 48
+AES-CBC or AES-CTR, HMAC-SHA1-96     0 to 2    52, 64            96, 112
+AES-CBC or AES-CTR, HMAC-SHA-256-128 0 to 2    64, 72            96, 112
+AES-CBC or AES-CTR, HMAC-SHA-384-192 0 to 2    80, 88            160, 176
+AES-CBC or AES-CTR, HMAC-SHA-512-256 0 to 2    96, 104           160, 176
+NULL, any of the four HMACs          0         as for AES-CBC    as for AES-CBC
+===================================  ========  ================  =================
+
+All lengths are in bytes, and the blob lengths are the ``blob_length`` values. For example,
+an AES-128-CBC SA with HMAC-SHA-256-128 stages 64 bytes (16 key bytes, 16 zeros and the
+32-byte HMAC key), wrapped to 72, and its table record holds a 112-byte sealed blob. The
+table key is 64 bytes, the AES-256 encryption
 under the device key of the four 16-byte blocks whose values as big-endian integers are
 1, 2, 3 and 4, concatenated in that order. The first 32 bytes are the S2V (CMAC) key and
 the last 32 the CTR key, as the AES-SIV definition orders them.
@@ -548,9 +577,12 @@ the SA's state if it is dirty (or every dirty SA with ``FLUSH_ALL``). A job whos
 record is not valid completes with malformed descriptor.
 
 A staged record is rejected with malformed descriptor when ``flags.valid`` is clear,
-``blob_format`` is not 1, ``blob_length`` is not 40, the cipher is not AES-GCM, or the
-key size is above 2. It fails with key unwrap failure when the unwrap integrity check
-fails or no device key is loaded. In this build only AES-GCM SAs are accepted.
+``blob_format`` is not 1, its ``cipher`` and ``auth`` pair is not in the table above, its
+key size is not one the table allows, or ``blob_length`` is not the pair's wrapped length.
+AES-CBC, AES-CTR or NULL without an HMAC, and AES-GCM with one, are therefore malformed. It
+fails with key unwrap failure when the unwrap integrity check fails, the unwrapped length
+differs from the staged material's, or no device key is loaded. In this build only AES-GCM
+SAs are accepted, and the HMAC pairs are refused with malformed descriptor.
 
 RSA jobs
 --------
@@ -610,6 +642,19 @@ multiple of 4 bytes, the pad length byte, the next header byte, and the 16-byte 
 For AES-GCM (RFC 4106) the nonce is the salt followed by the IV, and the associated data
 is SPI and low sequence word (8 bytes) or, with ESN, SPI, high word and low word (12
 bytes). The record's ``out_len`` is the packet length and ``info`` the low sequence word.
+
+An SA with an HMAC (not accepted in this build) changes three things. The IV is 16 bytes
+for AES-CBC (the descriptor's ``iv``, or 16 bytes from the DRBG when ``IV_DRBG`` is set),
+8 bytes for AES-CTR (the 64-bit sequence number big-endian, with the counter block made
+of the salt, the IV and a 32-bit block counter starting at 1, as in RFC 3686) and absent
+for NULL. For AES-CBC the padding fills payload, padding and the two trailer bytes to a
+multiple of 16 bytes. The ICV is the HMAC over SPI, low sequence word, IV and ciphertext,
+with the high word appended after the ciphertext when ESN is on (it is hashed but not
+sent, RFC 4303 section 2.2.1), truncated to 12, 16, 24 or 32 bytes. For example, an
+outbound AES-256-CBC tunnel packet with HMAC-SHA-256-128 and a 1,400-byte inner packet
+has 8 header bytes, a 16-byte IV, 1,408 bytes of ciphertext and a 16-byte ICV behind its
+outer header. Inbound HMAC jobs go through the same commit and the same check order as
+AES-GCM jobs.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.
