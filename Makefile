@@ -3,6 +3,8 @@
 BUILD ?= build
 TOP_F := rtl/top/top.f
 HASH_F := rtl/hash/hash.f
+# The SA engine's HMAC state requester, linted with the cluster until arr_sa instantiates it
+HASH_SA_SOURCES := rtl/sa/arr_sa_hmac.sv rtl/sa/arr_sa_hmac_checker.sv dv/unit/hash/arr_hash_sa_tb.sv
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
@@ -23,6 +25,8 @@ lint-reduced:
 lint-units:
 	verilator --lint-only -Wall --top-module arr_hash rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F)
 	slang --top arr_hash -f rtl/common/common.f -f $(HASH_F)
+	verilator --lint-only -Wall --top-module arr_hash_sa_tb rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
+	slang --top arr_hash_sa_tb -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
 	verilator --lint-only -Wall --top-module arr_chacha_lane rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/chacha/chacha.f
 	slang --top arr_chacha_lane -f rtl/common/common.f -f rtl/chacha/chacha.f
 	verilator --lint-only -Wall --top-module arr_pka rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/pka/pka.f

@@ -430,9 +430,16 @@ the cluster's port from the ESP side for at most one cycle. A fill is not affect
 it only opens the sealed states (13 AES operations for a 96-byte SHA-1 or SHA-256 blob
 and 21 for a 160-byte SHA-384 or SHA-512 blob, against 5 for AES-GCM).
 
+``arr_sa_hmac`` is the requester. It takes the HMAC key left-aligned in 64 bytes, opens
+the inner context, sends the ipad block, opens the outer context, sends the opad block,
+clears the key and returns both states once both results are in. On an idle cluster this
+takes 101 cycles for SHA-256 and 117 to 137 for the others. Beside full packet traffic it
+took up to 846 cycles in the unit test, because it waits for free contexts.
+
 Note that the key XOR pad bytes stay in the context's block buffer until that context's
 next job overwrites them. No port reads the buffer, but zeroize does not clear it. In this
-build the SA engine does not yet use the SA port, and ``sa_add`` refuses HMAC SAs.
+build ``arr_sa_hmac`` is built and tested with the cluster (``dv/unit/hash``) but ``arr_sa``
+does not instantiate it yet, and ``sa_add`` refuses HMAC SAs.
 
 ESP engine
 ----------

@@ -56,7 +56,10 @@ Testbench                   What it covers
                             context missing one or both ICV halves on a context whose previous
                             job left a matching ICV, and HMAC key blocks compressed on the SA port beside
                             packet traffic, checked against the model's compression function and
-                            then used as the states of HMAC jobs
+                            then used as the states of HMAC jobs. With ``arr_sa_hmac`` on the SA port
+                            (``test_hash_sa``): HMAC states for keys of every algorithm against
+                            the model beside packet traffic and on an idle cluster, the states
+                            then keying HMAC jobs checked against ``hmac``
 ``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
                             example, keystream from block 1, every length from 0 to 64 bytes,
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error
