@@ -209,7 +209,9 @@ yet, so its fix is written into the specification and the test plan.
        and GCM jobs wait behind these jobs in the same dispatch class.
      - high
      - Streaming HMAC jobs get interleaved per-packet slots with their own windows and
-       realignment state, and a dispatch class of their own, apart from GCM. CBC is not
-       built yet, so the fix goes into the specification and the test plan.
+       realignment state, and a dispatch class of their own, apart from GCM. The hash side
+       is built: 32 interleaved contexts with their own block buffers, tested in
+       ``dv/unit/hash`` (``interleaved_contexts_backpressure``). The HMAC class and its
+       framers are not built yet.
      - fix specified
      - Target 2 inbound, and GCM throughput with CBC traffic on other rings (planned)
