@@ -135,6 +135,12 @@ Module                             Tests
                                    interval, a stuck entropy source and its captured error,
                                    reinstantiate, zeroize, the entropy port through ``rst_n`` and
                                    soft reset with a sample held from the first cycle
+``top_hmac``                       ``sa_add`` of every HMAC pair with its own wrapped key material
+                                   (wrapped lengths checked against the register header), refused
+                                   in this build, and of pairs outside the specification's table
+                                   (AES-GCM with an HMAC, AES-CBC, AES-CTR or NULL without one,
+                                   unknown codes), none of them reaching the table, and a GCM SA
+                                   behind them carrying packets
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order

@@ -240,6 +240,23 @@
 #define ARR_BLOB_WRAPPED         1u
 #define ARR_BLOB_SEALED          2u
 
+/* Key material: a 32-byte AES field, then the HMAC key (staged) or the HMAC states (sealed) */
+#define ARR_AES_FIELD_BYTES      32u
+#define ARR_HMAC_KEY_BYTES_SHA1_96      20u
+#define ARR_HMAC_KEY_BYTES_SHA256_128   32u
+#define ARR_HMAC_KEY_BYTES_SHA384_192   48u
+#define ARR_HMAC_KEY_BYTES_SHA512_256   64u
+#define ARR_WRAPPED_BLOB_BYTES_GCM      40u
+#define ARR_WRAPPED_BLOB_BYTES_SHA1_96      64u
+#define ARR_WRAPPED_BLOB_BYTES_SHA256_128   72u
+#define ARR_WRAPPED_BLOB_BYTES_SHA384_192   88u
+#define ARR_WRAPPED_BLOB_BYTES_SHA512_256   104u
+#define ARR_SEALED_BLOB_BYTES_GCM       48u
+#define ARR_SEALED_BLOB_BYTES_SHA1_96       112u
+#define ARR_SEALED_BLOB_BYTES_SHA256_128    112u
+#define ARR_SEALED_BLOB_BYTES_SHA384_192    176u
+#define ARR_SEALED_BLOB_BYTES_SHA512_256    176u
+
 /* 64-byte descriptor, little-endian */
 struct arr_desc_esp {
     uint8_t  opcode;

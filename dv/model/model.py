@@ -264,13 +264,14 @@ class Model:
             return expected
 
         staged = self.memory(record_addr, layouts.SA_BYTES)
-        sa_flags, cipher, _, key_size = struct.unpack_from("<HBBB", staged, 0)
+        sa_flags, cipher, auth, key_size = struct.unpack_from("<HBBB", staged, 0)
         blob_length, blob_format = struct.unpack_from("<HH", staged, 288)
         if (
             not sa_flags & H.SA_FLAG_VALID
             or blob_format != H.BLOB_WRAPPED
             or blob_length != 40
             or cipher != H.CIPHER_AES_GCM
+            or auth != H.AUTH_NONE
             or key_size > H.KEY_256
         ):
             expected.status = H.ST_MALFORMED

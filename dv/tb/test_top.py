@@ -64,6 +64,7 @@ TOP_TESTS = {
     "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
+    "top_hmac": ["sa_add_algorithm_pairs"],
 }
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks

@@ -105,7 +105,8 @@ module arr_sa_record
                        record_state_q.state_flags[SA_STATE_POISONED];
   assign staged_malformed = !record_valid || (blob_head_q.format != BLOB_WRAPPED) ||
                             (blob_head_q.length != 16'(WRAPPED_BLOB_BYTES)) ||
-                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
+                            (control_q.cipher != 8'(CIPHER_AES_GCM)) ||
+                            (control_q.auth != 8'(AUTH_NONE)) || (control_q.key_size > 8'd2);
 
   // Entry contents
   always_comb begin
