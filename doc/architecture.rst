@@ -432,9 +432,14 @@ and 21 for a 160-byte SHA-384 or SHA-512 blob, against 5 for AES-GCM).
 
 ``arr_sa_hmac`` is the requester. It takes the HMAC key left-aligned in 64 bytes, opens
 the inner context, sends the ipad block, opens the outer context, sends the opad block,
-clears the key and returns both states once both results are in. On an idle cluster this
-takes 101 cycles for SHA-256 and 117 to 137 for the others. Beside full packet traffic it
-took up to 846 cycles in the unit test, because it waits for free contexts.
+clears the key and returns both states once both results are in. It takes a result as
+soon as it is offered. The inner result can come before the outer context opens, and if
+it waited in the cluster's output register, the packets' results would queue behind it
+and no context would ever be freed for the outer open. The outer context may then get
+the inner one's id, so a result counts as the inner one only while the inner result is
+still due. On an idle cluster the requester takes 101 cycles for SHA-256 and 117 to 137
+for the others. Beside full packet traffic it took up to about 850 cycles in the unit
+test, because it waits for free contexts.
 
 Note that the key XOR pad bytes stay in the context's block buffer until that context's
 next job overwrites them. No port reads the buffer, but zeroize does not clear it. In this

@@ -58,8 +58,9 @@ Testbench                   What it covers
                             packet traffic, checked against the model's compression function and
                             then used as the states of HMAC jobs. With ``arr_sa_hmac`` on the SA port
                             (``test_hash_sa``): HMAC states for keys of every algorithm against
-                            the model beside packet traffic and on an idle cluster, the states
-                            then keying HMAC jobs checked against ``hmac``
+                            the model beside packet traffic, on an idle cluster and with the
+                            31 other contexts held by packets, the states then keying HMAC jobs
+                            checked against ``hmac``
 ``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
                             example, keystream from block 1, every length from 0 to 64 bytes,
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error

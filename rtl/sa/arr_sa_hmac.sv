@@ -59,6 +59,7 @@ module arr_sa_hmac
   logic result_fire;
   logic chunk_last;
   logic sending_outer;
+  logic result_inner;
 
   assign request_fire = engine_hmac_request_valid && hmac_engine_request_ready;
   assign open_fire = sa_hash_open_valid && hash_sa_open_ready;
@@ -67,13 +68,20 @@ module arr_sa_hmac
   assign chunk_last = chunk_index_q == (wide(alg_q) ? 3'd7 : 3'd3);
   assign sending_outer = (step_q == STEP_SEND_OUTER);
 
+  // Once the inner context has retired, the outer one may get the same id
+  assign result_inner = !inner_done_q && (hash_sa_result.context_id == inner_context_q);
+
   // Ports
   assign hmac_engine_request_ready = active_q && (step_q == STEP_IDLE);
   assign hmac_engine_result_valid = (step_q == STEP_DONE);
   assign sa_hash_open_valid = (step_q == STEP_OPEN_INNER) || (step_q == STEP_OPEN_OUTER);
   assign sa_hash_open_alg = alg_q;
   assign sa_hash_chunk_valid = (step_q == STEP_SEND_INNER) || sending_outer;
-  assign sa_hash_result_ready = (step_q == STEP_COLLECT);
+  // The inner result can come before the outer context opens. We take it at once, because it
+  // would otherwise hold the packets' results behind it while every other context waits for
+  // one of them, and the outer open would never find a free context.
+  assign sa_hash_result_ready = (step_q != STEP_IDLE) && (step_q != STEP_OPEN_INNER) &&
+                                (step_q != STEP_DONE);
 
   // Key block chunks. The key is left-aligned, so the block is the key followed by zeros.
   always_comb begin
@@ -129,13 +137,6 @@ module arr_sa_hmac
           end
         end
         STEP_COLLECT: begin
-          if (result_fire) begin
-            if (hash_sa_result.context_id == inner_context_q) begin
-              inner_done_q <= 1'b1;
-            end else begin
-              outer_done_q <= 1'b1;
-            end
-          end
           if (inner_done_q && outer_done_q) begin
             step_q <= STEP_DONE;
           end
@@ -149,6 +150,13 @@ module arr_sa_hmac
         end
         default: step_q <= STEP_IDLE;
       endcase
+
+      if (result_fire && result_inner) begin
+        inner_done_q <= 1'b1;
+      end
+      if (result_fire && !result_inner) begin
+        outer_done_q <= 1'b1;
+      end
     end
   end
 
@@ -162,10 +170,10 @@ module arr_sa_hmac
     if (open_fire && (step_q == STEP_OPEN_OUTER)) begin
       outer_context_q <= hash_sa_open_context;
     end
-    if (result_fire && (hash_sa_result.context_id == inner_context_q)) begin
+    if (result_fire && result_inner) begin
       hmac_engine_result_inner <= hash_sa_result.digest;
     end
-    if (result_fire && (hash_sa_result.context_id != inner_context_q)) begin
+    if (result_fire && !result_inner) begin
       hmac_engine_result_outer <= hash_sa_result.digest;
     end
   end

@@ -26,7 +26,7 @@ async def start(dut):
     await ClockCycles(dut.clk, 2)
 
 
-async def request_states(dut, rng, alg, key, result_ready=0.5):
+async def request_states(dut, rng, alg, key, result_ready=0.5, limit=5000):
     """One sa_add's worth: the key in, the inner and outer states out, with result backpressure.
     Returns the states and the cycles from request to result."""
     await FallingEdge(dut.clk)
@@ -50,7 +50,7 @@ async def request_states(dut, rng, alg, key, result_ready=0.5):
             return inner, outer, cycles
         await FallingEdge(dut.clk)
         cycles += 1
-        assert cycles < 5000, "no HMAC states after 5,000 cycles"
+        assert cycles < limit, f"no HMAC states after {limit} cycles"
 
 
 @cocotb.test()
@@ -104,3 +104,24 @@ async def sa_add_states_idle_cluster(dut):
             assert (inner, outer) == model.hmac_states(alg, key), f"alg {alg}: wrong states"
         dut._log.info("alg %d: %d cycles from request to states", alg, cycles)
         assert cycles < 400, f"alg {alg}: {cycles} cycles for two compressions"
+
+
+@cocotb.test()
+async def sa_add_with_every_other_context_open(dut):
+    """31 packets hold every other context while sa_add runs. The inner state's result is ready
+    before the outer context can open, so the requester must take it at once, or the packets'
+    results queue behind it and no context is ever freed for the outer block."""
+    await start(dut)
+    rng = random.Random(23)
+    traffic = [Job(rng, rng.choice(ALGS), HMAC_OUT, rng.randbytes(600), key=rng.randbytes(32),
+                   chunking="full") for _ in range(31)]
+    jobs = cocotb.start_soon(run_jobs(dut, traffic, rng, arrival=0.5))
+    await ClockCycles(dut.clk, 80)
+    alg = model.SHA256
+    key = rng.randbytes(model.KEY_BYTES[alg])
+    # The packets take about 2,400 cycles to finish and free a context
+    inner, outer, cycles = await request_states(dut, rng, alg, key, result_ready=1.0,
+                                                limit=20000)
+    assert (inner, outer) == model.hmac_states(alg, key), "wrong states"
+    await jobs
+    dut._log.info("states after %d cycles with 31 contexts held by packets", cycles)
