@@ -180,6 +180,8 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
                 offered[0].close_cycle = cycle
             if offered[2]:
                 # No result may follow, so the context leaves the open set now
+                owned = int(dut.contexts.context_owned.value)
+                offered[0].owned_at_abort = (owned >> offered[0].context) & 1
                 by_context.pop(offered[0].context)
                 active.remove(offered[0])
                 finished += 1
@@ -390,7 +392,10 @@ async def abort_frees_context(dut):
                         abort_after=abort_after))
     await run_jobs(dut, jobs, rng, arrival=0.8, result_ready=0.7, use_room=True)
     aborted = sum(job.aborted for job in jobs)
-    dut._log.info("%d jobs, %d aborted", len(jobs), aborted)
+    on_core = sum(getattr(job, "owned_at_abort", 0) for job in jobs)
+    dut._log.info("%d jobs, %d aborted, %d of them with a block on a core", len(jobs), aborted,
+                  on_core)
+    assert on_core > 0, "no abort arrived while a core held the context"
 
     # Every one of the 32 contexts must open again at once
     await ClockCycles(dut.clk, 20)
