@@ -91,6 +91,9 @@ async def start(dut):
     assert int(dut.hash_lane_chunk_ready.value) == 0, "chunk ready high in reset"
     assert int(dut.hash_esp_open_ready.value) == 0, "open ready high in reset"
     assert int(dut.hash_esp_result_valid.value) == 0, "result valid high in reset"
+    assert int(dut.hash_sa_open_ready.value) == 0, "SA open ready high in reset"
+    assert int(dut.hash_sa_chunk_ready.value) == 0, "SA chunk ready high in reset"
+    assert int(dut.hash_sa_result_valid.value) == 0, "SA result valid high in reset"
     dut.rst_n.value = 1
     await ClockCycles(dut.clk, 2)
 

@@ -100,6 +100,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Same with 10% backpressure on each DMA stream | 48.4 cycles per packet (111.1 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
+| HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
 | PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
