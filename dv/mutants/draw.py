@@ -50,6 +50,7 @@ AES_TEST = "dv/unit/aes/test_aes.py::test_aes_lane"
 
 # Focused test per file: pytest node and cocotb testcases ("-" when the node selects it)
 TESTS = {
+    "rtl/sa/arr_sa_hmac.sv": ("dv/unit/hash/test_hash.py::test_hash_sa", "-"),
     "rtl/common/arr_fifo.sv": (COMMON_TEST, "fifo_random_traffic"),
     "rtl/common/arr_reg_slice.sv": (COMMON_TEST, "slice_random_traffic"),
     "rtl/common/arr_rr_arb.sv": (COMMON_TEST, "arbiter_round_robin"),

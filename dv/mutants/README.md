@@ -65,8 +65,8 @@ PKA and the DRBG.
 | dma | 2 | 3 |
 | aes | 1 | 1 |
 | esp | 3 + 2 | 2 + 2 |
-| sa | 4 | 5 |
-| hash | 2 | 2 |
+| sa | 4 + 1 | 5 + 1 |
+| hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
 | pka | 2 | 2 |
@@ -75,6 +75,12 @@ PKA and the DRBG.
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
 draw, the SA entry of `UNIT_TESTS` in `draw.py` should name a focused pytest node. `arr_aes_iter`
 is only used by the SA key expansion, so its lines belong to the SA draw.
+
+The hash cluster's requester merge (`arr_hash_requests`) and the SA engine's HMAC state requester
+(`arr_sa_hmac`) came later as new modules and add one control and one data row each, drawn with
+`--files` and `--rows 1 1`. The requester is tested with the cluster, so its rows name
+`test_hash_sa`. Row m31 left the table when its line in `arr_hash_dispatch` was rewritten, and
+m55 replaced it in the hash share.
 
 ## Survivors
 
