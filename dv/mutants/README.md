@@ -65,7 +65,7 @@ PKA and the DRBG.
 | dma | 2 | 3 |
 | aes | 1 | 1 |
 | esp | 3 + 2 | 2 + 2 |
-| sa | 4 + 1 | 5 + 1 |
+| sa | 4 + 1 | 5 |
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
@@ -80,7 +80,9 @@ The hash cluster's requester merge (`arr_hash_requests`) and the SA engine's HMA
 (`arr_sa_hmac`) came later as new modules and add one control and one data row each, drawn with
 `--files` and `--rows 1 1`. The requester is tested with the cluster, so its rows name
 `test_hash_sa`. Row m31 left the table when its line in `arr_hash_dispatch` was rewritten, and
-m55 replaced it in the hash share.
+m55 replaced it in the hash share. The data row drawn for `arr_sa_hmac` (m59, an encoding of its
+step enum) did not build and left, and a new draw picks the same line, so that module keeps only
+its control row.
 
 ## Survivors
 
