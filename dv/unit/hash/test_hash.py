@@ -19,8 +19,11 @@ def test_hash_sa():
     sim.run(
         toplevel="arr_hash_sa_tb",
         file_lists=["rtl/common/common.f", "rtl/hash/hash.f"],
-        extra_sources=["rtl/sa/arr_sa_hmac.sv", "rtl/sa/arr_sa_hmac_checker.sv",
-                       str(here / "arr_hash_sa_tb.sv")],
+        extra_sources=[
+            sim.REPO / "rtl/sa/arr_sa_hmac.sv",
+            sim.REPO / "rtl/sa/arr_sa_hmac_checker.sv",
+            here / "arr_hash_sa_tb.sv",
+        ],
         test_module="hash_sa_tests",
         build_name="unit_hash_sa",
         test_dir=here,
