@@ -138,7 +138,7 @@ The target 1 figures were printed by `make perf` on the final tree. The target 4
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met: 100.1 Gb/s with IPv4 outer headers, 99.0 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`) |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster is built as a unit, but the CBC slots and the ESP integration are not |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster and the HMAC state computation for `sa_add` are built as units, but the ESP engine has no HMAC class and `sa_add` refuses HMAC SAs |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed after two attempts: 420,461 cycles on the PKA core (`ARR_LONG=1`, `rsa_crt_2048_target` is a strict expected failure). Not yet measured at the top level, because the PKA is not connected |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
