@@ -416,6 +416,38 @@ seals the key material under the table key. A fill opens the sealed blob. Both e
 deriving H to H^4 and the AES decryption key. The blob formats are in the interface
 specification (SA records). Only AES-GCM SAs are accepted in this build.
 
+HMAC key states
+~~~~~~~~~~~~~~~
+
+An HMAC SA needs two SHA compressions at ``sa_add``, one of the key block XOR ipad and one
+XOR opad, and none afterwards, because the sealed blob keeps the two states instead of the
+key (the layout is in the interface specification, SA records). We run these compressions
+on the hash cluster through its SA port as state contexts, rather than on a SHA core of
+the SA unit's own. Two blocks of 65 or 81 cycles per ``sa_add`` would leave a ninth core
+(about 34,000 cells, the size of one synthesized cluster core) idle nearly all the time.
+Going through the ESP engine instead would put ``sa_add`` behind packet jobs in its
+dispatch queues. The cost is small. The SA engine waits for a free context, which the
+cluster hands out as soon as any packet's result is taken, and each SA open or chunk takes
+the cluster's port from the ESP side for at most one cycle. A fill is not affected, since
+it only opens the sealed states (13 AES operations for a 96-byte SHA-1 or SHA-256 blob
+and 21 for a 160-byte SHA-384 or SHA-512 blob, against 5 for AES-GCM).
+
+``arr_sa_hmac`` is the requester. It takes the HMAC key left-aligned in 64 bytes, opens
+the inner context, sends the ipad block, opens the outer context, sends the opad block,
+clears the key and returns both states once both results are in. It takes a result as
+soon as it is offered. The inner result can come before the outer context opens, and if
+it waited in the cluster's output register, the packets' results would queue behind it
+and no context would ever be freed for the outer open. The outer context may then get
+the inner one's id, so a result counts as the inner one only while the inner result is
+still due. On an idle cluster the requester takes 101 cycles for SHA-256 and 117 to 137
+for the others. Beside full packet traffic it took up to about 850 cycles in the unit
+test, because it waits for free contexts.
+
+Note that the key XOR pad bytes stay in the context's block buffer until that context's
+next job overwrites them. No port reads the buffer, but zeroize does not clear it. In this
+build ``arr_sa_hmac`` is built and tested with the cluster (``dv/unit/hash``) but ``arr_sa``
+does not instantiate it yet, and ``sa_add`` refuses HMAC SAs.
+
 ESP engine
 ----------
 
@@ -631,12 +663,23 @@ Port                       Dir    Type                 Meaning
                                                        outer states
 ``lane_hash_chunk_valid``  in     bit                  a chunk is offered
 ``hash_lane_chunk_ready``  out    bit                  the chunk is taken (flop)
-``lane_hash_chunk``        in     ``hash_chunk_t``     context, kind, bytes, last, data
+``lane_hash_chunk``        in     ``hash_chunk_t``     context, kind (data, ICV or abort),
+                                                       bytes, last, data
 ``hash_lane_room``         out    32 bits              context c has room for a full chunk
                                                        (flop)
 ``hash_esp_result_valid``  out    bit                  a result is offered
 ``esp_hash_result_ready``  in     bit                  the result is taken
 ``hash_esp_result``        out    ``hash_result_t``    context, digest or ICV, ICV match
+``sa_hash_open_valid``     in     bit                  the SA engine opens a state context
+``hash_sa_open_ready``     out    bit                  a context is free for the SA engine
+``hash_sa_open_context``   out    5 bits               the context an SA open gets (flop)
+``sa_hash_open_alg``       in     ``hash_alg_e``       algorithm of the state context
+``sa_hash_chunk_valid``    in     bit                  the SA engine offers a chunk
+``hash_sa_chunk_ready``    out    bit                  the SA chunk is taken
+``sa_hash_chunk``          in     ``hash_chunk_t``     as for the lane
+``hash_sa_result_valid``   out    bit                  a state context's result is offered
+``sa_hash_result_ready``   in     bit                  the SA engine takes it
+``hash_sa_result``         out    ``hash_result_t``    context and chaining value
 ``hash_core_busy``         out    8 bits               core k is running a round (flop)
 =========================  =====  ===================  =====================================
 
@@ -659,17 +702,42 @@ only while ``hash_lane_room[c]`` is 1. The bit does not count the chunks still i
 port's register slice (up to two), so it is a hint and not a credit. A context takes
 chunks from the cycle after its open.
 
+A job that fails before its closing chunk (a read bus error, for example) sends an abort
+chunk in place of the closing chunk, and nothing more for that context. Because the abort
+travels in the chunk stream, it lands behind every chunk the producer sent before it. The
+cluster grants no further block of an aborted context and returns no result for it. The
+context is free again as soon as no core holds one of its blocks, which is at most one
+block time later. A job that fails after its closing chunk simply drops its result.
+
 The result comes back once per open, after the closing chunk, in any order between
 contexts. Its ``digest`` holds the full digest in plain mode and the truncated ICV for HMAC
 (12, 16, 24 or 32 bytes), left-aligned with zeros behind. ``icv_match`` is 1 when an
 inbound ICV equals the expected one, and 0 otherwise and in the other modes. Every byte
 of the ICV is compared and the compare takes the same cycles for a match and a mismatch.
-The context is free again in the cycle after its result is taken.
+An inbound context that did not receive every ICV half its algorithm needs (half 0 for
+SHA-1 and SHA-256, both halves for SHA-384 and SHA-512) reports a mismatch. We keep a
+received flag per half and context for this, because the ICV table still holds the halves
+of the context's previous job. The context is free again in the cycle after its result is
+taken.
+
+State contexts serve ``sa_add``, which needs the chaining values after one block of the
+HMAC key XOR ipad and one block of the key XOR opad. The SA engine opens a context on its
+own port with only an algorithm, sends exactly one block (64 bytes for SHA-1 and SHA-256,
+128 for SHA-384 and SHA-512) as 16-byte chunks with ``last`` on the final one, and gets
+the chaining value back on its own result port, 20, 32 or 64 bytes left-aligned (SHA-384
+returns all eight words, because that is what an HMAC inner state needs). A state context
+adds no padding and no length, so its message must be a whole number of blocks. The ESP
+side never sees these contexts. The readies of the two requesters are exclusive. A
+requester that has been waiting gets the open or chunk port in the next cycle from a turn
+flop, which costs the other side at most a cycle per SA open or chunk. The contexts take
+one bit more (who opened them), and each result goes back to its opener.
 
 =========================  ==================================================================
 Module                     Contents
 =========================  ==================================================================
 ``arr_hash``               wiring
+``arr_hash_requests``      open and chunk turns between the ESP side and the SA engine,
+                           result routing
 ``arr_hash_contexts``      context table, free-context pick, chunk intake, block buffers
 ``arr_hash_dispatch``      block grants, result credits, loader with padding, chaining and
                            outer state tables, write-back arbiter
@@ -681,7 +749,8 @@ Contexts and buffers
 ~~~~~~~~~~~~~~~~~~~~
 
 The context table is kept in flops: algorithm, mode, message length, the bytes buffered
-and not yet read by a core (``fill``), and the closed, owned, marker and tail flags. Each
+and not yet read by a core (``fill``), and the closed, owned, marker, tail, aborted and
+ICV-received flags. Each
 context has a 256-byte ring in the block buffer, which holds two blocks (two 64-byte
 halves for SHA-1 and SHA-256, two 128-byte halves for SHA-384 and SHA-512). The buffer is
 16 byte-wide 1R1W banks, because the RAM macros have no write mask. A chunk is rotated by
@@ -766,9 +835,8 @@ the ICV length, so no byte is skipped and nothing depends on the data.
 Known limits
 ~~~~~~~~~~~~
 
-The cluster has no abort. A job that fails in the ESP engine still closes its context and
-drops the result. A chunk for a context with two blocks waiting blocks the chunks of every
-other context behind it until a core takes one of the two, unless the producer follows
+A chunk for a context with two blocks waiting blocks the chunks of every other context
+behind it until a core takes one of the two, unless the producer follows
 ``hash_lane_room``.
 ChaCha20-Poly1305 lane
 ----------------------

@@ -56,7 +56,16 @@ Testbench                   What it covers
                             every byte with equal cycle counts for match and mismatch, 32 contexts
                             interleaved under result back-pressure, results held until the credits
                             run out, reset in traffic, one idle cycle per block and SHA-256
-                            throughput with every core busy
+                            throughput with every core busy, jobs aborted before and while their
+                            blocks run (no result, every context free again), and an inbound
+                            context missing one or both ICV halves on a context whose previous
+                            job left a matching ICV, and HMAC key blocks compressed on the SA port beside
+                            packet traffic, checked against the model's compression function and
+                            then used as the states of HMAC jobs. With ``arr_sa_hmac`` on the SA port
+                            (``test_hash_sa``): HMAC states for keys of every algorithm against
+                            the model beside packet traffic, on an idle cluster and with the
+                            31 other contexts held by packets, the states then keying HMAC jobs
+                            checked against ``hmac``
 ``dv/unit/chacha``          ChaCha20-Poly1305 lane against ``ChaCha20Poly1305``: RFC 8439 AEAD
                             example, keystream from block 1, every length from 0 to 64 bytes,
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error
@@ -132,6 +141,12 @@ Module                             Tests
                                    interval, a stuck entropy source and its captured error,
                                    reinstantiate, zeroize, the entropy port through ``rst_n`` and
                                    soft reset with a sample held from the first cycle
+``top_hmac``                       ``sa_add`` of every HMAC pair with its own wrapped key material
+                                   (wrapped lengths checked against the register header), refused
+                                   in this build, and of pairs outside the specification's table
+                                   (AES-GCM with an HMAC, AES-CBC, AES-CTR or NULL without one,
+                                   unknown codes), none of them reaching the table, and a GCM SA
+                                   behind them carrying packets
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order

@@ -1,27 +1,31 @@
 // Context table, chunk intake and block buffers of the hash cluster. Each context owns two
 // block-sized halves of a byte-banked buffer, and a chunk is written through a byte rotator
 // straight to its position, so no merge register is needed. The table tells the dispatcher
-// which contexts have a block ready and describes the next block, padding included.
+// which contexts have a block ready and describes the next block, padding included. An abort
+// chunk stops a context's blocks, and the context is freed once no core holds it.
 module arr_hash_contexts
   import arr_hash_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
     // Open
-    input  logic                                esp_hash_open_valid,
-    output logic                                hash_esp_open_ready,
-    output logic             [   CONTEXT_W-1:0] hash_esp_open_context,
-    input  hash_alg_e                           esp_hash_open_alg,
-    input  hash_mode_e                          esp_hash_open_mode,
+    input  logic                                request_open_valid,
+    output logic                                request_open_ready,
+    output logic             [   CONTEXT_W-1:0] request_open_context,
+    input  hash_alg_e                           request_open_alg,
+    input  hash_mode_e                          request_open_mode,
+    input  logic                                request_open_sa,
     // Chunks
-    input  logic                                lane_hash_chunk_valid,
-    output logic                                hash_lane_chunk_ready,
-    input  hash_chunk_t                         lane_hash_chunk,
+    input  logic                                request_chunk_valid,
+    output logic                                request_chunk_ready,
+    input  hash_chunk_t                         request_chunk,
     output logic             [NUM_CONTEXTS-1:0] hash_lane_room,
     // Expected ICV bytes
     output logic                                contexts_result_icv_valid,
     output logic             [     CONTEXT_W:0] contexts_result_icv_addr,
     output logic             [           127:0] contexts_result_icv_data,
+    output logic             [NUM_CONTEXTS-1:0] contexts_result_icv_complete,
+    output logic             [NUM_CONTEXTS-1:0] contexts_result_for_sa,
     // Dispatch view
     output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_available,
     output logic             [NUM_CONTEXTS-1:0] contexts_dispatch_continuable,
@@ -53,6 +57,10 @@ module arr_hash_contexts
   logic [NUM_CONTEXTS-1:0] context_closed;
   logic [NUM_CONTEXTS-1:0] context_marker_done;
   logic [NUM_CONTEXTS-1:0] context_tail_done;
+  logic [NUM_CONTEXTS-1:0] context_aborted;
+  logic [NUM_CONTEXTS-1:0] context_icv_low;
+  logic [NUM_CONTEXTS-1:0] context_icv_high;
+  logic [NUM_CONTEXTS-1:0] context_sa;
   hash_alg_e context_alg[NUM_CONTEXTS];
   hash_mode_e context_mode[NUM_CONTEXTS];
   logic [LENGTH_W-1:0] context_length[NUM_CONTEXTS];
@@ -67,11 +75,17 @@ module arr_hash_contexts
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       logic [FILL_W-1:0] tail_room;
       tail_room = block_fill(context_alg[i]) - (wide(context_alg[i]) ? 9'd17 : 9'd9);
+      if (context_mode[i] == HASH_STATE) begin
+        tail_room = block_fill(context_alg[i]);
+      end
       contexts_dispatch_continuable[i] = context_open[i] && !context_tail_done[i] &&
+          !context_aborted[i] &&
           (context_closed[i] || (context_fill[i] >= block_fill(context_alg[i])));
       contexts_dispatch_available[i] = contexts_dispatch_continuable[i] && !context_owned[i];
       contexts_dispatch_ends_hash[i] = context_closed[i] &&
           (context_marker_done[i] || (context_fill[i] <= tail_room));
+      contexts_result_icv_complete[i] = context_icv_low[i] &&
+          (context_icv_high[i] || (icv_bytes(context_alg[i]) <= 7'd16));
     end
   end
 
@@ -98,10 +112,15 @@ module arr_hash_contexts
     end
     contexts_dispatch_block.data_bytes = (fill >= block) ? block[7:0] : fill[7:0];
     contexts_dispatch_block.marker = context_closed[dispatch_contexts_lookup_context] &&
-        (fill < block) && !context_marker_done[dispatch_contexts_lookup_context];
-    contexts_dispatch_block.length = contexts_dispatch_ends_hash[dispatch_contexts_lookup_context];
+        (fill < block) && !context_marker_done[dispatch_contexts_lookup_context] &&
+        (context_mode[dispatch_contexts_lookup_context] != HASH_STATE);
+    contexts_dispatch_block.length =
+        contexts_dispatch_ends_hash[dispatch_contexts_lookup_context] &&
+        (context_mode[dispatch_contexts_lookup_context] != HASH_STATE);
     contexts_dispatch_block.bit_length = 40'(message_bits_base) << 3;
   end
+
+  assign contexts_result_for_sa = context_sa;
 
   // Chunk intake
   logic chunk_valid;
@@ -116,9 +135,9 @@ module arr_hash_contexts
   ) chunk_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (lane_hash_chunk_valid),
-      .in_ready (hash_lane_chunk_ready),
-      .in_data  (lane_hash_chunk),
+      .in_valid (request_chunk_valid),
+      .in_ready (request_chunk_ready),
+      .in_data  (request_chunk),
       .out_valid(chunk_valid),
       .out_ready(chunk_accept),
       .out_data (chunk)
@@ -129,7 +148,7 @@ module arr_hash_contexts
   assign chunk_alg = context_alg[chunk.context_id];
 
   // A data chunk waits until its bytes fit in the two halves
-  assign chunk_accept = chunk_valid && ((chunk.kind == CHUNK_ICV) ||
+  assign chunk_accept = chunk_valid && ((chunk.kind != CHUNK_DATA) ||
       ({4'b0, chunk.bytes} + chunk_fill <= {block_fill(
       chunk_alg
   ), 1'b0}));
@@ -181,15 +200,15 @@ module arr_hash_contexts
   logic [CONTEXT_W-1:0] free_context;
   logic free_found;
 
-  assign open_fire = esp_hash_open_valid && hash_esp_open_ready;
+  assign open_fire = request_open_valid && request_open_ready;
 
   always_comb begin
-    open_next = context_open;
+    open_next = context_open & ~(context_aborted & ~context_owned);
     if (result_contexts_retire_valid) begin
       open_next[result_contexts_retire_context] = 1'b0;
     end
     if (open_fire) begin
-      open_next[hash_esp_open_context] = 1'b1;
+      open_next[request_open_context] = 1'b1;
     end
     free_found   = 1'b0;
     free_context = '0;
@@ -203,11 +222,11 @@ module arr_hash_contexts
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hash_esp_open_ready   <= 1'b0;
-      hash_esp_open_context <= '0;
+      request_open_ready   <= 1'b0;
+      request_open_context <= '0;
     end else begin
-      hash_esp_open_ready   <= free_found;
-      hash_esp_open_context <= free_context;
+      request_open_ready   <= free_found;
+      request_open_context <= free_context;
     end
   end
 
@@ -219,6 +238,10 @@ module arr_hash_contexts
       context_closed <= '0;
       context_marker_done <= '0;
       context_tail_done <= '0;
+      context_aborted <= '0;
+      context_icv_low <= '0;
+      context_icv_high <= '0;
+      context_sa <= '0;
       hash_lane_room <= '0;
       for (int i = 0; i < NUM_CONTEXTS; i++) begin
         context_alg[i] <= HASH_SHA1;
@@ -244,6 +267,18 @@ module arr_hash_contexts
         context_fill[i]   <= fill;
         hash_lane_room[i] <= (fill + 9'd16 <= {block_fill(context_alg[i]), 1'b0});
 
+        if (chunk_accept && (chunk.context_id == CONTEXT_W'(i))) begin
+          if (chunk.kind == CHUNK_ABORT) begin
+            context_aborted[i] <= 1'b1;
+          end
+          if ((chunk.kind == CHUNK_ICV) && !chunk.icv_half) begin
+            context_icv_low[i] <= 1'b1;
+          end
+          if ((chunk.kind == CHUNK_ICV) && chunk.icv_half) begin
+            context_icv_high[i] <= 1'b1;
+          end
+        end
+
         if (dispatch_contexts_claim_valid &&
             (dispatch_contexts_claim_context == CONTEXT_W'(i))) begin
           context_owned[i] <= 1'b1;
@@ -257,18 +292,22 @@ module arr_hash_contexts
           if (contexts_dispatch_block.marker) begin
             context_marker_done[i] <= 1'b1;
           end
-          if (contexts_dispatch_block.length) begin
+          if (contexts_dispatch_ends_hash[i]) begin
             context_tail_done[i] <= 1'b1;
           end
         end
 
-        if (open_fire && (hash_esp_open_context == CONTEXT_W'(i))) begin
+        if (open_fire && (request_open_context == CONTEXT_W'(i))) begin
           context_owned[i] <= 1'b0;
           context_closed[i] <= 1'b0;
           context_marker_done[i] <= 1'b0;
           context_tail_done[i] <= 1'b0;
-          context_alg[i] <= esp_hash_open_alg;
-          context_mode[i] <= esp_hash_open_mode;
+          context_aborted[i] <= 1'b0;
+          context_icv_low[i] <= 1'b0;
+          context_icv_high[i] <= 1'b0;
+          context_sa[i] <= request_open_sa;
+          context_alg[i] <= request_open_alg;
+          context_mode[i] <= request_open_mode;
           context_length[i] <= '0;
           context_fill[i] <= '0;
           hash_lane_room[i] <= 1'b1;

@@ -17,7 +17,8 @@ NUM_CONTEXTS = 32
 class Job:
     """One message with its chunks, expected result and timing record."""
 
-    def __init__(self, rng, alg, mode, message, key=b"", icv_error=None, chunking="random"):
+    def __init__(self, rng, alg, mode, message, key=b"", icv_error=None, chunking="random",
+                 abort_after=None, icv_halves=None):
         self.alg, self.mode, self.message, self.key = alg, mode, message, key
         self.expected = model.expected(alg, mode, key, message)
         if mode == PLAIN:
@@ -28,7 +29,13 @@ class Job:
         if icv_error is not None:
             byte, bit = icv_error
             self.icv[byte] ^= 1 << bit
+        self.icv_halves = icv_halves
         self.chunks = self._split(rng, chunking)
+        if abort_after is not None:
+            # A failed job stops somewhere before its closing chunk and aborts instead
+            self.chunks = self.chunks[:min(abort_after, len(self.chunks) - 1)]
+            self.chunks.append(("abort", b"", None))
+        self.aborted = abort_after is not None
         self.context = None
         self.close_cycle = None
         self.result_cycle = None
@@ -49,6 +56,8 @@ class Job:
             halves = [("icv", icv[:16], 0)]
             if len(self.expected) > 16:
                 halves.append(("icv", icv[16:], 1))
+            if self.icv_halves is not None:
+                halves = halves[:self.icv_halves]
             where = rng.randint(0, len(chunks) - 1)
             chunks[where:where] = halves
         return chunks
@@ -59,7 +68,8 @@ class Job:
             f"alg {self.alg} mode {self.mode} length {len(self.message)}: digest "
             f"{digest[:size].hex()} expected {self.expected.hex()}")
         assert digest[size:] == bytes(64 - size), "bytes past the ICV are not zero"
-        want = int(self.mode == HMAC_IN and bytes(self.icv) == self.expected)
+        want = int(self.mode == HMAC_IN and bytes(self.icv) == self.expected and
+                   (self.icv_halves is None or 16 * self.icv_halves >= len(self.expected)))
         assert match == want, f"icv_match {match}, expected {want}"
 
 
@@ -71,11 +81,19 @@ async def start(dut):
     dut.lane_hash_chunk_valid.value = 0
     dut.lane_hash_chunk.value = 0
     dut.esp_hash_result_ready.value = 0
+    dut.sa_hash_open_valid.value = 0
+    dut.sa_hash_open_alg.value = 0
+    dut.sa_hash_chunk_valid.value = 0
+    dut.sa_hash_chunk.value = 0
+    dut.sa_hash_result_ready.value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     assert int(dut.hash_lane_chunk_ready.value) == 0, "chunk ready high in reset"
     assert int(dut.hash_esp_open_ready.value) == 0, "open ready high in reset"
     assert int(dut.hash_esp_result_valid.value) == 0, "result valid high in reset"
+    assert int(dut.hash_sa_open_ready.value) == 0, "SA open ready high in reset"
+    assert int(dut.hash_sa_chunk_ready.value) == 0, "SA chunk ready high in reset"
+    assert int(dut.hash_sa_result_valid.value) == 0, "SA result valid high in reset"
     dut.rst_n.value = 1
     await ClockCycles(dut.clk, 2)
 
@@ -151,9 +169,11 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
                 kind, data, extra = job.chunks.pop(0)
                 if kind == "data":
                     word = model.pack_chunk(job.context, data, last=extra)
+                elif kind == "abort":
+                    word = model.pack_chunk(job.context, abort=True)
                 else:
                     word = model.pack_chunk(job.context, data, icv_half=extra)
-                offered = (job, kind == "data" and extra)
+                offered = (job, kind == "data" and extra, kind == "abort")
                 dut.lane_hash_chunk.value = word
                 dut.lane_hash_chunk_valid.value = 1
             else:
@@ -161,6 +181,13 @@ async def run_jobs(dut, jobs, rng, arrival=1.0, result_ready=1.0, max_open=NUM_C
         if offered is not None and int(dut.hash_lane_chunk_ready.value):
             if offered[1]:
                 offered[0].close_cycle = cycle
+            if offered[2]:
+                # No result may follow, so the context leaves the open set now
+                owned = int(dut.contexts.context_owned.value)
+                offered[0].owned_at_abort = (owned >> offered[0].context) & 1
+                by_context.pop(offered[0].context)
+                active.remove(offered[0])
+                finished += 1
             offered = None
 
         # Results
@@ -350,6 +377,139 @@ async def reset_mid_traffic(dut):
     after = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
                  rng.randbytes(rng.randint(0, 600)), key=rng.randbytes(24)) for _ in range(40)]
     await run_jobs(dut, after, rng, arrival=0.8, result_ready=0.7, opened=[first])
+
+
+@cocotb.test()
+async def abort_frees_context(dut):
+    """Jobs aborted at random points, some with blocks on a core: no result comes back for them,
+    every context is free again, and later jobs on the reused contexts hash correctly."""
+    await start(dut)
+    rng = random.Random(9)
+    jobs = []
+    for index in range(120):
+        alg = rng.choice(ALGS)
+        mode = rng.choice((PLAIN, HMAC_OUT, HMAC_IN))
+        length = rng.choice((0, 40, rng.randint(200, 1500)))
+        abort_after = rng.choice((0, 1, rng.randint(2, 100))) if index % 3 == 0 else None
+        jobs.append(Job(rng, alg, mode, rng.randbytes(length), key=rng.randbytes(32),
+                        abort_after=abort_after))
+    await run_jobs(dut, jobs, rng, arrival=0.8, result_ready=0.7, use_room=True)
+    aborted = sum(job.aborted for job in jobs)
+    on_core = sum(getattr(job, "owned_at_abort", 0) for job in jobs)
+    dut._log.info("%d jobs, %d aborted, %d of them with a block on a core", len(jobs), aborted,
+                  on_core)
+    assert on_core > 0, "no abort arrived while a core held the context"
+
+    # Every one of the 32 contexts must open again at once
+    await ClockCycles(dut.clk, 20)
+    refill = [Job(rng, rng.choice(ALGS), HMAC_OUT, rng.randbytes(rng.randint(0, 300)),
+                  key=rng.randbytes(20)) for _ in range(NUM_CONTEXTS)]
+    await run_jobs(dut, refill, rng, hold_results=200)
+    assert sorted(job.context for job in refill) == list(range(NUM_CONTEXTS)), \
+        "not every context was free after the aborts"
+
+
+@cocotb.test()
+async def inbound_without_icv_chunks(dut):
+    """An inbound context that gets no ICV chunk, or only the first half of a 24 or 32-byte ICV,
+    reports a mismatch although the context's previous job left a matching ICV behind."""
+    await start(dut)
+    rng = random.Random(10)
+    for alg in ALGS:
+        key = rng.randbytes(32)
+        message = rng.randbytes(rng.randint(0, 400))
+        cases = [0, 1] if model.ICV_BYTES[alg] > 16 else [0]
+        for halves in cases:
+            previous = Job(rng, alg, HMAC_IN, message, key=key)
+            await run_jobs(dut, [previous], rng)
+            await ClockCycles(dut.clk, 3)
+            job = Job(rng, alg, HMAC_IN, message, key=key, icv_halves=halves)
+            await run_jobs(dut, [job], rng)
+            assert job.context == previous.context, "the second job did not reuse the context"
+            await ClockCycles(dut.clk, 3)
+
+
+async def sa_key_states(dut, rng, requests, results, result_ready=0.6):
+    """The SA engine's side: one state context per key block, blocks sent as 16-byte chunks
+    with gaps, results taken under backpressure."""
+    pending = {}
+
+    async def collect():
+        while len(results) < len(requests):
+            await FallingEdge(dut.clk)
+            ready = int(rng.random() < result_ready)
+            dut.sa_hash_result_ready.value = ready
+            if int(dut.hash_sa_result_valid.value) and ready:
+                context, match, digest = model.unpack_result(int(dut.hash_sa_result.value))
+                assert context in pending, f"SA result for context {context}, not an SA context"
+                results[pending.pop(context)] = (match, digest)
+        # The last result is taken at the coming edge, so ready stays up through it
+        await FallingEdge(dut.clk)
+        dut.sa_hash_result_ready.value = 0
+
+    collector = cocotb.start_soon(collect())
+    # Inputs change at falling edges. Ready is a flop, so its value then decides the next edge.
+    await FallingEdge(dut.clk)
+    for index, (alg, block) in enumerate(requests):
+        dut.sa_hash_open_alg.value = alg
+        dut.sa_hash_open_valid.value = 1
+        while not int(dut.hash_sa_open_ready.value):
+            await FallingEdge(dut.clk)
+        context = int(dut.hash_sa_open_context.value)
+        assert context not in pending, f"context {context} handed to the SA twice"
+        pending[context] = index
+        await FallingEdge(dut.clk)
+        dut.sa_hash_open_valid.value = 0
+        for start in range(0, len(block), 16):
+            while rng.random() < 0.3:
+                dut.sa_hash_chunk_valid.value = 0
+                await FallingEdge(dut.clk)
+            last = start + 16 >= len(block)
+            dut.sa_hash_chunk.value = model.pack_chunk(context, block[start:start + 16], last=last)
+            dut.sa_hash_chunk_valid.value = 1
+            while not int(dut.hash_sa_chunk_ready.value):
+                await FallingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+        dut.sa_hash_chunk_valid.value = 0
+    await collector
+
+
+@cocotb.test()
+async def sa_state_contexts_beside_traffic(dut):
+    """The SA port compresses HMAC key blocks into inner and outer states while packets run on
+    the ESP port. The states equal the model's compression function, and HMAC jobs opened with
+    them give the hmac module's ICVs."""
+    await start(dut)
+    rng = random.Random(11)
+    keys = []
+    requests = []
+    for _ in range(12):
+        alg = rng.choice(ALGS)
+        key = rng.randbytes(model.KEY_BYTES[alg])
+        keys.append((alg, key))
+        padded = key.ljust(BLOCK[alg], b"\0")
+        requests.append((alg, bytes(byte ^ 0x36 for byte in padded)))
+        requests.append((alg, bytes(byte ^ 0x5C for byte in padded)))
+    traffic = [Job(rng, rng.choice(ALGS), rng.choice((PLAIN, HMAC_OUT, HMAC_IN)),
+                   rng.randbytes(rng.randint(0, 1500)), key=rng.randbytes(32))
+               for _ in range(60)]
+    results = {}
+    side = cocotb.start_soon(sa_key_states(dut, rng, requests, results))
+    await run_jobs(dut, traffic, rng, arrival=0.8, result_ready=0.7, use_room=True)
+    await side
+    for index, (alg, block) in enumerate(requests):
+        match, digest = results[index]
+        want = model.serialize(alg, model.compress(alg, list(model.IV[alg]), block))
+        assert digest == want, f"request {index} alg {alg}: state {digest.hex()}, expected {want.hex()}"
+        assert match == 0, f"request {index}: icv_match set on a state context"
+
+    # The states from the SA port key HMAC jobs on the ESP port
+    jobs = []
+    for index, (alg, key) in enumerate(keys):
+        job = Job(rng, alg, HMAC_OUT, rng.randbytes(rng.randint(0, 600)), key=key)
+        job.inner, job.outer = results[2 * index][1], results[2 * index + 1][1]
+        jobs.append(job)
+    await run_jobs(dut, jobs, rng)
 
 
 async def count_waits(dut, counter, stop):
