@@ -550,17 +550,17 @@ The table record holds the key material sealed by AES-SIV (RFC 5297) under the t
 with one associated-data string, the record's index as 4 bytes little-endian: ``blob`` is
 the 16-byte synthetic IV followed by the ciphertext, with ``blob_format`` 2.
 
-===================================  ========  ================  =================
-``cipher`` and ``auth``              key size  staged material,  sealed material,
-                                               wrapped blob      sealed blob
-===================================  ========  ================  =================
-AES-GCM, none                        0 to 2    32, 40            32, 48
-AES-CBC or AES-CTR, HMAC-SHA1-96     0 to 2    52, 64            96, 112
-AES-CBC or AES-CTR, HMAC-SHA-256-128 0 to 2    64, 72            96, 112
-AES-CBC or AES-CTR, HMAC-SHA-384-192 0 to 2    80, 88            160, 176
-AES-CBC or AES-CTR, HMAC-SHA-512-256 0 to 2    96, 104           160, 176
-NULL, any of the four HMACs          0         as for AES-CBC    as for AES-CBC
-===================================  ========  ================  =================
+======================================  ========  ================  =================
+``cipher`` and ``auth``                 key size  staged material,  sealed material,
+                                                  wrapped blob      sealed blob
+======================================  ========  ================  =================
+AES-GCM, none                           0 to 2    32, 40            32, 48
+AES-CBC or AES-CTR, HMAC-SHA1-96        0 to 2    52, 64            96, 112
+AES-CBC or AES-CTR, HMAC-SHA-256-128    0 to 2    64, 72            96, 112
+AES-CBC or AES-CTR, HMAC-SHA-384-192    0 to 2    80, 88            160, 176
+AES-CBC or AES-CTR, HMAC-SHA-512-256    0 to 2    96, 104           160, 176
+NULL, any of the four HMACs             0         as for AES-CBC    as for AES-CBC
+======================================  ========  ================  =================
 
 All lengths are in bytes, and the blob lengths are the ``blob_length`` values. For example,
 an AES-128-CBC SA with HMAC-SHA-256-128 stages 64 bytes (16 key bytes, 16 zeros and the
