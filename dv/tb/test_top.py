@@ -64,6 +64,28 @@ TOP_TESTS = {
     "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
+    "top_spec_chacha": [
+        "outbound_lengths",
+        "inbound_lengths",
+        "esn_rollover",
+        "scatter_gather",
+        "icv_error_in_each_byte",
+        "replay_window",
+        "lifetimes",
+        "chacha_and_gcm_rings",
+    ],
+    "top_spec_pka": [
+        "private_by_crt",
+        "public_verify_and_encrypt",
+        "inconsistent_crt_key",
+        "input_not_below_n",
+        "malformed_rules",
+        "bus_errors",
+        "corrupted_wrapped_key",
+        "unaligned_buffers",
+        "pka_beside_esp",
+        "pk_opcodes_without_pka",
+    ],
 }
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
@@ -75,8 +97,29 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
 }
 
+# In the reduced build the ChaCha and PKA cases only show the refusal, so one case each runs there
+DEFAULT_ONLY |= {
+    f"{module}.{testcase}"
+    for module in ("top_spec_chacha", "top_spec_pka")
+    for testcase in TOP_TESTS[module]
+    if testcase not in ("chacha_and_gcm_rings", "pka_beside_esp", "pk_opcodes_without_pka")
+}
+
+# These modules test an engine from the specification. Until the engine's sources are in the top
+# level's file list, the default build refuses its jobs, so its cases there are strict expected failures.
+ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/"}
+TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
+
+
+def case_marks(build_name, module):
+    folder = ENGINE_SOURCES.get(module)
+    if build_name != "top" or folder is None or any(folder in source for source in TOP_SOURCES):
+        return ()
+    return (pytest.mark.xfail(strict=True, reason=f"{folder.strip('/')} is not in rtl/top/top.f yet"),)
+
+
 TOP_CASES = [
-    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}")
+    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}", marks=case_marks(build_name, module))
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases

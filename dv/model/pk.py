@@ -1,0 +1,208 @@
+"""RSA jobs (pk_rsa) from the interface specification, with Python integers and AES Key Wrap."""
+
+import struct
+from dataclasses import dataclass
+
+from cryptography.hazmat.primitives import hashes
+from cryptography.hazmat.primitives.asymmetric import padding, rsa
+from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap_with_padding, aes_key_wrap_with_padding
+
+from .header import H
+from .model import Expected, Model
+
+PK_OPCODES = (H.OP_PK_RSA, H.OP_PK_ECDSA, H.OP_PK_ECDH)
+PUBLIC = 0
+PRIVATE = 1
+MIN_BITS = 1024
+MAX_BITS = 4096
+SIZE_STEP = 128
+WORD_BYTES = 8
+WORD = 2**64
+
+# bytes 40-63 of the PK body must be 0
+PK_FORMAT = "<BBHIBBHIQQQ24s"
+
+SHA256_DIGEST_INFO = bytes.fromhex("3031300d060960864801650304020105000420")
+
+
+def words(value, count):
+    return value.to_bytes(count * WORD_BYTES, "little")
+
+
+def read_values(raw, counts):
+    values = []
+    offset = 0
+    for count in counts:
+        values.append(int.from_bytes(raw[offset : offset + count * WORD_BYTES], "little"))
+        offset += count * WORD_BYTES
+    return values
+
+
+def half_words(size_bits):
+    return size_bits // SIZE_STEP
+
+
+def public_words(size_bits):
+    return 4 * half_words(size_bits) + 2
+
+
+def private_words(size_bits):
+    return 11 * half_words(size_bits) + 4
+
+
+def wrapped_words(size_bits):
+    return private_words(size_bits) + 1
+
+
+@dataclass
+class RsaKey:
+    size_bits: int
+    p: int
+    q: int
+    dp: int
+    dq: int
+    qinv: int
+    n: int
+    e: int
+    d: int
+    package_key: object = None
+
+    @classmethod
+    def generate(cls, size_bits=1024, e=65537):
+        key = rsa.generate_private_key(public_exponent=e, key_size=size_bits)
+        numbers = key.private_numbers()
+        public = numbers.public_numbers
+        return cls(size_bits, numbers.p, numbers.q, numbers.dmp1, numbers.dmq1, numbers.iqmp, public.n, public.e,
+                   numbers.d, key)
+
+    @property
+    def length(self):
+        return self.size_bits // 8
+
+    def public_record(self):
+        h = half_words(self.size_bits)
+        r_f = 2 ** (64 * (2 * h + 1))
+        return (words(self.n, 2 * h) + words(self.e, 1) + words(r_f * r_f % self.n, 2 * h)
+                + words(-pow(self.n, -1, WORD) % WORD, 1))
+
+    def private_record(self, dp=None):
+        """The cleartext private key record, with dp replaced when dp is given."""
+        h = half_words(self.size_bits)
+        r = 2 ** (64 * (h + 1))
+        r_f = 2 ** (64 * (2 * h + 1))
+        record = b"".join(words(value, h) for value in (self.p, self.q, self.dp if dp is None else dp, self.dq, self.qinv))
+        record += words(self.n, 2 * h) + words(self.e, 1)
+        record += words(r * r % self.p, h) + words(r * r % self.q, h) + words(r_f * r_f % self.n, 2 * h)
+        record += b"".join(words(-pow(value, -1, WORD) % WORD, 1) for value in (self.p, self.q, self.n))
+        assert len(record) == private_words(self.size_bits) * WORD_BYTES
+        return record
+
+    def wrapped_record(self, device_key, dp=None):
+        return aes_key_wrap_with_padding(device_key, self.private_record(dp))
+
+    # padding done by the testbench, as the caller's
+    def signature_block(self, message):
+        digest = hashes.Hash(hashes.SHA256())
+        digest.update(message)
+        info = SHA256_DIGEST_INFO + digest.finalize()
+        return b"\x00\x01" + b"\xff" * (self.length - len(info) - 3) + b"\x00" + info
+
+    def encryption_block(self, message, rng):
+        filler = bytes(rng.randrange(1, 256) for _ in range(self.length - len(message) - 3))
+        return b"\x00\x02" + filler + b"\x00" + message
+
+    def package_signature(self, message):
+        return self.package_key.sign(message, padding.PKCS1v15(), hashes.SHA256())
+
+    def package_verify(self, signature, message):
+        self.package_key.public_key().verify(signature, message, padding.PKCS1v15(), hashes.SHA256())
+
+    def package_encrypt(self, message):
+        return self.package_key.public_key().encrypt(message, padding.PKCS1v15())
+
+    def package_decrypt(self, ciphertext):
+        return self.package_key.decrypt(ciphertext, padding.PKCS1v15())
+
+
+def pk_descriptor(opcode, cookie, operation, size_bits, key_addr, src_addr, dst_addr, curve=0, flags=0, patch=None):
+    raw = bytearray(struct.pack(PK_FORMAT, opcode, flags, 0, cookie, operation, curve, size_bits, 0,
+                                key_addr, src_addr, dst_addr, bytes(24)))
+    for offset, value in (patch or {}).items():
+        raw[offset] = value
+    return bytes(raw)
+
+
+def crt(x, p, q, dp, dq, qinv):
+    m1 = pow(x, dp, p)
+    m2 = pow(x, dq, q)
+    return m2 + (qinv * (m1 - m2) % p) * q
+
+
+class PkModel(Model):
+    """The job-level model with RSA jobs, for a build with the PKA present (pka=True) or not."""
+
+    def __init__(self, memory_read, pka=True):
+        super().__init__(memory_read)
+        self.pka = pka
+
+    def malformed(self, desc):
+        if desc[0] not in PK_OPCODES or not self.pka:
+            return super().malformed(desc)
+        fields = struct.unpack(PK_FORMAT, desc)
+        flags, reserved_2, reserved_12, tail = fields[1], fields[2], fields[7], fields[11]
+        return bool(flags & ~(H.DESC_FLAG_IV_DRBG | H.DESC_FLAG_FLUSH_ALL) or reserved_2 or reserved_12 or any(tail))
+
+    def submit(self, ring, index, desc, sa_base, any_generation_since=None):
+        if desc[0] != H.OP_PK_RSA or not self.pka or self.malformed(desc):
+            return super().submit(ring, index, desc, sa_base, any_generation_since)
+        cookie = struct.unpack_from("<I", desc, 4)[0]
+        expected = Expected(ring=ring, index=index, cookie=cookie, status=H.ST_MALFORMED, opcode=desc[0], desc=desc)
+        expected.status, expected.note = self.rsa(desc, expected)
+        return expected
+
+    def rsa(self, desc, expected):
+        """(status, note) of one pk_rsa job; sets the output of a successful one."""
+        _, _, _, _, operation, curve, size_bits, _, key_addr, src_addr, dst_addr, _ = struct.unpack(PK_FORMAT, desc)
+        expected.info = 0
+        expected.out_len = 0
+        if operation not in (PUBLIC, PRIVATE) or curve != 0:
+            return H.ST_MALFORMED, "operation or curve"
+        if size_bits % SIZE_STEP or not MIN_BITS <= size_bits <= MAX_BITS:
+            return H.ST_MALFORMED, "size"
+
+        h = half_words(size_bits)
+        length = size_bits // 8
+        key_words = public_words(size_bits) if operation == PUBLIC else wrapped_words(size_bits)
+        reads = [(key_addr, key_words * WORD_BYTES), (src_addr, length)]
+        if self._hits_bus_error(reads):
+            return H.ST_BUS_ERROR, "read error"
+        key_raw = self.memory(key_addr, key_words * WORD_BYTES)
+        x = int.from_bytes(self.memory(src_addr, length), "big")
+
+        if operation == PUBLIC:
+            n, e = read_values(key_raw, (2 * h, 1))
+            if x >= n:
+                return H.ST_MALFORMED, "input not below n"
+            y = pow(x, e, n)
+        else:
+            if self.device_key is None:
+                return H.ST_KEY_UNWRAP_FAIL, "no device key"
+            try:
+                record = aes_key_unwrap_with_padding(self.device_key, key_raw)
+            except InvalidUnwrap:
+                return H.ST_KEY_UNWRAP_FAIL, "unwrap"
+            if len(record) != private_words(size_bits) * WORD_BYTES:
+                return H.ST_KEY_UNWRAP_FAIL, "unwrapped length"
+            p, q, dp, dq, qinv, n, e = read_values(record, (h, h, h, h, h, 2 * h, 1))
+            if x >= n:
+                return H.ST_MALFORMED, "input not below n"
+            y = crt(x, p, q, dp, dq, qinv)
+            if pow(y, e, n) != x:
+                return H.ST_FAULT_CHECK, "result check"
+
+        if self._hits_bus_error([(dst_addr, length)]):
+            return H.ST_BUS_ERROR, "write error"
+        expected.out_len = length
+        expected.output = y.to_bytes(length, "big")
+        expected.dst = [(dst_addr, length)]
+        return H.ST_SUCCESS, ""
