@@ -1,11 +1,18 @@
-"""RSA jobs (pk_rsa) from the interface specification, with Python integers and AES Key Wrap."""
+"""RSA, ECDSA and ECDH jobs from the interface specification, with Python integers and the cryptography package."""
 
 import struct
 from dataclasses import dataclass
 
+from cryptography.exceptions import InvalidSignature
 from cryptography.hazmat.primitives import hashes
-from cryptography.hazmat.primitives.asymmetric import padding, rsa
-from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap_with_padding, aes_key_wrap_with_padding
+from cryptography.hazmat.primitives.asymmetric import ec, padding, rsa, utils
+from cryptography.hazmat.primitives.keywrap import (
+    InvalidUnwrap,
+    aes_key_unwrap,
+    aes_key_unwrap_with_padding,
+    aes_key_wrap,
+    aes_key_wrap_with_padding,
+)
 
 from .header import H
 from .model import Expected, Model
@@ -153,12 +160,16 @@ class PkModel(Model):
         return bool(flags & ~(H.DESC_FLAG_IV_DRBG | H.DESC_FLAG_FLUSH_ALL) or reserved_2 or reserved_12 or any(tail))
 
     def submit(self, ring, index, desc, sa_base, any_generation_since=None):
-        if desc[0] != H.OP_PK_RSA or not self.pka or self.malformed(desc):
+        if desc[0] not in PK_OPCODES or not self.pka or self.malformed(desc):
             return super().submit(ring, index, desc, sa_base, any_generation_since)
         cookie = struct.unpack_from("<I", desc, 4)[0]
         expected = Expected(ring=ring, index=index, cookie=cookie, status=H.ST_MALFORMED, opcode=desc[0], desc=desc)
-        expected.status, expected.note = self.rsa(desc, expected)
+        judge = self.rsa if desc[0] == H.OP_PK_RSA else self.ecc
+        expected.status, expected.note = judge(desc, expected)
         return expected
+
+    def ecc(self, desc, expected):
+        return ecc_judge(self, desc, expected)
 
     def rsa(self, desc, expected):
         """(status, note) of one pk_rsa job; sets the output of a successful one."""
@@ -206,3 +217,155 @@ class PkModel(Model):
         expected.output = y.to_bytes(length, "big")
         expected.dst = [(dst_addr, length)]
         return H.ST_SUCCESS, ""
+
+
+# ECC jobs (pk_ecdsa, pk_ecdh)
+@dataclass
+class Curve:
+    code: int
+    name: str
+    bits: int
+    p: int
+    n: int
+    b: int
+    package_curve: object
+
+    @property
+    def words(self):
+        return self.bits // 64
+
+    @property
+    def length(self):
+        return self.bits // 8
+
+    def on_curve(self, x, y):
+        return x < self.p and y < self.p and (y * y - (x * x * x - 3 * x + self.b)) % self.p == 0
+
+
+P256 = Curve(
+    1, "P-256", 256,
+    p=2**256 - 2**224 + 2**192 + 2**96 - 1,
+    n=0xFFFFFFFF00000000FFFFFFFFFFFFFFFFBCE6FAADA7179E84F3B9CAC2FC632551,
+    b=0x5AC635D8AA3A93E7B3EBBD55769886BC651D06B0CC53B0F63BCE3C3E27D2604B,
+    package_curve=ec.SECP256R1(),
+)
+P384 = Curve(
+    2, "P-384", 384,
+    p=2**384 - 2**128 - 2**96 + 2**32 - 1,
+    n=int("FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFC7634D81F4372DDF581A0DB248B0A77AECEC196ACCC52973", 16),
+    b=int("B3312FA7E23EE7E4988E056BE3F82D19181D9C6EFE8141120314088F5013875AC656398D8A2ED19D2A85C8EDD3EC2AEF", 16),
+    package_curve=ec.SECP384R1(),
+)
+CURVES = {curve.code: curve for curve in (P256, P384)}
+
+ECDSA_SIGN = 0x40
+ECDSA_VERIFY = 0x41
+ECDH_KEYGEN = 0x80
+ECDH_SHARED = 0x81
+ECC_OPERATIONS = {H.OP_PK_ECDSA: (ECDSA_SIGN, ECDSA_VERIFY), H.OP_PK_ECDH: (ECDH_KEYGEN, ECDH_SHARED)}
+HASHES = {1: hashes.SHA256, 2: hashes.SHA384}
+
+
+def ecc_private_record(curve, d, device_key):
+    """d in h words, wrapped with AES Key Wrap (RFC 3394) under the device key."""
+    return aes_key_wrap(device_key, words(d, curve.words))
+
+
+def ecc_public_record(curve, x, y):
+    return words(x, curve.words) + words(y, curve.words)
+
+
+def be(value, curve):
+    return value.to_bytes(curve.length, "big")
+
+
+def package_public_key(curve, x, y):
+    return ec.EllipticCurvePublicNumbers(x, y, curve.package_curve).public_key()
+
+
+def package_verify(curve, x, y, e, r, s):
+    """True when the package accepts (r, s) on the L-byte hash e under Q = (x, y)."""
+    try:
+        signature = utils.encode_dss_signature(r, s)
+        package_public_key(curve, x, y).verify(signature, e, ec.ECDSA(utils.Prehashed(HASHES[curve.code]())))
+        return True
+    except (InvalidSignature, ValueError):
+        return False
+
+
+def package_point(curve, d):
+    numbers = ec.derive_private_key(d, curve.package_curve).public_key().public_numbers()
+    return numbers.x, numbers.y
+
+
+def package_shared(curve, d, x, y):
+    return ec.derive_private_key(d, curve.package_curve).exchange(ec.ECDH(), package_public_key(curve, x, y))
+
+
+def ecc_lengths(curve, operation):
+    """(key record, input, output) bytes of one ECC operation."""
+    length = curve.length
+    key = 8 * (curve.words + 1) if operation != ECDSA_VERIFY else 2 * length
+    return key, {ECDSA_SIGN: length, ECDSA_VERIFY: 3 * length, ECDH_KEYGEN: 0, ECDH_SHARED: 2 * length}[operation], {
+        ECDSA_SIGN: 2 * length, ECDSA_VERIFY: 0, ECDH_KEYGEN: 2 * length, ECDH_SHARED: length}[operation]
+
+
+def split_values(raw, length):
+    return [int.from_bytes(raw[offset : offset + length], "big") for offset in range(0, len(raw), length)]
+
+
+def ecc_judge(model, desc, expected):
+    """(status, note) of one pk_ecdsa or pk_ecdh job. A sign result is random, so its output is left
+    to the test, which checks the signature with the package."""
+    opcode, _, _, _, operation, curve_code, size_bits, _, key_addr, src_addr, dst_addr, _ = struct.unpack(PK_FORMAT, desc)
+    expected.info = 0
+    expected.out_len = 0
+    curve = CURVES.get(curve_code)
+    if operation not in ECC_OPERATIONS[opcode] or curve is None or size_bits != curve.bits:
+        return H.ST_MALFORMED, "operation, curve or size"
+
+    key_length, input_length, output_length = ecc_lengths(curve, operation)
+    reads = [(key_addr, key_length)] + ([(src_addr, input_length)] if input_length else [])
+    if model._hits_bus_error(reads):
+        return H.ST_BUS_ERROR, "read error"
+    key_raw = model.memory(key_addr, key_length)
+    values = split_values(model.memory(src_addr, input_length), curve.length) if input_length else []
+
+    if operation == ECDSA_VERIFY:
+        qx, qy = read_values(key_raw, (curve.words, curve.words))
+        if not curve.on_curve(qx, qy):
+            return H.ST_MALFORMED, "Q not on the curve"
+        e, r, s = values
+        if not (0 < r < curve.n and 0 < s < curve.n):
+            return H.ST_ICV_MISMATCH, "r or s out of range"
+        if not package_verify(curve, qx, qy, be(e, curve), r, s):
+            return H.ST_ICV_MISMATCH, "signature"
+        return H.ST_SUCCESS, ""
+
+    if model.device_key is None:
+        return H.ST_KEY_UNWRAP_FAIL, "no device key"
+    try:
+        d = int.from_bytes(aes_key_unwrap(model.device_key, key_raw), "little")
+    except InvalidUnwrap:
+        return H.ST_KEY_UNWRAP_FAIL, "unwrap"
+    if not model.drbg_usable:
+        return H.ST_FAULT_CHECK, "no random word"
+    if not 0 < d < curve.n:
+        return H.ST_MALFORMED, "d out of range"
+    if operation == ECDH_SHARED:
+        px, py = values
+        if not curve.on_curve(px, py):
+            return H.ST_MALFORMED, "P not on the curve"
+        output = package_shared(curve, d, px, py)
+    elif operation == ECDH_KEYGEN:
+        qx, qy = package_point(curve, d)
+        output = be(qx, curve) + be(qy, curve)
+    else:
+        output = None
+
+    if model._hits_bus_error([(dst_addr, output_length)]):
+        return H.ST_BUS_ERROR, "write error"
+    expected.out_len = output_length
+    expected.output = output
+    expected.dst = [(dst_addr, output_length)]
+    return H.ST_SUCCESS, ""

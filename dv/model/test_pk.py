@@ -2,6 +2,8 @@
 
 import random
 
+from cryptography.hazmat.primitives.asymmetric import ec, utils
+
 from model import pk
 from model.header import H
 
@@ -69,3 +71,55 @@ def test_failures():
     assert job(model, memory, pk.PRIVATE, key.wrapped_record(bytes(32)), block).status == H.ST_BUS_ERROR
     reduced = pk.PkModel(memory.read, pka=False)
     assert job(reduced, memory, pk.PUBLIC, key.public_record(), block).status == H.ST_MALFORMED
+
+
+def test_curve_constants_match_the_package():
+    for curve in (pk.P256, pk.P384):
+        gx, gy = pk.package_point(curve, 1)
+        assert curve.on_curve(gx, gy)
+        assert pk.package_point(curve, curve.n - 1) == (gx, curve.p - gy)
+        assert not curve.on_curve(gx, gy + 1)
+
+
+def ecc_job(model, memory, opcode, operation, key_raw, values, curve=pk.P256, **options):
+    memory.write(0x1000, key_raw)
+    memory.write(0x8000, b"".join(pk.be(value, curve) for value in values))
+    desc = pk.pk_descriptor(opcode, 1, operation, curve.bits, 0x1000, 0x8000, 0x9000, curve=curve.code, **options)
+    return model.submit(0, 0, desc, 0)
+
+
+def test_ecc_jobs():
+    rng = random.Random(9)
+    memory = Memory()
+    model = pk.PkModel(memory.read)
+    model.load_device_key(DEVICE_KEY)
+    for curve in (pk.P256, pk.P384):
+        d = rng.randrange(1, curve.n)
+        qx, qy = pk.package_point(curve, d)
+        private = pk.ecc_private_record(curve, d, DEVICE_KEY)
+        public = pk.ecc_public_record(curve, qx, qy)
+        assert len(private) == 8 * (curve.words + 1)
+
+        assert ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDH_KEYGEN, private, [], curve).status == H.ST_FAULT_CHECK
+        model.drbg_usable = True
+        keygen = ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDH_KEYGEN, private, [], curve)
+        assert keygen.status == H.ST_SUCCESS and keygen.output == pk.be(qx, curve) + pk.be(qy, curve)
+
+        peer = rng.randrange(1, curve.n)
+        px, py = pk.package_point(curve, peer)
+        shared = ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDH_SHARED, private, [px, py], curve)
+        assert shared.output == pk.package_shared(curve, peer, qx, qy)
+        assert ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDH_SHARED, private, [px, py + 1], curve).status == H.ST_MALFORMED
+
+        signer = ec.derive_private_key(d, curve.package_curve)
+        e = rng.randbytes(curve.length)
+        r, s = utils.decode_dss_signature(signer.sign(e, ec.ECDSA(utils.Prehashed(pk.HASHES[curve.code]()))))
+        value = int.from_bytes(e, "big")
+        assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_VERIFY, public, [value, r, s], curve).status == H.ST_SUCCESS
+        assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_VERIFY, public, [value, r, s ^ 1], curve).status == H.ST_ICV_MISMATCH
+        assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_VERIFY, public, [value, 0, s], curve).status == H.ST_ICV_MISMATCH
+        assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_SIGN, private, [value], curve).status == H.ST_SUCCESS
+        zero = pk.ecc_private_record(curve, 0, DEVICE_KEY)
+        assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_SIGN, zero, [value], curve).status == H.ST_MALFORMED
+        assert ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDSA_SIGN, private, [value], curve).status == H.ST_MALFORMED
+        model.drbg_usable = False

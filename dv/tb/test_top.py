@@ -1,5 +1,6 @@
 """Top-level testbench entry points for pytest."""
 
+import os
 from pathlib import Path
 
 import pytest
@@ -83,10 +84,17 @@ TOP_TESTS = {
         "bus_errors",
         "corrupted_wrapped_key",
         "unaligned_buffers",
+        "ecdsa_p256",
+        "ecdh_p256",
+        "ecc_rules_and_errors",
         "pka_beside_esp",
         "pk_opcodes_without_pka",
     ],
 }
+
+# RSA-2048 and P-384 take minutes each, so they join only the long stage
+if os.environ.get("ARR_LONG") == "1":
+    TOP_TESTS["top_spec_pka"] += ["private_by_crt_2048", "ecdsa_p384", "ecdh_p384"]
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the

@@ -3,12 +3,14 @@
 import os
 
 import cocotb
+from cryptography.hazmat.primitives.asymmetric import ec, utils
 
 from axi_mem import DECERR, SLVERR
 from common import sim
 from driver import inner_packet, inbound_packet, sa_fields
 from model import pk
 from model.header import H
+from top_drbg import Entropy, drbg_command, drbg_idle, healthy_stream
 from top_esp import add_sas, bring_up
 
 RSA_BITS = 1024
@@ -48,35 +50,71 @@ def output(env, length, writable=True, offset=0):
     return address
 
 
-def rsa_job(env, ring, operation, key_raw, block, writable=True, opcode=None, size_bits=RSA_BITS, offsets=(0, 0, 0),
-            errors=(), **options):
+def pk_job(env, ring, opcode, operation, key_raw, data, out_length, size_bits, writable=True, offsets=(0, 0, 0),
+           errors=(), **options):
     """Place the key record, input and result space, inject any bus errors and post the job."""
     key_addr = place(env, key_raw, offsets[0])
-    src_addr = place(env, block, offsets[1])
-    dst_addr = output(env, len(block), writable, offsets[2])
+    src_addr = place(env, data, offsets[1])
+    dst_addr = output(env, max(out_length, 1), writable and out_length > 0, offsets[2])
     spans = {
         "key": (key_addr, len(key_raw), "read"),
-        "input": (src_addr, len(block), "read"),
-        "result": (dst_addr, len(block), "write"),
+        "input": (src_addr, len(data), "read"),
+        "result": (dst_addr, out_length, "write"),
     }
     for target, response in errors:
         start, length, kind = spans[target]
         env.memory.inject_error(start, start + length, response, kind)
         env.model.add_bus_error(start, start + length)
-    desc = pk.pk_descriptor(opcode or H.OP_PK_RSA, env.next_cookie(), operation, size_bits, key_addr, src_addr, dst_addr, **options)
+    desc = pk.pk_descriptor(opcode, env.next_cookie(), operation, size_bits, key_addr, src_addr, dst_addr, **options)
     job = env.post(ring, desc)
     job.dst_addr = dst_addr
+    job.dst_length = out_length
     return job
 
 
+def rsa_job(env, ring, operation, key_raw, block, opcode=None, size_bits=RSA_BITS, **options):
+    return pk_job(env, ring, opcode or H.OP_PK_RSA, operation, key_raw, block, len(block), size_bits, **options)
+
+
+def ecc_job(env, ring, operation, curve, key_raw, values, **options):
+    opcode = H.OP_PK_ECDSA if operation in (pk.ECDSA_SIGN, pk.ECDSA_VERIFY) else H.OP_PK_ECDH
+    opcode = options.pop("opcode", opcode)
+    data = b"".join(pk.be(value, curve) for value in values)
+    out_length = pk.ecc_lengths(curve, operation)[2]
+    options.setdefault("curve", curve.code)
+    size_bits = options.pop("size_bits", curve.bits)
+    return pk_job(env, ring, opcode, operation, key_raw, data, out_length, size_bits, **options)
+
+
 def result(env, job):
-    return env.memory.read(job.dst_addr, len(job.output))
+    return env.memory.read(job.dst_addr, job.dst_length)
 
 
 async def run(env, rings=(PK_RING,)):
     for number in rings:
         await env.doorbell(number)
     await env.wait_done(timeout_cycles=3_000_000, stall_cycles=LONG_STALL)
+
+
+async def instantiate_drbg(env):
+    """Bring the DRBG up, so that ECC jobs get their random words."""
+    source = Entropy(env.dut, healthy_stream(env.rng, 20_000), seed=env.rng.getrandbits(16))
+    await drbg_command(env, H.DRBG_CMD_INSTANTIATE)
+    status = await drbg_idle(env)
+    assert status == H.DRBG_STATUS_INSTANTIATED, f"DRBG_STATUS 0x{status:x} after instantiate"
+    env.model.drbg_usable = True
+    return source
+
+
+def ecc_key(env, curve):
+    d = env.rng.randrange(1, curve.n)
+    qx, qy = pk.package_point(curve, d)
+    return d, pk.ecc_private_record(curve, d, env.device_key), pk.ecc_public_record(curve, qx, qy), (qx, qy)
+
+
+def package_signature(curve, d, e):
+    signer = ec.derive_private_key(d, curve.package_curve)
+    return utils.decode_dss_signature(signer.sign(e, ec.ECDSA(utils.Prehashed(pk.HASHES[curve.code]()))))
 
 
 def assert_statuses(jobs, wanted):
@@ -126,6 +164,20 @@ async def public_verify_and_encrypt(dut):
 
     assert result(env, verify) == key.signature_block(message)
     assert key.package_decrypt(result(env, encrypt)) == secret
+    env.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def private_by_crt_2048(dut):
+    env = await pka_env(dut, seed=416)
+    key = pk.RsaKey.generate(2048)
+    message = b"RSA-2048 signature"
+    sign = rsa_job(env, PK_RING, pk.PRIVATE, key.wrapped_record(env.device_key), key.signature_block(message), size_bits=2048)
+    verify = rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), key.package_signature(message), size_bits=2048)
+    assert_statuses([sign, verify], [H.ST_SUCCESS] * 2)
+    assert sign.output == key.package_signature(message)
+    await run(env)
+    key.package_verify(result(env, sign), message)
     env.finish()
 
 
@@ -246,6 +298,129 @@ async def unaligned_buffers(dut):
     env.finish()
 
 
+# ECDSA and ECDH
+async def ecdsa_jobs(dut, curve, seed):
+    env = await pka_env(dut, seed=seed)
+    await instantiate_drbg(env)
+    d, private, public, (qx, qy) = ecc_key(env, curve)
+    hashes = [env.rng.randbytes(curve.length) for _ in range(2)]
+    signs = [ecc_job(env, PK_RING, pk.ECDSA_SIGN, curve, private, [int.from_bytes(e, "big")]) for e in hashes]
+
+    e = hashes[0]
+    value = int.from_bytes(e, "big")
+    r, s = package_signature(curve, d, e)
+    off_curve = pk.ecc_public_record(curve, qx, (qy + 1) % curve.p)
+    verifies = [
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s]),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s ^ 1]),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, 0, s]),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, curve.n]),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, off_curve, [value, r, s]),
+    ]
+    assert_statuses(signs, [H.ST_SUCCESS] * 2)
+    assert_statuses(verifies, [H.ST_SUCCESS] + [H.ST_ICV_MISMATCH] * 3 + [H.ST_MALFORMED])
+    await run(env)
+
+    for job, e in zip(signs, hashes):
+        raw = result(env, job)
+        r, s = int.from_bytes(raw[: curve.length], "big"), int.from_bytes(raw[curve.length :], "big")
+        assert pk.package_verify(curve, qx, qy, e, r, s), f"signature on ring {job.ring} desc {job.index} does not verify"
+    env.finish()
+
+
+async def ecdh_jobs(dut, curve, seed):
+    env = await pka_env(dut, seed=seed)
+    await instantiate_drbg(env)
+    d, private, _, (qx, qy) = ecc_key(env, curve)
+    peer = env.rng.randrange(1, curve.n)
+    px, py = pk.package_point(curve, peer)
+    jobs = [
+        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, []),
+        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px, py]),
+        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px, (py + 1) % curve.p], writable=False),
+        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px + curve.p, py], writable=False),
+        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, pk.ecc_private_record(curve, 0, env.device_key), [], writable=False),
+        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, pk.ecc_private_record(curve, curve.n, env.device_key), [], writable=False),
+    ]
+    assert_statuses(jobs, [H.ST_SUCCESS] * 2 + [H.ST_MALFORMED] * 4)
+    assert jobs[0].output == pk.be(qx, curve) + pk.be(qy, curve)
+    assert jobs[1].output == pk.package_shared(curve, peer, qx, qy)
+    await run(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def ecdsa_p256(dut):
+    await ecdsa_jobs(dut, pk.P256, seed=411)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def ecdh_p256(dut):
+    await ecdh_jobs(dut, pk.P256, seed=412)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def ecdsa_p384(dut):
+    await ecdsa_jobs(dut, pk.P384, seed=413)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def ecdh_p384(dut):
+    await ecdh_jobs(dut, pk.P384, seed=414)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def ecc_rules_and_errors(dut):
+    env = await pka_env(dut, seed=415)
+    curve = pk.P256
+    d, private, public, _ = ecc_key(env, curve)
+    e = env.rng.randbytes(curve.length)
+    value = int.from_bytes(e, "big")
+    r, s = package_signature(curve, d, e)
+
+    # the DRBG is not instantiated yet, so every job that takes a random word fails
+    early = [
+        ecc_job(env, PK_RING, pk.ECDSA_SIGN, curve, private, [value], writable=False),
+        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, [], writable=False),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s]),
+    ]
+    assert_statuses(early, [H.ST_FAULT_CHECK, H.ST_FAULT_CHECK, H.ST_SUCCESS])
+    await run(env)
+    await instantiate_drbg(env)
+
+    refused = {
+        "sign byte on pk_ecdh": dict(operation=pk.ECDSA_SIGN, opcode=H.OP_PK_ECDH),
+        "keygen byte on pk_ecdsa": dict(operation=pk.ECDH_KEYGEN, opcode=H.OP_PK_ECDSA),
+        "ECC byte on pk_rsa": dict(operation=pk.ECDSA_VERIFY, opcode=H.OP_PK_RSA),
+        "operation 0x42": dict(operation=0x42),
+        "operation 0x82": dict(operation=0x82, opcode=H.OP_PK_ECDH),
+        "curve 0": dict(curve=0),
+        "curve 3": dict(curve=3),
+        "P-256 with size 384": dict(size_bits=384),
+        "byte 13": dict(patch={13: 1}),
+        "byte 47": dict(patch={47: 2}),
+    }
+    jobs = []
+    for name, change in refused.items():
+        operation = change.pop("operation", pk.ECDSA_SIGN)
+        job = ecc_job(env, PK_RING, operation, curve, private, [value], writable=False, **change)
+        assert job.status == H.ST_MALFORMED, name
+        jobs.append(job)
+
+    wrapped = bytearray(private)
+    wrapped[3] ^= 0x20
+    jobs += [
+        ecc_job(env, PK_RING, pk.ECDSA_SIGN, curve, bytes(wrapped), [value], writable=False),
+        ecc_job(env, PK_RING, pk.ECDSA_SIGN, curve, private, [value], writable=False, errors=[("key", SLVERR)]),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s], errors=[("input", DECERR)]),
+        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, [], errors=[("result", SLVERR)]),
+        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, []),
+    ]
+    assert_statuses(jobs[len(refused):], [H.ST_KEY_UNWRAP_FAIL] + [H.ST_BUS_ERROR] * 3 + [H.ST_SUCCESS])
+    await run(env)
+    env.finish()
+
+
 # PKA jobs beside ESP traffic, or refused where the PKA is left out
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def pka_beside_esp(dut):
@@ -286,10 +461,9 @@ async def pk_opcodes_without_pka(dut):
     else:
         jobs = [rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), block, writable=False)]
         jobs.append(rsa_job(env, PK_RING, pk.PRIVATE, key.wrapped_record(env.device_key), block, writable=False))
-        for opcode in (H.OP_PK_ECDSA, H.OP_PK_ECDH):
-            for operation in (0, 1):
-                jobs.append(rsa_job(env, PK_RING, operation, bytes(64), bytes(64), writable=False, opcode=opcode,
-                                    size_bits=256, curve=1))
+        for operation in (pk.ECDSA_SIGN, pk.ECDSA_VERIFY, pk.ECDH_KEYGEN, pk.ECDH_SHARED):
+            values = [1] * (pk.ecc_lengths(pk.P256, operation)[1] // pk.P256.length)
+            jobs.append(ecc_job(env, PK_RING, operation, pk.P256, bytes(64), values, writable=False))
         assert_statuses(jobs, [H.ST_MALFORMED] * len(jobs))
     await run(env)
     env.finish()
