@@ -127,7 +127,28 @@ Module                             Tests
                                    interval, a stuck entropy source and its captured error,
                                    reinstantiate, zeroize, the entropy port through ``rst_n`` and
                                    soft reset with a sample held from the first cycle
+``top_spec_chacha``                ChaCha20-Poly1305 ESP from the specification alone: every payload
+                                   length from 0 to 64 bytes and longer ones to 1,500 in both
+                                   directions and modes over IPv4 and IPv6, ESN rollover, sequence
+                                   exhaustion, scatter-gather, a bad ICV byte in each of the 16
+                                   positions, the replay window and bad padding, lifetimes, and
+                                   ChaCha rings beside GCM rings (refused in the reduced build)
+``top_spec_pka``                   RSA-1024 jobs from the specification alone: CRT signatures and
+                                   decryption against the ``cryptography`` package, verify and
+                                   encrypt, a wrong dp, inputs not below n, every descriptor rule,
+                                   bus errors on the key, input and result, corrupted wraps, any
+                                   buffer alignment, ECDSA and ECDH on P-256, and PKA jobs beside
+                                   ESP traffic (refused in the reduced build). RSA-2048 and P-384
+                                   run with ``ARR_LONG=1``
 =================================  ================================================================
+
+The two ``top_spec`` modules are written from the interface specification without reading the
+RTL. Their models are ``dv/model/aead.py``, which builds each ChaCha packet itself and requires
+scapy to give the same bytes, and ``dv/model/pk.py``, which builds the key records from the
+specification's layouts and takes every result from Python integers or the ``cryptography``
+package. An ECDSA signature uses a random nonce, so it is checked by verifying it with the
+package. Until an engine's sources are in the top level's file list, the default build refuses
+its jobs and these cases are strict expected failures there.
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
 by the rules of the interface specification. Where jobs of one SA come from several rings

@@ -42,8 +42,12 @@ def trailer(payload_length, next_header):
 
 def seal(sa, payload, next_header, seq):
     """SPI, low sequence word, IV, ciphertext and ICV of one ESP packet."""
+    return seal_plain(sa, payload + trailer(len(payload), next_header), seq)
+
+
+def seal_plain(sa, plain, seq):
+    """The ESP packet for plain, which carries its own trailer."""
     iv = seq.to_bytes(8, "big")
-    plain = payload + trailer(len(payload), next_header)
     aad = associated_data(sa["spi"], seq, sa["esn"])
     sealed = ChaCha20Poly1305(sa["key"]).encrypt(sa["salt"] + iv, plain, aad)
     return struct.pack("!II", sa["spi"], seq & 0xFFFFFFFF) + iv + sealed

@@ -52,6 +52,14 @@ def peer(fields, packet, seq):
     return crypto.encapsulate(fields.as_dict(), packet, seq)
 
 
+def bad_padding(rng, fields, number, pad):
+    """Transport IPv4 packet whose trailer ends in pad and a pad length of len(pad), sealed with a good ICV."""
+    packet = ip_packet(rng, 4, 40 + len(pad) % 2)
+    body = packet[20:] + pad + bytes([len(pad) if len(pad) > 1 else 200, PROTO_EXPERIMENT])
+    esp = aead.seal_plain(fields.as_dict(), body, number)
+    return aead.outer_header(packet[:20], len(esp)) + esp
+
+
 def expect_all(jobs, status=H.ST_SUCCESS):
     wrong = [(job.index, job.status, job.note) for job in jobs if job.status != status]
     assert not wrong, f"model expects other statuses than {status}: {wrong[:8]}"
@@ -195,6 +203,11 @@ async def replay_window(dut):
     wanted = [0, 0, H.ST_REPLAY_REJECT, H.ST_REPLAY_REJECT, 0, H.ST_REPLAY_REJECT, 0, 0, H.ST_REPLAY_REJECT, 0, 0, 0]
     jobs = [env.esp_in(1, 3051, peer(fields, ip_packet(rng, 4, rng.randrange(0, 300)), number)) for number in numbers]
     assert [job.status for job in jobs] == wanted
+
+    # good ICV over a bad trailer, then the genuine packet with the same number
+    padded = [env.esp_in(1, 3051, bad_padding(rng, fields, number, pad)) for number, pad in ((2500, b"\x01\x03"), (2501, b"\x07"))]
+    padded.append(env.esp_in(1, 3051, peer(fields, ip_packet(rng, 4, 100), 2500)))
+    assert [job.status for job in padded] == [H.ST_BAD_PADDING, H.ST_BAD_PADDING, H.ST_SUCCESS]
     await run(env, (1,))
     await committed_window(env, 1, fields)
     env.finish()
