@@ -15,8 +15,9 @@ from model.header import H
 from top_esp import add_sas, bring_up
 from top_replay import committed_window
 
-# IP protocol 253 is set aside for experiments, so scapy leaves the payload as raw bytes
-PROTO_EXPERIMENT = 253
+# Payloads are random bytes labelled UDP. IPv6 transport input must carry no extension header,
+# and the experimental protocols 253 and 254 count as extension headers there.
+PROTO_UDP = 17
 LENGTH_SWEEP = range(65)
 
 
@@ -41,9 +42,9 @@ def chacha_sa(rng, index, **options):
 def ip_packet(rng, version, payload_length):
     """An IP packet with exactly payload_length bytes after its header."""
     if version == 4:
-        header = IP(src="10.9.8.7", dst="10.6.5.4", proto=PROTO_EXPERIMENT, id=rng.getrandbits(16), ttl=rng.randrange(1, 255))
+        header = IP(src="10.9.8.7", dst="10.6.5.4", proto=PROTO_UDP, id=rng.getrandbits(16), ttl=rng.randrange(1, 255))
     else:
-        header = IPv6(src="2001:db8::7", dst="2001:db8::8", nh=PROTO_EXPERIMENT, hlim=rng.randrange(1, 255))
+        header = IPv6(src="2001:db8::7", dst="2001:db8::8", nh=PROTO_UDP, hlim=rng.randrange(1, 255))
     return bytes(header / Raw(rng.randbytes(payload_length))) if payload_length else bytes(header)
 
 
@@ -55,7 +56,7 @@ def peer(fields, packet, seq):
 def bad_padding(rng, fields, number, pad):
     """Transport IPv4 packet whose trailer ends in pad and a pad length of len(pad), sealed with a good ICV."""
     packet = ip_packet(rng, 4, 40 + len(pad) % 2)
-    body = packet[20:] + pad + bytes([len(pad) if len(pad) > 1 else 200, PROTO_EXPERIMENT])
+    body = packet[20:] + pad + bytes([len(pad) if len(pad) > 1 else 200, PROTO_UDP])
     esp = aead.seal_plain(fields.as_dict(), body, number)
     return aead.outer_header(packet[:20], len(esp)) + esp
 
