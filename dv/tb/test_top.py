@@ -87,6 +87,7 @@ TOP_TESTS = {
         "ecdsa_p256",
         "ecdh_p256",
         "ecc_rules_and_errors",
+        "soft_reset_mid_rsa",
         "pka_beside_esp",
         "pk_opcodes_without_pka",
     ],

@@ -3,6 +3,7 @@
 import os
 
 import cocotb
+from cocotb.triggers import ClockCycles
 from cryptography.hazmat.primitives.asymmetric import ec, utils
 
 from axi_mem import DECERR, SLVERR
@@ -418,6 +419,35 @@ async def ecc_rules_and_errors(dut):
     ]
     assert_statuses(jobs[len(refused):], [H.ST_KEY_UNWRAP_FAIL] + [H.ST_BUS_ERROR] * 3 + [H.ST_SUCCESS])
     await run(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def soft_reset_mid_rsa(dut):
+    env = await pka_env(dut, seed=417)
+    key = pk.RsaKey.generate(RSA_BITS)
+    wrapped = key.wrapped_record(env.device_key)
+    for message in (b"cut short", b"never started"):
+        rsa_job(env, PK_RING, pk.PRIVATE, wrapped, key.signature_block(message))
+    await env.doorbell(PK_RING)
+    await ClockCycles(dut.clk, 4000)
+
+    # nothing of the old jobs may land once the soft reset is done
+    await env.soft_reset()
+    env.memory.disallow_writes(f"pk{env.epoch}")
+    env.memory.disallow_writes(f"cq{PK_RING}")
+    env.epoch += 1
+    settled = len(env.memory.write_log)
+    await ClockCycles(dut.clk, 3000)
+    assert len(env.memory.write_log) == settled, f"writes after soft reset: {env.memory.write_log[settled:settled + 3]}"
+
+    await env.configure()
+    await env.setup_ring(PK_RING)
+    message = b"after the reset"
+    job = rsa_job(env, PK_RING, pk.PRIVATE, wrapped, key.signature_block(message))
+    assert job.status == H.ST_SUCCESS
+    await run(env)
+    key.package_verify(result(env, job), message)
     env.finish()
 
 
