@@ -303,11 +303,12 @@ def package_shared(curve, d, x, y):
 
 
 def ecc_lengths(curve, operation):
-    """(key record, input, output) bytes of one ECC operation."""
+    """(key record, input, output) bytes of one ECC operation, or of a sign for an unknown one."""
     length = curve.length
-    key = 8 * (curve.words + 1) if operation != ECDSA_VERIFY else 2 * length
-    return key, {ECDSA_SIGN: length, ECDSA_VERIFY: 3 * length, ECDH_KEYGEN: 0, ECDH_SHARED: 2 * length}[operation], {
-        ECDSA_SIGN: 2 * length, ECDSA_VERIFY: 0, ECDH_KEYGEN: 2 * length, ECDH_SHARED: length}[operation]
+    inputs = {ECDSA_SIGN: length, ECDSA_VERIFY: 3 * length, ECDH_KEYGEN: 0, ECDH_SHARED: 2 * length}
+    outputs = {ECDSA_SIGN: 2 * length, ECDSA_VERIFY: 0, ECDH_KEYGEN: 2 * length, ECDH_SHARED: length}
+    key = 2 * length if operation == ECDSA_VERIFY else 8 * (curve.words + 1)
+    return key, inputs.get(operation, length), outputs.get(operation, 2 * length)
 
 
 def split_values(raw, length):

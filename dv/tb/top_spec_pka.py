@@ -321,12 +321,12 @@ async def ecdsa_jobs(dut, curve, seed):
     assert_statuses(signs, [H.ST_SUCCESS] * 2)
     assert_statuses(verifies, [H.ST_SUCCESS] + [H.ST_ICV_MISMATCH] * 3 + [H.ST_MALFORMED])
     await run(env)
+    env.finish()
 
     for job, e in zip(signs, hashes):
         raw = result(env, job)
         r, s = int.from_bytes(raw[: curve.length], "big"), int.from_bytes(raw[curve.length :], "big")
         assert pk.package_verify(curve, qx, qy, e, r, s), f"signature on ring {job.ring} desc {job.index} does not verify"
-    env.finish()
 
 
 async def ecdh_jobs(dut, curve, seed):
@@ -339,7 +339,7 @@ async def ecdh_jobs(dut, curve, seed):
         ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, []),
         ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px, py]),
         ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px, (py + 1) % curve.p], writable=False),
-        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px + curve.p, py], writable=False),
+        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [curve.p, py], writable=False),
         ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, pk.ecc_private_record(curve, 0, env.device_key), [], writable=False),
         ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, pk.ecc_private_record(curve, curve.n, env.device_key), [], writable=False),
     ]
