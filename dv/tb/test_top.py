@@ -120,15 +120,28 @@ ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/"
 TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
-def case_marks(build_name, module):
-    folder = ENGINE_SOURCES.get(module)
-    if build_name != "top" or folder is None or any(folder in source for source in TOP_SOURCES):
+# Cases that fail in the default build on a known missing feature, as strict expected failures
+KNOWN_FAILURES = {
+    "top_spec_pka.ecdsa_p256": "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA",
+    "top_spec_pka.ecdh_p256": "ECC jobs complete with malformed descriptor until arr_pka runs ECDH",
+    "top_spec_pka.ecc_rules_and_errors": "ECC jobs complete with malformed descriptor until arr_pka runs ECC",
+    "top_spec_pka.ecdsa_p384": "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA",
+    "top_spec_pka.ecdh_p384": "ECC jobs complete with malformed descriptor until arr_pka runs ECDH",
+}
+
+
+def case_marks(build_name, module, testcase):
+    if build_name != "top":
         return ()
-    return (pytest.mark.xfail(strict=True, reason=f"{folder.strip('/')} is not in rtl/top/top.f yet"),)
+    folder = ENGINE_SOURCES.get(module)
+    if folder is not None and not any(folder in source for source in TOP_SOURCES):
+        return (pytest.mark.xfail(strict=True, reason=f"{folder.strip('/')} is not in rtl/top/top.f yet"),)
+    reason = KNOWN_FAILURES.get(f"{module}.{testcase}")
+    return (pytest.mark.xfail(strict=True, reason=reason),) if reason else ()
 
 
 TOP_CASES = [
-    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}", marks=case_marks(build_name, module))
+    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}", marks=case_marks(build_name, module, testcase))
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
