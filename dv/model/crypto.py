@@ -147,6 +147,10 @@ def decapsulate(sa, packet, status_codes, high=0):
     """Inbound processing of packet (outer header included) as the block must do it.
 
     high is the inferred high sequence word, used in the associated data of ESN SAs."""
+    if sa.get("auth"):
+        from . import hmac_esp
+
+        return hmac_esp.decapsulate(sa, packet, status_codes, high)
     if sa.get("cipher") == CIPHER_CHACHA:
         from . import aead
 

@@ -2,13 +2,16 @@
 
 import hmac
 import struct
+from dataclasses import dataclass
 
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from scapy.layers.inet import IP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
-from . import crypto
+from . import crypto, layouts
+from .header import H
+from .model import SEQ_LIMIT_ESN, SEQ_LIMIT_NO_ESN, Model, Sa, gather
 
 CIPHER_NULL = 0
 CIPHER_CBC = 2
@@ -164,3 +167,152 @@ def decapsulate(sa, packet, status_codes, high=0):
     from .aead import restored_header
 
     return crypto.InboundResult(status_codes.ST_SUCCESS, restored_header(packet[:header_length], next_header, len(payload)) + payload, seq_low)
+
+
+# SA records and the job model for HMAC SAs
+KEY_FIELD_BYTES = 32
+AES_KEY_BYTES = {0: 16, 1: 24, 2: 32}
+KEY_SIZES = {CIPHER_NULL: (0,), CIPHER_CBC: (0, 1, 2), CIPHER_CTR: (0, 1, 2)}
+
+
+def is_hmac_pair(cipher, auth):
+    return cipher in KEY_SIZES and auth in AUTHS
+
+
+def staged_material(cipher, key, auth_key):
+    aes_field = key + bytes(KEY_FIELD_BYTES - len(key)) if cipher != CIPHER_NULL else bytes(KEY_FIELD_BYTES)
+    return aes_field + auth_key
+
+
+def wrapped_length(material_length):
+    return (material_length + 7) // 8 * 8 + 8
+
+
+@dataclass
+class HmacSaFields(layouts.SaFields):
+    auth_key: bytes = b""
+
+    def as_dict(self):
+        return dict(super().as_dict(), auth=self.auth, auth_key=self.auth_key)
+
+
+class HmacModel(Model):
+    """The job-level model with AES-CBC, AES-CTR and NULL SAs with HMAC."""
+
+    def _sa_command(self, expected, desc):
+        if expected.opcode != H.OP_SA_ADD:
+            return super()._sa_command(expected, desc)
+        _, _, _, _, sa_index, _, record_addr, _ = struct.unpack(layouts.SA_FORMAT, desc)
+        staged = self.memory(record_addr, layouts.SA_BYTES)
+        sa_flags, cipher, auth, key_size = struct.unpack_from("<HBBB", staged, 0)
+        if not is_hmac_pair(cipher, auth):
+            return super()._sa_command(expected, desc)
+
+        expected.sa_index = sa_index
+        expected.out_len = 0
+        expected.info = 0
+        self.commands[sa_index] = self.commands.get(sa_index, 0) + 1
+        expected.command_serial = self.commands[sa_index]
+        blob_length, blob_format = struct.unpack_from("<HH", staged, 288)
+        material_length = KEY_FIELD_BYTES + AUTHS[auth][3]
+        if (
+            not sa_flags & H.SA_FLAG_VALID
+            or blob_format != H.BLOB_WRAPPED
+            or key_size not in KEY_SIZES[cipher]
+            or blob_length != wrapped_length(material_length)
+        ):
+            expected.status = H.ST_MALFORMED
+            return expected
+        material = crypto.unwrap_key(self.device_key, staged[296 : 296 + blob_length]) if self.device_key else None
+        if material is None or len(material) != material_length:
+            expected.status = H.ST_KEY_UNWRAP_FAIL
+            return expected
+
+        fields = HmacSaFields(
+            index=sa_index,
+            key=material[: AES_KEY_BYTES[key_size]] if cipher != CIPHER_NULL else b"",
+            salt=staged[12:16],
+            spi=struct.unpack_from("<I", staged, 8)[0],
+            inbound=bool(sa_flags & H.SA_FLAG_INBOUND),
+            tunnel=bool(sa_flags & H.SA_FLAG_TUNNEL),
+            esn=bool(sa_flags & H.SA_FLAG_ESN),
+            replay=bool(sa_flags & 0x10),
+            outer_ipv6=bool(sa_flags & H.SA_FLAG_OUTER_IPV6),
+            template=staged[224:288],
+            cipher=cipher,
+            auth=auth,
+            auth_key=material[KEY_FIELD_BYTES:],
+        )
+        fields.soft_bytes, fields.hard_bytes, fields.soft_packets, fields.hard_packets = struct.unpack_from("<QQQQ", staged, 32)
+        state = layouts.sa_state(staged)
+        generation = self.next_generation
+        self.next_generation += 1
+        self.sas[sa_index] = Sa(fields, generation, state.seq, state.byte_count, state.packet_count)
+        self.history.setdefault(sa_index, []).append(self.sas[sa_index])
+        expected.status = H.ST_SUCCESS
+        expected.generation = generation
+        expected.table_check = lambda raw: check_table_record(raw, staged, sa_index)
+        return expected
+
+    def _outbound(self, expected, sa, src_pieces, destination, src_len):
+        fields = sa.fields
+        if not is_hmac_pair(fields.cipher, fields.auth):
+            return super()._outbound(expected, sa, src_pieces, destination, src_len)
+        sa_dict = fields.as_dict()
+        iv = expected.desc[40:56] if fields.cipher == CIPHER_CBC else None
+        packet = gather(self.memory, src_pieces) if src_pieces is not None else None
+        length = outbound_length(sa_dict, packet) if packet is not None else 0
+        if length > destination[2]:
+            expected.status = H.ST_MALFORMED
+            return expected
+        packets_after = sa.packet_count + 1
+        bytes_after = sa.byte_count + src_len
+        if (fields.hard_packets and packets_after > fields.hard_packets) or (fields.hard_bytes and bytes_after > fields.hard_bytes):
+            expected.status = H.ST_LIFETIME_EXPIRED
+            return expected
+        if sa.seq + 1 > (SEQ_LIMIT_ESN if fields.esn else SEQ_LIMIT_NO_ESN):
+            expected.status = H.ST_SEQ_EXHAUSTED
+            return expected
+
+        sa.seq += 1
+        sa.packet_count = packets_after
+        sa.byte_count = bytes_after
+        sa.changed = True
+        expected.seq = sa.seq
+        expected.exact_seq = not sa.inexact
+        expected.soft = bool(fields.soft_packets and packets_after >= fields.soft_packets) or bool(
+            fields.soft_bytes and bytes_after >= fields.soft_bytes)
+        if expected.soft and not sa.soft_fired:
+            sa.soft_fired = True
+            self.sa_irq_expected.append(fields.index)
+        if packet is None or self._hits_bus_error(src_pieces):
+            status = H.ST_BUS_ERROR
+        else:
+            status = self._destination(expected, destination, length)
+        if status != H.ST_SUCCESS:
+            expected.status = status
+            expected.soft = None
+            sa.inexact = True
+            return expected
+
+        expected.status = H.ST_SUCCESS
+        expected.out_len = length
+        expected.info = sa.seq & 0xFFFFFFFF
+        expected.packet_for_seq = lambda seq: encapsulate(sa_dict, packet, seq, iv)
+        return expected
+
+
+def check_table_record(raw, staged, sa_index):
+    problems = []
+    if raw[0:64] != staged[0:64]:
+        problems.append("bytes 0-63 differ from the staged record")
+    if raw[224:288] != staged[224:288]:
+        problems.append("template differs from the staged record")
+    if struct.unpack_from("<I", raw, 92)[0] != sa_index:
+        problems.append("state_index")
+    cipher, auth = staged[2], staged[3]
+    state_bytes = 32 if auth in (1, 2) else 64
+    blob_length, blob_format = struct.unpack_from("<HH", raw, 288)
+    if (blob_length, blob_format) != (16 + KEY_FIELD_BYTES + 2 * state_bytes, H.BLOB_SEALED):
+        problems.append(f"blob length {blob_length} format {blob_format}")
+    return "; ".join(problems) or None

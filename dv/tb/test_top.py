@@ -74,6 +74,7 @@ TOP_TESTS = {
         "replay_window",
         "lifetimes",
         "chacha_and_gcm_rings",
+        "refused_sas_in_runs",
     ],
     "top_spec_pka": [
         "private_by_crt",
@@ -91,6 +92,14 @@ TOP_TESTS = {
         "pka_beside_esp",
         "pk_opcodes_without_pka",
     ],
+    "top_spec_hmac": [
+        "outbound_every_pair",
+        "inbound_every_pair",
+        "cbc_lengths_and_scatter_gather",
+        "icv_error_in_each_byte",
+        "sa_add_rules",
+        "hmac_beside_gcm",
+    ],
 }
 
 # RSA-2048 and P-384 take minutes each, so they join only the long stage
@@ -106,37 +115,43 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
 }
 
-# In the reduced build the ChaCha and PKA cases only show the refusal, so one case each runs there
+# In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
+# the same in both builds, so one case of each spec module runs there
 DEFAULT_ONLY |= {
     f"{module}.{testcase}"
-    for module in ("top_spec_chacha", "top_spec_pka")
+    for module in ("top_spec_chacha", "top_spec_pka", "top_spec_hmac")
     for testcase in TOP_TESTS[module]
-    if testcase not in ("chacha_and_gcm_rings", "pka_beside_esp", "pk_opcodes_without_pka")
+    if testcase not in ("chacha_and_gcm_rings", "refused_sas_in_runs", "pka_beside_esp", "pk_opcodes_without_pka", "hmac_beside_gcm")
 }
 
 # These modules test an engine from the specification. Until the engine's sources are in the top
-# level's file list, the default build refuses its jobs, so its cases there are strict expected failures.
-ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/"}
+# level's file list, the block refuses its jobs, so its cases are strict expected failures in the
+# builds that should run them (the reduced build leaves out the ChaCha lane and the PKA anyway).
+ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/", "top_spec_hmac": "/rtl/hash/"}
+LEFT_OUT_OF_REDUCED = {"top_spec_chacha", "top_spec_pka"}
 TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
-# Cases that fail in the default build on a known missing feature, as strict expected failures
+# Cases that fail on a known missing feature or bug, by build, as strict expected failures
+ECC_MISSING = "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA and ECDH"
 KNOWN_FAILURES = {
-    "top_spec_pka.ecdsa_p256": "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA",
-    "top_spec_pka.ecdh_p256": "ECC jobs complete with malformed descriptor until arr_pka runs ECDH",
-    "top_spec_pka.ecc_rules_and_errors": "ECC jobs complete with malformed descriptor until arr_pka runs ECC",
-    "top_spec_pka.ecdsa_p384": "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA",
-    "top_spec_pka.ecdh_p384": "ECC jobs complete with malformed descriptor until arr_pka runs ECDH",
+    ("top", "top_spec_pka.ecdsa_p256"): ECC_MISSING,
+    ("top", "top_spec_pka.ecdh_p256"): ECC_MISSING,
+    ("top", "top_spec_pka.ecc_rules_and_errors"): ECC_MISSING,
+    ("top", "top_spec_pka.ecdsa_p384"): ECC_MISSING,
+    ("top", "top_spec_pka.ecdh_p384"): ECC_MISSING,
+    ("top_reduced", "top_spec_chacha.refused_sas_in_runs"): (
+        "jobs on ten SAs with invalid table records, three in a row each, stop after the first record"
+    ),
 }
 
 
 def case_marks(build_name, module, testcase):
-    if build_name != "top":
-        return ()
     folder = ENGINE_SOURCES.get(module)
-    if folder is not None and not any(folder in source for source in TOP_SOURCES):
+    engine_expected = build_name == "top" or module not in LEFT_OUT_OF_REDUCED
+    if engine_expected and folder is not None and not any(folder in source for source in TOP_SOURCES):
         return (pytest.mark.xfail(strict=True, reason=f"{folder.strip('/')} is not in rtl/top/top.f yet"),)
-    reason = KNOWN_FAILURES.get(f"{module}.{testcase}")
+    reason = KNOWN_FAILURES.get((build_name, f"{module}.{testcase}"))
     return (pytest.mark.xfail(strict=True, reason=reason),) if reason else ()
 
 

@@ -266,3 +266,20 @@ async def chacha_and_gcm_rings(dut):
     await run(env, rings)
     assert env.scoreboard.statuses[H.ST_SUCCESS] == 2 + len(gcm_jobs) + (len(chacha_jobs) + 2 if chacha_built() else 0)
     env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def refused_sas_in_runs(dut):
+    env = await chacha_env(dut, seed=309, rings=(0, 1))
+    rng = env.rng
+    sa_list = [chacha_sa(rng, 3081 + offset, tunnel=True) for offset in range(10)]
+    added = [env.sa_add(0, fields) for fields in sa_list]
+    await run(env, (0,))
+    refusal = H.ST_SUCCESS if chacha_built() else H.ST_MALFORMED
+    assert [job.status for job in added] == [refusal] * len(sa_list)
+
+    # each SA three times in a row, so that later jobs of an SA meet its earlier ones in the lookup
+    jobs = [env.esp_out(1, fields.index, ip_packet(rng, 4, 100), slack=128) for fields in sa_list for _ in range(3)]
+    expect_all(jobs, refusal)
+    await run(env, (1,))
+    env.finish()
