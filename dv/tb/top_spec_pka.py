@@ -82,9 +82,9 @@ def ecc_job(env, ring, operation, curve, key_raw, values, **options):
     opcode = options.pop("opcode", opcode)
     data = b"".join(pk.be(value, curve) for value in values)
     out_length = pk.ecc_lengths(curve, operation)[2]
-    options.setdefault("curve", curve.code)
+    code = options.pop("curve_code", curve.code)
     size_bits = options.pop("size_bits", curve.bits)
-    return pk_job(env, ring, opcode, operation, key_raw, data, out_length, size_bits, **options)
+    return pk_job(env, ring, opcode, operation, key_raw, data, out_length, size_bits, curve=code, **options)
 
 
 def result(env, job):
@@ -395,8 +395,8 @@ async def ecc_rules_and_errors(dut):
         "ECC byte on pk_rsa": dict(operation=pk.ECDSA_VERIFY, opcode=H.OP_PK_RSA),
         "operation 0x42": dict(operation=0x42),
         "operation 0x82": dict(operation=0x82, opcode=H.OP_PK_ECDH),
-        "curve 0": dict(curve=0),
-        "curve 3": dict(curve=3),
+        "curve 0": dict(curve_code=0),
+        "curve 3": dict(curve_code=3),
         "P-256 with size 384": dict(size_bits=384),
         "byte 13": dict(patch={13: 1}),
         "byte 47": dict(patch={47: 2}),
