@@ -8,7 +8,9 @@ from scapy.layers.inet import IP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
-from . import crypto
+from . import crypto, layouts
+from .header import H
+from .model import Model, Sa, _check_added
 
 CIPHER_CHACHA = 4
 KEY_BYTES = 32
@@ -165,3 +167,63 @@ def scapy_decapsulate(sa, packet, seq):
         esn=seq >> 32,
     )
     return bytes(association.decrypt(crypto.parse_ip(packet), esn_en=sa["esn"], esn=seq >> 32))
+
+
+class ChaChaModel(Model):
+    """The job-level model with ChaCha20-Poly1305 SAs, accepted when the build has the lane."""
+
+    def __init__(self, memory_read, lane=True):
+        super().__init__(memory_read)
+        self.lane = lane
+
+    def _sa_command(self, expected, desc):
+        _, _, _, _, sa_index, _, record_addr, _ = struct.unpack(layouts.SA_FORMAT, desc)
+        staged = self.memory(record_addr, layouts.SA_BYTES) if expected.opcode == H.OP_SA_ADD else b""
+        if not staged or staged[2] != CIPHER_CHACHA:
+            return super()._sa_command(expected, desc)
+
+        expected.sa_index = sa_index
+        expected.out_len = 0
+        expected.info = 0
+        self.commands[sa_index] = self.commands.get(sa_index, 0) + 1
+        expected.command_serial = self.commands[sa_index]
+        sa_flags, _, _, key_size = struct.unpack_from("<HBBB", staged, 0)
+        blob_length, blob_format = struct.unpack_from("<HH", staged, 288)
+        if (
+            not self.lane
+            or not sa_flags & H.SA_FLAG_VALID
+            or blob_format != H.BLOB_WRAPPED
+            or blob_length != 40
+            or key_size != KEY_SIZE
+        ):
+            expected.status = H.ST_MALFORMED
+            return expected
+        material = crypto.unwrap_key(self.device_key, staged[296:336]) if self.device_key else None
+        if material is None:
+            expected.status = H.ST_KEY_UNWRAP_FAIL
+            return expected
+
+        fields = layouts.SaFields(
+            index=sa_index,
+            key=material[:KEY_BYTES],
+            salt=staged[12:16],
+            spi=struct.unpack_from("<I", staged, 8)[0],
+            inbound=bool(sa_flags & H.SA_FLAG_INBOUND),
+            tunnel=bool(sa_flags & H.SA_FLAG_TUNNEL),
+            esn=bool(sa_flags & H.SA_FLAG_ESN),
+            replay=bool(sa_flags & 0x10),
+            outer_ipv6=bool(sa_flags & H.SA_FLAG_OUTER_IPV6),
+            template=staged[224:288],
+            cipher=CIPHER_CHACHA,
+        )
+        fields.soft_bytes, fields.hard_bytes, fields.soft_packets, fields.hard_packets = struct.unpack_from("<QQQQ", staged, 32)
+        state = layouts.sa_state(staged)
+        generation = self.next_generation
+        self.next_generation += 1
+        self.sas[sa_index] = Sa(fields, generation, state.seq, state.byte_count, state.packet_count)
+        self.history.setdefault(sa_index, []).append(self.sas[sa_index])
+        expected.status = H.ST_SUCCESS
+        expected.generation = generation
+        device_key = self.device_key
+        expected.table_check = lambda raw: _check_added(raw, staged, sa_index, material, device_key)
+        return expected

@@ -24,7 +24,6 @@ IV_BYTES = 8
 PROTO_ESP = 50
 PROTO_IPV4 = 4
 PROTO_IPV6 = 41
-CIPHER_CHACHA = 4
 
 
 # keys
@@ -85,10 +84,10 @@ def parse_ip(packet):
 # outbound
 def encapsulate(sa, packet, seq):
     """ESP packet for packet under sa (dict of SA fields) with the 64-bit number seq."""
-    if sa.get("cipher") == CIPHER_CHACHA:
-        from . import aead
+    from . import aead as chacha_model
 
-        return aead.encapsulate(sa, packet, seq)
+    if chacha_model.is_chacha(sa):
+        return chacha_model.encapsulate(sa, packet, seq)
     low = seq & 0xFFFFFFFF
     high = seq >> 32
     tunnel_header = None
@@ -147,14 +146,13 @@ def decapsulate(sa, packet, status_codes, high=0):
     """Inbound processing of packet (outer header included) as the block must do it.
 
     high is the inferred high sequence word, used in the associated data of ESN SAs."""
+    from . import aead as chacha_model
+    from . import hmac_esp
+
     if sa.get("auth"):
-        from . import hmac_esp
-
         return hmac_esp.decapsulate(sa, packet, status_codes, high)
-    if sa.get("cipher") == CIPHER_CHACHA:
-        from . import aead
-
-        return aead.decapsulate(sa, packet, status_codes, high)
+    if chacha_model.is_chacha(sa):
+        return chacha_model.decapsulate(sa, packet, status_codes, high)
     status, seq_low = inbound_header(sa, packet, status_codes)
     if status != status_codes.ST_SUCCESS:
         return InboundResult(status, seq_low=seq_low)

@@ -28,8 +28,11 @@ def chacha_built():
 
 async def chacha_env(dut, seed, rings=(0,), **ring_options):
     env = await bring_up(dut, seed=seed, rings=rings, **ring_options)
-    if chacha_built():
-        env.model.ciphers.add(aead.CIPHER_CHACHA)
+    model = aead.ChaChaModel(env.memory.read, lane=chacha_built())
+    model.sa_base = env.model.sa_base
+    model.load_device_key(env.model.device_key)
+    env.model = model
+    env.scoreboard.model = model
     config = await env.regs.read(H.REG_CONFIG)
     assert bool(config & H.CONFIG_CHACHA_EN) == chacha_built(), f"CONFIG 0x{config:08x} in build {os.environ.get('ARR_TOP_BUILD')}"
     return env
