@@ -132,7 +132,8 @@ Module                             Tests
                                    directions and modes over IPv4 and IPv6, ESN rollover, sequence
                                    exhaustion, scatter-gather, a bad ICV byte in each of the 16
                                    positions, the replay window and bad padding, lifetimes, and
-                                   ChaCha rings beside GCM rings (refused in the reduced build)
+                                   ChaCha rings beside GCM rings, and ten SAs with three jobs each
+                                   in a row (both refused in the reduced build)
 ``top_spec_pka``                   RSA-1024 jobs from the specification alone: CRT signatures and
                                    decryption against the ``cryptography`` package, verify and
                                    encrypt, a wrong dp, inputs not below n, every descriptor rule,
@@ -140,13 +141,19 @@ Module                             Tests
                                    buffer alignment, ECDSA and ECDH on P-256, and PKA jobs beside
                                    ESP traffic (refused in the reduced build). RSA-2048 and P-384
                                    run with ``ARR_LONG=1``
+``top_spec_hmac``                  AES-CTR, NULL and AES-CBC with each HMAC from the specification
+                                   alone: every pair in both directions and modes, CBC payloads of
+                                   12 to 64 bytes over scatter-gather, a bad ICV byte in each
+                                   position of the 32-byte and 12-byte ICVs, the ``sa_add`` rules,
+                                   and HMAC rings beside GCM rings
 =================================  ================================================================
 
 The two ``top_spec`` modules are written from the interface specification without reading the
 RTL. Their models are ``dv/model/aead.py``, which builds each ChaCha packet itself and requires
 scapy to give the same bytes, and ``dv/model/pk.py``, which builds the key records from the
 specification's layouts and takes every result from Python integers or the ``cryptography``
-package. An ECDSA signature uses a random nonce, so it is checked by verifying it with the
+package, and ``dv/model/hmac_esp.py``, which builds HMAC packets itself and requires scapy to
+agree. An ECDSA signature uses a random nonce, so it is checked by verifying it with the
 package. Until an engine's sources are in the top level's file list, the default build refuses
 its jobs and these cases are strict expected failures there.
 
