@@ -15,9 +15,10 @@ from model.header import H
 from top_esp import add_sas, bring_up
 from top_replay import committed_window
 
-# Payloads are random bytes labelled UDP. IPv6 transport input must carry no extension header,
-# and the experimental protocols 253 and 254 count as extension headers there.
-PROTO_UDP = 17
+# Payloads are random bytes under protocol 99 (any private encryption scheme). scapy dissects
+# UDP or TCP payloads and fails on short ones, and 253 and 254 count as IPv6 extension headers,
+# which transport input must not carry.
+PROTO_RAW = 99
 LENGTH_SWEEP = range(65)
 
 
@@ -45,9 +46,9 @@ def chacha_sa(rng, index, **options):
 def ip_packet(rng, version, payload_length):
     """An IP packet with exactly payload_length bytes after its header."""
     if version == 4:
-        header = IP(src="10.9.8.7", dst="10.6.5.4", proto=PROTO_UDP, id=rng.getrandbits(16), ttl=rng.randrange(1, 255))
+        header = IP(src="10.9.8.7", dst="10.6.5.4", proto=PROTO_RAW, id=rng.getrandbits(16), ttl=rng.randrange(1, 255))
     else:
-        header = IPv6(src="2001:db8::7", dst="2001:db8::8", nh=PROTO_UDP, hlim=rng.randrange(1, 255))
+        header = IPv6(src="2001:db8::7", dst="2001:db8::8", nh=PROTO_RAW, hlim=rng.randrange(1, 255))
     return bytes(header / Raw(rng.randbytes(payload_length))) if payload_length else bytes(header)
 
 
@@ -59,7 +60,7 @@ def peer(fields, packet, seq):
 def bad_padding(rng, fields, number, pad):
     """Transport IPv4 packet whose trailer ends in pad and a pad length of len(pad), sealed with a good ICV."""
     packet = ip_packet(rng, 4, 40 + len(pad) % 2)
-    body = packet[20:] + pad + bytes([len(pad) if len(pad) > 1 else 200, PROTO_UDP])
+    body = packet[20:] + pad + bytes([len(pad) if len(pad) > 1 else 200, PROTO_RAW])
     esp = aead.seal_plain(fields.as_dict(), body, number)
     return aead.outer_header(packet[:20], len(esp)) + esp
 

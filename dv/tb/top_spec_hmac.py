@@ -12,7 +12,8 @@ from top_esp import add_sas, bring_up
 
 CIPHERS = (hmac_esp.CIPHER_CTR, hmac_esp.CIPHER_NULL, hmac_esp.CIPHER_CBC)
 AUTHS = sorted(hmac_esp.AUTHS)
-PROTO_UDP = 17
+# random payloads under a protocol that scapy leaves undissected (see top_spec_chacha)
+PROTO_RAW = 99
 
 
 async def hmac_env(dut, seed, rings=(0,)):
@@ -57,9 +58,9 @@ async def add_hmac_sas(env, ring, sa_list):
 
 def ip_packet(rng, version, payload_length):
     if version == 4:
-        header = IP(src="10.7.7.1", dst="10.7.7.2", proto=PROTO_UDP, id=rng.getrandbits(16))
+        header = IP(src="10.7.7.1", dst="10.7.7.2", proto=PROTO_RAW, id=rng.getrandbits(16))
     else:
-        header = IPv6(src="2001:db8::a", dst="2001:db8::b", nh=PROTO_UDP)
+        header = IPv6(src="2001:db8::a", dst="2001:db8::b", nh=PROTO_RAW)
     return bytes(header / Raw(rng.randbytes(payload_length))) if payload_length else bytes(header)
 
 
