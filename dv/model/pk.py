@@ -6,13 +6,7 @@ from dataclasses import dataclass
 from cryptography.exceptions import InvalidSignature
 from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import ec, padding, rsa, utils
-from cryptography.hazmat.primitives.keywrap import (
-    InvalidUnwrap,
-    aes_key_unwrap,
-    aes_key_unwrap_with_padding,
-    aes_key_wrap,
-    aes_key_wrap_with_padding,
-)
+from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap_with_padding, aes_key_wrap_with_padding
 
 from .header import H
 from .model import Expected, Model
@@ -267,8 +261,8 @@ HASHES = {1: hashes.SHA256, 2: hashes.SHA384}
 
 
 def ecc_private_record(curve, d, device_key):
-    """d in h words, wrapped with AES Key Wrap (RFC 3394) under the device key."""
-    return aes_key_wrap(device_key, words(d, curve.words))
+    """d in h words, wrapped with AES Key Wrap with Padding (RFC 5649) under the device key."""
+    return aes_key_wrap_with_padding(device_key, words(d, curve.words))
 
 
 def ecc_public_record(curve, x, y):
@@ -346,7 +340,7 @@ def ecc_judge(model, desc, expected):
     if model.device_key is None:
         return H.ST_KEY_UNWRAP_FAIL, "no device key"
     try:
-        d = int.from_bytes(aes_key_unwrap(model.device_key, key_raw), "little")
+        d = int.from_bytes(aes_key_unwrap_with_padding(model.device_key, key_raw), "little")
     except InvalidUnwrap:
         return H.ST_KEY_UNWRAP_FAIL, "unwrap"
     if not model.drbg_usable:
