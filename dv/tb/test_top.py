@@ -1,5 +1,6 @@
 """Top-level testbench entry points for pytest."""
 
+import os
 from pathlib import Path
 
 import pytest
@@ -65,7 +66,46 @@ TOP_TESTS = {
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
+    "top_spec_chacha": [
+        "outbound_lengths",
+        "inbound_lengths",
+        "esn_rollover",
+        "scatter_gather",
+        "icv_error_in_each_byte",
+        "replay_window",
+        "lifetimes",
+        "chacha_and_gcm_rings",
+        "refused_sas_in_runs",
+    ],
+    "top_spec_pka": [
+        "private_by_crt",
+        "public_verify_and_encrypt",
+        "inconsistent_crt_key",
+        "input_not_below_n",
+        "malformed_rules",
+        "bus_errors",
+        "corrupted_wrapped_key",
+        "unaligned_buffers",
+        "ecdsa_p256",
+        "ecdh_p256",
+        "ecc_rules_and_errors",
+        "soft_reset_mid_rsa",
+        "pka_beside_esp",
+        "pk_opcodes_without_pka",
+    ],
+    "top_spec_hmac": [
+        "outbound_every_pair",
+        "inbound_every_pair",
+        "cbc_lengths_and_scatter_gather",
+        "icv_error_in_each_byte",
+        "sa_add_rules",
+        "hmac_beside_gcm",
+    ],
 }
+
+# RSA-2048 and P-384 take minutes each, so they join only the long stage
+if os.environ.get("ARR_LONG") == "1":
+    TOP_TESTS["top_spec_pka"] += ["private_by_crt_2048", "ecdsa_p384", "ecdh_p384"]
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the
@@ -76,8 +116,48 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
 }
 
+# In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
+# the same in both builds, so one case of each spec module runs there
+DEFAULT_ONLY |= {
+    f"{module}.{testcase}"
+    for module in ("top_spec_chacha", "top_spec_pka", "top_spec_hmac")
+    for testcase in TOP_TESTS[module]
+    if testcase not in ("chacha_and_gcm_rings", "refused_sas_in_runs", "pka_beside_esp", "pk_opcodes_without_pka", "hmac_beside_gcm")
+}
+
+# These modules test an engine from the specification. Until the engine's sources are in the top
+# level's file list, the block refuses its jobs, so its cases are strict expected failures in the
+# builds that should run them (the reduced build leaves out the ChaCha lane and the PKA anyway).
+ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/", "top_spec_hmac": "/rtl/hash/"}
+LEFT_OUT_OF_REDUCED = {"top_spec_chacha", "top_spec_pka"}
+TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
+
+
+# Cases that fail on a known missing feature or bug, by build, as strict expected failures
+ECC_MISSING = "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA and ECDH"
+KNOWN_FAILURES = {
+    ("top", "top_spec_pka.ecdsa_p256"): ECC_MISSING,
+    ("top", "top_spec_pka.ecdh_p256"): ECC_MISSING,
+    ("top", "top_spec_pka.ecc_rules_and_errors"): ECC_MISSING,
+    ("top", "top_spec_pka.ecdsa_p384"): ECC_MISSING,
+    ("top", "top_spec_pka.ecdh_p384"): ECC_MISSING,
+    ("top_reduced", "top_spec_chacha.refused_sas_in_runs"): (
+        "jobs on ten SAs with invalid table records, three in a row each, stop after the first record"
+    ),
+}
+
+
+def case_marks(build_name, module, testcase):
+    folder = ENGINE_SOURCES.get(module)
+    engine_expected = build_name == "top" or module not in LEFT_OUT_OF_REDUCED
+    if engine_expected and folder is not None and not any(folder in source for source in TOP_SOURCES):
+        return (pytest.mark.xfail(strict=True, reason=f"{folder.strip('/')} is not in rtl/top/top.f yet"),)
+    reason = KNOWN_FAILURES.get((build_name, f"{module}.{testcase}"))
+    return (pytest.mark.xfail(strict=True, reason=reason),) if reason else ()
+
+
 TOP_CASES = [
-    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}")
+    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}", marks=case_marks(build_name, module, testcase))
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
