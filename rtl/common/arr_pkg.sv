@@ -89,6 +89,8 @@ package arr_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ECC_UNCORRECTABLE = 16'h014C;
   localparam logic [AXIL_ADDR_W-1:0] REG_ECC_LAST = 16'h0150;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_PASSES = 16'h0154;
+  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_DMA = 16'h0160;
+  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_TIMEOUTS = 16'h0164;
 
   localparam logic [AXIL_DATA_W-1:0] BLOCK_ID = 32'h4152_5243;
 
@@ -635,5 +637,9 @@ package arr_pkg;
     logic                    corrected;
     logic                    uncorrectable;
   } scrub_result_t;
+
+  // Watchdog limits count ticks of 64 cycles
+  localparam int unsigned WDOG_LIMIT_W = 16;
+  localparam int unsigned WDOG_TICK_W = 6;
 
 endpackage

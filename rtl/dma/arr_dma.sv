@@ -47,6 +47,12 @@ module arr_dma
     output logic    m_r_ready,
     input  axi_r_t  m_r,
 
+    // Watchdog
+    input  logic                    err_dma_wdog_tick,
+    input  logic [WDOG_LIMIT_W-1:0] err_dma_wdog_limit,
+    output logic                    dma_err_timeout_valid,
+    output logic [       JOB_W-1:0] dma_err_timeout_job,
+
     // Host
     output logic       dma_host_idle,
     output logic       dma_host_err_valid,
@@ -75,10 +81,12 @@ module arr_dma
   dma_worder_t worder;
   logic [NUM_STREAMS-1:0] wbuf_read;
   dma_wbuf_t [NUM_STREAMS-1:0] wbuf_read_data;
-  logic r_valid;
-  axi_r_t r;
-  logic b_valid;
-  axi_b_t b;
+  logic axi_r_valid;
+  axi_r_t axi_r;
+  logic axi_b_valid;
+  axi_b_t axi_b;
+  logic r_stall;
+  logic b_stall;
 
   arr_dma_axi axi (
       .clk           (clk),
@@ -95,10 +103,12 @@ module arr_dma
       .worder        (worder),
       .wbuf_read     (wbuf_read),
       .wbuf_read_data(wbuf_read_data),
-      .r_out_valid   (r_valid),
-      .r_out         (r),
-      .b_out_valid   (b_valid),
-      .b_out         (b),
+      .r_out_valid   (axi_r_valid),
+      .r_out         (axi_r),
+      .b_out_valid   (axi_b_valid),
+      .b_out         (axi_b),
+      .r_stall       (r_stall),
+      .b_stall       (b_stall),
       .m_aw_valid    (m_aw_valid),
       .m_aw_ready    (m_aw_ready),
       .m_aw          (m_aw),
@@ -116,6 +126,23 @@ module arr_dma
       .m_r           (m_r),
       .host_idle     (dma_host_idle)
   );
+
+  // Watchdog between the front end and the streams
+  logic r_valid;
+  axi_r_t r;
+  logic b_valid;
+  axi_b_t b;
+  logic b_timeout;
+  logic [NUM_STREAMS-1:0] ar_block;
+  logic [NUM_STREAMS-1:0] aw_block;
+  logic [NUM_STREAMS-1:0][JOB_W-1:0] route_job;
+  logic rd_timeout_valid;
+  logic rd_timeout_ready;
+  logic [JOB_W-1:0] rd_timeout_job;
+  logic [STREAM_W-1:0] rd_timeout_stream;
+  logic [NUM_STREAMS-1:0] wr_timeout_valid;
+  logic [NUM_STREAMS-1:0] wr_timeout_ready;
+  logic [NUM_STREAMS-1:0][JOB_W-1:0] wr_timeout_job;
 
   // Streams
   logic [NUM_STREAMS-1:0] ar_valid;
@@ -166,6 +193,11 @@ module arr_dma
         .r                (r),
         .b_valid          (b_valid && b.id == AXI_ID_W'(stream)),
         .b                (b),
+        .b_timeout        (b_timeout),
+        .route_job        (route_job[stream]),
+        .wr_timeout_valid (wr_timeout_valid[stream]),
+        .wr_timeout_ready (wr_timeout_ready[stream]),
+        .wr_timeout_job   (wr_timeout_job[stream]),
         .wbuf_read        (wbuf_read[stream]),
         .wbuf_read_data   (wbuf_read_data[stream]),
         .rd_err_valid     (rd_err_valid[stream]),
@@ -203,7 +235,7 @@ module arr_dma
   logic rd_bulk_issue;
   logic rd_bulk_done;
 
-  assign ar_request = ar_valid & ~(bulk &{NUM_STREAMS{!rd_bulk_ok}});
+  assign ar_request = ar_valid & ~ar_block & ~(bulk &{NUM_STREAMS{!rd_bulk_ok}});
 
   arr_rr_arb #(
       .N(NUM_STREAMS)
@@ -221,7 +253,7 @@ module arr_dma
   assign ar_in = ar[ar_index];
   assign ar_grant = ar_winner & {NUM_STREAMS{ar_in_ready}};
   assign rd_bulk_issue = ar_any && ar_in_ready && bulk[ar_index];
-  assign rd_bulk_done = r_valid && r.last && bulk[r.id];
+  assign rd_bulk_done = axi_r_valid && axi_r.last && bulk[axi_r.id];
 
   // AW arbitration
   logic [NUM_STREAMS-1:0] aw_request;
@@ -238,7 +270,8 @@ module arr_dma
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       unique case (aw_kind[stream])
         WRITE_ISSUE:
-        aw_request[stream] = aw_valid[stream] && aw_path_ready && (!bulk[stream] || wr_bulk_ok);
+        aw_request[stream] = aw_valid[stream] && aw_path_ready && !aw_block[stream] &&
+            (!bulk[stream] || wr_bulk_ok);
         WRITE_DISCARD: aw_request[stream] = aw_valid[stream] && worder_ready;
         default: aw_request[stream] = aw_valid[stream];
       endcase
@@ -265,7 +298,38 @@ module arr_dma
   assign worder.beats_m1 = BURST_BEAT_W'(aw[aw_index].len);
   assign worder.discard = (aw_kind[aw_index] == WRITE_DISCARD);
   assign wr_bulk_issue = aw_in_valid && bulk[aw_index];
-  assign wr_bulk_done = b_valid && bulk[b.id];
+  assign wr_bulk_done = axi_b_valid && bulk[axi_b.id];
+
+  // Response watchdog
+  arr_dma_watchdog watchdog (
+      .clk              (clk),
+      .rst_n            (core_reset_n),
+      .tick             (err_dma_wdog_tick),
+      .limit            (err_dma_wdog_limit),
+      .ar_issue         (ar_in_valid && ar_in_ready),
+      .ar_issue_stream  (STREAM_W'(ar_index)),
+      .ar_issue_beats_m1(BURST_BEAT_W'(ar_in.len)),
+      .aw_issue         (aw_in_valid && aw_in_ready),
+      .aw_issue_stream  (STREAM_W'(aw_index)),
+      .ar_block         (ar_block),
+      .aw_block         (aw_block),
+      .r_in_valid       (axi_r_valid),
+      .r_in             (axi_r),
+      .b_in_valid       (axi_b_valid),
+      .b_in             (axi_b),
+      .r_stall          (r_stall),
+      .b_stall          (b_stall),
+      .r_out_valid      (r_valid),
+      .r_out            (r),
+      .b_out_valid      (b_valid),
+      .b_out            (b),
+      .b_out_timeout    (b_timeout),
+      .route_job        (route_job),
+      .timeout_valid    (rd_timeout_valid),
+      .timeout_ready    (rd_timeout_ready),
+      .timeout_job      (rd_timeout_job),
+      .timeout_stream   (rd_timeout_stream)
+  );
 
   always_ff @(posedge clk or negedge core_reset_n) begin
     if (!core_reset_n) begin
@@ -277,6 +341,51 @@ module arr_dma
       end
       if (wr_bulk_issue != wr_bulk_done) begin
         wr_bulk_count <= wr_bulk_done ? wr_bulk_count - 1'b1 : wr_bulk_count + 1'b1;
+      end
+    end
+  end
+
+  // Timed-out jobs go to the error manager, one per cycle. The descriptor, completion,
+  // message and SA streams carry no job of their own, so theirs count as bus errors.
+  localparam logic [NUM_STREAMS-1:0] TIMEOUT_REPORTED = NUM_STREAMS'(1) << STREAM_HDR |
+      NUM_STREAMS'(1) << STREAM_LANE0 | NUM_STREAMS'(1) << STREAM_LANE1 |
+      NUM_STREAMS'(1) << STREAM_LANE2 | NUM_STREAMS'(1) << STREAM_PKA |
+      NUM_STREAMS'(1) << STREAM_DRBG;
+
+  logic [NUM_STREAMS:0] timeout_request;
+  logic [NUM_STREAMS:0] timeout_grant;
+  logic [$clog2(NUM_STREAMS+1)-1:0] timeout_index;
+  logic timeout_any;
+  logic [NUM_STREAMS:0][JOB_W-1:0] timeout_jobs;
+
+  assign timeout_request = {
+    rd_timeout_valid && TIMEOUT_REPORTED[rd_timeout_stream], wr_timeout_valid & TIMEOUT_REPORTED
+  };
+  assign timeout_jobs = {rd_timeout_job, wr_timeout_job};
+
+  arr_rr_arb #(
+      .N(NUM_STREAMS + 1)
+  ) timeout_arb (
+      .clk        (clk),
+      .rst_n      (core_reset_n),
+      .request    (timeout_request),
+      .advance    (1'b1),
+      .grant      (timeout_grant),
+      .grant_index(timeout_index),
+      .grant_valid(timeout_any)
+  );
+
+  assign rd_timeout_ready = timeout_grant[NUM_STREAMS] || !TIMEOUT_REPORTED[rd_timeout_stream];
+  assign wr_timeout_ready = timeout_grant[NUM_STREAMS-1:0] | ~TIMEOUT_REPORTED;
+
+  always_ff @(posedge clk or negedge core_reset_n) begin
+    if (!core_reset_n) begin
+      dma_err_timeout_valid <= 1'b0;
+      dma_err_timeout_job   <= '0;
+    end else begin
+      dma_err_timeout_valid <= timeout_any;
+      if (timeout_any) begin
+        dma_err_timeout_job <= timeout_jobs[timeout_index];
       end
     end
   end

@@ -28,6 +28,8 @@ module arr_dma_axi
     output axi_r_t r_out,
     output logic   b_out_valid,
     output axi_b_t b_out,
+    input  logic   r_stall,
+    input  logic   b_stall,
 
     // Manager port
     output logic    m_aw_valid,
@@ -225,8 +227,8 @@ module arr_dma_axi
       drain_hold <= 1'b1;
       host_idle <= 1'b0;
     end else begin
-      m_r_ready   <= 1'b1;
-      m_b_ready   <= 1'b1;
+      m_r_ready   <= !r_stall || drain;
+      m_b_ready   <= !b_stall || drain;
       r_out_valid <= r_taken && !drain;
       b_out_valid <= b_taken && !drain;
       if ((m_ar_valid && m_ar_ready) != (r_taken && m_r.last)) begin

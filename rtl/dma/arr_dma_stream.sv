@@ -52,6 +52,13 @@ module arr_dma_stream
     input axi_r_t r,
     input logic   b_valid,
     input axi_b_t b,
+    input logic   b_timeout,
+
+    // Watchdog: the job whose R beats come next, and timed-out write jobs
+    output logic [JOB_W-1:0] route_job,
+    output logic             wr_timeout_valid,
+    input  logic             wr_timeout_ready,
+    output logic [JOB_W-1:0] wr_timeout_job,
 
     // Write buffer read port of the W engine
     input  logic      wbuf_read,
@@ -219,6 +226,7 @@ module arr_dma_stream
                                  wr_ar_burst.bytes, wr_ar_burst.phantom, wr_ar_burst.error,
                                  wr_ar_burst.cmd_last, wr_ar_burst.slot};
   assign route_pop = r_valid && r.last;
+  assign route_job = route_head.job;
   assign r_error = r_valid && r.resp[1];
   assign r_data_beat = r_valid && route_head.route == ROUTE_DATA;
   assign rd_sg_beat = r_valid && route_head.route == ROUTE_RD_SG;
@@ -479,6 +487,10 @@ module arr_dma_stream
         .aw_grant      (aw_grant),
         .b_valid       (b_valid),
         .b_error       (b.resp[1]),
+        .b_timeout     (b_timeout),
+        .timeout_valid (wr_timeout_valid),
+        .timeout_ready (wr_timeout_ready),
+        .timeout_job   (wr_timeout_job),
         .wbuf_read     (wbuf_read),
         .wbuf_read_data(wbuf_read_data),
         .wr_err_valid  (wr_err_valid),
@@ -492,7 +504,10 @@ module arr_dma_stream
     logic unused_write_ports;
 
     assign unused_write_ports = ^{wr_cmd_valid, wr_cmd, wr_data_valid, wr_data, wr_resp_ready,
-                                  aw_grant, b_valid, b, wbuf_read, wr_ar_push_ready, wr_sg_beat};
+                                  aw_grant, b_valid, b, b_timeout, wbuf_read, wr_ar_push_ready,
+                                  wr_sg_beat, wr_timeout_ready};
+    assign wr_timeout_valid = 1'b0;
+    assign wr_timeout_job = '0;
     assign wr_cmd_ready = 1'b0;
     assign wr_list_err_valid = 1'b0;
     assign wr_list_err = '0;

@@ -46,6 +46,12 @@ module arr_dma_wr_side
     // B for this ID
     input logic b_valid,
     input logic b_error,
+    input logic b_timeout,
+
+    // Timed-out write jobs, each reported before its response leaves
+    output logic             timeout_valid,
+    input  logic             timeout_ready,
+    output logic [JOB_W-1:0] timeout_job,
 
     // Write buffer read port of the W engine
     input  logic      wbuf_read,
@@ -264,6 +270,7 @@ module arr_dma_wr_side
   logic bexp_pop;
   logic bresp_valid;
   logic bresp_error;
+  logic bresp_timeout;
   logic bresp_pop;
   logic error_accumulated;
   logic resp_push;
@@ -287,21 +294,49 @@ module arr_dma_wr_side
   );
 
   arr_fifo #(
-      .T    (logic),
+      .T    (logic [1:0]),
       .DEPTH(CAP)
   ) bresp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (b_valid),
       .in_ready (),
-      .in_data  (b_error),
+      .in_data  ({b_timeout, b_error}),
       .out_valid(bresp_valid),
       .out_ready(bresp_pop),
-      .out_data (bresp_error),
+      .out_data ({bresp_timeout, bresp_error}),
       .count    ()
   );
 
-  assign bexp_pop = bexp_valid && (!bexp_head.issued || bresp_valid);
+  // A timed-out response waits until its job has been marked in the scheduler
+  localparam logic [3:0] REPORT_WAIT = 4'd8;
+
+  logic timeout_head;
+  logic timeout_sent;
+  logic [3:0] timeout_wait;
+
+  assign timeout_head = bexp_valid && bexp_head.issued && bresp_valid && bresp_timeout;
+  assign timeout_valid = timeout_head && !timeout_sent;
+  assign timeout_job = bexp_head.job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_sent <= 1'b0;
+      timeout_wait <= '0;
+    end else begin
+      if (bexp_pop) begin
+        timeout_sent <= 1'b0;
+      end else if (timeout_valid && timeout_ready) begin
+        timeout_sent <= 1'b1;
+        timeout_wait <= REPORT_WAIT;
+      end else if (timeout_wait != '0) begin
+        timeout_wait <= timeout_wait - 1'b1;
+      end
+    end
+  end
+
+  assign bexp_pop = bexp_valid && (!bexp_head.issued ||
+      (bresp_valid && (!bresp_timeout || (timeout_sent && timeout_wait == '0))));
   assign bresp_pop = bexp_pop && bexp_head.issued;
   assign this_error = bexp_head.error || (bexp_head.issued && bresp_error);
   assign resp_push = bexp_pop && bexp_head.cmd_last;

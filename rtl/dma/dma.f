@@ -4,6 +4,7 @@ rtl/dma/arr_dma_rd_align.sv
 rtl/dma/arr_dma_wr_pack.sv
 rtl/dma/arr_dma_wr_side.sv
 rtl/dma/arr_dma_stream.sv
+rtl/dma/arr_dma_watchdog.sv
 rtl/dma/arr_dma_axi.sv
 rtl/dma/arr_dma.sv
 rtl/dma/arr_dma_checker.sv

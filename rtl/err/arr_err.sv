@@ -44,6 +44,13 @@ module arr_err
     output ecc_inject_t             err_sa_inject,
     input  logic                    sa_err_inject_applied,
 
+    output logic                    err_dma_wdog_tick,
+    output logic [WDOG_LIMIT_W-1:0] err_dma_wdog_limit,
+    input  logic                    dma_err_timeout_valid,
+    input  logic [       JOB_W-1:0] dma_err_timeout_job,
+    output logic                    err_sched_timeout_valid,
+    output logic [       JOB_W-1:0] err_sched_timeout_job,
+
     output logic       err_host_err_valid,
     output err_event_t err_host_err
 );
@@ -53,6 +60,7 @@ module arr_err
   localparam int unsigned JOB_INDEX_W = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
   localparam int unsigned INTERVAL_W = 16;
   localparam logic [INTERVAL_W-1:0] INTERVAL_DEFAULT = 16'd256;
+  localparam logic [WDOG_LIMIT_W-1:0] WDOG_DMA_DEFAULT = 16'd1024;
 
   // ECC_INJECT fields
   localparam int unsigned INJECT_FIRST_LSB = 0;
@@ -93,6 +101,13 @@ module arr_err
   logic sa_single;
   logic sa_double;
 
+  // Watchdogs
+  logic [WDOG_TICK_W-1:0] wdog_prescale_q;
+  logic [WDOG_LIMIT_W-1:0] wdog_dma_limit_q;
+  logic [COUNT_W-1:0] timeout_count_q;
+  logic write_wdog_dma;
+  logic write_timeouts;
+
   // Register writes
   logic write_count;
   logic write_inject;
@@ -125,6 +140,46 @@ module arr_err
   assign write_uncorrectable = host_err_reg_write_valid &&
                                at(host_err_reg_write_addr, REG_ECC_UNCORRECTABLE);
   assign write_last = host_err_reg_write_valid && at(host_err_reg_write_addr, REG_ECC_LAST);
+  assign write_wdog_dma = host_err_reg_write_valid && at(host_err_reg_write_addr, REG_WDOG_DMA);
+  assign write_timeouts = host_err_reg_write_valid &&
+                          at(host_err_reg_write_addr, REG_WDOG_TIMEOUTS);
+
+  // Watchdog tick and limits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdog_prescale_q <= '0;
+      wdog_dma_limit_q <= WDOG_DMA_DEFAULT;
+      err_dma_wdog_tick <= 1'b0;
+    end else begin
+      wdog_prescale_q <= wdog_prescale_q + 1'b1;
+      err_dma_wdog_tick <= wdog_prescale_q == '1;
+      if (write_wdog_dma) begin
+        wdog_dma_limit_q <= host_err_reg_write_data[WDOG_LIMIT_W-1:0];
+      end
+    end
+  end
+
+  assign err_dma_wdog_limit = wdog_dma_limit_q;
+
+  // Timed-out jobs are marked in the scheduler before their stand-in responses reach the
+  // engine, and the first one goes to the error capture
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_sched_timeout_valid <= 1'b0;
+      err_sched_timeout_job <= '0;
+      timeout_count_q <= '0;
+    end else begin
+      err_sched_timeout_valid <= dma_err_timeout_valid;
+      if (dma_err_timeout_valid) begin
+        err_sched_timeout_job <= dma_err_timeout_job;
+      end
+      if (write_timeouts) begin
+        timeout_count_q <= '0;
+      end else begin
+        timeout_count_q <= saturating_add(timeout_count_q, dma_err_timeout_valid);
+      end
+    end
+  end
 
   // Completion counts, cleared by any write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -289,12 +344,20 @@ module arr_err
         last_valid_q <= 1'b0;
       end
 
-      err_host_err_valid <= sched_double;
+      err_host_err_valid <= sched_double || dma_err_timeout_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_double) begin
+    if (dma_err_timeout_valid) begin
+      err_host_err <= '{
+          unit: UNIT_DMA,
+          code: ST_TIMEOUT,
+          ring: '0,
+          job: dma_err_timeout_job,
+          addr: '0
+      };
+    end else if (sched_double) begin
       err_host_err <= '{
           unit: UNIT_ERR,
           code: ST_UNCORRECTABLE,
@@ -330,6 +393,10 @@ module arr_err
       read_data[31] = last_valid_q;
     end else if (at(host_err_reg_req_addr, REG_SCRUB_PASSES)) begin
       read_data = {sa_passes_q, job_passes_q};
+    end else if (at(host_err_reg_req_addr, REG_WDOG_DMA)) begin
+      read_data[WDOG_LIMIT_W-1:0] = wdog_dma_limit_q;
+    end else if (at(host_err_reg_req_addr, REG_WDOG_TIMEOUTS)) begin
+      read_data = timeout_count_q;
     end
   end
 

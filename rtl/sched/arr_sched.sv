@@ -56,7 +56,9 @@ module arr_sched
     input  logic                            err_sched_inject_info_valid,
     input  logic                            err_sched_inject_result_valid,
     input  ecc_inject_t                     err_sched_inject,
-    output logic                            sched_err_inject_applied
+    output logic                            sched_err_inject_applied,
+    input  logic                            err_sched_timeout_valid,
+    input  logic         [       JOB_W-1:0] err_sched_timeout_job
 );
 
   localparam int unsigned NUM_DONE_INPUTS = NUM_DONE_SRC + 1;
@@ -112,6 +114,8 @@ module arr_sched
   logic done_valid_d1;
   logic [JOB_W-1:0] done_job_d1;
   job_result_t done_result_d1;
+  logic [NUM_JOBS-1:0] timed_out;
+  job_result_t done_result_stored;
 
   // Retirement
   logic batch_valid;
@@ -320,6 +324,30 @@ module arr_sched
     end
   end
 
+  // Timed-out jobs. The DMA marks a job here before it hands the engine the error
+  // responses that stand in for the lost ones, so the engine's bus error is stored as
+  // timeout instead. Every job passes the result write once, which clears its mark.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timed_out <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (err_sched_timeout_valid && err_sched_timeout_job == JOB_W'(job)) begin
+          timed_out[job] <= 1'b1;
+        end else if (done_valid_d1 && done_job_d1 == JOB_W'(job)) begin
+          timed_out[job] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    done_result_stored = done_result_d1;
+    if (timed_out[done_job_d1] && done_result_d1.status == ST_BUS_ERROR) begin
+      done_result_stored.status = ST_TIMEOUT;
+    end
+  end
+
   // Job table
   arr_sched_job_table #(
       .NUM_JOBS(NUM_JOBS)
@@ -331,7 +359,7 @@ module arr_sched
       .alloc_info       (alloc.info),
       .done_valid       (done_valid_d1),
       .done_job         (done_job_d1),
-      .done_result      (done_result_d1),
+      .done_result      (done_result_stored),
       .read_valid       (table_read_valid),
       .read_job         (table_read_job),
       .read_info        (table_info),
@@ -351,7 +379,7 @@ module arr_sched
 
   // Every job passes the result write exactly once, so the error manager counts it here
   assign sched_err_done_valid  = done_valid_d1;
-  assign sched_err_done_status = done_result_d1.status;
+  assign sched_err_done_status = done_result_stored.status;
 
   // Per-ring order
   arr_sched_reorder #(

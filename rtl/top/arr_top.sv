@@ -233,6 +233,12 @@ module arr_top
   logic err_sched_inject_result_valid;
   ecc_inject_t err_sched_inject;
   logic sched_err_inject_applied;
+  logic err_dma_wdog_tick;
+  logic [WDOG_LIMIT_W-1:0] err_dma_wdog_limit;
+  logic dma_err_timeout_valid;
+  logic [JOB_W-1:0] dma_err_timeout_job;
+  logic err_sched_timeout_valid;
+  logic [JOB_W-1:0] err_sched_timeout_job;
   logic sa_err_scrub_ready;
   logic err_sa_scrub_valid;
   logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr;
@@ -388,7 +394,9 @@ module arr_top
       .err_sched_inject_info_valid(err_sched_inject_info_valid),
       .err_sched_inject_result_valid(err_sched_inject_result_valid),
       .err_sched_inject           (err_sched_inject),
-      .sched_err_inject_applied   (sched_err_inject_applied)
+      .sched_err_inject_applied   (sched_err_inject_applied),
+      .err_sched_timeout_valid    (err_sched_timeout_valid),
+      .err_sched_timeout_job      (err_sched_timeout_job)
   );
 
   // Error manager
@@ -423,6 +431,12 @@ module arr_top
       .err_sa_inject_memory         (err_sa_inject_memory),
       .err_sa_inject                (err_sa_inject),
       .sa_err_inject_applied        (sa_err_inject_applied),
+      .err_dma_wdog_tick            (err_dma_wdog_tick),
+      .err_dma_wdog_limit           (err_dma_wdog_limit),
+      .dma_err_timeout_valid        (dma_err_timeout_valid),
+      .dma_err_timeout_job          (dma_err_timeout_job),
+      .err_sched_timeout_valid      (err_sched_timeout_valid),
+      .err_sched_timeout_job        (err_sched_timeout_job),
       .err_host_err_valid           (unit_host_err_valid[ERR_SRC_ERR]),
       .err_host_err                 (unit_host_err[ERR_SRC_ERR])
   );
@@ -678,6 +692,10 @@ module arr_top
       .m_r_valid    (dma_r_valid),
       .m_r_ready    (dma_r_ready),
       .m_r          (dma_r),
+      .err_dma_wdog_tick    (err_dma_wdog_tick),
+      .err_dma_wdog_limit   (err_dma_wdog_limit),
+      .dma_err_timeout_valid(dma_err_timeout_valid),
+      .dma_err_timeout_job  (dma_err_timeout_job),
       .dma_host_idle(dma_host_idle),
       .dma_host_err_valid(unit_host_err_valid[ERR_SRC_DMA]),
       .dma_host_err (unit_host_err[ERR_SRC_DMA])
