@@ -147,6 +147,10 @@ Offset         Name                       Access  Contents
                                                   clears valid
 0x0154         ``SCRUB_PASSES``           RO      bits 15:0 completed passes over the job table,
                                                   bits 31:16 over the SA cache, both wrapping
+0x0160         ``WDOG_DMA``               RW      bits 15:0 DMA response limit in ticks of 64
+                                                  cycles (reset 1024), 0 turns the watchdog off
+0x0164         ``WDOG_TIMEOUTS``          RW      bursts the DMA watchdog answered, saturating;
+                                                  any write clears it
 =============  =========================  ======  =================================================
 
 A job is counted when its engine reports its status to the scheduler, which happens
@@ -209,6 +213,45 @@ SA records), so no outbound sequence number is reused.
 After a reset the job table is filled with valid zero words in the first 256 cycles
 and the SA cache in its own initialization, and scrubbing of each memory starts after
 that.
+
+DMA watchdog
+^^^^^^^^^^^^
+
+Each DMA stream has its own AXI ID, so the memory returns a stream's R beats and B
+responses in the order its bursts were issued. The watchdog keeps one read timer and one
+write timer per stream. A timer counts ticks of 64 cycles while the stream has a burst
+outstanding, and it restarts whenever any response of the stream's ID arrives. When it
+reaches ``WDOG_DMA`` ticks the oldest outstanding burst of the stream has timed out. The
+limit therefore passes between ``WDOG_DMA`` × 64 and (``WDOG_DMA`` + 1) × 64 cycles
+after the last response of the stream, or after the burst's issue if nothing else of the
+stream was outstanding.
+
+For a timed-out burst the block does the following, in this order:
+
+#. The job that owns the burst is marked timed out and counted in ``WDOG_TIMEOUTS``, and
+   the first-error capture gets unit DMA, code timeout and the job.
+#. The stream receives the burst's missing R beats, or its B, as SLVERR. The engine
+   handles them as a bus error, dropping the job and draining the rest of its transfer.
+#. The job completes exactly once, in its ring's order, with status timeout in place of
+   bus error. Its slot and buffers are freed at that completion, as for any job.
+#. The real response is discarded when it arrives, however late. The stream keeps a count
+   of such bursts, and no stream has more real bursts outstanding than its cap, so the
+   manager port never exceeds 32 reads and 32 writes outstanding.
+
+Only the timed-out burst is answered. The bursts behind it on the same ID get a fresh
+limit from that point, so a response held a little past the limit times out one job and
+the others of the stream complete normally once it arrives. A memory that never answers
+an ID times out that ID's bursts one by one, one limit apart. While stand-in responses
+are being sent the manager port's ``rready`` or ``bready`` is held low for a few cycles,
+and the timers do not count.
+
+Bursts of the descriptor fetch, the completion-record and interrupt-message writes and
+the SA cache's fills and write-backs are answered in the same way, but the job is not
+marked, so their failure is reported as the bus error those paths already produce (a
+failed fetch, a halted ring, a failed fill or a poisoned SA). A soft reset returns
+``WDOG_DMA`` to its reset value and clears the watchdog. The responses still owed for
+bursts issued before it are then drained by the AXI front end as described under Reset,
+which waits for every one of them, late or not.
 DRBG registers
 ~~~~~~~~~~~~~~
 
@@ -448,7 +491,8 @@ Code  Status                      Raised by
 8     malformed descriptor        descriptor validation, a packet that cannot be
                                   parsed, an output larger than ``dst_len``, a staged
                                   SA record with an unsupported or invalid field
-9     timeout                     a unit watchdog
+9     timeout                     the DMA watchdog answered one of the job's read
+                                  or write bursts (see DMA watchdog)
 10    uncorrectable memory error  double-bit error in the SA entry (state or
                                   parameters, read at dispatch) or in the job slot, or a
                                   poisoned SA

@@ -67,6 +67,8 @@
 #define ARR_REG_ECC_UNCORRECTABLE      0x014Cu
 #define ARR_REG_ECC_LAST               0x0150u
 #define ARR_REG_SCRUB_PASSES           0x0154u
+#define ARR_REG_WDOG_DMA               0x0160u
+#define ARR_REG_WDOG_TIMEOUTS          0x0164u
 
 /* ARR_REG_ECC_INJECT fields */
 #define ARR_ECC_INJECT_FIRST_SHIFT     0
@@ -95,6 +97,11 @@
 #define ARR_ECC_LAST_INDEX_MASK        0x0000FFFFu
 #define ARR_ECC_LAST_IN_SA             (1u << 16)
 #define ARR_ECC_LAST_VALID             (1u << 31)
+
+/* ARR_REG_WDOG_DMA: limit in ticks of 64 cycles in bits 15:0, 0 turns the watchdog off */
+#define ARR_WDOG_LIMIT_MASK            0x0000FFFFu
+#define ARR_WDOG_TICK_CYCLES           64
+#define ARR_WDOG_DMA_DEFAULT           1024
 
 /* ARR_REG_SCRUB_PASSES fields */
 #define ARR_SCRUB_PASSES_JOB_MASK      0x0000FFFFu

@@ -56,14 +56,29 @@ class ErrorRule:
 
 
 class HoldRule:
-    """Holds the B response of writes into [start, end) until release() or for delay cycles."""
+    """Holds the B response of writes, or the R beats of reads, that touch [start, end).
 
-    def __init__(self, start, end, delay=None):
+    A held response waits until release() or for delay extra cycles, and count limits how
+    many bursts are held before the rule retires. Later bursts of the same ID wait behind it,
+    as AXI ordering requires, while other IDs go on.
+    """
+
+    def __init__(self, start, end, delay=None, kind="write", count=None):
+        assert kind in ("read", "write")
         self.start = start
         self.end = end
         self.delay = delay
+        self.kind = kind
+        self.count = count
         self.released = Event()
         self.hits = 0
+        self.first_hit_cycle = None
+        self.sent_cycle = None
+
+    def takes(self, kind, address, length):
+        if kind != self.kind or (self.count is not None and self.hits >= self.count):
+            return False
+        return address < self.end and address + length * BEAT_BYTES > self.start
 
     def release(self):
         self.released.set()
@@ -193,10 +208,27 @@ class ArrMemory:
         self.error_rules.append(rule)
         return rule
 
-    def hold_b(self, start, end, delay=None):
-        rule = HoldRule(start, end, delay)
+    def hold_b(self, start, end, delay=None, count=None):
+        rule = HoldRule(start, end, delay, "write", count)
         self.hold_rules.append(rule)
         return rule
+
+    def hold_r(self, start, end, delay=None, count=None):
+        rule = HoldRule(start, end, delay, "read", count)
+        self.hold_rules.append(rule)
+        return rule
+
+    def _take_hold(self, kind, base, length):
+        """(extra delay, rule to wait for) of a new burst."""
+        for rule in self.hold_rules:
+            if rule.takes(kind, base, length):
+                rule.hits += 1
+                if rule.first_hit_cycle is None:
+                    rule.first_hit_cycle = self.cycle
+                if rule.delay is not None:
+                    return rule.delay, None
+                return 0, rule
+        return 0, None
 
     def clear_injection(self):
         self.error_rules.clear()
@@ -263,12 +295,31 @@ class ArrMemory:
             data = self.read(base, length * BEAT_BYTES)
             errors = self._error_beats("read", base, length)
             self.read_log.append((self.cycle, int(request.arid), base, length))
+            delay, hold = self._take_hold("read", base, length)
             self._pending_reads.append(
-                (self.cycle + self.latency, int(request.arid), data, length, errors)
+                (self.cycle + self.latency + delay, int(request.arid), data, length, errors, hold)
             )
             self.reads_in_flight += 1
             self.max_reads_in_flight = max(self.max_reads_in_flight, self.reads_in_flight)
             self._read_ready.set()
+
+    def _next_read(self):
+        """The oldest burst that may go now, and the cycle to look again if none may."""
+        blocked = set()
+        wake = None
+        for entry in self._pending_reads:
+            due, identifier, hold = entry[0], entry[1], entry[5]
+            if identifier in blocked:
+                continue
+            # The AR sink reports a handshake one edge late and the R source drives one
+            # edge after send, so we release two cycles early to land exactly on the latency.
+            held = hold is not None and not hold.released.is_set()
+            if not held and due - 2 <= self.cycle:
+                return entry, None
+            blocked.add(identifier)
+            if not held:
+                wake = due - 2 if wake is None else min(wake, due - 2)
+        return None, wake
 
     async def _return_reads(self):
         channel = self.read_if.r_channel
@@ -276,13 +327,17 @@ class ArrMemory:
             while not self._pending_reads:
                 self._read_ready.clear()
                 await self._read_ready.wait()
-            due, identifier, data, length, errors = self._pending_reads[0]
-
-            # The AR sink reports a handshake one edge late and the R source drives one
-            # edge after send, so we release two cycles early to land exactly on the latency.
-            if due - 2 > self.cycle:
-                await ClockCycles(self.clock, due - 2 - self.cycle)
-            self._pending_reads.popleft()
+            entry, wake = self._next_read()
+            if entry is None:
+                if wake is not None and wake > self.cycle + 1:
+                    await ClockCycles(self.clock, wake - self.cycle)
+                else:
+                    await RisingEdge(self.clock)
+                continue
+            due, identifier, data, length, errors, hold = entry
+            self._pending_reads.remove(entry)
+            if hold is not None:
+                hold.sent_cycle = self.cycle
             for index in range(length):
                 beat = channel._transaction_obj()
                 beat.rid = identifier
@@ -329,17 +384,8 @@ class ArrMemory:
                 written += bin(int(beat.wstrb)).count("1")
             self.burst_log.append((self.cycle, base, written))
             response = max(errors.values(), default=OKAY)
-            hold = None
-            for rule in self.hold_rules:
-                if base < rule.end and base + length * BEAT_BYTES > rule.start:
-                    hold = rule
-                    rule.hits += 1
-                    break
-            due = self.cycle
-            if hold is not None and hold.delay is not None:
-                due += hold.delay
-                hold = None
-            self._pending_b.append([identifier, response, due, hold])
+            delay, hold = self._take_hold("write", base, length)
+            self._pending_b.append([identifier, response, self.cycle + delay, hold])
             self._b_wake.set()
 
     def _store(self, word_address, data, strobe):
@@ -379,6 +425,8 @@ class ArrMemory:
                 beat.bid = identifier
                 beat.bresp = response
                 self._pending_b.remove(entry)
+                if hold is not None:
+                    hold.sent_cycle = self.cycle
                 await channel.send(beat)
                 self.writes_in_flight -= 1
                 sent = True

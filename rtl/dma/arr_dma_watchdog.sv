@@ -1,9 +1,9 @@
 // Response watchdog of the DMA, between the AXI front end and the streams. Every stream
-// has its own AXI ID, so its R beats and B responses come back in issue order, and a
-// stream that has bursts outstanding but sees no response for the programmed limit has
-// lost its oldest one. We then stand in for the memory: each outstanding burst of that
-// stream gets error beats or an error B from here, marked as timed out, and the real
-// responses that arrive later are counted off and dropped.
+// has its own AXI ID, so its responses come back in issue order, and a stream that has
+// bursts outstanding but sees no response of its ID for the programmed limit is stuck
+// on its oldest burst. We then answer that one burst from here with error beats or an
+// error B marked as timed out, count off its real response when it comes, and start the
+// limit again for the bursts behind it.
 module arr_dma_watchdog
   import arr_pkg::*;
   import arr_dma_pkg::*;
@@ -11,15 +11,15 @@ module arr_dma_watchdog
     input logic clk,
     input logic rst_n,
 
-    input logic                      tick,
-    input logic [WDOG_LIMIT_W-1:0]   limit,
+    input logic                    tick,
+    input logic [WDOG_LIMIT_W-1:0] limit,
 
     // Bursts leaving for the manager port
     input logic                    ar_issue,
-    input logic [STREAM_W-1:0]     ar_issue_stream,
+    input logic [    STREAM_W-1:0] ar_issue_stream,
     input logic [BURST_BEAT_W-1:0] ar_issue_beats_m1,
     input logic                    aw_issue,
-    input logic [STREAM_W-1:0]     aw_issue_stream,
+    input logic [    STREAM_W-1:0] aw_issue_stream,
 
     // Issue holds per stream
     output logic [NUM_STREAMS-1:0] ar_block,
@@ -44,9 +44,9 @@ module arr_dma_watchdog
     input logic [NUM_STREAMS-1:0][JOB_W-1:0] route_job,
 
     // Timed-out read jobs, each reported before its first stand-in beat
-    output logic             timeout_valid,
-    input  logic             timeout_ready,
-    output logic [JOB_W-1:0] timeout_job,
+    output logic                timeout_valid,
+    input  logic                timeout_ready,
+    output logic [   JOB_W-1:0] timeout_job,
     output logic [STREAM_W-1:0] timeout_stream
 );
 
@@ -67,7 +67,6 @@ module arr_dma_watchdog
   // Per-stream read and write bookkeeping
   logic [NUM_STREAMS-1:0][OUTSTANDING_W-1:0] rd_live;
   logic [NUM_STREAMS-1:0][OUTSTANDING_W-1:0] rd_real;
-  logic [NUM_STREAMS-1:0][BEATS_W-1:0] rd_live_beats;
   logic [NUM_STREAMS-1:0][BEATS_W-1:0] rd_discard;
   logic [NUM_STREAMS-1:0][OUTSTANDING_W-1:0] rd_synth;
   logic [NUM_STREAMS-1:0][BURST_BEAT_W-1:0] rd_head_beat;
@@ -80,6 +79,7 @@ module arr_dma_watchdog
   logic [NUM_STREAMS-1:0] rd_issue;
   logic [NUM_STREAMS-1:0] len_valid;
   logic [NUM_STREAMS-1:0][BURST_BEAT_W-1:0] len_head;
+  logic [NUM_STREAMS-1:0][BEATS_W-1:0] rd_head_left;
 
   logic [NUM_STREAMS-1:0][OUTSTANDING_W-1:0] wr_live;
   logic [NUM_STREAMS-1:0][OUTSTANDING_W-1:0] wr_real;
@@ -163,13 +163,15 @@ module arr_dma_watchdog
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Timers count ticks while a stream waits with no response of its ID at all
+  // Timers count ticks while a stream waits with no response of its ID at all. They
+  // stand still while stand-ins are sent, because the front end is held then.
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      rd_fire[stream] = rd_live[stream] != '0 && limit != '0 && rd_timer[stream] == limit &&
-          !rd_seen[stream];
-      wr_fire[stream] = wr_live[stream] != '0 && limit != '0 && wr_timer[stream] == limit &&
-          !wr_seen[stream];
+      rd_fire[stream] = rd_live[stream] != '0 && rd_synth[stream] == '0 && limit != '0 &&
+          rd_timer[stream] == limit && !rd_seen[stream];
+      wr_fire[stream] = wr_live[stream] != '0 && wr_synth[stream] == '0 && limit != '0 &&
+          wr_timer[stream] == limit && !wr_seen[stream];
+      rd_head_left[stream] = BEATS_W'(len_head[stream]) - BEATS_W'(rd_head_beat[stream]) + 1'b1;
     end
   end
 
@@ -177,7 +179,6 @@ module arr_dma_watchdog
     if (!rst_n) begin
       rd_live <= '0;
       rd_real <= '0;
-      rd_live_beats <= '0;
       rd_discard <= '0;
       rd_synth <= '0;
       rd_head_beat <= '0;
@@ -205,11 +206,11 @@ module arr_dma_watchdog
           rd_real[stream] <= rd_real[stream] + 1'b1;
         end
 
+        // Issue and passed beats are both off in a firing cycle
         if (rd_fire[stream]) begin
-          rd_synth[stream] <= rd_synth[stream] + rd_live[stream];
-          rd_discard[stream] <= rd_discard[stream] + rd_live_beats[stream];
-          rd_live[stream] <= '0;
-          rd_live_beats[stream] <= '0;
+          rd_synth[stream] <= rd_synth[stream] + 1'b1;
+          rd_discard[stream] <= rd_discard[stream] + rd_head_left[stream];
+          rd_live[stream] <= rd_live[stream] - 1'b1;
         end else begin
           if (rd_synth_last[stream]) begin
             rd_synth[stream] <= rd_synth[stream] - 1'b1;
@@ -219,9 +220,6 @@ module arr_dma_watchdog
           end
           rd_live[stream] <= rd_live[stream] + OUTSTANDING_W'(rd_issue[stream]) -
               OUTSTANDING_W'(rd_pass_last[stream]);
-          rd_live_beats[stream] <= rd_live_beats[stream] +
-              (rd_issue[stream] ? BEATS_W'(ar_issue_beats_m1) + 1'b1 : '0) -
-              BEATS_W'(rd_pass[stream]);
         end
 
         if (rd_pass_last[stream] || rd_synth_last[stream]) begin
@@ -244,9 +242,9 @@ module arr_dma_watchdog
         end
 
         if (wr_fire[stream]) begin
-          wr_synth[stream] <= wr_synth[stream] + wr_live[stream];
-          wr_discard[stream] <= wr_discard[stream] + wr_live[stream];
-          wr_live[stream] <= '0;
+          wr_synth[stream] <= wr_synth[stream] + 1'b1;
+          wr_discard[stream] <= wr_discard[stream] + 1'b1;
+          wr_live[stream] <= wr_live[stream] - 1'b1;
         end else begin
           if (wr_synth_take[stream]) begin
             wr_synth[stream] <= wr_synth[stream] - 1'b1;
@@ -320,9 +318,11 @@ module arr_dma_watchdog
   assign timeout_job = route_job[synth_stream];
   assign timeout_stream = synth_stream;
 
-  // Stand-ins go out in cycles with no passed beat, so the front end is held meanwhile
-  assign r_stall = synth_pending != '0;
-  assign b_stall = wr_synth_pending != '0;
+  // Stand-ins go out in cycles with no passed response, so the front end is held from
+  // the firing cycle on. A response it takes in that cycle is the stuck burst's own and
+  // is dropped, so no newer response of the stream can get ahead of a stand-in.
+  assign r_stall = synth_pending != '0 || rd_fire != '0;
+  assign b_stall = wr_synth_pending != '0 || wr_fire != '0;
 
   always_comb begin
     r_out_valid = (r_in_valid && !r_discard) || synth_beat;

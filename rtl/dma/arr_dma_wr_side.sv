@@ -315,9 +315,9 @@ module arr_dma_wr_side
   logic timeout_sent;
   logic [3:0] timeout_wait;
 
-  assign timeout_head = bexp_valid && bexp_head.issued && bresp_valid && bresp_timeout;
+  assign timeout_head  = bexp_valid && bexp_head.issued && bresp_valid && bresp_timeout;
   assign timeout_valid = timeout_head && !timeout_sent;
-  assign timeout_job = bexp_head.job;
+  assign timeout_job   = bexp_head.job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,5 +10,6 @@ rtl/dma/arr_dma.sv
 rtl/dma/arr_dma_checker.sv
 rtl/dma/arr_dma_align_checker.sv
 rtl/dma/arr_dma_wr_side_checker.sv
+rtl/dma/arr_dma_watchdog_checker.sv
 rtl/dma/arr_dma_burst_gen_checker.sv
 rtl/dma/arr_axi_checker.sv

@@ -42,9 +42,9 @@ module arr_err_checker
       (err_sched_inject_info_valid || err_sched_inject_result_valid || err_sa_inject_valid) |->
       inject_armed_q);
 
-  assert_event_uncorrectable :
+  assert_event_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_host_err_valid |-> err_host_err_code == ST_UNCORRECTABLE);
+      err_host_err_valid |-> err_host_err_code inside {ST_UNCORRECTABLE, ST_TIMEOUT});
 
 endmodule
 

@@ -52,6 +52,11 @@ module dma_tb
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
+    input  logic                    err_dma_wdog_tick,
+    input  logic [WDOG_LIMIT_W-1:0] err_dma_wdog_limit,
+    output logic                    dma_err_timeout_valid,
+    output logic [       JOB_W-1:0] dma_err_timeout_job,
+
     output logic              dma_host_idle,
     output logic              dma_host_err_valid,
     output logic [ADDR_W-1:0] dma_host_err_addr,
@@ -101,6 +106,10 @@ module dma_tb
       .m_r_valid         (m_axi_rvalid),
       .m_r_ready         (m_axi_rready),
       .m_r               (r),
+      .err_dma_wdog_tick    (err_dma_wdog_tick),
+      .err_dma_wdog_limit   (err_dma_wdog_limit),
+      .dma_err_timeout_valid(dma_err_timeout_valid),
+      .dma_err_timeout_job  (dma_err_timeout_job),
       .dma_host_idle     (dma_host_idle),
       .dma_host_err_valid(dma_host_err_valid),
       .dma_host_err      (err)

@@ -51,6 +51,8 @@ class Bench:
         dut.clk.value = 0
         dut.rst_n.value = 1
         dut.core_rst_n.value = 1
+        dut.err_dma_wdog_tick.value = 0
+        dut.err_dma_wdog_limit.value = 0
         self.streams.clear()
         await Timer(1, unit="ns")
         dut.rst_n.value = 0

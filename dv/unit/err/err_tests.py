@@ -68,7 +68,8 @@ class Env:
                      "host_err_reg_write_addr", "host_err_reg_write_data", "sched_err_done_valid",
                      "sched_err_done_status", "sched_err_scrub_ready", "sched_err_scrub_result_valid",
                      "sched_err_scrub_result", "sched_err_inject_applied", "sa_err_scrub_ready",
-                     "sa_err_scrub_result_valid", "sa_err_scrub_result", "sa_err_inject_applied"):
+                     "sa_err_scrub_result_valid", "sa_err_scrub_result", "sa_err_inject_applied",
+                     "dma_err_timeout_valid", "dma_err_timeout_job"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):

@@ -172,6 +172,8 @@ class Env:
         dut.err_sched_inject_info_valid.value = 0
         dut.err_sched_inject_result_valid.value = 0
         dut.err_sched_inject.value = 0
+        dut.err_sched_timeout_valid.value = 0
+        dut.err_sched_timeout_job.value = 0
         dut.sa_sched_req_ready.value = 0
         dut.drbg_sched_job_ready.value = 0
         dut.engine_sched_done_valid.value = 0
