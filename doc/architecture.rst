@@ -1253,15 +1253,15 @@ lifetime expired            ESP dispatch, hard byte or packet limit, and the inb
 key unwrap failure          SA engine, unwrap or seal check, or no device key
 bus error                   DMA read or write error, failed descriptor fetch, short or
                             misaligned SG list
+timeout                     DMA watchdog, a job's read or write burst with no response
 malformed descriptor        scheduler validation, unparsable packet, output too large,
                             invalid staged SA record, SPI mismatch
 uncorrectable memory error  SECDED in the job table or the SA cache, poisoned SA
 fault-check failure         DRBG, a ``drbg`` job while it is not instantiated or has failed
 ==========================  ===============================================================
 
-Timeout is not produced yet, because the watchdogs that raise it are not built. A
-fault-check failure needs no path of its own: the PKA and the DRBG report it on their done
-ports like any other status, and the error manager counts it there.
+A fault-check failure needs no path of its own: the PKA and the DRBG report it on their
+done ports like any other status, and the error manager counts it there.
 
 Units also report errors as ``err_event_t`` to ``arr_host_global``, which keeps the first
 one in ``ERR_STATUS``, ``ERR_INFO`` and ``ERR_ADDR``. On a tie the lower source wins
@@ -1320,13 +1320,61 @@ Port                        Direction     Meaning
 ``*_scrub_valid/ready``     err to unit   scrub request and index
 ``*_scrub_result*``         unit to err   corrected or uncorrectable, with the index
 ``*_inject*``               err to unit   arm an injection, and its ``inject_applied``
-``err_host_err*``           err to host   uncorrectable job-table word, for the capture
+``err_dma_wdog_*``          err to dma    watchdog tick every 64 cycles and the limit
+``dma_err_timeout_*``       dma to err    job whose burst timed out
+``err_sched_timeout_*``     err to sched  the same job, one cycle later
+``err_host_err*``           err to host   uncorrectable job-table word or a timeout,
+                                          for the capture
 ==========================  ============  ==============================================
 
 A bus error is contained in its job. The DMA keeps the stream in step with poisoned
 beats, the ESP engine marks the job when a poisoned beat reaches its ingress and completes
 it with bus error, and the other jobs of the stream continue.
 A CQ write error halts only its ring, as the completion writer table shows.
+
+DMA watchdog
+~~~~~~~~~~~~
+
+A lost AXI response is turned into a bus error that only the job owning the burst sees,
+and the scheduler then stores timeout in place of that bus error. We chose this over a
+start and end event per engine and job because the engines already know how to drop a
+job whose beats are poisoned, and the DMA is the one place where every lost response
+shows up.
+
+``arr_dma_watchdog`` sits between the AXI front end and the streams. Because every stream
+has its own ID, a stream's responses return in issue order, so per stream it needs only
+a few counters and a FIFO of the lengths of its outstanding read bursts:
+
+* ``rd_live``/``wr_live``, bursts still waiting for their real response,
+* ``rd_real``/``wr_real``, every burst on the bus, answered here or not, which together
+  with the stream's cap blocks its next AR or AW, so that the manager port keeps its
+  limits of 32 reads and 32 writes,
+* ``rd_discard``/``wr_discard``, beats and B responses still owed for bursts answered
+  here, which are dropped as they arrive,
+* a timer of 64-cycle ticks, cleared by any response of the ID.
+
+When a timer reaches the limit, the oldest live burst of that stream is answered here.
+For a read, a small sequencer first reports the job at the head of the stream's R route
+(``route_job``) to the error manager, waits 8 cycles and then sends the burst's missing
+beats as SLVERR in cycles with no passed beat. For a write, the stand-in B carries a
+``b_timeout`` flag into the stream's B FIFO, and the write side reports the job at the
+head of its expected-response FIFO and holds that entry for 8 cycles before it turns into
+the command's response. The report goes through one register in ``arr_dma`` and one in
+``arr_err`` to a per-slot ``timed_out`` bit in the scheduler, which is therefore set before
+the engine can see the error. At the scheduler's result write a bus error of a marked job
+becomes timeout and the bit clears, and every job passes that write exactly once.
+
+Two hazards shaped the timing. A response of a newer burst must never reach the stream
+ahead of a stand-in, so from the firing cycle on the front end's ``rready`` (or
+``bready``) is held low until every stand-in has gone, and the stream issues nothing in
+the last tick before the limit, so no burst joins the cycle that fires. With ``rready``
+held, the timers stop, so other streams do not time out because of the pause.
+
+Only the head burst is answered. The bursts behind it get a new limit, so a memory that
+holds one response a little too long costs one job, and one that never answers costs one
+job per limit on that ID. A stand-in for the descriptor, completion, message or SA
+streams is not reported as a timeout, because those bursts have no job of their own, and
+the units handle it as the bus error they already expect.
 
 Not built yet
 -------------
@@ -1342,11 +1390,10 @@ These parts of the architecture are not in this build:
 * AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
   than AES-GCM are rejected as malformed). The hash cluster they need is built and tested
   as a unit but not yet connected, and the CBC slots of the lanes are not built,
-* the unit watchdogs of the error manager, with the timeout status and ring quiesce
-  under its control. The plan is a start and an end event per engine class and job into
-  ``arr_err``, a programmable limit per class, and a timeout back to the unit, which
-  drops the job, completes it once with timeout and only then frees its slot, and
-  discards any response that arrives for it later,
+* watchdogs on the engines themselves (ESP lanes, SA fills and commands, DRBG), with
+  their own limits. Only the DMA's responses are watched, so an engine that stops
+  without a lost AXI response is not timed out, and ring quiesce is not under the error
+  manager's control,
 * scrubbing of the SA tags, the poison bitmap, the replay windows, the victim buffer and
   the reorder memories,
 * the third lane stream (LANE2), which is tied off.

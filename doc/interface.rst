@@ -222,9 +222,9 @@ responses in the order its bursts were issued. The watchdog keeps one read timer
 write timer per stream. A timer counts ticks of 64 cycles while the stream has a burst
 outstanding, and it restarts whenever any response of the stream's ID arrives. When it
 reaches ``WDOG_DMA`` ticks the oldest outstanding burst of the stream has timed out. The
-limit therefore passes between ``WDOG_DMA`` × 64 and (``WDOG_DMA`` + 1) × 64 cycles
-after the last response of the stream, or after the burst's issue if nothing else of the
-stream was outstanding.
+ticks are shared by all timers, so the limit passes between (``WDOG_DMA`` − 1) × 64 + 1
+and ``WDOG_DMA`` × 64 + 1 cycles after the later of the burst's issue and the last
+response of the stream.
 
 For a timed-out burst the block does the following, in this order:
 

@@ -83,7 +83,7 @@ Top-level tests
 
 The top-level tests in ``dv/tb`` drive ``arr_top`` through its ports only, with the memory
 model of ``dv/tb/axi_mem.py`` (200-cycle read latency, 10% ready drops on AR, AW and W,
-SLVERR and DECERR injection, held write responses). The scoreboard checks per-ring
+SLVERR and DECERR injection, held write responses and held reads). The scoreboard checks per-ring
 order, exactly once, status, output bytes and length, and that no outbound sequence
 number is ever used twice, across resets too.
 
@@ -122,6 +122,13 @@ Module                             Tests
                                    the dispatch lookup; status counts against the records; an
                                    uncorrectable dirty outbound SA refused until ``sa_add`` with
                                    no sequence number reused
+``top_watchdog``                   an outbound job's lane read, and then its data write's B response,
+                                   held past a DMA watchdog limit of 2,048 cycles while rings 1
+                                   and 2 keep completing: the job completes once with timeout in
+                                   ring order after earlier and before later jobs of its ring,
+                                   the limit is met within a tick, the late response is released
+                                   after the timeout and dropped, and the count, capture and
+                                   ``WDOG_TIMEOUTS`` registers agree with the records
 ``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
                                    every byte replayed through the CTR_DRBG model with a short reseed
                                    interval, a stuck entropy source and its captured error,
@@ -146,8 +153,9 @@ by reading the plan, and are kept here until their test exists.
   not wait behind them (hash cluster and CBC slots).
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
-* Unit watchdogs: a B response held past the ESP watchdog and a read that never
-  returns, with other rings completing and the late response discarded (timeout status).
+* Watchdogs on the engines themselves (ESP lanes, SA fills and commands, DRBG), once
+  they exist. A memory that never answers one ID, timing out each of its bursts in turn,
+  is not tested at the top level yet.
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in

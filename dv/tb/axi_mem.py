@@ -218,13 +218,13 @@ class ArrMemory:
         self.hold_rules.append(rule)
         return rule
 
-    def _take_hold(self, kind, base, length):
-        """(extra delay, rule to wait for) of a new burst."""
+    def _take_hold(self, kind, base, length, accepted):
+        """(extra delay, rule to wait for) of a new burst whose address was taken at cycle accepted."""
         for rule in self.hold_rules:
             if rule.takes(kind, base, length):
                 rule.hits += 1
                 if rule.first_hit_cycle is None:
-                    rule.first_hit_cycle = self.cycle
+                    rule.first_hit_cycle = accepted
                 if rule.delay is not None:
                     return rule.delay, None
                 return 0, rule
@@ -295,7 +295,7 @@ class ArrMemory:
             data = self.read(base, length * BEAT_BYTES)
             errors = self._error_beats("read", base, length)
             self.read_log.append((self.cycle, int(request.arid), base, length))
-            delay, hold = self._take_hold("read", base, length)
+            delay, hold = self._take_hold("read", base, length, self.cycle)
             self._pending_reads.append(
                 (self.cycle + self.latency + delay, int(request.arid), data, length, errors, hold)
             )
@@ -356,6 +356,7 @@ class ArrMemory:
         data_channel = self.write_if.w_channel
         while True:
             request = await address_channel.recv()
+            accepted = self.cycle
             address = int(request.awaddr)
             length = int(request.awlen) + 1
             identifier = int(request.awid)
@@ -384,7 +385,7 @@ class ArrMemory:
                 written += bin(int(beat.wstrb)).count("1")
             self.burst_log.append((self.cycle, base, written))
             response = max(errors.values(), default=OKAY)
-            delay, hold = self._take_hold("write", base, length)
+            delay, hold = self._take_hold("write", base, length, accepted)
             self._pending_b.append([identifier, response, self.cycle + delay, hold])
             self._b_wake.set()
 

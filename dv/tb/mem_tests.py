@@ -134,6 +134,31 @@ async def held_and_late_b(dut):
 
 
 @cocotb.test()
+async def held_read_other_ids_pass(dut):
+    memory, master = await setup(dut, latency=30, ready_drop=0.0)
+    memory.write(0xD000, bytes(range(256)) * 4)
+    hold = memory.hold_r(0xD000, 0xD020, count=1)
+    held = master.init_read(0xD000, 64, arid=1, prot=PROT)
+    behind = master.init_read(0xD100, 64, arid=1, prot=PROT)
+    other = master.init_read(0xD200, 64, arid=2, prot=PROT)
+    await with_timeout(other.wait(), 2, "us")
+    await ClockCycles(dut.clk, 300)
+    assert not held.is_set(), "held read came back"
+    assert not behind.is_set(), "a read of the held ID overtook it"
+    assert hold.first_hit_cycle is not None and hold.sent_cycle is None
+    hold.release()
+    await with_timeout(behind.wait(), 2, "us")
+    assert held.data.data == memory.read(0xD000, 64)
+    assert behind.data.data == memory.read(0xD100, 64)
+    assert hold.sent_cycle is not None
+
+    # The rule retired after one burst
+    response = await with_timeout(master.read(0xD000, 32, prot=PROT), 2, "us")
+    assert response.data == memory.read(0xD000, 32)
+    memory.assert_clean()
+
+
+@cocotb.test()
 async def reset_on_demand(dut):
     memory, master = await setup(dut, latency=200, ready_drop=0.0)
     for k in range(8):

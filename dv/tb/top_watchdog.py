@@ -70,9 +70,11 @@ async def held_response(dut, kind, seed):
     traffic = cocotb.start_soon(busy_rings(env, (1, 2), other_sa.index, 8, rng))
     fired = await wait_timeouts(env, 1)
     assert hold.first_hit_cycle is not None, "the held burst was never issued"
+    # The first tick can come one cycle after the burst, and the register poll adds up to
+    # 128 cycles and a read
     waited = fired - hold.first_hit_cycle
-    assert waited >= LIMIT_CYCLES, f"timed out after {waited} cycles, limit {LIMIT_CYCLES}"
-    assert waited <= LIMIT_CYCLES + 4 * H.WDOG_TICK_CYCLES + 400, f"timed out after {waited} cycles"
+    assert waited >= LIMIT_CYCLES - H.WDOG_TICK_CYCLES, f"timed out after {waited} cycles, limit {LIMIT_CYCLES}"
+    assert waited <= LIMIT_CYCLES + 400, f"timed out after {waited} cycles, limit {LIMIT_CYCLES}"
 
     # The late response comes after the timeout and must be dropped
     await ClockCycles(dut.clk, 300)
