@@ -102,6 +102,9 @@ class AxiMemoryModel:
         self.read_errors = {}
         self.write_errors = {}
         self.b_delay = (1, 4)
+        # Extra cycles for the response of the burst at a given address
+        self.read_hold = {}
+        self.b_hold = {}
         self.w_block = False
         self.reset_state()
         self.stats_reset()
@@ -152,7 +155,8 @@ class AxiMemoryModel:
             length = int(dut.m_axi_arlen.value)
             assert length < 16 and addr % BEAT == 0
             assert (addr >> 12) == ((addr + length * BEAT) >> 12), "read crosses 4 KB"
-            self.ar_queue.append((self.cycle + self.latency, int(dut.m_axi_arid.value), addr, length))
+            due = self.cycle + self.latency + self.read_hold.pop(addr, 0)
+            self.ar_queue.append((due, int(dut.m_axi_arid.value), addr, length))
         if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
             self.r_beats += 1
             burst = self.r_burst
@@ -191,7 +195,7 @@ class AxiMemoryModel:
             burst[3] += 1
             if last:
                 self.aw_queue.popleft()
-                delay = self.rng.randint(*self.b_delay)
+                delay = self.b_hold.pop(addr, None) or self.rng.randint(*self.b_delay)
                 self.b_queue.append((self.cycle + delay, stream, burst[4]))
         if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
             self.b_queue.pop(self.b_index)

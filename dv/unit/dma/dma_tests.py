@@ -467,6 +467,60 @@ async def sg_underrun(dut):
     check_memory(bench, before, expect)
 
 
+async def watchdog_ticks(dut):
+    while True:
+        await ClockCycles(dut.clk, 63)
+        dut.err_dma_wdog_tick.value = 1
+        await RisingEdge(dut.clk)
+        dut.err_dma_wdog_tick.value = 0
+
+
+async def timeout_events(dut, events):
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.dma_err_timeout_valid.value):
+            events.append(int(dut.dma_err_timeout_job.value))
+
+
+@cocotb.test()
+async def watchdog_held_responses(dut):
+    """A read burst and a B held past the limit: error beats or response for that job only,
+    one timeout event for it, and the late response dropped."""
+    bench = Bench(dut, latency=50, seed=36)
+    bench.fill(READ_BASE, READ_SPAN)
+    await bench.start()
+    events = []
+    cocotb.start_soon(watchdog_ticks(dut))
+    cocotb.start_soon(timeout_events(dut, events))
+    dut.err_dma_wdog_limit.value = 8
+
+    # The first burst of job 7 comes back 700 cycles late, past the 512-cycle limit
+    addr = READ_BASE + 0x2000
+    bench.model.read_hold = {addr: 700}
+    commands = [(7, 1, 0, addr, 0, 1000), (8, 2, 0, addr + 0x3000, 0, 300)]
+    await check_reads(bench, STREAM_LANE0, commands, expect_errors={7})
+    await ClockCycles(dut.clk, 800)
+    assert events == [7], f"timeout events {events}"
+    await check_reads(bench, STREAM_LANE0, [(9, 3, 0, addr + 0x6000, 0, 700)], expect_errors=set())
+
+    # The B of job 5's first burst comes back 900 cycles late
+    events.clear()
+    base = bench.write_next[STREAM_LANE1]
+    bench.model.b_hold = {base: 900}
+    payloads = [bytes(bench.rng.getrandbits(8) for _ in range(1500)), bytes(range(200))]
+    commands = [(5, 1, 0, base, 0, 1500), (6, 2, 0, base + 0x2000, 0, 200)]
+    before = bench.model.memory.copy()
+    responses = await run_writes(bench, STREAM_LANE1, commands, payloads)
+    assert [response["error"] for response in responses] == [1, 0]
+    expect = {base + 0x2000 + index: value for index, value in enumerate(payloads[1])}
+    check_memory(bench, before, expect, dont_care=range(base, base + 1500))
+    await ClockCycles(dut.clk, 1000)
+    assert events == [5], f"timeout events {events}"
+    responses = await run_writes(bench, STREAM_LANE1, [(4, 3, 0, base + 0x4000, 0, 100)], [bytes(100)])
+    assert responses[0]["error"] == 0
+    assert not bench.model.b_queue and not bench.model.ar_queue, "late responses still owed"
+
+
 async def soft_reset_round(bench, hold_until_idle):
     """Traffic, a soft reset in mid-transfer, then fresh traffic from the next cycle."""
     dut = bench.dut

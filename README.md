@@ -80,6 +80,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
+- a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
 - as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare), the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls, RSA from 1,024 to 4,096 bits by CRT with the public-exponent check)
 
@@ -168,7 +169,7 @@ Features not built or not connected:
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need is built and tested as a unit, but the CBC slots in the lanes, the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
 - The ChaCha20-Poly1305 lane is built and tested as a unit but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted. The third lane stream (LANE2) is tied off. Each packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The DRBG's random-word port has no consumer, so CBC IVs cannot come from the DRBG and the PKA gets no random words.
-- The error manager has no unit watchdogs, so the timeout status is not produced, a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
+- Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
 Weaknesses found and left:
@@ -187,6 +188,7 @@ Weaknesses found and left:
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
+- The DMA watchdog answers one burst per limit, so a memory that never answers one AXI ID times out that stream's bursts one at a time, one limit apart, and the stream's cap shrinks by one for each burst whose real response never comes. A soft reset waits for every owed response, so it does not finish while one is lost. A timeout on the descriptor, completion, message or SA streams is reported as the bus error those paths produce. The watchdog's scheduler mark relies on the stand-in reaching the engine at least 8 cycles after the report, which holds by construction but has no assertion across the units. `arr_dma_watchdog` has not been timed, and the DMA unit testbench has no watchdog case (the two top-level tests cover it).
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane.
 - Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
