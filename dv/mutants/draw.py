@@ -94,6 +94,7 @@ TESTS = {
         DMA_TEST, "read_streams_random,write_streams_random,read_bus_errors,write_bus_errors"),
     "rtl/dma/arr_dma.sv": (
         DMA_TEST, "read_streams_random,write_streams_random,soft_reset_mid_transfer"),
+    "rtl/dma/arr_dma_watchdog.sv": (DMA_TEST, "watchdog_held_responses,read_streams_random"),
     "rtl/common/arr_ram_fifo.sv": (AES_TEST, "gcm_random_backpressure,mixed_gcm_and_cbc"),
     "rtl/esp/arr_esp_hdr_fetch.sv": ("dv/unit/esp/test_esp.py::test_esp[inbound_modes]", "-"),
     "rtl/esp/arr_esp_parse.sv": ("dv/unit/esp/test_esp.py::test_esp[inbound_modes]", "-"),
