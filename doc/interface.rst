@@ -149,8 +149,9 @@ Offset         Name                       Access  Contents
                                                   bits 31:16 over the SA cache, both wrapping
 0x0160         ``WDOG_DMA``               RW      bits 15:0 DMA response limit in ticks of 64
                                                   cycles (reset 1024), 0 turns the watchdog off
-0x0164         ``WDOG_TIMEOUTS``          RW      bursts the DMA watchdog answered, saturating;
-                                                  any write clears it
+0x0164         ``WDOG_TIMEOUTS``          RW      jobs marked timed out by the DMA watchdog, one
+                                                  per answered burst, saturating; any write
+                                                  clears it
 =============  =========================  ======  =================================================
 
 A job is counted when its engine reports its status to the scheduler, which happens
@@ -229,7 +230,8 @@ response of the stream.
 For a timed-out burst the block does the following, in this order:
 
 #. The job that owns the burst is marked timed out and counted in ``WDOG_TIMEOUTS``, and
-   the first-error capture gets unit DMA, code timeout and the job.
+   the first-error capture gets unit DMA, code timeout and the job. The ring field of
+   ``ERR_INFO`` reads 0 for this event and ``ERR_ADDR`` is 0.
 #. The stream receives the burst's missing R beats, or its B, as SLVERR. The engine
    handles them as a bus error, dropping the job and draining the rest of its transfer.
 #. The job completes exactly once, in its ring's order, with status timeout in place of
@@ -252,6 +254,7 @@ failed fetch, a halted ring, a failed fill or a poisoned SA). A soft reset retur
 ``WDOG_DMA`` to its reset value and clears the watchdog. The responses still owed for
 bursts issued before it are then drained by the AXI front end as described under Reset,
 which waits for every one of them, late or not.
+
 DRBG registers
 ~~~~~~~~~~~~~~
 

@@ -28,7 +28,9 @@ Testbench                   What it covers
 ``dv/unit/dma``             SG layouts, lengths from 1 byte to 64 KB, every alignment, 4 KB
                             crossings, interleaved slots on one stream, SLVERR and DECERR on first,
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
-                            mid-transfer, throughput with 200-cycle read latency and 10% drops
+                            mid-transfer, throughput with 200-cycle read latency and 10% drops,
+                            a read burst and a B held past the watchdog limit (one timeout for
+                            the owning job, the next job clean, the late response dropped)
 ``dv/unit/aes``             GCM at every key size against ``AESGCM``, inbound tag compare, CBC
                             blocks, back-to-back keys, random back-pressure, throughput
 ``dv/unit/esp``             outbound and inbound GCM in tunnel and transport mode against scapy,
@@ -83,9 +85,9 @@ Top-level tests
 
 The top-level tests in ``dv/tb`` drive ``arr_top`` through its ports only, with the memory
 model of ``dv/tb/axi_mem.py`` (200-cycle read latency, 10% ready drops on AR, AW and W,
-SLVERR and DECERR injection, held write responses and held reads). The scoreboard checks per-ring
-order, exactly once, status, output bytes and length, and that no outbound sequence
-number is ever used twice, across resets too.
+SLVERR and DECERR injection, held write responses and held reads). The scoreboard checks
+per-ring order, exactly once, status, output bytes and length, and that no outbound
+sequence number is ever used twice, across resets too.
 
 =================================  ================================================================
 Module                             Tests

@@ -326,7 +326,8 @@ module arr_sched
 
   // Timed-out jobs. The DMA marks a job here before it hands the engine the error
   // responses that stand in for the lost ones, so the engine's bus error is stored as
-  // timeout instead. Every job passes the result write once, which clears its mark.
+  // timeout instead. Every job passes the result write once, which clears its mark, and
+  // a new job in the slot clears it too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timed_out <= '0;
@@ -334,7 +335,8 @@ module arr_sched
       for (int job = 0; job < NUM_JOBS; job++) begin
         if (err_sched_timeout_valid && err_sched_timeout_job == JOB_W'(job)) begin
           timed_out[job] <= 1'b1;
-        end else if (done_valid_d1 && done_job_d1 == JOB_W'(job)) begin
+        end else if ((done_valid_d1 && done_job_d1 == JOB_W'(job)) ||
+                     (alloc_valid && alloc.job == JOB_W'(job))) begin
           timed_out[job] <= 1'b0;
         end
       end

@@ -36,6 +36,8 @@ module arr_sched_checker
     input logic         [  JOB_W-1:0] done_job,
     input logic                       free_valid,
     input logic         [  JOB_W-1:0] free_job,
+    input logic                       timeout_valid,
+    input logic         [  JOB_W-1:0] timeout_job,
     input logic         [COUNT_W-1:0] lookup_count,
     input logic         [COUNT_W-1:0] immediate_count
     /* verilator lint_on UNUSEDSIGNAL */
@@ -103,6 +105,12 @@ module arr_sched_checker
   assert_free_done_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> slot_live[free_job[JOB_INDEX_W-1:0]] && slot_done[free_job[JOB_INDEX_W-1:0]]);
+
+  // The DMA watchdog marks a job before the engine can store its result
+  assert_timeout_before_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_valid |-> slot_live[timeout_job[JOB_INDEX_W-1:0]] &&
+      !slot_done[timeout_job[JOB_INDEX_W-1:0]] && !(done_valid && done_job == timeout_job));
 
   assert_esp_job_live :
   assert property (@(posedge clk) disable iff (!rst_n) esp_job_valid |-> slot_live[esp_job_id[JOB_INDEX_W-1:0]]);
@@ -172,6 +180,8 @@ bind arr_sched arr_sched_checker #(
     .done_job       (done_job_d1),
     .free_valid     (free_valid),
     .free_job       (free_job),
+    .timeout_valid  (err_sched_timeout_valid),
+    .timeout_job    (err_sched_timeout_job),
     .lookup_count   (lookup_count),
     .immediate_count(immediate_count)
 );
