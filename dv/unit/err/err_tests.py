@@ -20,11 +20,17 @@ REG_ECC_CORRECTED = 0x0148
 REG_ECC_UNCORRECTABLE = 0x014C
 REG_ECC_LAST = 0x0150
 REG_SCRUB_PASSES = 0x0154
+REG_WDOG_DMA = 0x0160
+REG_WDOG_TIMEOUTS = 0x0164
 
 MEM_JOB_INFO, MEM_JOB_RESULT, MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS = range(5)
+UNIT_DMA = 2
 UNIT_ERR = 10
+ST_TIMEOUT = 9
 ST_UNCORRECTABLE = 10
 SCRUB_INTERVAL_DEFAULT = 256
+WDOG_DMA_DEFAULT = 1024
+WDOG_TICK_CYCLES = 64
 
 
 def inject_word(memory, first, second=None):
@@ -366,3 +372,45 @@ async def reset_mid_traffic(dut):
     assert await env.read(REG_ECC_INJECT) == 0
     assert await env.read(REG_ECC_CORRECTED) == 0
     assert await env.read(REG_SCRUB_PASSES) == 0
+
+
+@cocotb.test()
+async def watchdog_limit_tick_and_timeouts(dut):
+    """The DMA limit register, a tick every 64 cycles, and each timed-out job passed to the
+    scheduler one cycle later, counted and captured."""
+    env = Env(dut)
+    await env.start()
+    assert await env.read(REG_WDOG_DMA) == WDOG_DMA_DEFAULT
+    assert int(dut.err_dma_wdog_limit.value) == WDOG_DMA_DEFAULT
+    await env.write(REG_WDOG_DMA, 0xFFFF_0025)
+    assert await env.read(REG_WDOG_DMA) == 0x25
+    assert int(dut.err_dma_wdog_limit.value) == 0x25
+
+    ticks = []
+    for cycle in range(4 * WDOG_TICK_CYCLES):
+        await RisingEdge(dut.clk)
+        if int(dut.err_dma_wdog_tick.value):
+            ticks.append(cycle)
+    assert len(ticks) == 4 and all(b - a == WDOG_TICK_CYCLES for a, b in zip(ticks, ticks[1:])), ticks
+
+    # Events in back-to-back cycles and apart, each seen by the scheduler one cycle later
+    jobs = [0x11, 0x22, 0x33, 0xFE]
+    seen = []
+    env.events.clear()
+    await FallingEdge(dut.clk)
+    for index, job in enumerate(jobs + [None, None, None]):
+        dut.dma_err_timeout_valid.value = int(job is not None and index != 2)
+        dut.dma_err_timeout_job.value = job or 0
+        await RisingEdge(dut.clk)
+        if int(dut.err_sched_timeout_valid.value):
+            seen.append(int(dut.err_sched_timeout_job.value))
+        await FallingEdge(dut.clk)
+    dut.dma_err_timeout_valid.value = 0
+    sent = [job for index, job in enumerate(jobs) if index != 2]
+    assert seen == sent, f"scheduler saw {seen}, sent {sent}"
+    assert await env.read(REG_WDOG_TIMEOUTS) == len(sent)
+    events = [(event["unit"], event["code"], event["job"]) for event in env.events]
+    assert events == [(UNIT_DMA, ST_TIMEOUT, job) for job in sent], events
+
+    await env.write(REG_WDOG_TIMEOUTS, 1)
+    assert await env.read(REG_WDOG_TIMEOUTS) == 0

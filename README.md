@@ -188,7 +188,7 @@ Weaknesses found and left:
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
-- The DMA watchdog answers one burst per limit, so a memory that never answers one AXI ID times out that stream's bursts one at a time, one limit apart, and the stream's cap shrinks by one for each burst whose real response never comes. A soft reset waits for every owed response, so it does not finish while one is lost. A timeout on the descriptor, completion, message or SA streams is reported as the bus error those paths produce. The watchdog's scheduler mark relies on the stand-in reaching the engine at least 8 cycles after the report, which holds by construction but has no assertion across the units. `arr_dma_watchdog` has not been timed, and the DMA unit testbench has no watchdog case (the two top-level tests cover it).
+- The DMA watchdog answers one burst per limit, so a memory that never answers one AXI ID times out that stream's bursts one at a time, one limit apart, and the stream's cap shrinks by one for each burst whose real response never comes. A soft reset waits for every owed response, so it does not finish while one is lost. A timeout on the descriptor, completion, message or SA streams is reported as the bus error those paths produce. The first-error capture of a timeout names the job but not its ring. `arr_dma_watchdog` has not been timed, nor has the scheduler's 256-way read of its timeout marks in front of the job table's result write.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane.
 - Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
