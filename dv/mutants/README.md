@@ -55,14 +55,15 @@ The first 30 rows are shared by lines of RTL among the units of the first build.
 landed later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the
 unit's own tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the inbound commit and
 replay window of the ESP engine, the error manager (over `arr_err` and `arr_ecc_ram_1r1w`), the
-PKA and the DRBG.
+PKA and the DRBG. The DMA's response watchdog added four more with
+`draw.py dma --files rtl/dma/arr_dma_watchdog.sv`.
 
 | Unit | Control | Data |
 |---|---|---|
 | common | 1 | 0 |
 | host | 2 | 2 |
 | sched | 2 | 2 |
-| dma | 2 | 3 |
+| dma | 2 + 2 | 3 + 2 |
 | aes | 1 | 1 |
 | esp | 3 + 2 | 2 + 2 |
 | sa | 4 | 5 |
