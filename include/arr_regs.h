@@ -98,7 +98,7 @@
 #define ARR_ECC_LAST_IN_SA             (1u << 16)
 #define ARR_ECC_LAST_VALID             (1u << 31)
 
-/* ARR_REG_WDOG_DMA: limit in ticks of 64 cycles in bits 15:0, 0 turns the watchdog off */
+/* ARR_REG_WDOG_DMA fields, the limit in ticks of 64 cycles (0 turns the watchdog off) */
 #define ARR_WDOG_LIMIT_MASK            0x0000FFFFu
 #define ARR_WDOG_TICK_CYCLES           64
 #define ARR_WDOG_DMA_DEFAULT           1024

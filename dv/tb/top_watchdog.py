@@ -1,4 +1,4 @@
-"""DMA watchdog: a read or a write response held past the limit, with traffic on other rings."""
+"""A read or a write response held past the DMA watchdog's limit, with traffic on other rings."""
 
 import struct
 
