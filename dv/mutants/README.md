@@ -56,14 +56,15 @@ later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` onc
 tests passed: the CBC slots of the AES lane, the hash cluster, the ChaCha20-Poly1305 lane, the
 inbound commit and replay window of the ESP engine, the error manager (over `arr_err` and
 `arr_ecc_ram_1r1w`), the PKA and the DRBG. The CBC slot rows come from `draw.py aes --files
-rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only.
+rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only, and the DMA's response
+watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`.
 
 | Unit | Control | Data |
 |---|---|---|
 | common | 1 | 0 |
 | host | 2 | 2 |
 | sched | 2 | 2 |
-| dma | 2 | 3 |
+| dma | 2 + 2 | 3 + 2 |
 | aes | 1 + 2 | 1 + 2 |
 | esp | 3 + 2 | 2 + 2 |
 | sa | 4 + 1 | 5 |
