@@ -446,7 +446,12 @@ package arr_pkg;
     logic [RING_W-1:0]     ring;
   } esp_job_t;
 
-  // Scheduler to PKA: one public-key job, taken with valid/ready in dispatch order
+  // Scheduler to PKA: one public-key job, taken with valid/ready in dispatch order. The
+  // operation byte is the opcode's class in bits 7:6 and the descriptor's operation below.
+  localparam logic [1:0] PKA_CLASS_RSA = 2'd0;
+  localparam logic [1:0] PKA_CLASS_ECDSA = 2'd1;
+  localparam logic [1:0] PKA_CLASS_ECDH = 2'd2;
+
   typedef struct packed {
     logic [JOB_W-1:0]  job;
     logic [RING_W-1:0] ring;

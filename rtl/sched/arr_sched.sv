@@ -1,14 +1,15 @@
 // Job scheduler. Each fetched descriptor gets a slot from the free list, is decoded and
 // validated, is written into the job table and linked at the tail of its ring, and then
-// goes to its class queue: the ordered SA lookup stream, the DRBG queue, or the immediate
-// path for jobs that complete at once. Engine results are stored as they arrive, and the
+// goes to its class queue: the ordered SA lookup stream, the PKA queue, the DRBG queue,
+// or the immediate path for jobs that complete at once. Engine results are stored as they arrive, and the
 // reorder and completion writer retire each ring's jobs in fetch order as CQ writes.
 module arr_sched
   import arr_pkg::*;
   import arr_sched_pkg::*;
 #(
     parameter int unsigned NUM_RINGS = 64,
-    parameter int unsigned NUM_JOBS  = 256
+    parameter int unsigned NUM_JOBS  = 256,
+    parameter bit          PKA_EN    = 1'b1
 ) (
     input  logic                            clk,
     // The bound checkers use rst_n in disable iff, which Verilator counts as a
@@ -29,6 +30,12 @@ module arr_sched
     output logic                            sched_esp_job_valid,
     output logic         [       JOB_W-1:0] sched_esp_job_id,
     output esp_job_t                        sched_esp_job,
+    output logic                            sched_pka_job_valid,
+    // A build without the PKA never offers a PKA job
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                            pka_sched_job_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output pka_job_t                        sched_pka_job,
     output logic                            sched_drbg_job_valid,
     input  logic                            drbg_sched_job_ready,
     output drbg_job_t                       sched_drbg_job,
@@ -76,7 +83,10 @@ module arr_sched
 
   // Decoded job
   logic alloc_valid;
+  // A build without the PKA reads none of the PKA job fields
+  /* verilator lint_off UNUSEDSIGNAL */
   decoded_t alloc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic alloc_contiguous;
 
   // Class queues
@@ -153,7 +163,8 @@ module arr_sched
   );
 
   arr_sched_decode #(
-      .NUM_RINGS(NUM_RINGS)
+      .NUM_RINGS(NUM_RINGS),
+      .PKA_EN   (PKA_EN)
   ) decode (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -232,6 +243,50 @@ module arr_sched
       .pop_data  (immediate_pop),
       .count     (immediate_count)
   );
+
+  // PKA jobs in arrival order, in a queue that holds every slot as the DRBG's does. A build
+  // without the PKA never routes a job here.
+  if (PKA_EN) begin : g_pka_queue
+    logic pka_push;
+    logic pka_pop_valid;
+    logic pka_pop_ready;
+    pka_job_t pka_pop;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [QUEUE_COUNT_W-1:0] pka_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign pka_push = alloc_valid && (alloc.route == ROUTE_PKA);
+
+    arr_sched_queue #(
+        .T    (pka_job_t),
+        .DEPTH(NUM_JOBS)
+    ) pka_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(pka_push),
+        .push_data (alloc.pka_job),
+        .pop_valid (pka_pop_valid),
+        .pop_ready (pka_pop_ready),
+        .pop_data  (pka_pop),
+        .count     (pka_count)
+    );
+
+    arr_reg_slice #(
+        .T(pka_job_t)
+    ) pka_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (pka_pop_valid),
+        .in_ready (pka_pop_ready),
+        .in_data  (pka_pop),
+        .out_valid(sched_pka_job_valid),
+        .out_ready(pka_sched_job_ready),
+        .out_data (sched_pka_job)
+    );
+  end else begin : g_no_pka
+    assign sched_pka_job_valid = 1'b0;
+    assign sched_pka_job = '0;
+  end
 
   // DRBG jobs in arrival order. The queue holds every slot, so a DRBG that stops taking
   // jobs never backs up into decode or the other classes.

@@ -4,7 +4,8 @@ module arr_sched_checker
 #(
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS  = 256,
-    parameter int unsigned COUNT_W   = 9
+    parameter int unsigned COUNT_W   = 9,
+    parameter bit          PKA_EN    = 1'b1
 ) (
     // A reduced build uses only the low bits of slot and ring numbers
     /* verilator lint_off UNUSEDSIGNAL */
@@ -82,11 +83,10 @@ module arr_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> retire_count != '0 && retire_count <= 3'd4);
 
-  // This build has no PKA queue, so decode must never pick that class
+  // A build without the PKA has no PKA queue, so decode must never pick that class
   assert_alloc_route :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> alloc_route inside {arr_sched_pkg::ROUTE_LOOKUP, arr_sched_pkg::ROUTE_IMMEDIATE,
-                                          arr_sched_pkg::ROUTE_DRBG});
+      alloc_valid && !PKA_EN |-> alloc_route != arr_sched_pkg::ROUTE_PKA);
 
   // Slot ownership
   assert_alloc_free_slot :
@@ -142,7 +142,8 @@ endmodule
 bind arr_sched arr_sched_checker #(
     .NUM_RINGS(NUM_RINGS),
     .NUM_JOBS (NUM_JOBS),
-    .COUNT_W  ($clog2(NUM_JOBS + 1))
+    .COUNT_W  ($clog2(NUM_JOBS + 1)),
+    .PKA_EN   (PKA_EN)
 ) checker_inst (
     .clk            (clk),
     .rst_n          (rst_n),

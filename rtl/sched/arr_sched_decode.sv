@@ -6,7 +6,8 @@ module arr_sched_decode
   import arr_pkg::*;
   import arr_sched_pkg::*;
 #(
-    parameter int unsigned NUM_RINGS = 64
+    parameter int unsigned NUM_RINGS = 64,
+    parameter bit PKA_EN = 1'b1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -21,7 +22,6 @@ module arr_sched_decode
   localparam int unsigned RING_INDEX_W = (NUM_RINGS > 1) ? $clog2(NUM_RINGS) : 1;
 
   // Engines built into this configuration
-  localparam bit PKA_PRESENT = 1'b0;
   localparam bit DRBG_PRESENT = 1'b1;
 
   localparam logic [31:0] SG_LIMIT = 32'(SG_MAX);
@@ -35,10 +35,7 @@ module arr_sched_decode
   desc_t desc;
   desc_esp_t esp;
   desc_sa_t sa;
-  // Only the reserved fields of the PK body are checked until its engine lands
-  /* verilator lint_off UNUSEDSIGNAL */
   desc_pk_t pk;
-  /* verilator lint_on UNUSEDSIGNAL */
   desc_drbg_t drbg;
   logic flush_all;
   logic header_ok;
@@ -51,6 +48,7 @@ module arr_sched_decode
   status_e status;
   sa_op_e sa_op;
   logic [LEN_W-1:0] dst_len_clamped;
+  logic [1:0] pka_class;
   decoded_t decoded;
 
   // Input register
@@ -110,7 +108,8 @@ module arr_sched_decode
   assign sa_index_ok = (sa.sa_index[31:SA_IDX_W] == '0);
   assign sa_reserved_ok = (sa.reserved_12 == '0) && (sa.reserved_24 == '0);
 
-  assign pk_ok = (pk.reserved_12 == '0) && (pk.reserved_40 == '0);
+  // The PKA job carries the class in the top two bits of its operation byte
+  assign pk_ok = (pk.reserved_12 == '0) && (pk.reserved_40 == '0) && (pk.operation[7:6] == '0);
   assign drbg_ok = (drbg.reserved_12 == '0) && (drbg.reserved_24 == '0)
       && (drbg.byte_count != '0) && (drbg.byte_count <= DRBG_BYTES_LIMIT);
 
@@ -145,7 +144,7 @@ module arr_sched_decode
         end
       end
       OP_PK_RSA, OP_PK_ECDSA, OP_PK_ECDH: begin
-        if (PKA_PRESENT && header_ok && pk_ok) route = ROUTE_PKA;
+        if (PKA_EN && header_ok && pk_ok) route = ROUTE_PKA;
       end
       OP_DRBG: begin
         if (DRBG_PRESENT && header_ok && drbg_ok) route = ROUTE_DRBG;
@@ -162,6 +161,14 @@ module arr_sched_decode
   end
 
   // Outputs of the decode
+  always_comb begin
+    unique case (desc.opcode)
+      OP_PK_ECDSA: pka_class = PKA_CLASS_ECDSA;
+      OP_PK_ECDH: pka_class = PKA_CLASS_ECDH;
+      default: pka_class = PKA_CLASS_RSA;
+    endcase
+  end
+
   assign dst_len_clamped = (esp.dst_len[31:LEN_W] != '0) ? '1 : esp.dst_len[LEN_W-1:0];
 
   always_comb begin
@@ -187,6 +194,15 @@ module arr_sched_decode
     decoded.esp_job.iv = esp.iv;
     decoded.esp_job.iv_drbg = desc.flags[DESC_FLAG_IV_DRBG];
     decoded.esp_job.ring = s1_desc.ring;
+
+    decoded.pka_job.job = s1_job;
+    decoded.pka_job.ring = s1_desc.ring;
+    decoded.pka_job.operation = {pka_class, pk.operation[5:0]};
+    decoded.pka_job.curve = pk.curve;
+    decoded.pka_job.size_bits = pk.size_bits;
+    decoded.pka_job.key_addr = pk.key_addr;
+    decoded.pka_job.src_addr = pk.src_addr;
+    decoded.pka_job.dst_addr = pk.dst_addr;
 
     decoded.drbg_job.job = s1_job;
     decoded.drbg_job.ring = s1_desc.ring;

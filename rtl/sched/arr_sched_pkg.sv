@@ -45,6 +45,7 @@ package arr_sched_pkg;
     status_e           status;
     sa_req_t           sa_req;
     esp_job_t          esp_job;
+    pka_job_t          pka_job;
     drbg_job_t         drbg_job;
     job_info_t         info;
   } decoded_t;

@@ -75,6 +75,12 @@ ESP_JOB = Layout(
         ("ring", 6),
     ]
 )
+PKA_JOB = Layout(
+    [("job", 8), ("ring", 6), ("operation", 8), ("curve", 8), ("size_bits", 16), ("key_addr", 64),
+     ("src_addr", 64), ("dst_addr", 64)]
+)
+PK_CLASSES = {OP_PK_RSA: 0, OP_PK_ECDSA: 1, OP_PK_ECDH: 2}
+PK_OPCODES = tuple(PK_CLASSES)
 DRBG_JOB = Layout([("job", 8), ("ring", 6), ("byte_count", 17), ("dst_addr", 64)])
 JOB_DONE = Layout([("job", 8), ("status", 8), ("soft_lifetime", 1), ("out_len", 32), ("info", 32)])
 DMA_CMD = Layout([("job", 8), ("slot", 5), ("sg_count", 5), ("addr", 64), ("offset", 17), ("length", 17)])
@@ -142,7 +148,11 @@ def classify(data, fetch_error=False):
         if res12 or any(data[24:64]) or byte_count == 0 or byte_count > DRBG_BYTES_MAX:
             return ("immediate", ST_MALFORMED)
         return ("drbg", byte_count, dst_addr)
-    # The PKA is not in this build
+    if opcode in PK_CLASSES:
+        operation, curve, size_bits, res12, key_addr, src_addr, dst_addr = struct.unpack_from("<BBHIQQQ", data, 8)
+        if res12 or any(data[40:64]) or operation >= 64:
+            return ("immediate", ST_MALFORMED)
+        return ("pka", PK_CLASSES[opcode] << 6 | operation, curve, size_bits, key_addr, src_addr, dst_addr)
     return ("immediate", ST_MALFORMED)
 
 
@@ -187,6 +197,9 @@ FAULTS = {
     "sa_reserved_12": (SA_OPCODES, lambda d, rng: _set(d, 12 + rng.randrange(4), bytes([1 << rng.randrange(8)]))),
     "sa_reserved_24": (SA_OPCODES, lambda d, rng: _set(d, 24 + rng.randrange(40), bytes([1 << rng.randrange(8)]))),
     "sa_record_addr": ((OP_SA_DELETE, OP_SA_FLUSH), lambda d, rng: _set(d, 16, struct.pack("<Q", 64 << rng.randrange(40)))),
+    "pk_operation": (PK_OPCODES, lambda d, rng: _set(d, 8, bytes([rng.randrange(64, 256)]))),
+    "pk_reserved_12": (PK_OPCODES, lambda d, rng: _set(d, 12 + rng.randrange(4), bytes([1 << rng.randrange(8)]))),
+    "pk_reserved_40": (PK_OPCODES, lambda d, rng: _set(d, 40 + rng.randrange(24), bytes([1 << rng.randrange(8)]))),
     "drbg_byte_count_zero": ((OP_DRBG,), lambda d, rng: _set(d, 8, struct.pack("<I", 0))),
     "drbg_byte_count_big": (
         (OP_DRBG,),
@@ -229,7 +242,9 @@ def random_valid_descriptor(rng, opcode, cookie):
         else:
             body = sa_body(rng.randrange(65536), 0)
     elif opcode in (OP_PK_RSA, OP_PK_ECDSA, OP_PK_ECDH):
-        body = pk_body()
+        body = pk_body(rng.choice([0, 1, rng.randrange(64)]), rng.choice([0, rng.randrange(256)]),
+                       rng.choice([1024, 2048, 4096, rng.randrange(1 << 16)]), rng.getrandbits(64),
+                       rng.getrandbits(64), rng.getrandbits(64))
     elif opcode == OP_DRBG:
         byte_count = rng.choice([1, 16, 17, rng.randrange(1, DRBG_BYTES_MAX + 1), DRBG_BYTES_MAX])
         body = drbg_body(byte_count, rng.getrandbits(64))

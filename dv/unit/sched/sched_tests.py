@@ -72,6 +72,7 @@ RESET_LOW_OUTPUTS = (
     "sched_host_retire_valid",
     "sched_sa_req_valid",
     "sched_esp_job_valid",
+    "sched_pka_job_valid",
     "sched_drbg_job_valid",
     "sched_engine_done_ready",
     "sched_dma_wr_cmd_valid",
@@ -99,6 +100,7 @@ class Env:
             fault_rate=0.2,
             sa_ready=0.7,
             drbg_ready=0.3,
+            pka_ready=0.3,
             done_delay=(0, 40),
             done_rate=0.8,
             cmd_ready=0.7,
@@ -123,6 +125,7 @@ class Env:
         self.lookup_order = collections.deque()
         self.esp_order = collections.deque()
         self.drbg_order = collections.deque()
+        self.pka_order = collections.deque()
         self.slots = {}
         self.done_queues = [collections.deque() for _ in range(NUM_DONE_SRC)]
         self.done_current = [None] * NUM_DONE_SRC
@@ -174,6 +177,7 @@ class Env:
         dut.err_sched_inject.value = 0
         dut.sa_sched_req_ready.value = 0
         dut.drbg_sched_job_ready.value = 0
+        dut.pka_sched_job_ready.value = 0
         dut.engine_sched_done_valid.value = 0
         dut.engine_sched_done.value = 0
         dut.dma_sched_wr_cmd_ready.value = 0
@@ -249,6 +253,9 @@ class Env:
                 self.esp_order.append(job)
         elif job.handling[0] == "drbg":
             self.drbg_order.append(job)
+        elif job.handling[0] == "pka":
+            self.pka_order.append(job)
+            self.stats["pka_routed"] += 1
 
     # SA lookup sink and engines
     def esp_monitor(self):
@@ -311,6 +318,25 @@ class Env:
                 self.stats["drbg_jobs"] += 1
                 self.schedule_done(job)
         dut.drbg_sched_job_ready.value = int(ready)
+
+    def pka_step(self):
+        dut = self.dut
+        ready = self.rng.random() < self.knobs["pka_ready"]
+        if int(dut.sched_pka_job_valid.value):
+            fields = model.PKA_JOB.unpack(int(dut.sched_pka_job.value))
+            assert self.pka_order, f"pka job {fields} without a pk descriptor"
+            if ready:
+                job = self.pka_order.popleft()
+                _, operation, curve, size_bits, key_addr, src_addr, dst_addr = job.handling
+                self.bind_slot(job, fields["job"])
+                expected = {"job": job.slot, "ring": job.ring, "operation": operation, "curve": curve,
+                            "size_bits": size_bits, "key_addr": key_addr, "src_addr": src_addr,
+                            "dst_addr": dst_addr}
+                assert fields == expected, f"pka job ring {job.ring} index {job.desc_index}: {fields} != {expected}"
+                job.requested = True
+                self.stats["pka_jobs"] += 1
+                self.schedule_done(job)
+        dut.pka_sched_job_ready.value = int(ready)
 
     def check_request(self, job, request):
         _, op, sa_index, record_addr = job.handling
@@ -528,6 +554,7 @@ class Env:
         self.host_step(ready)
         self.sa_step()
         self.drbg_step()
+        self.pka_step()
         self.done_step()
         self.cq_step()
         self.clear_step()
@@ -556,7 +583,7 @@ class Env:
         await self.run_until(self.idle, limit, "drain")
         for _ in range(50):
             await self.step()
-        assert not self.lookup_order and not self.esp_order and not self.drbg_order
+        assert not self.lookup_order and not self.esp_order and not self.drbg_order and not self.pka_order
         assert not self.slots, f"slots still held: {sorted(self.slots)}"
         assert len(self.err_events) == self.errors_expected
 
@@ -605,6 +632,27 @@ async def malformed_rules(dut):
     requests_expected = sum(1 for _, data in env.script if model.classify(data)[0] == "lookup")
     await env.drain()
     assert env.stats["lookup_requests"] == requests_expected
+
+
+@cocotb.test()
+async def pka_blocked(dut):
+    """A PKA that takes no job holds up neither the lookup stream, the DRBG queue nor the
+    immediate path."""
+    env = Env(dut, seed=919, pka_ready=0.0, ring_limit=max(1, NUM_JOBS // 8))
+    env.make_job_weights = {model.OP_ESP_OUT: 6, model.OP_SA_ADD: 1, model.OP_DRBG: 1}
+    await env.start()
+    rng = random.Random(19)
+    env.script.append((0, model.random_valid_descriptor(rng, model.OP_PK_RSA, rng.getrandbits(32))))
+    await env.run_until(lambda: env.sent == 1, 1000, "pk descriptor")
+    env.to_send = 1200
+    await env.run_until(lambda: env.to_send == 0, 200000, "traffic behind the PKA")
+    await env.run_until(lambda: env.retired >= 1000, 200000, "records behind the PKA")
+    assert env.stats["pka_jobs"] == 0 and len(env.pka_order) == 1
+    assert env.stats["lookup_requests"] > 0 and env.stats["drbg_jobs"] > 0
+    env.knobs["pka_ready"] = 0.7
+    await env.drain()
+    assert env.stats["pka_jobs"] == env.stats["pka_routed"] == 1
+    env.report(dut._log)
 
 
 @cocotb.test()
