@@ -7,7 +7,9 @@
 module arr_sa
   import arr_pkg::*;
   import arr_sa_pkg::*;
-(
+#(
+    parameter bit PKA_EN = 1'b1
+) (
     input  logic                                             clk,
     // The bound checker samples rst_n in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
@@ -75,7 +77,16 @@ module arr_sa
     input  logic                                             err_sa_inject_valid,
     input  ecc_memory_e                                      err_sa_inject_memory,
     input  ecc_inject_t                                      err_sa_inject,
-    output logic                                             sa_err_inject_applied
+    output logic                                             sa_err_inject_applied,
+    // A build without the PKA leaves the unwrap port idle
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                             pka_sa_unwrap_req_valid,
+    input  unwrap_in_t                                       pka_sa_unwrap_req,
+    input  logic                                             pka_sa_unwrap_rsp_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                             sa_pka_unwrap_req_ready,
+    output logic                                             sa_pka_unwrap_rsp_valid,
+    output unwrap_out_t                                      sa_pka_unwrap_rsp
 );
 
   // Request slice
@@ -146,6 +157,14 @@ module arr_sa
   // Key engine
   logic key_loaded;
   logic key_zeroize;
+  logic unwrap_block_valid;
+  logic [127:0] unwrap_block;
+  // A build without the PKA leaves the unwrap ports of the key engine and of this unit idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unwrap_block_ready;
+  logic unwrap_block_done;
+  logic [127:0] unwrap_block_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic key_request_valid;
   logic key_request_ready;
   logic key_request_seal;
@@ -409,23 +428,54 @@ module arr_sa
   );
 
   arr_sa_keys keys (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .load            (host_sa_key_load && device_key_valid),
-      .device_key      (device_key),
-      .zeroize         (key_zeroize),
-      .key_loaded      (key_loaded),
-      .request_valid   (key_request_valid),
-      .request_ready   (key_request_ready),
-      .request_seal    (key_request_seal),
-      .request_index   (key_request_index),
-      .request_key_size(key_request_key_size),
-      .request_blob    (key_request_blob),
-      .result_valid    (key_result_valid),
-      .result_ok       (key_result_ok),
-      .result_blob     (key_result_blob),
-      .result_keys     (key_result_keys)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load              (host_sa_key_load && device_key_valid),
+      .device_key        (device_key),
+      .zeroize           (key_zeroize),
+      .key_loaded        (key_loaded),
+      .request_valid     (key_request_valid),
+      .request_ready     (key_request_ready),
+      .request_seal      (key_request_seal),
+      .request_index     (key_request_index),
+      .request_key_size  (key_request_key_size),
+      .request_blob      (key_request_blob),
+      .result_valid      (key_result_valid),
+      .result_ok         (key_result_ok),
+      .result_blob       (key_result_blob),
+      .result_keys       (key_result_keys),
+      .unwrap_block_valid(unwrap_block_valid),
+      .unwrap_block_ready(unwrap_block_ready),
+      .unwrap_block      (unwrap_block),
+      .unwrap_block_done (unwrap_block_done),
+      .unwrap_block_out  (unwrap_block_out)
   );
+
+  // PKA key unwrap on the key engine's AES core
+  if (PKA_EN) begin : g_unwrap
+    arr_sa_unwrap unwrap (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .key_loaded(key_loaded),
+        .req_valid (pka_sa_unwrap_req_valid),
+        .req_ready (sa_pka_unwrap_req_ready),
+        .req       (pka_sa_unwrap_req),
+        .rsp_valid (sa_pka_unwrap_rsp_valid),
+        .rsp_ready (pka_sa_unwrap_rsp_ready),
+        .rsp       (sa_pka_unwrap_rsp),
+        .aes_valid (unwrap_block_valid),
+        .aes_ready (unwrap_block_ready),
+        .aes_block (unwrap_block),
+        .aes_done  (unwrap_block_done),
+        .aes_out   (unwrap_block_out)
+    );
+  end else begin : g_no_unwrap
+    assign sa_pka_unwrap_req_ready = 1'b0;
+    assign sa_pka_unwrap_rsp_valid = 1'b0;
+    assign sa_pka_unwrap_rsp = '0;
+    assign unwrap_block_valid = 1'b0;
+    assign unwrap_block = '0;
+  end
 
   arr_sa_victim victim (
       .clk           (clk),

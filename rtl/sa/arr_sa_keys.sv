@@ -4,7 +4,8 @@
 // Loading the device key derives the AES-SIV table key and its CMAC constants. An open
 // request checks and decrypts a sealed blob; a seal request unwraps an RFC 5649 blob
 // under the device key and seals it. Both end by deriving H to H^4 and the AES
-// decryption key from the recovered key material.
+// decryption key from the recovered key material. The PKA's unwrap server borrows the
+// AES core one block at a time, taking turns with this sequencer.
 module arr_sa_keys
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -24,7 +25,12 @@ module arr_sa_keys
     output logic              result_valid,
     output logic              result_ok,
     output logic      [383:0] result_blob,
-    output sa_keys_t          result_keys
+    output sa_keys_t          result_keys,
+    input  logic              unwrap_block_valid,
+    output logic              unwrap_block_ready,
+    input  logic      [127:0] unwrap_block,
+    output logic              unwrap_block_done,
+    output logic      [127:0] unwrap_block_out
 );
 
   typedef enum logic [4:0] {
@@ -104,6 +110,12 @@ module arr_sa_keys
 
   logic step_is_multiply;
   logic step_done;
+  logic keys_aes_request;
+  logic keys_aes_grant;
+  logic keys_aes_done;
+  logic unwrap_grant;
+  logic unwrap_owner_q;
+  logic unwrap_last_q;
   logic [1:0] unwrap_semiblock;
   logic [127:0] siv_counter;
   logic [255:0] key_mask;
@@ -114,7 +126,7 @@ module arr_sa_keys
 
   assign step_is_multiply = (step_q == STEP_POWER_2) || (step_q == STEP_POWER_3) ||
                             (step_q == STEP_POWER_4);
-  assign step_done = step_is_multiply ? gf_done : aes_done;
+  assign step_done = step_is_multiply ? gf_done : keys_aes_done;
 
   // Wrapped blob semiblock for this unwrap step (t counts 24 down to 1)
   assign unwrap_semiblock = unwrap_step_q[1:0] - 2'd1;
@@ -126,6 +138,26 @@ module arr_sa_keys
       KEY_192: key_mask = {{192{1'b1}}, 64'h0};
       default: key_mask = '1;
     endcase
+  end
+
+  // Core sharing. A held issue waits while the unwrap server has a block in the core, and
+  // when both ask, the one that did not go last wins, so neither side starves.
+  assign keys_aes_request = issue_q && !step_is_multiply;
+  assign unwrap_grant = unwrap_block_valid && !aes_busy && (!keys_aes_request || !unwrap_last_q);
+  assign keys_aes_grant = keys_aes_request && !aes_busy && !unwrap_grant;
+  assign keys_aes_done = aes_done && !unwrap_owner_q;
+  assign unwrap_block_ready = unwrap_grant;
+  assign unwrap_block_done = aes_done && unwrap_owner_q;
+  assign unwrap_block_out = aes_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwrap_owner_q <= 1'b0;
+      unwrap_last_q  <= 1'b0;
+    end else if (unwrap_grant || keys_aes_grant) begin
+      unwrap_owner_q <= unwrap_grant;
+      unwrap_last_q  <= unwrap_grant;
+    end
   end
 
   // Operands of each AES step
@@ -174,9 +206,15 @@ module arr_sa_keys
       end
       default: ;
     endcase
+    if (unwrap_grant) begin
+      aes_decrypt = 1'b1;
+      aes_key_size = KEY_256;
+      aes_key = device_decrypt_key_q;
+      aes_block = unwrap_block;
+    end
   end
 
-  assign aes_start = issue_q && !step_is_multiply;
+  assign aes_start = keys_aes_grant || unwrap_grant;
   assign gf_start = issue_q && step_is_multiply;
   assign gf_a = (step_q == STEP_POWER_2) ? hash_h1_q : (step_q == STEP_POWER_3) ? hash_h2_q
                                                                                  : hash_h3_q;
@@ -206,9 +244,10 @@ module arr_sa_keys
       .product  (gf_product)
   );
 
-  // A zeroize can leave the core finishing an abandoned block, so wait for it
+  // A zeroize can leave the core finishing an abandoned block, so wait for it. A block of
+  // the unwrap server does not hold up a request.
   assign request_ready = (step_q == STEP_IDLE) && !load_pending_q && !load && !zeroize &&
-                         !result_valid_q && !aes_busy && !gf_busy;
+                         !result_valid_q && !(aes_busy && !unwrap_owner_q) && !gf_busy;
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -221,7 +260,7 @@ module arr_sa_keys
       ok_q <= 1'b0;
       unwrap_step_q <= '0;
     end else begin
-      issue_q <= 1'b0;
+      issue_q <= keys_aes_request && !keys_aes_grant;
       result_valid_q <= 1'b0;
       if (load) begin
         load_pending_q <= 1'b1;
@@ -230,7 +269,7 @@ module arr_sa_keys
 
       unique case (step_q)
         STEP_IDLE: begin
-          if (load_pending_q && !load && !aes_busy) begin
+          if (load_pending_q && !load && !(aes_busy && !unwrap_owner_q)) begin
             load_pending_q <= 1'b0;
             step_q <= STEP_TABLE_1;
             issue_q <= 1'b1;
@@ -346,7 +385,7 @@ module arr_sa_keys
       if (load) begin
         device_key_q <= device_key;
       end
-      if (aes_done) begin
+      if (keys_aes_done) begin
         unique case (step_q)
           STEP_TABLE_1: begin
             s2v_key_q[255:128]   <= aes_out;
@@ -378,7 +417,7 @@ module arr_sa_keys
         text_q <= request_blob[319:64];
       end
     end
-    if (aes_done) begin
+    if (keys_aes_done) begin
       unique case (step_q)
         STEP_UNWRAP: begin
           unwrap_a_q <= aes_out[127:64];

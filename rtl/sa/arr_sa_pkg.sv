@@ -21,6 +21,23 @@ package arr_sa_pkg;
   // Key unwrap integrity value for 32 bytes of key material (RFC 5649)
   localparam logic [63:0] KWP_CHECK = 64'ha659_59a6_0000_0020;
 
+  // PKA key unwrap: wrapped words in, plaintext words out, byte 0 of each word in bits 7:0
+  localparam int unsigned UNWRAP_WORD_W = 64;
+  localparam int unsigned UNWRAP_DEPTH = 512;
+  localparam int unsigned UNWRAP_INDEX_W = $clog2(UNWRAP_DEPTH);
+  localparam logic [31:0] KWP_ICV = 32'ha659_59a6;
+
+  typedef struct packed {
+    logic [UNWRAP_WORD_W-1:0] data;
+    logic                     last;
+  } unwrap_in_t;
+
+  typedef struct packed {
+    logic [UNWRAP_WORD_W-1:0] data;
+    logic                     last;
+    logic                     fail;
+  } unwrap_out_t;
+
   typedef struct packed {
     logic                valid;
     logic [SA_IDX_W-1:0] sa_index;

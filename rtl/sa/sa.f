@@ -2,6 +2,7 @@ rtl/sa/arr_sa_pkg.sv
 rtl/sa/arr_sa_ecc_ram.sv
 rtl/sa/arr_sa_gf_mul.sv
 rtl/sa/arr_sa_keys.sv
+rtl/sa/arr_sa_unwrap.sv
 rtl/sa/arr_sa_store.sv
 rtl/sa/arr_sa_lookup.sv
 rtl/sa/arr_sa_victim.sv
@@ -11,3 +12,4 @@ rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv
 rtl/sa/arr_sa_lookup_checker.sv
+rtl/sa/arr_sa_unwrap_checker.sv
