@@ -14,9 +14,11 @@ package arr_dma_pkg;
   localparam int unsigned DESC_CAP = 6;
   localparam int unsigned HDR_CAP = 6;
   localparam int unsigned BULK_CAP = 16;
+  localparam int unsigned PKA_CAP = 4;
 
   // Bulk streams share what the control streams' caps leave of the 32 reads and 32 writes,
-  // so a control stream always finds a slot. DESC and HDR need several reads in flight,
+  // so a control stream always finds a slot. The PKA's cap matches its 64-beat read buffer,
+  // so a key record read leaves the lanes at least 14 of their reads. DESC and HDR need several reads in flight,
   // because each job costs one read on both and the memory latency is 200 cycles, while
   // the weighted fetch of many rings often reads a single descriptor per burst.
   localparam int unsigned READ_BULK_LIMIT = 32 - DESC_CAP - CONTROL_CAP - HDR_CAP;
@@ -113,6 +115,7 @@ package arr_dma_pkg;
   function automatic int unsigned stream_cap(stream_e stream);
     if (stream == STREAM_DESC) return DESC_CAP;
     if (stream == STREAM_HDR) return HDR_CAP;
+    if (stream == STREAM_PKA) return PKA_CAP;
     return stream_bulk(stream) ? BULK_CAP : CONTROL_CAP;
   endfunction
 
