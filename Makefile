@@ -25,8 +25,6 @@ lint-units:
 	slang --top arr_hash -f rtl/common/common.f -f $(HASH_F)
 	verilator --lint-only -Wall --top-module arr_chacha_lane rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/chacha/chacha.f
 	slang --top arr_chacha_lane -f rtl/common/common.f -f rtl/chacha/chacha.f
-	verilator --lint-only -Wall --top-module arr_pka rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/pka/pka.f
-	slang --top arr_pka -f rtl/common/common.f -f rtl/pka/pka.f
 
 # Both shipped top-level models, each built once and reused until its sources change
 models:

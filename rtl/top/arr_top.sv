@@ -8,9 +8,11 @@ module arr_top
 #(
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS = 256,
-    // Neither optional engine is in this build yet, so both switches have no effect
-    /* verilator lint_off UNUSEDPARAM */
+    // PKA_EN=0 leaves out the PKA and its key unwrap server, and the pk_* opcodes then
+    // complete with malformed descriptor. CHACHA_EN has no effect until the ChaCha lane is
+    // connected here.
     parameter bit PKA_EN = 1'b1,
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit CHACHA_EN = 1'b1
     /* verilator lint_on UNUSEDPARAM */
 ) (
@@ -162,12 +164,32 @@ module arr_top
   logic drbg_host_health_failed;
   logic drbg_host_busy;
 
-  // The random-word port waits for its consumers, the CBC IV path and the PKA
-  /* verilator lint_off UNUSEDSIGNAL */
   logic drbg_rand_valid;
   rand_word_t drbg_rand_word;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic rand_drbg_ready;
+
+  // Random-word consumers. The CBC IV path takes the second word buffer once it is built.
+  localparam int unsigned RAND_PKA = 0;
+  localparam int unsigned RAND_CBC_IV = 1;
+  localparam int unsigned NUM_RAND_CONSUMERS = 2;
+  logic [NUM_RAND_CONSUMERS-1:0] rand_consumer_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_RAND_CONSUMERS-1:0] rand_consumer_valid;
+  rand_word_t [NUM_RAND_CONSUMERS-1:0] rand_consumer_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A build without the PKA leaves its job and unwrap links idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sched_pka_job_valid;
+  pka_job_t sched_pka_job;
+  logic sa_pka_unwrap_req_ready;
+  logic sa_pka_unwrap_rsp_valid;
+  arr_sa_pkg::unwrap_out_t sa_pka_unwrap_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pka_sched_job_ready;
+  logic pka_sa_unwrap_req_valid;
+  arr_sa_pkg::unwrap_in_t pka_sa_unwrap_req;
+  logic pka_sa_unwrap_rsp_ready;
 
   logic sched_esp_job_valid;
   logic [JOB_W-1:0] sched_esp_job_id;
@@ -262,11 +284,11 @@ module arr_top
   axi_r_t dma_r;
 
   // Host and ring interface
-  // CONFIG reports the engines present, and neither optional engine is in this build yet
+  // CONFIG reports the engines present, and the ChaCha lane is not connected yet
   arr_host #(
       .NUM_RINGS(NUM_RINGS),
       .NUM_JOBS (NUM_JOBS),
-      .PKA_EN   (1'b0),
+      .PKA_EN   (PKA_EN),
       .CHACHA_EN(1'b0)
   ) host (
       .clk                        (clk),
@@ -344,7 +366,8 @@ module arr_top
   // Job scheduler
   arr_sched #(
       .NUM_RINGS(NUM_RINGS),
-      .NUM_JOBS (NUM_JOBS)
+      .NUM_JOBS (NUM_JOBS),
+      .PKA_EN   (PKA_EN)
   ) sched (
       .clk                        (clk),
       .rst_n                      (core_rst_n),
@@ -361,6 +384,9 @@ module arr_top
       .sched_esp_job_valid        (sched_esp_job_valid),
       .sched_esp_job_id           (sched_esp_job_id),
       .sched_esp_job              (sched_esp_job),
+      .sched_pka_job_valid        (sched_pka_job_valid),
+      .pka_sched_job_ready        (pka_sched_job_ready),
+      .sched_pka_job              (sched_pka_job),
       .sched_drbg_job_valid       (sched_drbg_job_valid),
       .drbg_sched_job_ready       (drbg_sched_job_ready),
       .sched_drbg_job             (sched_drbg_job),
@@ -428,7 +454,9 @@ module arr_top
   );
 
   // SA cache and key store
-  arr_sa sa (
+  arr_sa #(
+      .PKA_EN(PKA_EN)
+  ) sa (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
       .sched_sa_req_valid     (sched_sa_req_valid),
@@ -490,7 +518,13 @@ module arr_top
       .err_sa_inject_valid    (err_sa_inject_valid),
       .err_sa_inject_memory   (err_sa_inject_memory),
       .err_sa_inject          (err_sa_inject),
-      .sa_err_inject_applied  (sa_err_inject_applied)
+      .sa_err_inject_applied  (sa_err_inject_applied),
+      .pka_sa_unwrap_req_valid(pka_sa_unwrap_req_valid),
+      .sa_pka_unwrap_req_ready(sa_pka_unwrap_req_ready),
+      .pka_sa_unwrap_req      (pka_sa_unwrap_req),
+      .sa_pka_unwrap_rsp_valid(sa_pka_unwrap_rsp_valid),
+      .pka_sa_unwrap_rsp_ready(pka_sa_unwrap_rsp_ready),
+      .sa_pka_unwrap_rsp      (sa_pka_unwrap_rsp)
   );
 
   // ESP engine
@@ -573,8 +607,6 @@ module arr_top
   end
 
   // DRBG
-  assign rand_drbg_ready = 1'b0;
-
   arr_drbg drbg (
       .clk                      (clk),
       .rst_n                    (core_rst_n),
@@ -614,12 +646,99 @@ module arr_top
       .drbg_host_err            (unit_host_err[ERR_SRC_DRBG])
   );
 
-  // Engines not in this build: their streams and done ports stay idle
-  assign engine_sched_done_valid[DONE_SRC_PKA] = 1'b0;
-  assign engine_sched_done[DONE_SRC_PKA] = '0;
+  // Random words, one buffer per consumer
+  arr_drbg_rand_arb #(
+      .NUM_CONSUMERS(NUM_RAND_CONSUMERS)
+  ) rand_arb (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .drbg_usable    (drbg_host_instantiated && !drbg_host_health_failed),
+      .drbg_rand_valid(drbg_rand_valid),
+      .rand_drbg_ready(rand_drbg_ready),
+      .drbg_rand_word (drbg_rand_word),
+      .rand_valid     (rand_consumer_valid),
+      .rand_ready     (rand_consumer_ready),
+      .rand_word      (rand_consumer_word)
+  );
 
+  assign rand_consumer_ready[RAND_CBC_IV] = 1'b0;
+
+  // PKA
+  if (PKA_EN) begin : gen_pka
+    arr_pka_pkg::unwrap_req_t unwrap_req;
+    arr_pka_pkg::unwrap_rsp_t unwrap_rsp;
+    dma_cmd_t pka_rd_cmd;
+    dma_cmd_t pka_wr_cmd;
+
+    arr_pka pka (
+        .clk                      (clk),
+        .rst_n                    (core_rst_n),
+        .sched_pka_job_valid      (sched_pka_job_valid),
+        .pka_sched_job_ready      (pka_sched_job_ready),
+        .sched_pka_job            (sched_pka_job),
+        .pka_sched_done_valid     (engine_sched_done_valid[DONE_SRC_PKA]),
+        .sched_pka_done_ready     (sched_engine_done_ready[DONE_SRC_PKA]),
+        .pka_sched_done           (engine_sched_done[DONE_SRC_PKA]),
+        .pka_dma_rd_cmd_valid     (rd_cmd_valid[STREAM_PKA]),
+        .dma_pka_rd_cmd_ready     (rd_cmd_ready[STREAM_PKA]),
+        .pka_dma_rd_cmd           (pka_rd_cmd),
+        .dma_pka_rd_data_valid    (rd_data_valid[STREAM_PKA]),
+        .pka_dma_rd_data_ready    (rd_data_ready[STREAM_PKA]),
+        .dma_pka_rd_data          (rd_data[STREAM_PKA]),
+        .pka_dma_wr_cmd_valid     (wr_cmd_valid[STREAM_PKA]),
+        .dma_pka_wr_cmd_ready     (wr_cmd_ready[STREAM_PKA]),
+        .pka_dma_wr_cmd           (pka_wr_cmd),
+        .pka_dma_wr_data_valid    (wr_data_valid[STREAM_PKA]),
+        .dma_pka_wr_data_ready    (wr_data_ready[STREAM_PKA]),
+        .pka_dma_wr_data          (wr_data[STREAM_PKA]),
+        .dma_pka_wr_resp_valid    (wr_resp_valid[STREAM_PKA]),
+        .pka_dma_wr_resp_ready    (wr_resp_ready[STREAM_PKA]),
+        .dma_pka_wr_resp          (wr_resp[STREAM_PKA]),
+        .drbg_pka_rand_valid      (rand_consumer_valid[RAND_PKA]),
+        .drbg_pka_rand            (rand_consumer_word[RAND_PKA]),
+        .pka_drbg_rand_ready      (rand_consumer_ready[RAND_PKA]),
+        .pka_keys_unwrap_req_valid(pka_sa_unwrap_req_valid),
+        .keys_pka_unwrap_req_ready(sa_pka_unwrap_req_ready),
+        .pka_keys_unwrap_req      (unwrap_req),
+        .keys_pka_unwrap_rsp_valid(sa_pka_unwrap_rsp_valid),
+        .pka_keys_unwrap_rsp_ready(pka_sa_unwrap_rsp_ready),
+        .keys_pka_unwrap_rsp      (unwrap_rsp)
+    );
+
+    // The PKA stream has no SG walker, so its commands always name a flat buffer
+    always_comb begin
+      rd_cmd[STREAM_PKA] = pka_rd_cmd;
+      rd_cmd[STREAM_PKA].sg_count = '0;
+      wr_cmd[STREAM_PKA] = pka_wr_cmd;
+      wr_cmd[STREAM_PKA].sg_count = '0;
+    end
+
+    assign pka_sa_unwrap_req.data = unwrap_req.data;
+    assign pka_sa_unwrap_req.last = unwrap_req.last;
+    assign unwrap_rsp.data = sa_pka_unwrap_rsp.data;
+    assign unwrap_rsp.last = sa_pka_unwrap_rsp.last;
+    assign unwrap_rsp.fail = sa_pka_unwrap_rsp.fail;
+  end else begin : gen_no_pka
+    assign pka_sched_job_ready = 1'b0;
+    assign engine_sched_done_valid[DONE_SRC_PKA] = 1'b0;
+    assign engine_sched_done[DONE_SRC_PKA] = '0;
+    assign rand_consumer_ready[RAND_PKA] = 1'b0;
+    assign pka_sa_unwrap_req_valid = 1'b0;
+    assign pka_sa_unwrap_req = '0;
+    assign pka_sa_unwrap_rsp_ready = 1'b0;
+    assign rd_cmd_valid[STREAM_PKA] = 1'b0;
+    assign rd_cmd[STREAM_PKA] = '0;
+    assign rd_data_ready[STREAM_PKA] = 1'b1;
+    assign wr_cmd_valid[STREAM_PKA] = 1'b0;
+    assign wr_cmd[STREAM_PKA] = '0;
+    assign wr_data_valid[STREAM_PKA] = 1'b0;
+    assign wr_data[STREAM_PKA] = '0;
+    assign wr_resp_ready[STREAM_PKA] = 1'b1;
+  end
+
+  // Engines not in this build: their streams stay idle
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : gen_idle_stream
-    if (stream == STREAM_LANE2 || stream == STREAM_PKA) begin : gen_idle
+    if (stream == STREAM_LANE2) begin : gen_idle
       assign rd_cmd_valid[stream]  = 1'b0;
       assign rd_cmd[stream]        = '0;
       assign rd_data_ready[stream] = 1'b1;
