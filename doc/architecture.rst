@@ -61,11 +61,11 @@ Parameter       Default  Effect
 ==============  =======  ================================================================
 ``NUM_RINGS``   64       ring count, reduced for small simulations and proofs
 ``NUM_JOBS``    256      job slots, reduced together with ``NUM_RINGS``
-``PKA_EN``      1        no effect yet, because the PKA is not wired
+``PKA_EN``      1        0 leaves out the PKA, its scheduler queue and the unwrap server
 ``CHACHA_EN``   1        no effect yet, because the ChaCha20-Poly1305 lane is not wired
 ==============  =======  ================================================================
 
-``CONFIG`` reports neither optional engine, whatever the two switches say.
+``CONFIG`` bit 0 follows ``PKA_EN``. Bit 1 stays clear until the ChaCha lane is wired.
 
 The units in this build are:
 
@@ -79,7 +79,10 @@ Job scheduler       ``arr_sched``      slots, validation, job table, per-ring re
 DMA                 ``arr_dma``        the AXI4 manager, ten streams with SG and
                                        realignment
 SA cache            ``arr_sa``         1,024-entry SA cache, victim buffer, key store and
-                                       key engine, SA commands, zeroize
+                                       key engine, SA commands, zeroize, PKA key unwrap
+PKA                 ``arr_pka``        RSA jobs with the public-exponent check
+                                       (``PKA_EN``)
+DRBG                ``arr_drbg``       CTR_DRBG, health tests, ``drbg`` jobs, random words
 ESP engine          ``arr_esp``        header fetch and parse, per-SA dispatch, lane
                                        ingress and egress for AES-GCM
 AES lanes           ``arr_aes_lane``   two 28-stage AES pipelines with GHASH
@@ -199,9 +202,15 @@ The DRBG returns its results on the ``DONE_SRC_DRBG`` done port. A DRBG that sto
 taking jobs (a 64 KB job in progress, for example) only fills its own queue, so ESP and
 SA jobs keep flowing past it.
 
-The PKA class is listed in ``route_e`` but has no queue yet. ``PKA_PRESENT`` in
-``arr_sched_decode`` is 0, so the PK opcodes complete with malformed descriptor. A checker
-assertion fails if decode ever picks a class without a queue.
+The PKA class works the same way. ``pk_rsa``, ``pk_ecdsa`` and ``pk_ecdh`` go to a PKA
+queue that can hold every slot, in front of a register slice to ``arr_pka``, and the
+results come back on ``DONE_SRC_PKA``. The scheduler writes the opcode's class into bits
+7:6 of ``pka_job_t.operation`` (0 RSA, 1 ECDSA, 2 ECDH) and the descriptor's operation
+into bits 5:0, which is why an operation byte of 64 or more is malformed at decode. The
+operation, size and curve rules are left to ``arr_pka``, which completes such jobs
+itself. With ``PKA_EN`` = 0 the queue is not built, decode sends the PK opcodes to the
+immediate path as malformed, and a checker assertion fails if decode ever picks the PKA
+class.
 
 Validation follows the interface specification (Descriptors). Three points are our
 reading of it. The ``IV_DRBG`` and ``FLUSH_ALL`` flags are accepted on all opcodes and
@@ -277,7 +286,8 @@ shifts all test seeds by n.
 Test                     Checks
 =======================  =================================================================
 ``random_traffic``       every opcode and fault, random ready, delays and done sources,
-                         records in order and exactly once, lookup order, ESP job timing
+                         records in order and exactly once, lookup order, ESP job timing,
+                         DRBG and PKA job fields with the opcode class
 ``malformed_rules``      one descriptor per validation rule and no lookup for any of them
 ``slot_exhaustion``      all slots busy keeps intake closed, then all jobs drain
 ``cq_errors_and_clear``  SLVERR on CQ writes, halted rings dropping records, ring clear
@@ -285,6 +295,7 @@ Test                     Checks
 ``retire_throughput``    intake rate and records per cycle with all jobs already done
 ``reset_mid_traffic``    all outputs low in reset, a descriptor held from the first cycle
 ``job_table_errors``     single-bit errors corrected, double-bit errors reported
+``pka_blocked``          a PKA that takes no job holds up no other class
 =======================  =================================================================
 
 With all jobs already done, retirement measured 0.856 records per cycle over 64 rings with
@@ -329,8 +340,10 @@ last burst of each command leaves an entry that becomes the command's write resp
 once all its B responses have returned.
 
 Round-robin arbiters pick one AR and one AW per cycle. The control streams SA, CQ and
-MSG may have 2 bursts outstanding per direction, DESC and HDR 6 reads each, and each bulk
-stream (the lanes, PKA, DRBG) 16. DESC and HDR need the extra reads because every ESP
+MSG may have 2 bursts outstanding per direction, DESC and HDR 6 reads each, the PKA 4,
+and the other bulk streams (the lanes, DRBG) 16. The PKA's cap matches its 64-beat read
+buffer, so a key record read leaves the lanes at least 14 of their 18 reads, and at
+target 1, with no PKA jobs, it costs them nothing. DESC and HDR need the extra reads because every ESP
 job costs one read on each, and with many rings of weight 1 a DESC read often carries a
 single descriptor. At 200 cycles of read latency, 2 reads in flight would hold fetch to
 one descriptor per 100 cycles or so, which is half the rate of target 1. All bulk streams
@@ -356,14 +369,17 @@ SA      2   read, write  32 beats     32 beats      SA cache, fills, write-backs
 LANE0   3   read, write  256 beats    64 beats      ESP engine, lane 0 payload
 LANE1   4   read, write  256 beats    64 beats      ESP engine, lane 1 payload
 LANE2   5   read, write  64 beats     32 beats      idle in this build
-PKA     6   read, write  64 beats     32 beats      idle in this build
+PKA     6   read, write  64 beats     32 beats      PKA, key records, inputs and
+                                                    results
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
 ======  ==  ===========  ===========  ============  =============================
 
-The two idle streams are tied off in ``arr_top``. Only HDR and the lane streams accept
-SG commands.
+LANE2 is tied off in ``arr_top``, and so is PKA when ``PKA_EN`` is 0. Only HDR and the
+lane streams accept SG commands. The PKA front end sets ``sg_count`` to 1 on its commands,
+which the DMA would take for a one-entry SG list, so ``arr_top`` forces it to 0 on the
+PKA stream.
 
 SA cache and key store
 ----------------------
@@ -385,6 +401,7 @@ Module              Contents
 ``arr_sa_store``    parameters, state, keys and replay windows behind the ESP ports
 ``arr_sa_victim``   victim buffer, state write-back and the SA stream's write port
 ``arr_sa_keys``     device key, table key, key unwrap, sealing and derived keys
+``arr_sa_unwrap``   key unwrap server for the PKA, on the key engine's AES core
 ``arr_sa_ecc_ram``  1R1W RAM with SECDED on each 64-bit chunk
 ``arr_sa_gf_mul``   GF(2^128) multiplier, 8 bits of one operand per cycle
 ==================  ==================================================================
@@ -413,6 +430,30 @@ the AES-SIV table key. ``sa_add`` unwraps the RFC 5649 blob under the device key
 seals the key material under the table key. A fill opens the sealed blob. Both end by
 deriving H to H^4 and the AES decryption key. The blob formats are in the interface
 specification (SA records). Only AES-GCM SAs are accepted in this build.
+
+PKA key unwrap
+~~~~~~~~~~~~~~
+
+``arr_sa_unwrap`` serves the PKA's unwrap port. A private key record arrives 64 bits at a
+time and goes into a 512-word RAM (``arr_ram_1r1w``), which holds the RSA-4096 record of
+357 wrapped words. The server then runs the six passes of RFC 5649 in place, one AES
+decryption under the device key per semiblock and pass, checks the integrity value (the
+RFC 5649 constant, the length and the zero padding), and reads the words back out in
+order. Each word is cleared in the RAM as it is read, and a failed unwrap sends zeros.
+The last word carries the check result. A blob shorter than 3 words, longer than 512, an
+unloaded device key, or a key load or zeroize during the passes fails the unwrap.
+
+An unwrap is serial, because each AES block needs the integrity half of the one before.
+At about 17 cycles per block, the RSA-1024 record (93 words, 552 blocks) takes about
+9,400 cycles and the RSA-2048 record (181 words, 1,080 blocks) about 18,400.
+
+The server does not own an AES core. It borrows ``arr_sa_keys``' core one block at a
+time. The key engine's sequencer holds its request while the server's block is in the
+core, and when both ask in the same cycle the side that did not go last wins. A fill or
+``sa_add`` therefore waits at most one server block (about 15 cycles) per AES step, and
+the server waits at most one key-engine step per block, so neither side starves. During
+an RSA unwrap a fill takes roughly twice its usual time. The device key never leaves
+``arr_sa_keys``. The server hands in a block and gets the decrypted block back.
 
 ESP engine
 ----------
@@ -861,8 +902,9 @@ arithmetic core (``arr_pka_core``) holds an operand memory, two Montgomery lanes
 multiprecision adder and a microcode sequencer. A routine in the microcode ROM runs RSA
 from operands already in the operand memory and ends in a HALT with a status. The job
 front end (``arr_pka_job``) loads a job's key record and input into the operand memory,
-starts the routine and writes the result. ``arr_pka`` is not yet connected in ``arr_top``,
-so the unit is tested on its own.
+starts the routine and writes the result. ``arr_top`` connects it to the scheduler's PKA
+queue, the PKA stream, the key store's unwrap server and a random-word buffer, and leaves
+it out when ``PKA_EN`` is 0. The unit also has its own testbench.
 
 =====================  ============================================================
 Module                 Contents
@@ -1058,7 +1100,9 @@ Port                                Type                 Carries
 ==================================  ===================  =============================================
 
 Every port is a valid/ready stream. The random port's ready stays low in this build,
-because only ECC uses random words.
+because only ECC uses random words. In ``arr_top`` the unwrap port goes to
+``arr_sa_unwrap`` inside ``arr_sa``, and the random port to the PKA's word buffer in
+front of the DRBG.
 
 Job front end
 ~~~~~~~~~~~~~
@@ -1078,8 +1122,8 @@ their slots. An integrity failure on the last word ends the job with key unwrap 
 A public key record is read in the clear.
 
 The input and the result are big-endian byte strings, so the front end reverses the word
-order and swaps the bytes of each word. The operation byte is ``pk_rsa``'s. The ECC
-classes will use bits 7:6 of it, which the scheduler sets from the opcode.
+order and swaps the bytes of each word. The scheduler puts the opcode's class in bits
+7:6 of the operation byte, so only ``pk_rsa`` jobs reach the RSA operations.
 
 PKA testbench
 ~~~~~~~~~~~~~
@@ -1191,9 +1235,15 @@ scheduler's DRBG queue, writes on the DRBG stream, answers on ``DONE_SRC_DRBG``,
 a health failure as error source ``ERR_SRC_DRBG`` and is controlled from
 ``arr_host_drbg``. Zeroize reaches it on the same pulse as the SA cache.
 
-The random-word port has no consumer yet. Its ready input is tied low in ``arr_top``
-with a waiver until the CBC IV path and the PKA use it, so the 16-word buffer fills with
-two refills after each instantiate and stays full.
+The random-word port feeds ``arr_drbg_rand_arb`` in ``arr_top``, which keeps a one-word
+buffer per consumer and fills the empty ones in round-robin order. Buffer 0 is the PKA's
+and buffer 1 is for the CBC IV path, whose ready is tied low until it is built. Every
+output is a flop, and a consumer that is slow to take its word never holds up another
+one. A buffered word that no longer matches the DRBG's state is dropped: a good word as
+soon as the DRBG fails or is uninstantiated, and a fault word once it is usable again.
+Each consumer therefore sees a fault word while the DRBG cannot serve it, and a fresh
+good word afterwards. With both consumers idle, as now, the two buffers take two words
+after each instantiate and the 16-word buffer still fills with two refills.
 
 ====================  ===============================================================
 Module                Contents
@@ -1333,10 +1383,9 @@ Not built yet
 
 These parts of the architecture are not in this build:
 
-* the PKA in ``arr_top`` (the unit runs RSA and has its own testbench, but no scheduler
-  class, DMA stream or key-store unwrap port drives it yet), and ECC with ECDSA and ECDH,
-  so ``pk_*`` opcodes complete with malformed descriptor,
-* a consumer of the DRBG's random-word port, so CBC IVs cannot come from the DRBG,
+* ECC with ECDSA and ECDH in the PKA, so ``pk_ecdsa`` and ``pk_ecdh`` complete with
+  malformed descriptor,
+* the CBC IV consumer of the DRBG's random words, so CBC IVs cannot come from the DRBG,
 * the ChaCha20-Poly1305 lane in ``arr_top`` (the lane is built and has its own
   testbench, but no framer, DMA stream or SA path drives it yet),
 * AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other

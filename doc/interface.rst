@@ -393,8 +393,8 @@ Bytes  Field             Meaning
 SA body: bytes 8-11 ``sa_index``, bytes 12-15 must be 0, bytes 16-23 ``record_addr``
 (any alignment), bytes 24-63 must be 0.
 
-PK body: byte 8 ``operation``, byte 9 ``curve``, bytes 10-11 ``size_bits``, bytes 12-15
-must be 0, bytes 16-23 ``key_addr``, bytes 24-31 ``src_addr``, bytes 32-39 ``dst_addr``,
+PK body: byte 8 ``operation`` (below 64), byte 9 ``curve``, bytes 10-11 ``size_bits``,
+bytes 12-15 must be 0, bytes 16-23 ``key_addr``, bytes 24-31 ``src_addr``, bytes 32-39 ``dst_addr``,
 bytes 40-63 must be 0.
 
 DRBG body: bytes 8-11 ``byte_count`` (1 to 65,536), bytes 12-15 must be 0, bytes 16-23
@@ -408,9 +408,10 @@ entries hold fewer bytes than the transfer needs, the job completes with bus err
 A descriptor is malformed, and completes at once with malformed descriptor without
 touching anything else, when any of these holds: an unknown opcode, a reserved bit or
 byte not 0, ``sa_index`` of 65,536 or more, ``src_len`` 0 or above 65,535, ``dst_len``
-0, an SG count above 16, a ``byte_count`` of 0 or above 65,536. In this build the opcodes
-``pk_rsa``, ``pk_ecdsa`` and ``pk_ecdh`` also complete with malformed descriptor, because
-their engine is not present.
+0, an SG count above 16, a ``byte_count`` of 0 or above 65,536, a PK ``operation`` of 64
+or more. In a build without the PKA (``CONFIG`` bit 0 clear) the opcodes ``pk_rsa``,
+``pk_ecdsa`` and ``pk_ecdh`` also complete with malformed descriptor, without touching
+memory.
 
 Completion record
 -----------------
@@ -442,7 +443,8 @@ Code  Status                      Raised by
                                   off) or 2^64 − 1 (ESN on); no number is assigned
 5     lifetime expired            a hard byte or packet limit would be passed
 6     key unwrap failure          ``sa_add`` key wrap integrity check, a fill whose
-                                  sealed blob fails its check, or no device key loaded
+                                  sealed blob fails its check, a private PK key
+                                  record's wrap check, or no device key loaded
 7     bus error                   SLVERR or DECERR on any read or write of the job, or
                                   an SG list shorter than the transfer
 8     malformed descriptor        descriptor validation, a packet that cannot be
@@ -571,7 +573,8 @@ public       n (2h words), e (1), R_f² mod n (2h), -n^-1 mod 2^64 (1): 4h + 2 w
              clear
 private      p, q, dp, dq, qInv = q^-1 mod p (h words each), n (2h), e (1), R² mod p,
              R² mod q (h each), R_f² mod n (2h), -p^-1, -q^-1, -n^-1 mod 2^64 (1 each):
-             11h + 4 words, wrapped with AES Key Wrap under the device key (11h + 5 words)
+             11h + 4 words, wrapped with AES Key Wrap with Padding (RFC 5649) under the
+             device key as an AES-256 key (11h + 5 words)
 ===========  ================================================================================
 
 p and q must both be exactly ``size_bits``/2 bits long. The job completes with:
@@ -582,14 +585,22 @@ Status                      When
 success                     the result is written, ``out_len`` is ``size_bits``/8
 malformed descriptor        another operation, size or curve, or an input not below n
 bus error                   a read of the key record or the input, or the result write
-key unwrap failure          the key record's wrap integrity check fails
+key unwrap failure          the key record's wrap integrity check fails, or no device key
+                            is loaded (private operation only)
 fault-check failure         the private result raised to e does not give the input
 ==========================  ==========================================================
 
 When several apply, the first in this order is reported: a descriptor rule, a bus error,
 key unwrap failure, then the input check and the result check. Only a successful job
-writes ``dst_addr``. The PKA's operand memory is cleared before every job completes. In
-this build ``arr_pka`` is not connected, so ``pk_rsa`` completes with malformed descriptor.
+writes ``dst_addr``. The PKA's operand memory is cleared before every job completes.
+
+For example, an RSA-2048 private job (h = 16) reads 1,448 bytes of wrapped key record and
+256 bytes of input, and writes 256 bytes of result. The PKA runs one job at a time, in the
+order in which the block fetched the ``pk_*`` descriptors of all rings. A long job
+therefore delays the PKA jobs behind it on any ring, but never a job of another opcode.
+In this build the ECC operations are not built, so ``pk_ecdsa`` and ``pk_ecdh`` reach
+the PKA and complete with malformed descriptor. A build without the PKA refuses all
+three opcodes at descriptor validation.
 
 ESP processing
 --------------
@@ -711,6 +722,11 @@ Ordering
   clears the cached keys, the device key and the table key and invalidates the cache.
   It also clears the DRBG's working state at once, as an uninstantiate does.
   Jobs looked up after the zeroize started miss and complete with key unwrap failure
-  until the device key is loaded again.
+  until the device key is loaded again. A private ``pk_rsa`` job whose key record is
+  being unwrapped when the zeroize or a new key load starts completes with key unwrap
+  failure.
+* SA fills, ``sa_add`` and the unwrap of a private PK key record share one AES core and
+  take turns one AES block at a time. All of them make progress, and the order in which
+  they finish is free.
 * The host SA table and the completion queues are written only by the block. Software
   writes ``TAIL`` and ``CQ_HEAD`` and reads everything else.

@@ -23,8 +23,9 @@ Testbench                   What it covers
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
-                            SECDED, reset in traffic, a stalled DRBG queue beside the other
-                            classes, a 4-ring 8-job build
+                            SECDED, reset in traffic, a stalled DRBG or PKA queue beside the
+                            other classes, PKA job fields with the opcode class, a 4-ring 8-job
+                            build
 ``dv/unit/dma``             SG layouts, lengths from 1 byte to 64 KB, every alignment, 4 KB
                             crossings, interleaved slots on one stream, SLVERR and DECERR on first,
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
@@ -44,7 +45,12 @@ Testbench                   What it covers
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
                             zeroize with pins, SECDED in tags and keys, the replay window read
-                            and written through the ESP port and carried by evictions and fills
+                            and written through the ESP port and carried by evictions and fills,
+                            and the PKA unwrap port (``unwrap_tests``): records of 8 bytes to the
+                            RSA-4096 record and a padded length against RFC 5649, a corrupted
+                            blob, another key, no key, a two-word blob and a zeroize in
+                            mid-unwrap, and an ``sa_add`` and a fill that finish while the
+                            longest record is unwrapped
 ``dv/unit/hash``            plain SHA-1, SHA-256, SHA-384 and SHA-512 of every length from 0 to 300
                             bytes and random lengths to 1,500 against ``hashlib``, HMAC with random
                             keys and each ICV truncation against ``hmac``, a one-bit ICV error in
@@ -122,6 +128,17 @@ Module                             Tests
                                    the dispatch lookup; status counts against the records; an
                                    uncorrectable dirty outbound SA refused until ``sa_add`` with
                                    no sequence number reused
+``top_pka``                        RSA-1024 sign by CRT against the ``cryptography`` PKCS #1 v1.5
+                                   signature, verify and encrypt with its public key (decrypted by
+                                   the package), a wrong dp (fault-check failure), inputs not
+                                   below n, read errors on the key record and the input, a
+                                   corrupted wrap, no device key and a zeroize, unsupported
+                                   operation, size and curve, PKA jobs on rings 60 and 61 while
+                                   ESP runs on rings 0 to 3 and an ``sa_add`` shares the AES core,
+                                   every ``pk_*`` refusal of the reduced build, and target 3
+                                   (RSA-2048, a strict expected failure). Failing jobs are checked
+                                   to write nothing. ``ARR_LONG=1`` adds RSA-2048 public and
+                                   RSA-4096 private and public jobs
 ``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
                                    every byte replayed through the CTR_DRBG model with a short reseed
                                    interval, a stuck entropy source and its captured error,
@@ -148,17 +165,9 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * Unit watchdogs: a B response held past the ESP watchdog and a read that never
   returns, with other rings completing and the late response discarded (timeout status).
-* Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
-  (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.
-* PKA jobs at the top level against the job-level model: RSA signatures compared with the
-  cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
-  wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in
-  the longer run (``arr_pka`` connected in ``arr_top``).
-* Target 3 at the top level, from doorbell to completion record with 200-cycle read
-  latency and 10% ready drops.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
 * ECC on P-256 and P-384: scalar multiplication with blinding, on-curve checks of inputs

@@ -3,7 +3,7 @@
 import struct
 from dataclasses import dataclass, field
 
-from . import choices, crypto, layouts, replay
+from . import choices, crypto, layouts, pka, replay
 from .header import H
 
 SA_TABLE_ENTRIES = 65536
@@ -14,7 +14,7 @@ SEQ_LIMIT_ESN = 2**64 - 1
 
 ESP_OPCODES = (H.OP_ESP_OUT, H.OP_ESP_IN)
 SA_OPCODES = (H.OP_SA_ADD, H.OP_SA_DELETE, H.OP_SA_FLUSH)
-ABSENT_OPCODES = (H.OP_PK_RSA, H.OP_PK_ECDSA, H.OP_PK_ECDH)
+PK_OPCODES = (H.OP_PK_RSA, H.OP_PK_ECDSA, H.OP_PK_ECDH)
 DRBG_BYTES_MAX = H.DRBG_BYTES_MAX
 KNOWN_FLAGS = H.DESC_FLAG_IV_DRBG | H.DESC_FLAG_FLUSH_ALL
 
@@ -119,6 +119,8 @@ class Model:
         self.commands = {}
         # The testbench sets this once it has seen the DRBG instantiated
         self.drbg_usable = False
+        # The testbench sets this from CONFIG, because a build without the PKA refuses pk_* jobs
+        self.pka_present = False
 
     # configuration
     def load_device_key(self, key):
@@ -210,6 +212,8 @@ class Model:
         if opcode == H.OP_DRBG:
             _, _, _, _, byte_count, reserved_12, _, tail = struct.unpack(layouts.DRBG_FORMAT, desc)
             return byte_count == 0 or byte_count > DRBG_BYTES_MAX or reserved_12 != 0 or any(tail)
+        if opcode in PK_OPCODES:
+            return not self.pka_present or pka.descriptor_malformed(desc)
         return True
 
     # entry point
@@ -224,6 +228,8 @@ class Model:
             return self._sa_command(expected, desc)
         if opcode == H.OP_DRBG:
             return self._drbg(expected, desc)
+        if opcode in PK_OPCODES:
+            return self._pka(expected, desc)
         if any_generation_since is not None:
             return self._ambiguous(expected, desc, sa_base, any_generation_since)
         return self._esp(expected, desc, sa_base)
@@ -242,6 +248,23 @@ class Model:
         else:
             expected.status = H.ST_SUCCESS
             expected.out_len = byte_count
+        return expected
+
+    # PKA jobs. This build runs RSA only, so the ECC opcodes reach the PKA and come back
+    # malformed.
+    def _pka(self, expected, desc):
+        expected.info = 0
+        if expected.opcode != H.OP_PK_RSA:
+            expected.note = "no ECC in this build"
+            return expected
+        _, _, _, _, _, _, size_bits, _, _, _, dst_addr, _ = struct.unpack(layouts.PK_FORMAT, desc)
+        status, result, note = pka.rsa_job(desc, self.memory, self.device_key, self._hits_bus_error)
+        expected.status = status
+        expected.note = note
+        if status == H.ST_SUCCESS:
+            expected.out_len = len(result)
+            expected.output = result
+            expected.dst = [(dst_addr, size_bits // 8)]
         return expected
 
     # SA commands

@@ -1,5 +1,6 @@
 """Top-level testbench entry points for pytest."""
 
+import os
 from pathlib import Path
 
 import pytest
@@ -64,7 +65,13 @@ TOP_TESTS = {
     "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
+    "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
+                "target3_rsa2048"],
 }
+
+# RSA-2048 beyond the target 3 case and RSA-4096 run in the long stage
+if os.environ.get("ARR_LONG") == "1":
+    TOP_TESTS["top_pka"].append("rsa_long_sizes")
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the
@@ -73,10 +80,24 @@ DEFAULT_ONLY = {
     "top_target4.target4_inbound_gcm",
     "top_replay.replay_after_eviction_with_held_writeback",
     "top_traffic.sa_misses_and_evictions",
+    "top_pka.target3_rsa2048",
+}
+
+# Target 3 is missed by the PKA core itself (see the README), so its case stays a known failure
+KNOWN_FAILURES = {
+    "top_pka.target3_rsa2048": "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
 }
 
 TOP_CASES = [
-    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}")
+    pytest.param(
+        build_name,
+        module,
+        testcase,
+        id=f"{build_name}-{module}.{testcase}",
+        marks=[pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[f"{module}.{testcase}"])]
+        if f"{module}.{testcase}" in KNOWN_FAILURES
+        else [],
+    )
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases

@@ -36,3 +36,13 @@ def test_sa_recovery():
         test_dir=HERE,
         testcase=os.environ.get("ARR_SA_TEST"),
     )
+
+
+def test_sa_unwrap():
+    sim.run(
+        toplevel="arr_sa",
+        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        test_module="unwrap_tests",
+        build_name="unit_sa/sa",
+        test_dir=HERE,
+    )

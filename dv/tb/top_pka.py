@@ -1,0 +1,333 @@
+"""pk_rsa jobs through the whole block, checked against the model and the cryptography package."""
+
+import hashlib
+import os
+
+import cocotb
+from cocotb.triggers import ClockCycles
+from cryptography.hazmat.primitives import hashes
+from cryptography.hazmat.primitives.asymmetric import padding, rsa
+
+from axi_mem import SLVERR
+from driver import inner_packet, sa_fields
+from model import layouts, pka
+from model.header import H
+from top_esp import add_sas, bring_up
+
+PKA_RINGS = (60, 61)
+ESP_RINGS = (0, 1, 2, 3)
+TARGET3_CYCLES = 400_000
+SHA256_PREFIX = bytes.fromhex("3031300d060960864801650304020105000420")
+
+
+# Keys from the test's own generator, so every run sees the same numbers
+def _probable_prime(rng, bits):
+    small = (3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37, 41, 43, 47)
+    while True:
+        candidate = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
+        if any(candidate % prime == 0 for prime in small):
+            continue
+        odd, shift = candidate - 1, 0
+        while odd % 2 == 0:
+            odd, shift = odd // 2, shift + 1
+        for _ in range(24):
+            witness = pow(rng.randrange(2, candidate - 1), odd, candidate)
+            if witness in (1, candidate - 1):
+                continue
+            for _ in range(shift - 1):
+                witness = pow(witness, 2, candidate)
+                if witness == candidate - 1:
+                    break
+            else:
+                break
+        else:
+            return candidate
+
+
+def make_key(rng, bits, e=65537):
+    while True:
+        p, q = _probable_prime(rng, bits // 2), _probable_prime(rng, bits // 2)
+        if p != q and (p - 1) % e and (q - 1) % e:
+            break
+    if p < q:
+        p, q = q, p
+    d = pow(e, -1, (p - 1) * (q - 1))
+    numbers = rsa.RSAPrivateNumbers(p, q, d, d % (p - 1), d % (q - 1), pow(q, -1, p),
+                                    rsa.RSAPublicNumbers(e, p * q))
+    return numbers.private_key()
+
+
+def private_record(key, dp=None):
+    numbers = key.private_numbers()
+    return pka.private_record(numbers.p, numbers.q, numbers.dmp1 if dp is None else dp, numbers.dmq1,
+                              numbers.iqmp, numbers.public_numbers.e)
+
+
+def public_record(key):
+    numbers = key.public_key().public_numbers()
+    return pka.public_record(numbers.n, numbers.e)
+
+
+def sign_padding(message, length):
+    """EMSA-PKCS1-v1_5 with SHA-256, as the caller of the block pads it."""
+    digest_info = SHA256_PREFIX + hashlib.sha256(message).digest()
+    return b"\x00\x01" + b"\xff" * (length - len(digest_info) - 3) + b"\x00" + digest_info
+
+
+def encrypt_padding(rng, message, length):
+    filler = bytes(rng.randrange(1, 256) for _ in range(length - len(message) - 3))
+    return b"\x00\x02" + filler + b"\x00" + message
+
+
+# Job posting
+def post_rsa(env, ring, operation, size_bits, key_blob, data, read_error=None, curve=0):
+    key_addr, _ = env.place(key_blob)
+    src_addr, _ = env.place(data)
+    length = size_bits // 8
+    dst_addr = env.buffers.take(length + 64, offset=env.rng.randrange(32))
+    env.memory.zero(dst_addr, length)
+    if read_error is not None:
+        start = {"key": key_addr, "src": src_addr}[read_error]
+        end = start + (len(key_blob) if read_error == "key" else len(data))
+        env.memory.inject_error(start, end, SLVERR, "read")
+        env.model.add_bus_error(start, end)
+    desc = layouts.pk_descriptor(H.OP_PK_RSA, env.next_cookie(), operation, curve, size_bits, key_addr,
+                                 src_addr, dst_addr)
+    expected = env.post(ring, desc)
+    # Only a successful job may write its result, so any other write is a violation
+    if expected.status == H.ST_SUCCESS:
+        env.memory.allow_writes(dst_addr, length, f"pka{env.epoch}")
+    expected.dst = [(dst_addr, length)]
+    return expected
+
+
+def result_of(env, expected):
+    address, length = expected.dst[0]
+    return env.memory.read(address, length)
+
+
+async def pka_bring_up(dut, seed, rings=PKA_RINGS, key=True):
+    env = await bring_up(dut, seed=seed, rings=rings, key=key)
+    config = await env.regs.read(H.REG_CONFIG)
+    env.model.pka_present = bool(config & H.CONFIG_PKA_EN)
+    build = os.environ.get("ARR_TOP_BUILD", "top")
+    assert env.model.pka_present == (build == "top"), f"CONFIG 0x{config:x} in build {build}"
+    return env
+
+
+async def run_jobs(env, rings, cycles):
+    for ring in rings:
+        await env.doorbell(ring)
+    await env.wait_done(rings, timeout_cycles=cycles, stall_cycles=cycles)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def rsa_1024_jobs(dut):
+    """Sign by CRT against the package's PKCS #1 v1.5 signature, then verify and encrypt with
+    the public key, on two rings."""
+    env = await pka_bring_up(dut, seed=81)
+    rng = env.rng
+    key = make_key(rng, 1024)
+    blob = pka.wrap_record(env.device_key, private_record(key))
+    message = rng.randbytes(77)
+    encoded = sign_padding(message, 128)
+    signed = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, encoded)
+    await run_jobs(env, [60], 400_000)
+
+    secret = rng.randbytes(40)
+    verified = None
+    if env.model.pka_present:
+        signature = result_of(env, signed)
+        assert signature == key.sign(message, padding.PKCS1v15(), hashes.SHA256()), "signature differs"
+        key.public_key().verify(signature, message, padding.PKCS1v15(), hashes.SHA256())
+        verified = post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), signature)
+    encrypted = post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), encrypt_padding(rng, secret, 128))
+    await run_jobs(env, [61], 200_000)
+
+    if env.model.pka_present:
+        assert result_of(env, verified) == encoded
+        assert key.decrypt(result_of(env, encrypted), padding.PKCS1v15()) == secret
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def rsa_failures(dut):
+    """A wrong dp, an input not below n, a key record read error, a corrupted wrap, and
+    unsupported size, curve and operation each complete with their status and write nothing.
+    A good job after them succeeds."""
+    env = await pka_bring_up(dut, seed=82)
+    rng = env.rng
+    key = make_key(rng, 1024)
+    numbers = key.private_numbers()
+    n = numbers.public_numbers.n
+    good = pka.wrap_record(env.device_key, private_record(key))
+    corrupted = bytearray(good)
+    corrupted[rng.randrange(len(corrupted))] ^= 1 << rng.randrange(8)
+    below = rng.randrange(2, n).to_bytes(128, "big")
+
+    jobs = [
+        post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, pka.wrap_record(env.device_key, private_record(key, numbers.dmp1 ^ 4)), below),
+        post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, good, n.to_bytes(128, "big")),
+        post_rsa(env, 60, pka.OP_RSA_PUBLIC, 1024, public_record(key), (n + 5).to_bytes(128, "big")),
+        post_rsa(env, 61, pka.OP_RSA_PRIVATE, 1024, good, below, read_error="key"),
+        post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), below, read_error="src"),
+        post_rsa(env, 61, pka.OP_RSA_PRIVATE, 1024, bytes(corrupted), below),
+        post_rsa(env, 61, pka.OP_RSA_PRIVATE, 1000, good, below),
+        post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), below, curve=1),
+        post_rsa(env, 61, 2, 1024, public_record(key), below),
+        post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, good, below),
+    ]
+    if env.model.pka_present:
+        wanted = [H.ST_FAULT_CHECK, H.ST_MALFORMED, H.ST_MALFORMED, H.ST_BUS_ERROR, H.ST_BUS_ERROR,
+                  H.ST_KEY_UNWRAP_FAIL, H.ST_MALFORMED, H.ST_MALFORMED, H.ST_MALFORMED, H.ST_SUCCESS]
+        assert [job.status for job in jobs] == wanted, [job.status for job in jobs]
+    await run_jobs(env, list(PKA_RINGS), 1_500_000)
+    if env.model.pka_present:
+        assert result_of(env, jobs[-1]) == pow(int.from_bytes(below, "big"), numbers.d, n).to_bytes(128, "big")
+    env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def rsa_without_device_key(dut):
+    """With no device key loaded a private job fails its unwrap, and a public one still runs.
+    After a zeroize the same holds again."""
+    env = await pka_bring_up(dut, seed=83, key=False)
+    rng = env.rng
+    key = make_key(rng, 1024)
+    blob = pka.wrap_record(env.device_key, private_record(key))
+    value = rng.randrange(2, key.public_key().public_numbers().n).to_bytes(128, "big")
+    refused = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, value)
+    public = post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), value)
+    await run_jobs(env, list(PKA_RINGS), 300_000)
+    if env.model.pka_present:
+        assert (refused.status, public.status) == (H.ST_KEY_UNWRAP_FAIL, H.ST_SUCCESS)
+
+    await env.load_device_key()
+    accepted = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, value)
+    await run_jobs(env, [60], 400_000)
+    await env.regs.write(H.REG_KEY_CMD, H.KEY_CMD_ZEROIZE)
+    env.model.zeroize()
+    for _ in range(200):
+        if not await env.regs.read(H.REG_KEY_STATUS) & H.KEY_STATUS_LOADED:
+            break
+        await ClockCycles(dut.clk, 16)
+    else:
+        raise AssertionError("KEY_STATUS.LOADED still set after zeroize")
+    again = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, value)
+    await run_jobs(env, [60], 300_000)
+    if env.model.pka_present:
+        assert (accepted.status, again.status) == (H.ST_SUCCESS, H.ST_KEY_UNWRAP_FAIL)
+    env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def pka_with_esp_traffic(dut):
+    """RSA jobs on rings 60 and 61 while outbound ESP runs on rings 0 to 3. The ESP rings
+    finish while the first private job is still running, and an SA added meanwhile gets its
+    key through the shared AES core."""
+    env = await pka_bring_up(dut, seed=84, rings=ESP_RINGS + PKA_RINGS)
+    rng = env.rng
+    outbound = [sa_fields(rng, 800 + k) for k in range(3)]
+    await add_sas(env, 0, outbound[:2])
+    key = make_key(rng, 1024)
+    blob = pka.wrap_record(env.device_key, private_record(key))
+    n = key.public_key().public_numbers().n
+    pka_jobs = [post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, rng.randrange(n).to_bytes(128, "big")),
+                post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), rng.randrange(n).to_bytes(128, "big")),
+                post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, rng.randrange(n).to_bytes(128, "big"))]
+    for ring in PKA_RINGS:
+        await env.doorbell(ring)
+
+    # The third SA is added while the first key record is being unwrapped
+    await ClockCycles(dut.clk, 3000)
+    env.sa_add(3, outbound[2])
+    # The new SA is used only behind its sa_add on ring 3, because rings are fetched in any order
+    for position in range(48):
+        ring = ESP_RINGS[position % 4]
+        sa = outbound[2] if ring == 3 else outbound[position % 2]
+        env.esp_out(ring, sa.index, inner_packet(rng, rng.randrange(64, 1400)))
+    for ring in ESP_RINGS:
+        await env.doorbell(ring)
+    await env.wait_done(list(ESP_RINGS), timeout_cycles=200_000)
+    if env.model.pka_present:
+        assert env.scoreboard.outstanding(60) == 2, "ESP rings waited on the PKA"
+    await env.wait_done(list(PKA_RINGS), timeout_cycles=600_000, stall_cycles=300_000)
+    if env.model.pka_present:
+        assert [job.status for job in pka_jobs] == [H.ST_SUCCESS] * 3
+    env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def pk_opcodes_refused(dut):
+    """In the reduced build every pk_* opcode completes with malformed descriptor. With the
+    PKA present, pk_ecdsa and pk_ecdh reach it and come back malformed, as do a reserved
+    byte and an operation byte of 64 or more, and nothing is written."""
+    env = await pka_bring_up(dut, seed=85)
+    rng = env.rng
+    # A valid pk_rsa would run, so its cases break a rule of the descriptor or of the PKA
+    cases = {
+        H.OP_PK_RSA: ((0x41, 0, 1024), (1, 0, 1000), (0, 3, 1024)),
+        H.OP_PK_ECDSA: ((0, 1, 256), (1, 2, 384), (0x41, 1, 256)),
+        H.OP_PK_ECDH: ((0, 1, 256), (1, 2, 384), (0x7F, 1, 256)),
+    }
+    posted = []
+    for opcode, variants in cases.items():
+        for operation, curve, size_bits in variants:
+            desc = layouts.pk_descriptor(opcode, env.next_cookie(), operation, curve, size_bits, 0x7000_0000,
+                                         0x7100_0000, 0x7200_0000)
+            posted.append(env.post(60 + rng.randrange(2), desc))
+    bad = bytearray(layouts.pk_descriptor(H.OP_PK_RSA, env.next_cookie(), 0, 0, 1024))
+    bad[40 + rng.randrange(24)] = 1
+    posted.append(env.post(60, bytes(bad)))
+    assert all(expected.status == H.ST_MALFORMED for expected in posted)
+    await run_jobs(env, list(PKA_RINGS), 100_000)
+    env.finish()
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def target3_rsa2048(dut):
+    """RSA-2048 CRT private with its check, from the doorbell write to the completion record
+    write, against 200-cycle reads and 10% ready drops. The result is checked as well."""
+    env = await pka_bring_up(dut, seed=86, rings=(60,))
+    rng = env.rng
+    key = make_key(rng, 2048)
+    blob = pka.wrap_record(env.device_key, private_record(key))
+    message = rng.randbytes(100)
+    encoded = sign_padding(message, 256)
+    job = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 2048, blob, encoded)
+    ring = env.rings[60]
+    record_writes = []
+    env.memory.on_write(ring.cq_base, 16, lambda address, data: record_writes.append(env.memory.cycle))
+    start = env.memory.cycle
+    await env.doorbell(60)
+    await env.wait_done([60], timeout_cycles=1_000_000, stall_cycles=1_000_000)
+    assert job.status == H.ST_SUCCESS and record_writes, "no completion record"
+    assert result_of(env, job) == key.sign(message, padding.PKCS1v15(), hashes.SHA256())
+    cycles = record_writes[0] - start
+    dut._log.info("Target 3: RSA-2048 CRT private with its check, %d cycles from doorbell to record "
+                  "(target %d)", cycles, TARGET3_CYCLES)
+    env.finish()
+    assert cycles <= TARGET3_CYCLES, f"target 3 missed: {cycles} cycles"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def rsa_long_sizes(dut):
+    """RSA-2048 public and RSA-4096 private and public, for the long run only."""
+    env = await pka_bring_up(dut, seed=87)
+    rng = env.rng
+    for bits in (2048, 4096):
+        key = make_key(rng, bits)
+        message = rng.randbytes(60)
+        encoded = sign_padding(message, bits // 8)
+        signed = None
+        if bits == 4096:
+            signed = post_rsa(env, 60, pka.OP_RSA_PRIVATE, bits, pka.wrap_record(env.device_key, private_record(key)),
+                              encoded)
+        secret = rng.randbytes(32)
+        encrypted = post_rsa(env, 61, pka.OP_RSA_PUBLIC, bits, public_record(key), encrypt_padding(rng, secret, bits // 8))
+        await run_jobs(env, list(PKA_RINGS), 4_000_000)
+        if env.model.pka_present:
+            assert key.decrypt(result_of(env, encrypted), padding.PKCS1v15()) == secret
+            if signed is not None:
+                assert result_of(env, signed) == key.sign(message, padding.PKCS1v15(), hashes.SHA256())
+    env.finish()
