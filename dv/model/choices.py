@@ -4,11 +4,14 @@ Each constant is used in exactly one place of the model or scoreboard, so a ruli
 the specification changes one line here.
 """
 
+import os
+
 # Reset value of a read-write register whose reset value the register tables omit
 UNLISTED_RESET_VALUE = 0
 
-# CONFIG bits 1:0 in this build, where the PKA and ChaCha engines are not present
-CONFIG_ENGINE_BITS = 0
+# CONFIG bits 1:0: the PKA is present in the default top build and absent from the reduced
+# one, and the ChaCha lane is not connected in either
+CONFIG_ENGINE_BITS = 1 if os.environ.get("ARR_TOP_BUILD", "top") == "top" else 0
 
 # SA commands write no output, so their records carry out_len 0 and info 0
 SA_COMMAND_OUT_LEN = 0

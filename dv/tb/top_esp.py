@@ -297,7 +297,7 @@ def malformed_variants(env, sa_index):
         ("sa_flush record_addr", layouts.sa_descriptor(H.OP_SA_FLUSH, cookie(), sa_index, 0x40)),
         ("sa_delete sa_index 70000", layouts.sa_descriptor(H.OP_SA_DELETE, cookie(), 70000)),
         ("sa_flush byte 63", patch(layouts.sa_descriptor(H.OP_SA_FLUSH, cookie(), sa_index), 63, 1)),
-        ("pk_rsa", layouts.pk_descriptor(H.OP_PK_RSA, cookie(), src_addr=src, dst_addr=dst)),
+        ("pk_rsa operation 64", layouts.pk_descriptor(H.OP_PK_RSA, cookie(), 0x40, src_addr=src, dst_addr=dst)),
         ("pk_ecdsa", layouts.pk_descriptor(H.OP_PK_ECDSA, cookie(), curve=1, size_bits=256)),
         ("pk_ecdh", layouts.pk_descriptor(H.OP_PK_ECDH, cookie(), curve=1, size_bits=256)),
         ("drbg byte_count 0", layouts.drbg_descriptor(H.OP_DRBG, cookie(), 0, dst)),

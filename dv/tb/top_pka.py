@@ -207,12 +207,13 @@ async def rsa_without_device_key(dut):
     await run_jobs(env, [60], 400_000)
     await env.regs.write(H.REG_KEY_CMD, H.KEY_CMD_ZEROIZE)
     env.model.zeroize()
-    for _ in range(200):
-        if not await env.regs.read(H.REG_KEY_STATUS) & H.KEY_STATUS_LOADED:
+    # The key store clears the keys only after it has walked the whole cache
+    for _ in range(4000):
+        if not await env.regs.read(H.REG_KEY_STATUS) & (H.KEY_STATUS_LOADED | H.KEY_STATUS_ZEROIZE_BUSY):
             break
-        await ClockCycles(dut.clk, 16)
+        await ClockCycles(dut.clk, 64)
     else:
-        raise AssertionError("KEY_STATUS.LOADED still set after zeroize")
+        raise AssertionError("zeroize never finished")
     again = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, value)
     await run_jobs(env, [60], 300_000)
     if env.model.pka_present:
