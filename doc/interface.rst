@@ -577,7 +577,10 @@ private      p, q, dp, dq, qInv = q^-1 mod p (h words each), n (2h), e (1), R² 
              device key as an AES-256 key (11h + 5 words)
 ===========  ================================================================================
 
-p and q must both be exactly ``size_bits``/2 bits long. The job completes with:
+p and q must both be exactly ``size_bits``/2 bits long. The block does not check this, and
+a key that breaks it gives an unspecified result or fault-check failure, but the job still
+completes once. ``key_addr``, ``src_addr`` and ``dst_addr`` may have any byte alignment.
+The job completes with:
 
 ==========================  ==========================================================
 Status                      When
@@ -723,8 +726,8 @@ Ordering
   It also clears the DRBG's working state at once, as an uninstantiate does.
   Jobs looked up after the zeroize started miss and complete with key unwrap failure
   until the device key is loaded again. A private ``pk_rsa`` job whose key record is
-  being unwrapped when the zeroize or a new key load starts completes with key unwrap
-  failure.
+  being unwrapped when the zeroize clears the device key, or when a new device key is
+  loaded, completes with key unwrap failure.
 * SA fills, ``sa_add`` and the unwrap of a private PK key record share one AES core and
   take turns one AES block at a time. All of them make progress, and the order in which
   they finish is free.
