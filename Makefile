@@ -54,7 +54,7 @@ synth:
 	@grep -E "^(tns|wns|worst slack)" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
 
 perf:
-	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target4"
+	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target3 or target4"
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
 MUTANT_JOBS ?= $(shell nproc)

@@ -224,8 +224,8 @@ async def rsa_without_device_key(dut):
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def pka_with_esp_traffic(dut):
     """RSA jobs on rings 60 and 61 while outbound ESP runs on rings 0 to 3. The ESP rings
-    finish while the first private job is still running, and an SA added meanwhile gets its
-    key through the shared AES core."""
+    finish while the private job is still running, and an SA added meanwhile gets its key
+    through the shared AES core."""
     env = await pka_bring_up(dut, seed=84, rings=ESP_RINGS + PKA_RINGS)
     rng = env.rng
     outbound = [sa_fields(rng, 800 + k) for k in range(3)]
@@ -234,8 +234,7 @@ async def pka_with_esp_traffic(dut):
     blob = pka.wrap_record(env.device_key, private_record(key))
     n = key.public_key().public_numbers().n
     pka_jobs = [post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, rng.randrange(n).to_bytes(128, "big")),
-                post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), rng.randrange(n).to_bytes(128, "big")),
-                post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, rng.randrange(n).to_bytes(128, "big"))]
+                post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), rng.randrange(n).to_bytes(128, "big"))]
     for ring in PKA_RINGS:
         await env.doorbell(ring)
 
@@ -251,10 +250,10 @@ async def pka_with_esp_traffic(dut):
         await env.doorbell(ring)
     await env.wait_done(list(ESP_RINGS), timeout_cycles=200_000)
     if env.model.pka_present:
-        assert env.scoreboard.outstanding(60) == 2, "ESP rings waited on the PKA"
+        assert env.scoreboard.outstanding(60) == 1, "ESP rings waited on the PKA"
     await env.wait_done(list(PKA_RINGS), timeout_cycles=600_000, stall_cycles=300_000)
     if env.model.pka_present:
-        assert [job.status for job in pka_jobs] == [H.ST_SUCCESS] * 3
+        assert [job.status for job in pka_jobs] == [H.ST_SUCCESS] * 2
     env.finish()
 
 

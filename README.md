@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM ESP in both directions with inbound anti-replay, the SA commands and `drbg` jobs from descriptor to completion record. The hash cluster, the ChaCha20-Poly1305 lane and the PKA (RSA) are built and tested as units but are not yet connected in `arr_top` (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record. The hash cluster and the ChaCha20-Poly1305 lane are built and tested as units but are not yet connected in `arr_top`, and the PKA has no ECC yet (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -18,7 +18,12 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
         | lookup    | drbg jobs         DRBG         |                 |
         |      +----v-------+<---------------------->|                 |
         |      |  arr_drbg  |<-- entropy port        |                 |
-        |      +------------+                        |                 |
+        |      +----+-------+                        |                 |
+        |           | random words                   |                 |
+        |      +----v-------+       PKA              |                 |
+        |      |  arr_pka   |<---------------------->|                 |
+        |      +----^-------+                        |                 |
+        |           | unwrap (pk jobs from sched)    |                 |
      +--v---------------+             SA             |                 |
      |      arr_sa      |<-------------------------->|                 |
      +--+----------^----+                            |                 |
@@ -28,11 +33,11 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      +--+----------+----+                            +-----------------+
         |          |
   +-----v-----+  +-v---------+      units built alone, not yet in arr_top:
-  | aes_lane 0|  | aes_lane 1|      arr_hash, arr_chacha_lane, arr_pka
+  | aes_lane 0|  | aes_lane 1|      arr_hash, arr_chacha_lane
   +-----------+  +-----------+
 ```
 
-The ESP engine and the DRBG also take job parameters from the scheduler and return their results to it. The scheduler, DMA, SA cache, ESP engine, error manager and DRBG report errors to the host unit, which captures the first one. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
+The ESP engine, the DRBG and the PKA also take job parameters from the scheduler and return their results to it. The PKA's private key records are unwrapped by a server in `arr_sa` on the key store's AES core. The scheduler, DMA, SA cache, ESP engine, error manager and DRBG report errors to the host unit, which captures the first one. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
 
 ## Build and test
 
@@ -44,7 +49,7 @@ make -j4 lint elab models
 make test mutants
 ```
 
-These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the three units that are not yet in `arr_top` (`arr_hash`, `arr_chacha_lane`, `arr_pka`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 4 measurement and the two eviction soaks, which exercise nothing the build parameters change. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs (RSA-2048 and RSA-4096, the SA fill rate, the ESP engine with real lanes).
+These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the two units that are not yet in `arr_top` (`arr_hash`, `arr_chacha_lane`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 3 and target 4 measurements and the two eviction soaks, which exercise nothing the build parameters change. There every `pk_*` job must complete with malformed descriptor. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, the SA fill rate, the ESP engine with real lanes).
 
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
@@ -54,7 +59,7 @@ These targets run outside CI:
 |---|---|
 | `make model` | builds and runs the Murphi protocol models with rumur |
 | `make synth UNIT=arr_aes_round` | one unit through the OpenROAD flow on ASAP7 up to floorplan timing (`FLOW_HOME` must point to the flow, `UNIT_F` names the file list) |
-| `make perf` | the target 1 and target 4 measurements alone, with each figure printed (they also run in `make test`) |
+| `make perf` | the target 1, target 3 and target 4 measurements alone, with each figure printed (they also run in `make test`) |
 | `ARR_PROBE=1 make perf` | the target 1 run on a model of its own with `dv/tb/arr_top_probe.sv` bound in, which prints transfer, stall and starve counts of every unit interface and AXI channel (`dv/tb/probe_report.py` turns the log into tables) |
 
 ## Repository layout
@@ -80,8 +85,9 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
+- `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare), the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls, RSA from 1,024 to 4,096 bits by CRT with the public-exponent check)
+- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare), the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA's arithmetic on its own (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls)
 
 ## Measured results
 
@@ -105,6 +111,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
 | PKA core, RSA-2048 CRT with its check | 420,461 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
 | PKA core, RSA-4096 CRT with its check | 2,948,333 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
+| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 442,187 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`, strict expected failure) |
 | PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,370 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
 | DRBG random-word port, one consumer taking every word | above 0.5 bytes per cycle (the unit test's bound; CBC IVs at the target 2 rate need about 0.08) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -138,7 +145,7 @@ The target 1 figures were printed by `make perf` on the final tree. The target 4
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met: 100.1 Gb/s with IPv4 outer headers, 99.0 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`) |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster is built as a unit, but the CBC slots and the ESP integration are not |
-| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed after two attempts: 420,461 cycles on the PKA core (`ARR_LONG=1`, `rsa_crt_2048_target` is a strict expected failure). Not yet measured at the top level, because the PKA is not connected |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,187 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,461 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
 ## Units for place and route
@@ -163,11 +170,11 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 Features not built or not connected:
 
-- Target 3 is missed after two attempts. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix.
-- The PKA is not connected in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor and `PKA_EN` has no effect. ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, and nothing uses the PKA's random port. Private keys are unwrapped through a port of the unit that the testbench drives, because the key store side is not built.
+- Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
+- ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, so `pk_ecdsa` and `pk_ecdh` reach the PKA and complete with malformed descriptor, and the PKA does not take words from its random-word buffer.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need is built and tested as a unit, but the CBC slots in the lanes, the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
 - The ChaCha20-Poly1305 lane is built and tested as a unit but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted. The third lane stream (LANE2) is tied off. Each packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
-- The DRBG's random-word port has no consumer, so CBC IVs cannot come from the DRBG and the PKA gets no random words.
+- The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
 - The error manager has no unit watchdogs, so the timeout status is not produced, a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
@@ -189,7 +196,10 @@ Weaknesses found and left:
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane.
 - Only one GCM packet can be open in a lane at a time.
-- A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
+- A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear, and a reset during a key unwrap leaves the partly unwrapped record in the unwrap server's RAM until a later unwrap overwrites it.
+- The key unwrap runs one AES block at a time on the key store's core, so an RSA-2048 private job spends about 18,000 cycles in it, and SA fills take about twice as long while it runs. Only blobs of 3 to 512 words are taken (the RFC 5649 single-block case is refused).
+- The PKA front end asks the DMA for a one-entry SG list (`sg_count` 1) on a stream without SG, and `arr_top` forces the field to 0 on the PKA stream until the front end is changed.
+- The random-word buffers withdraw a buffered word without a handshake when the DRBG fails or becomes usable again, so a consumer must not assume a word stays offered until it takes it. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
 - The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet, and they are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`), so RAM address decode and the read muxes of large flop FIFOs are not timed.
 - The whole block has not been synthesized. `arr_sa`, `arr_dma`, `arr_err`, `arr_drbg`, the hash cluster as a whole, the ChaCha lane as a whole and the PKA sequencer, adder and front end have not been timed. Up to floorplan, `arr_aes_ghash` misses by 4 ps on an input path, the DMA's realigner and packer fail only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. The DRBG's 128-bit counter increment feeds the AES core's start state in one cycle and has not been timed.
 - The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors, double-bit errors in the SA tags, parameters and keys seen from the ports, a DRBG fault in the middle of a job or a write error on a `drbg` job. The unit testbenches cover these.
