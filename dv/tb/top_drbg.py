@@ -15,8 +15,9 @@ from top_regs import check_idle_in_reset, first_access_after_reset
 RINGS = (0, 1, 2, 3)
 CHUNK_BLOCKS = 64
 REFILL_BLOCKS = 8
-# The random-word port has no consumer yet, so its 16-word buffer is filled by two
-# refills after each instantiate and never again
+# The random-word buffers of the PKA and the CBC IV path take one word each and then
+# wait, so the DRBG's 16-word buffer is filled by two refills after each instantiate and
+# never again
 REFILLS_AFTER_INSTANTIATE = 2
 LONG_STALL = 300_000
 
