@@ -113,7 +113,14 @@ Link                               Type              Carries
 ``esp_sa_state_rd``/``_wr``        ``sa_state_t``    SA parameters and state, three-cycle read
 ``esp_sa_key_rd``                  ``sa_keys_t``     keys and GHASH powers, one port per lane
 ``esp_sa_unpin``                   entry number      releases a pin when a job has finished
-``engine_sched_done``              ``job_done_t``    job results from the SA cache and the ESP
+``sched_pka_job``                  ``pka_job_t``     PKA jobs in arrival order, class in the
+                                                     operation byte
+``pka_sa_unwrap_req``              ``unwrap_in_t``   wrapped key record, 64 bits a transfer
+``sa_pka_unwrap_rsp``              ``unwrap_out_t``  plaintext key words, the check result on
+                                                     the last
+``rand_consumer_word``             ``rand_word_t``   one buffered random word per consumer (PKA,
+                                                     CBC IV)
+``engine_sched_done``              ``job_done_t``    job results of the SA cache, ESP, PKA, DRBG
 ``esp_lane_block``                 ``lane_in_t``     one AES block with its key and operation
 ``lane_esp_block``                 ``lane_out_t``    one output block, or a tag beat with the
                                                      ICV match
