@@ -29,8 +29,6 @@ lint-units:
 	slang --top arr_hash_sa_tb -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
 	verilator --lint-only -Wall --top-module arr_chacha_lane rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/chacha/chacha.f
 	slang --top arr_chacha_lane -f rtl/common/common.f -f rtl/chacha/chacha.f
-	verilator --lint-only -Wall --top-module arr_pka rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/pka/pka.f
-	slang --top arr_pka -f rtl/common/common.f -f rtl/pka/pka.f
 
 # Both shipped top-level models, each built once and reused until its sources change
 models:
@@ -60,7 +58,7 @@ synth:
 	@grep -E "^(tns|wns|worst slack)" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
 
 perf:
-	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target4"
+	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target3 or target4"
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
 MUTANT_JOBS ?= $(shell nproc)

@@ -102,7 +102,13 @@ TOP_TESTS = {
         "sa_add_rules",
         "hmac_beside_gcm",
     ],
+    "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
+                "target3_rsa2048"],
 }
+
+# RSA-2048 beyond the target 3 case and RSA-4096 run in the long stage
+if os.environ.get("ARR_LONG") == "1":
+    TOP_TESTS["top_pka"].append("rsa_long_sizes")
 
 # RSA-2048 and P-384 take minutes each, so they join only the long stage
 if os.environ.get("ARR_LONG") == "1":
@@ -115,6 +121,7 @@ DEFAULT_ONLY = {
     "top_target4.target4_inbound_gcm",
     "top_replay.replay_after_eviction_with_held_writeback",
     "top_traffic.sa_misses_and_evictions",
+    "top_pka.target3_rsa2048",
 }
 
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
@@ -137,6 +144,7 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 ECC_MISSING = "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA and ECDH"
 KNOWN_FAILURES = {
+    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_pka.ecdsa_p256"): ECC_MISSING,
     ("top", "top_spec_pka.ecdh_p256"): ECC_MISSING,
     ("top", "top_spec_pka.ecc_rules_and_errors"): ECC_MISSING,
