@@ -439,7 +439,7 @@ Bytes  Field             Meaning
 SA body: bytes 8-11 ``sa_index``, bytes 12-15 must be 0, bytes 16-23 ``record_addr``
 (any alignment), bytes 24-63 must be 0.
 
-PK body: byte 8 ``operation`` (below 64), byte 9 ``curve``, bytes 10-11 ``size_bits``,
+PK body: byte 8 ``operation`` (bits 7:6 the opcode's class), byte 9 ``curve``, bytes 10-11 ``size_bits``,
 bytes 12-15 must be 0, bytes 16-23 ``key_addr``, bytes 24-31 ``src_addr``, bytes 32-39 ``dst_addr``,
 bytes 40-63 must be 0.
 
@@ -454,8 +454,8 @@ entries hold fewer bytes than the transfer needs, the job completes with bus err
 A descriptor is malformed, and completes at once with malformed descriptor without
 touching anything else, when any of these holds: an unknown opcode, a reserved bit or
 byte not 0, ``sa_index`` of 65,536 or more, ``src_len`` 0 or above 65,535, ``dst_len``
-0, an SG count above 16, a ``byte_count`` of 0 or above 65,536, a PK ``operation`` of 64
-or more. In a build without the PKA (``CONFIG`` bit 0 clear) the opcodes ``pk_rsa``,
+0, an SG count above 16, a ``byte_count`` of 0 or above 65,536, a PK ``operation`` whose
+bits 7:6 are not the opcode's class (0 for ``pk_rsa``, 1 for ``pk_ecdsa``, 2 for ``pk_ecdh``). In a build without the PKA (``CONFIG`` bit 0 clear) the opcodes ``pk_rsa``,
 ``pk_ecdsa`` and ``pk_ecdh`` also complete with malformed descriptor, without touching
 memory.
 

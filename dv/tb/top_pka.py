@@ -260,14 +260,15 @@ async def pka_with_esp_traffic(dut):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def pk_opcodes_refused(dut):
     """In the reduced build every pk_* opcode completes with malformed descriptor. With the
-    PKA present, pk_ecdsa and pk_ecdh reach it and come back malformed, as do a reserved
-    byte and an operation byte of 64 or more, and nothing is written."""
+    PKA present, operations the specification does not define come back malformed, as do a
+    reserved byte and an operation byte whose top two bits are not the opcode's class, and
+    nothing is written."""
     env = await pka_bring_up(dut, seed=85)
     rng = env.rng
     # A valid pk_rsa would run, so its cases break a rule of the descriptor or of the PKA
     cases = {
         H.OP_PK_RSA: ((0x41, 0, 1024), (1, 0, 1000), (0, 3, 1024)),
-        H.OP_PK_ECDSA: ((0, 1, 256), (1, 2, 384), (0x41, 1, 256)),
+        H.OP_PK_ECDSA: ((0, 1, 256), (1, 2, 384), (0x42, 1, 256)),
         H.OP_PK_ECDH: ((0, 1, 256), (1, 2, 384), (0x7F, 1, 256)),
     }
     posted = []

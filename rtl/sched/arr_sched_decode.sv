@@ -108,8 +108,8 @@ module arr_sched_decode
   assign sa_index_ok = (sa.sa_index[31:SA_IDX_W] == '0);
   assign sa_reserved_ok = (sa.reserved_12 == '0) && (sa.reserved_24 == '0);
 
-  // The PKA job carries the class in the top two bits of its operation byte
-  assign pk_ok = (pk.reserved_12 == '0) && (pk.reserved_40 == '0) && (pk.operation[7:6] == '0);
+  // The top two bits of the operation byte name the opcode's class
+  assign pk_ok = (pk.reserved_12 == '0) && (pk.reserved_40 == '0) && (pk.operation[7:6] == pka_class);
   assign drbg_ok = (drbg.reserved_12 == '0) && (drbg.reserved_24 == '0)
       && (drbg.byte_count != '0) && (drbg.byte_count <= DRBG_BYTES_LIMIT);
 
@@ -197,7 +197,7 @@ module arr_sched_decode
 
     decoded.pka_job.job = s1_job;
     decoded.pka_job.ring = s1_desc.ring;
-    decoded.pka_job.operation = {pka_class, pk.operation[5:0]};
+    decoded.pka_job.operation = pk.operation;
     decoded.pka_job.curve = pk.curve;
     decoded.pka_job.size_bits = pk.size_bits;
     decoded.pka_job.key_addr = pk.key_addr;

@@ -150,9 +150,9 @@ def classify(data, fetch_error=False):
         return ("drbg", byte_count, dst_addr)
     if opcode in PK_CLASSES:
         operation, curve, size_bits, res12, key_addr, src_addr, dst_addr = struct.unpack_from("<BBHIQQQ", data, 8)
-        if res12 or any(data[40:64]) or operation >= 64:
+        if res12 or any(data[40:64]) or operation >> 6 != PK_CLASSES[opcode]:
             return ("immediate", ST_MALFORMED)
-        return ("pka", PK_CLASSES[opcode] << 6 | operation, curve, size_bits, key_addr, src_addr, dst_addr)
+        return ("pka", operation, curve, size_bits, key_addr, src_addr, dst_addr)
     return ("immediate", ST_MALFORMED)
 
 
@@ -197,7 +197,10 @@ FAULTS = {
     "sa_reserved_12": (SA_OPCODES, lambda d, rng: _set(d, 12 + rng.randrange(4), bytes([1 << rng.randrange(8)]))),
     "sa_reserved_24": (SA_OPCODES, lambda d, rng: _set(d, 24 + rng.randrange(40), bytes([1 << rng.randrange(8)]))),
     "sa_record_addr": ((OP_SA_DELETE, OP_SA_FLUSH), lambda d, rng: _set(d, 16, struct.pack("<Q", 64 << rng.randrange(40)))),
-    "pk_operation": (PK_OPCODES, lambda d, rng: _set(d, 8, bytes([rng.randrange(64, 256)]))),
+    "pk_operation": (
+        PK_OPCODES,
+        lambda d, rng: _set(d, 8, bytes([(PK_CLASSES[d[0]] + rng.randrange(1, 4)) % 4 << 6 | rng.randrange(64)])),
+    ),
     "pk_reserved_12": (PK_OPCODES, lambda d, rng: _set(d, 12 + rng.randrange(4), bytes([1 << rng.randrange(8)]))),
     "pk_reserved_40": (PK_OPCODES, lambda d, rng: _set(d, 40 + rng.randrange(24), bytes([1 << rng.randrange(8)]))),
     "drbg_byte_count_zero": ((OP_DRBG,), lambda d, rng: _set(d, 8, struct.pack("<I", 0))),
@@ -242,7 +245,7 @@ def random_valid_descriptor(rng, opcode, cookie):
         else:
             body = sa_body(rng.randrange(65536), 0)
     elif opcode in (OP_PK_RSA, OP_PK_ECDSA, OP_PK_ECDH):
-        body = pk_body(rng.choice([0, 1, rng.randrange(64)]), rng.choice([0, rng.randrange(256)]),
+        body = pk_body(PK_CLASSES[opcode] << 6 | rng.choice([0, 1, rng.randrange(64)]), rng.choice([0, rng.randrange(256)]),
                        rng.choice([1024, 2048, 4096, rng.randrange(1 << 16)]), rng.getrandbits(64),
                        rng.getrandbits(64), rng.getrandbits(64))
     elif opcode == OP_DRBG:
