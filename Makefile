@@ -23,8 +23,6 @@ lint-reduced:
 lint-units:
 	verilator --lint-only -Wall --top-module arr_hash rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F)
 	slang --top arr_hash -f rtl/common/common.f -f $(HASH_F)
-	verilator --lint-only -Wall --top-module arr_chacha_lane rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/chacha/chacha.f
-	slang --top arr_chacha_lane -f rtl/common/common.f -f rtl/chacha/chacha.f
 	verilator --lint-only -Wall --top-module arr_pka rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/pka/pka.f
 	slang --top arr_pka -f rtl/common/common.f -f rtl/pka/pka.f
 

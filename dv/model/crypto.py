@@ -4,7 +4,7 @@ import struct
 
 from cryptography.exceptions import InvalidTag
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
-from cryptography.hazmat.primitives.ciphers.aead import AESGCM, AESSIV
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM, AESSIV, ChaCha20Poly1305
 from cryptography.hazmat.primitives.keywrap import (
     InvalidUnwrap,
     aes_key_unwrap_with_padding,
@@ -24,6 +24,16 @@ IV_BYTES = 8
 PROTO_ESP = 50
 PROTO_IPV4 = 4
 PROTO_IPV6 = 41
+CIPHER_CHACHA = 4
+
+
+def scapy_algorithm(sa):
+    return "CHACHA20-POLY1305" if sa.get("cipher") == CIPHER_CHACHA else "AES-GCM"
+
+
+def aead(sa):
+    """AES-GCM (RFC 4106) or ChaCha20-Poly1305 (RFC 7634) with the SA's key."""
+    return ChaCha20Poly1305(sa["key"]) if sa.get("cipher") == CIPHER_CHACHA else AESGCM(sa["key"])
 
 
 # keys
@@ -94,7 +104,7 @@ def encapsulate(sa, packet, seq):
         ESP,
         spi=sa["spi"],
         seq_num=low,
-        crypt_algo="AES-GCM",
+        crypt_algo=scapy_algorithm(sa),
         crypt_key=sa["key"] + sa["salt"],
         tunnel_header=tunnel_header,
         esn_en=sa["esn"],
@@ -154,7 +164,7 @@ def decapsulate(sa, packet, status_codes, high=0):
     if choices.INBOUND_AAD_ESN and sa["esn"]:
         aad = esp[:4] + high.to_bytes(4, "big") + esp[4:8]
     try:
-        plain = AESGCM(sa["key"]).decrypt(sa["salt"] + iv, body, aad)
+        plain = aead(sa).decrypt(sa["salt"] + iv, body, aad)
     except InvalidTag:
         return InboundResult(status_codes.ST_ICV_MISMATCH, seq_low=seq_low)
     pad_length = plain[-2]
@@ -186,7 +196,7 @@ def scapy_decapsulate(sa, packet):
     association = SecurityAssociation(
         ESP,
         spi=sa["spi"],
-        crypt_algo="AES-GCM",
+        crypt_algo=scapy_algorithm(sa),
         crypt_key=sa["key"] + sa["salt"],
         tunnel_header=tunnel_header,
     )

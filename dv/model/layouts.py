@@ -102,6 +102,7 @@ class SaFields:
             "outer_ipv6": self.outer_ipv6,
             "template": self.template,
             "esn": self.esn,
+            "cipher": self.cipher,
         }
 
 

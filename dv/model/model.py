@@ -119,6 +119,8 @@ class Model:
         self.commands = {}
         # The testbench sets this once it has seen the DRBG instantiated
         self.drbg_usable = False
+        # ChaCha20-Poly1305 SAs are refused in builds without the lane
+        self.chacha_enabled = True
 
     # configuration
     def load_device_key(self, key):
@@ -270,8 +272,9 @@ class Model:
             not sa_flags & H.SA_FLAG_VALID
             or blob_format != H.BLOB_WRAPPED
             or blob_length != 40
-            or cipher != H.CIPHER_AES_GCM
             or key_size > H.KEY_256
+            or not (cipher == H.CIPHER_AES_GCM
+                    or (cipher == H.CIPHER_CHACHA and key_size == H.KEY_256 and self.chacha_enabled))
         ):
             expected.status = H.ST_MALFORMED
             return expected
@@ -295,6 +298,7 @@ class Model:
             replay=bool(sa_flags & 0x10),
             outer_ipv6=bool(sa_flags & H.SA_FLAG_OUTER_IPV6),
             template=staged[224:288],
+            cipher=cipher,
         )
         fields.soft_bytes, fields.hard_bytes, fields.soft_packets, fields.hard_packets = struct.unpack_from("<QQQQ", staged, 32)
         state = layouts.sa_state(staged)

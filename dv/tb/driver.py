@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Timer
 
 from axi_mem import ArrMemory
+from common import sim
 from model import choices, crypto, layouts
 from model.header import H
 from model.layouts import Record, SaFields
@@ -77,6 +78,8 @@ class Env:
         self.regs = Regs(dut)
         self.model = Model(self.memory.read)
         self.model.sa_base = SA_TABLE
+        self.model.chacha_enabled = bool(
+            sim.TOP_BUILDS[os.environ.get("ARR_TOP_BUILD", "top")].get("CHACHA_EN", 1))
         self.scoreboard = Scoreboard(self.memory, self.model, dut._log)
         self.buffers = Allocator(BUFFER_AREA)
         self.rings = {}

@@ -64,6 +64,14 @@ TOP_TESTS = {
     "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
+    "top_chacha": [
+        "chacha_sa_add",
+        "chacha_outbound_modes",
+        "chacha_inbound_modes",
+        "chacha_esn_rollover",
+        "chacha_mixed_with_gcm",
+        "chacha_outbound_rate",
+    ],
 }
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
@@ -73,6 +81,7 @@ DEFAULT_ONLY = {
     "top_target4.target4_inbound_gcm",
     "top_replay.replay_after_eviction_with_held_writeback",
     "top_traffic.sa_misses_and_evictions",
+    "top_chacha.chacha_outbound_rate",
 }
 
 TOP_CASES = [

@@ -117,13 +117,13 @@ package arr_dma_pkg;
   endfunction
 
   function automatic int unsigned read_buffer_depth(stream_e stream);
-    if (stream inside {STREAM_LANE0, STREAM_LANE1}) return 256;
-    if (stream inside {STREAM_LANE2, STREAM_PKA}) return 64;
+    if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2}) return 256;
+    if (stream == STREAM_PKA) return 64;
     return 32;
   endfunction
 
   function automatic int unsigned write_buffer_depth(stream_e stream);
-    if (stream inside {STREAM_LANE0, STREAM_LANE1}) return 64;
+    if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2}) return 64;
     return 32;
   endfunction
 

@@ -6,75 +6,82 @@
 module arr_esp
   import arr_pkg::*;
   import arr_esp_pkg::*;
+  import arr_chacha_pkg::chacha_lane_in_t;
 #(
     parameter int unsigned NUM_JOBS  = NUM_JOBS_MAX,
-    parameter bit          CHACHA_EN = 1'b0
+    parameter bit          CHACHA_EN = 1'b1
 ) (
-    input  logic                                          clk,
+    input  logic                                              clk,
     // The bound checkers use rst_n in disable iff, which Verilator counts as a
     // synchronous use of the reset
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                          rst_n,
+    input  logic                                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                          sched_esp_job_valid,
-    input  logic         [     JOB_W-1:0]                 sched_esp_job_id,
-    input  esp_job_t                                      sched_esp_job,
-    input  logic                                          sa_esp_hit_valid,
-    output logic                                          esp_sa_hit_ready,
-    input  sa_hit_t                                       sa_esp_hit,
-    output logic                                          esp_sa_state_rd_valid,
-    output logic         [SA_ENTRY_W-1:0]                 esp_sa_state_rd_entry,
-    input  logic                                          sa_esp_state_rd_valid,
-    input  sa_params_t                                    sa_esp_params,
-    input  sa_state_t                                     sa_esp_state,
-    input  sa_window_t                                    sa_esp_window,
-    input  logic                                          sa_esp_state_error,
-    output logic                                          esp_sa_state_wr_valid,
-    output logic         [SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
-    output sa_state_t                                     esp_sa_state_wr,
-    output logic                                          esp_sa_window_wr_valid,
-    output sa_window_t                                    esp_sa_window_wr,
-    output logic         [ NUM_LANES-1:0]                 esp_sa_key_rd_valid,
-    output logic         [ NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
-    input  logic         [ NUM_LANES-1:0]                 sa_esp_key_valid,
-    input  sa_keys_t     [ NUM_LANES-1:0]                 sa_esp_keys,
-    output logic                                          esp_sa_unpin_valid,
-    output logic         [SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
-    output logic         [ NUM_LANES-1:0]                 esp_lane_valid,
-    input  logic         [ NUM_LANES-1:0]                 lane_esp_ready,
-    output lane_in_t     [ NUM_LANES-1:0]                 esp_lane_block,
-    input  logic         [ NUM_LANES-1:0]                 lane_esp_valid,
-    output logic         [ NUM_LANES-1:0]                 esp_lane_ready,
-    input  lane_out_t    [ NUM_LANES-1:0]                 lane_esp_block,
-    output logic                                          esp_dma_hdr_cmd_valid,
-    input  logic                                          dma_esp_hdr_cmd_ready,
-    output dma_cmd_t                                      esp_dma_hdr_cmd,
-    input  logic                                          dma_esp_hdr_data_valid,
-    output logic                                          esp_dma_hdr_data_ready,
-    input  dma_rd_beat_t                                  dma_esp_hdr_data,
-    output logic         [ NUM_LANES-1:0]                 esp_dma_rd_cmd_valid,
-    input  logic         [ NUM_LANES-1:0]                 dma_esp_rd_cmd_ready,
-    output dma_cmd_t     [ NUM_LANES-1:0]                 esp_dma_rd_cmd,
-    input  logic         [ NUM_LANES-1:0]                 dma_esp_rd_data_valid,
-    output logic         [ NUM_LANES-1:0]                 esp_dma_rd_data_ready,
-    input  dma_rd_beat_t [ NUM_LANES-1:0]                 dma_esp_rd_data,
-    output logic         [ NUM_LANES-1:0]                 esp_dma_wr_cmd_valid,
-    input  logic         [ NUM_LANES-1:0]                 dma_esp_wr_cmd_ready,
-    output dma_cmd_t     [ NUM_LANES-1:0]                 esp_dma_wr_cmd,
-    output logic         [ NUM_LANES-1:0]                 esp_dma_wr_data_valid,
-    input  logic         [ NUM_LANES-1:0]                 dma_esp_wr_data_ready,
-    output dma_wr_beat_t [ NUM_LANES-1:0]                 esp_dma_wr_data,
-    input  logic         [ NUM_LANES-1:0]                 dma_esp_wr_resp_valid,
-    output logic         [ NUM_LANES-1:0]                 esp_dma_wr_resp_ready,
-    input  dma_wr_resp_t [ NUM_LANES-1:0]                 dma_esp_wr_resp,
-    output logic                                          esp_sched_done_valid,
-    input  logic                                          sched_esp_done_ready,
-    output job_done_t                                     esp_sched_done,
-    output logic                                          esp_host_sa_irq_valid,
-    input  logic                                          host_esp_sa_irq_ready,
-    output logic         [  SA_IDX_W-1:0]                 esp_host_sa_irq_sa,
-    output logic                                          esp_host_err_valid,
-    output err_event_t                                    esp_host_err
+    input  logic                                              sched_esp_job_valid,
+    input  logic            [      JOB_W-1:0]                 sched_esp_job_id,
+    input  esp_job_t                                          sched_esp_job,
+    input  logic                                              sa_esp_hit_valid,
+    output logic                                              esp_sa_hit_ready,
+    input  sa_hit_t                                           sa_esp_hit,
+    output logic                                              esp_sa_state_rd_valid,
+    output logic            [ SA_ENTRY_W-1:0]                 esp_sa_state_rd_entry,
+    input  logic                                              sa_esp_state_rd_valid,
+    input  sa_params_t                                        sa_esp_params,
+    input  sa_state_t                                         sa_esp_state,
+    input  sa_window_t                                        sa_esp_window,
+    input  logic                                              sa_esp_state_error,
+    output logic                                              esp_sa_state_wr_valid,
+    output logic            [ SA_ENTRY_W-1:0]                 esp_sa_state_wr_entry,
+    output sa_state_t                                         esp_sa_state_wr,
+    output logic                                              esp_sa_window_wr_valid,
+    output sa_window_t                                        esp_sa_window_wr,
+    output logic            [  NUM_LANES-1:0]                 esp_sa_key_rd_valid,
+    output logic            [  NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
+    input  logic            [  NUM_LANES-1:0]                 sa_esp_key_valid,
+    input  sa_keys_t        [  NUM_LANES-1:0]                 sa_esp_keys,
+    output logic                                              esp_sa_unpin_valid,
+    output logic            [ SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
+    output logic            [  NUM_LANES-1:0]                 esp_lane_valid,
+    input  logic            [  NUM_LANES-1:0]                 lane_esp_ready,
+    output lane_in_t        [  NUM_LANES-1:0]                 esp_lane_block,
+    input  logic            [  NUM_LANES-1:0]                 lane_esp_valid,
+    output logic            [  NUM_LANES-1:0]                 esp_lane_ready,
+    input  lane_out_t       [  NUM_LANES-1:0]                 lane_esp_block,
+    output logic                                              esp_chacha_valid,
+    input  logic                                              chacha_esp_ready,
+    output chacha_lane_in_t                                   esp_chacha_block,
+    input  logic                                              chacha_esp_valid,
+    output logic                                              esp_chacha_ready,
+    input  lane_out_t                                         chacha_esp_block,
+    output logic                                              esp_dma_hdr_cmd_valid,
+    input  logic                                              dma_esp_hdr_cmd_ready,
+    output dma_cmd_t                                          esp_dma_hdr_cmd,
+    input  logic                                              dma_esp_hdr_data_valid,
+    output logic                                              esp_dma_hdr_data_ready,
+    input  dma_rd_beat_t                                      dma_esp_hdr_data,
+    output logic            [NUM_FRAMERS-1:0]                 esp_dma_rd_cmd_valid,
+    input  logic            [NUM_FRAMERS-1:0]                 dma_esp_rd_cmd_ready,
+    output dma_cmd_t        [NUM_FRAMERS-1:0]                 esp_dma_rd_cmd,
+    input  logic            [NUM_FRAMERS-1:0]                 dma_esp_rd_data_valid,
+    output logic            [NUM_FRAMERS-1:0]                 esp_dma_rd_data_ready,
+    input  dma_rd_beat_t    [NUM_FRAMERS-1:0]                 dma_esp_rd_data,
+    output logic            [NUM_FRAMERS-1:0]                 esp_dma_wr_cmd_valid,
+    input  logic            [NUM_FRAMERS-1:0]                 dma_esp_wr_cmd_ready,
+    output dma_cmd_t        [NUM_FRAMERS-1:0]                 esp_dma_wr_cmd,
+    output logic            [NUM_FRAMERS-1:0]                 esp_dma_wr_data_valid,
+    input  logic            [NUM_FRAMERS-1:0]                 dma_esp_wr_data_ready,
+    output dma_wr_beat_t    [NUM_FRAMERS-1:0]                 esp_dma_wr_data,
+    input  logic            [NUM_FRAMERS-1:0]                 dma_esp_wr_resp_valid,
+    output logic            [NUM_FRAMERS-1:0]                 esp_dma_wr_resp_ready,
+    input  dma_wr_resp_t    [NUM_FRAMERS-1:0]                 dma_esp_wr_resp,
+    output logic                                              esp_sched_done_valid,
+    input  logic                                              sched_esp_done_ready,
+    output job_done_t                                         esp_sched_done,
+    output logic                                              esp_host_sa_irq_valid,
+    input  logic                                              host_esp_sa_irq_ready,
+    output logic            [   SA_IDX_W-1:0]                 esp_host_sa_irq_sa,
+    output logic                                              esp_host_err_valid,
+    output err_event_t                                        esp_host_err
 );
 
   // Class queues
@@ -234,15 +241,100 @@ module arr_esp
     end
   end
 
-  // ChaCha20-Poly1305 class
-  if (!CHACHA_EN) begin : gen_no_chacha
-    assign select_dispatch_ready[CLASS_CHACHA] = 1'b1;
+  // Key ports. The last AES lane shares its port with the ChaCha framer, which asks for one
+  // key per packet, because a third copy of the key RAM would cost far more than the odd cycle.
+  localparam int unsigned KEY_SHARED = NUM_LANES - 1;
+
+  logic [NUM_FRAMERS-1:0] key_request;
+  logic [NUM_FRAMERS-1:0] key_grant;
+  logic [NUM_FRAMERS-1:0] framer_key_rd_valid;
+  logic [NUM_FRAMERS-1:0][SA_ENTRY_W-1:0] framer_key_rd_entry;
+  logic [NUM_FRAMERS-1:0] key_framer_valid;
+  sa_keys_t [NUM_FRAMERS-1:0] key_framer_keys;
+
+  for (genvar lane = 0; lane < KEY_SHARED; lane++) begin : gen_key_port
+    assign key_grant[lane] = 1'b1;
+    assign esp_sa_key_rd_valid[lane] = framer_key_rd_valid[lane];
+    assign esp_sa_key_rd_entry[lane] = framer_key_rd_entry[lane];
+    assign key_framer_valid[lane] = sa_esp_key_valid[lane];
+    assign key_framer_keys[lane] = sa_esp_keys[lane];
+  end
+
+  if (CHACHA_EN) begin : gen_key_shared
+    logic [1:0] share_request;
+    logic [1:0] share_grant;
+    logic share_any;
+    // The grant vector is used directly
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic share_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic owner_valid;
+    logic owner_chacha;
+    // The owner FIFO never fills, because the SA answers within SA_PORT_LATENCY cycles
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic owner_in_ready;
+    logic [$clog2(SA_PORT_LATENCY+2)-1:0] owner_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign share_request = {key_request[FRAMER_CHACHA], key_request[KEY_SHARED]};
+
+    arr_rr_arb #(
+        .N(2)
+    ) key_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (share_request),
+        .advance    (share_any),
+        .grant      (share_grant),
+        .grant_index(share_index),
+        .grant_valid(share_any)
+    );
+
+    assign key_grant[KEY_SHARED] = share_grant[0];
+    assign key_grant[FRAMER_CHACHA] = share_grant[1];
+
+    // Reads leave the framers one cycle after their grant, so they never meet
+    assign esp_sa_key_rd_valid[KEY_SHARED] = framer_key_rd_valid[KEY_SHARED] ||
+        framer_key_rd_valid[FRAMER_CHACHA];
+    assign esp_sa_key_rd_entry[KEY_SHARED] = framer_key_rd_valid[FRAMER_CHACHA] ?
+        framer_key_rd_entry[FRAMER_CHACHA] : framer_key_rd_entry[KEY_SHARED];
+
+    arr_fifo #(
+        .T    (logic),
+        .DEPTH(SA_PORT_LATENCY + 1)
+    ) owner_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (esp_sa_key_rd_valid[KEY_SHARED]),
+        .in_ready (owner_in_ready),
+        .in_data  (framer_key_rd_valid[FRAMER_CHACHA]),
+        .out_valid(owner_valid),
+        .out_ready(sa_esp_key_valid[KEY_SHARED]),
+        .out_data (owner_chacha),
+        .count    (owner_count)
+    );
+
+    assign key_framer_valid[KEY_SHARED] = sa_esp_key_valid[KEY_SHARED] && owner_valid &&
+        !owner_chacha;
+    assign key_framer_valid[FRAMER_CHACHA] = sa_esp_key_valid[KEY_SHARED] && owner_valid &&
+        owner_chacha;
+    assign key_framer_keys[KEY_SHARED] = sa_esp_keys[KEY_SHARED];
+    assign key_framer_keys[FRAMER_CHACHA] = sa_esp_keys[KEY_SHARED];
+  end else begin : gen_key_alone
+    assign key_grant[KEY_SHARED] = 1'b1;
+    assign key_grant[FRAMER_CHACHA] = 1'b0;
+    assign esp_sa_key_rd_valid[KEY_SHARED] = framer_key_rd_valid[KEY_SHARED];
+    assign esp_sa_key_rd_entry[KEY_SHARED] = framer_key_rd_entry[KEY_SHARED];
+    assign key_framer_valid[KEY_SHARED] = sa_esp_key_valid[KEY_SHARED];
+    assign key_framer_valid[FRAMER_CHACHA] = 1'b0;
+    assign key_framer_keys[KEY_SHARED] = sa_esp_keys[KEY_SHARED];
+    assign key_framer_keys[FRAMER_CHACHA] = '0;
   end
 
   // Framer pair per lane
-  logic [NUM_LANES-1:0] egress_done_valid;
-  logic [NUM_LANES-1:0] done_egress_ready;
-  esp_lane_done_t [NUM_LANES-1:0] egress_done_job;
+  logic [NUM_FRAMERS-1:0] egress_done_valid;
+  logic [NUM_FRAMERS-1:0] done_egress_ready;
+  esp_lane_done_t [NUM_FRAMERS-1:0] egress_done_job;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_lane
     logic ingress_egress_valid;
@@ -265,10 +357,12 @@ module arr_esp
         .dma_esp_rd_data_valid       (dma_esp_rd_data_valid[lane]),
         .esp_dma_rd_data_ready       (esp_dma_rd_data_ready[lane]),
         .dma_esp_rd_data             (dma_esp_rd_data[lane]),
-        .esp_sa_key_rd_valid         (esp_sa_key_rd_valid[lane]),
-        .esp_sa_key_rd_entry         (esp_sa_key_rd_entry[lane]),
-        .sa_esp_key_valid            (sa_esp_key_valid[lane]),
-        .sa_esp_keys                 (sa_esp_keys[lane]),
+        .ingress_key_request         (key_request[lane]),
+        .key_ingress_grant           (key_grant[lane]),
+        .esp_sa_key_rd_valid         (framer_key_rd_valid[lane]),
+        .esp_sa_key_rd_entry         (framer_key_rd_entry[lane]),
+        .sa_esp_key_valid            (key_framer_valid[lane]),
+        .sa_esp_keys                 (key_framer_keys[lane]),
         .esp_lane_valid              (esp_lane_valid[lane]),
         .lane_esp_ready              (lane_esp_ready[lane]),
         .esp_lane_block              (esp_lane_block[lane]),
@@ -305,8 +399,121 @@ module arr_esp
     );
   end
 
+  // ChaCha20-Poly1305 framer pair on the LANE2 stream
+  if (CHACHA_EN) begin : gen_chacha
+    logic ingress_egress_valid;
+    logic egress_ingress_ready;
+    esp_dispatched_t ingress_egress_job;
+    logic [LANE_PACKET_W-1:0] ingress_egress_packet;
+    logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
+    // The ChaCha lane needs no GHASH powers, key size or queued-byte count
+    /* verilator lint_off UNUSEDSIGNAL */
+    lane_in_t chacha_block;
+    logic dequeue_unused_valid;
+    logic [LEN_W-1:0] dequeue_unused_bytes;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    arr_esp_ingress ingress (
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .select_ingress_valid        (dispatch_select_valid[CLASS_CHACHA]),
+        .ingress_select_ready        (select_dispatch_ready[CLASS_CHACHA]),
+        .select_ingress_job          (dispatch_select_job[CLASS_CHACHA]),
+        .ingress_select_dequeue_valid(dequeue_unused_valid),
+        .ingress_select_dequeue_bytes(dequeue_unused_bytes),
+        .esp_dma_rd_cmd_valid        (esp_dma_rd_cmd_valid[FRAMER_CHACHA]),
+        .dma_esp_rd_cmd_ready        (dma_esp_rd_cmd_ready[FRAMER_CHACHA]),
+        .esp_dma_rd_cmd              (esp_dma_rd_cmd[FRAMER_CHACHA]),
+        .dma_esp_rd_data_valid       (dma_esp_rd_data_valid[FRAMER_CHACHA]),
+        .esp_dma_rd_data_ready       (esp_dma_rd_data_ready[FRAMER_CHACHA]),
+        .dma_esp_rd_data             (dma_esp_rd_data[FRAMER_CHACHA]),
+        .ingress_key_request         (key_request[FRAMER_CHACHA]),
+        .key_ingress_grant           (key_grant[FRAMER_CHACHA]),
+        .esp_sa_key_rd_valid         (framer_key_rd_valid[FRAMER_CHACHA]),
+        .esp_sa_key_rd_entry         (framer_key_rd_entry[FRAMER_CHACHA]),
+        .sa_esp_key_valid            (key_framer_valid[FRAMER_CHACHA]),
+        .sa_esp_keys                 (key_framer_keys[FRAMER_CHACHA]),
+        .esp_lane_valid              (esp_chacha_valid),
+        .lane_esp_ready              (chacha_esp_ready),
+        .esp_lane_block              (chacha_block),
+        .ingress_egress_valid        (ingress_egress_valid),
+        .egress_ingress_ready        (egress_ingress_ready),
+        .ingress_egress_job          (ingress_egress_job),
+        .ingress_egress_packet       (ingress_egress_packet),
+        .ingress_egress_read_error   (ingress_egress_read_error)
+    );
+
+    // The nonce is the salt and IV, which lead the GCM counter block
+    always_comb begin
+      esp_chacha_block = '0;
+      esp_chacha_block.op = chacha_block.op;
+      esp_chacha_block.first = chacha_block.first;
+      esp_chacha_block.last = chacha_block.last;
+      esp_chacha_block.inbound = chacha_block.inbound;
+      esp_chacha_block.bytes = chacha_block.bytes;
+      esp_chacha_block.data = chacha_block.data;
+      esp_chacha_block.key = chacha_block.key;
+      esp_chacha_block.nonce = chacha_block.counter[127:32];
+      esp_chacha_block.icv = chacha_block.icv;
+      esp_chacha_block.packet = chacha_block.packet;
+    end
+
+    arr_esp_egress egress (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .ingress_egress_valid     (ingress_egress_valid),
+        .egress_ingress_ready     (egress_ingress_ready),
+        .ingress_egress_job       (ingress_egress_job),
+        .ingress_egress_packet    (ingress_egress_packet),
+        .ingress_egress_read_error(ingress_egress_read_error),
+        .lane_esp_valid           (chacha_esp_valid),
+        .esp_lane_ready           (esp_chacha_ready),
+        .lane_esp_block           (chacha_esp_block),
+        .esp_dma_wr_cmd_valid     (esp_dma_wr_cmd_valid[FRAMER_CHACHA]),
+        .dma_esp_wr_cmd_ready     (dma_esp_wr_cmd_ready[FRAMER_CHACHA]),
+        .esp_dma_wr_cmd           (esp_dma_wr_cmd[FRAMER_CHACHA]),
+        .esp_dma_wr_data_valid    (esp_dma_wr_data_valid[FRAMER_CHACHA]),
+        .dma_esp_wr_data_ready    (dma_esp_wr_data_ready[FRAMER_CHACHA]),
+        .esp_dma_wr_data          (esp_dma_wr_data[FRAMER_CHACHA]),
+        .dma_esp_wr_resp_valid    (dma_esp_wr_resp_valid[FRAMER_CHACHA]),
+        .esp_dma_wr_resp_ready    (esp_dma_wr_resp_ready[FRAMER_CHACHA]),
+        .dma_esp_wr_resp          (dma_esp_wr_resp[FRAMER_CHACHA]),
+        .egress_done_valid        (egress_done_valid[FRAMER_CHACHA]),
+        .done_egress_ready        (done_egress_ready[FRAMER_CHACHA]),
+        .egress_done_job          (egress_done_job[FRAMER_CHACHA])
+    );
+  end else begin : gen_no_chacha
+    // Inputs of the absent framer pair, and key requests that need no arbiter
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_chacha;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_chacha = chacha_esp_valid ^ (^chacha_esp_block) ^
+        dma_esp_rd_data_valid[FRAMER_CHACHA] ^ (^dma_esp_rd_data[FRAMER_CHACHA]) ^
+        dma_esp_wr_resp_valid[FRAMER_CHACHA] ^ (^dma_esp_wr_resp[FRAMER_CHACHA]) ^
+        (^key_request) ^ key_grant[FRAMER_CHACHA] ^ key_framer_valid[FRAMER_CHACHA] ^
+        (^key_framer_keys[FRAMER_CHACHA]) ^ done_egress_ready[FRAMER_CHACHA];
+    assign select_dispatch_ready[CLASS_CHACHA] = 1'b1;
+    assign key_request[FRAMER_CHACHA] = 1'b0;
+    assign framer_key_rd_valid[FRAMER_CHACHA] = 1'b0;
+    assign framer_key_rd_entry[FRAMER_CHACHA] = '0;
+    assign esp_chacha_valid = 1'b0;
+    assign esp_chacha_block = '0;
+    assign esp_chacha_ready = 1'b1;
+    assign esp_dma_rd_cmd_valid[FRAMER_CHACHA] = 1'b0;
+    assign esp_dma_rd_cmd[FRAMER_CHACHA] = '0;
+    assign esp_dma_rd_data_ready[FRAMER_CHACHA] = 1'b1;
+    assign esp_dma_wr_cmd_valid[FRAMER_CHACHA] = 1'b0;
+    assign esp_dma_wr_cmd[FRAMER_CHACHA] = '0;
+    assign esp_dma_wr_data_valid[FRAMER_CHACHA] = 1'b0;
+    assign esp_dma_wr_data[FRAMER_CHACHA] = '0;
+    assign esp_dma_wr_resp_ready[FRAMER_CHACHA] = 1'b1;
+    assign egress_done_valid[FRAMER_CHACHA] = 1'b0;
+    assign egress_done_job[FRAMER_CHACHA] = '0;
+  end
+
   // Inbound results and pre-rejected jobs enter the commit order, one a cycle
-  localparam int unsigned RESULT_SOURCES = NUM_LANES + 1;
+  localparam int unsigned RESULT_SOURCES = NUM_FRAMERS + 1;
 
   logic [RESULT_SOURCES-1:0] result_request;
   logic [RESULT_SOURCES-1:0] result_grant;
@@ -320,12 +527,12 @@ module arr_esp
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      result_request[lane]   = egress_done_valid[lane] && egress_done_job[lane].hit.inbound;
-      result_candidate[lane] = egress_done_job[lane];
+    for (int framer = 0; framer < NUM_FRAMERS; framer++) begin
+      result_request[framer]   = egress_done_valid[framer] && egress_done_job[framer].hit.inbound;
+      result_candidate[framer] = egress_done_job[framer];
     end
-    result_request[NUM_LANES]   = dispatch_reject_valid;
-    result_candidate[NUM_LANES] = dispatch_reject_job;
+    result_request[NUM_FRAMERS]   = dispatch_reject_valid;
+    result_candidate[NUM_FRAMERS] = dispatch_reject_job;
   end
 
   arr_rr_arb #(
@@ -340,7 +547,7 @@ module arr_esp
       .grant_valid(result_any)
   );
 
-  assign reject_dispatch_ready = result_grant[NUM_LANES];
+  assign reject_dispatch_ready = result_grant[NUM_FRAMERS];
 
   arr_esp_commit #(
       .NUM_JOBS(NUM_JOBS)
@@ -371,7 +578,7 @@ module arr_esp
   end
 
   // Completion merge: dispatch results and outbound lane results
-  localparam int unsigned DONE_SOURCES = NUM_LANES + 1;
+  localparam int unsigned DONE_SOURCES = NUM_FRAMERS + 1;
 
   logic [DONE_SOURCES-1:0] done_request;
   logic [DONE_SOURCES-1:0] done_grant;
@@ -388,9 +595,9 @@ module arr_esp
   always_comb begin
     done_request[0]   = dispatch_finish_valid;
     done_candidate[0] = dispatch_finish_job;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      done_request[lane+1]   = egress_done_valid[lane] && !egress_done_job[lane].hit.inbound;
-      done_candidate[lane+1] = egress_done_job[lane];
+    for (int framer = 0; framer < NUM_FRAMERS; framer++) begin
+      done_request[framer+1]   = egress_done_valid[framer] && !egress_done_job[framer].hit.inbound;
+      done_candidate[framer+1] = egress_done_job[framer];
     end
   end
 
@@ -407,9 +614,9 @@ module arr_esp
   );
 
   assign finish_dispatch_ready = done_grant[0] && done_in_ready;
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_done_ready
-    assign done_egress_ready[lane] = egress_done_job[lane].hit.inbound ? result_grant[lane] :
-        (done_grant[lane+1] && done_in_ready);
+  for (genvar framer = 0; framer < NUM_FRAMERS; framer++) begin : gen_done_ready
+    assign done_egress_ready[framer] = egress_done_job[framer].hit.inbound ?
+        result_grant[framer] : (done_grant[framer+1] && done_in_ready);
   end
 
   always_comb begin

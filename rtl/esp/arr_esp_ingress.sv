@@ -27,6 +27,8 @@ module arr_esp_ingress
     input  logic                                     dma_esp_rd_data_valid,
     output logic                                     esp_dma_rd_data_ready,
     input  dma_rd_beat_t                             dma_esp_rd_data,
+    output logic                                     ingress_key_request,
+    input  logic                                     key_ingress_grant,
     output logic                                     esp_sa_key_rd_valid,
     output logic            [        SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     input  logic                                     sa_esp_key_valid,
@@ -146,7 +148,9 @@ module arr_esp_ingress
   logic keys_valid;
   lane_keys_t keys;
 
-  assign read_wait_pop = read_wait_valid && feed_ready;
+  // A key port shared with another ingress may hold the fetch back for a cycle
+  assign ingress_key_request = read_wait_valid && feed_ready;
+  assign read_wait_pop = ingress_key_request && key_ingress_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,6 +328,7 @@ module arr_esp_ingress
       end
       FEED_DATA: begin
         block.op = LANE_OP_DATA;
+        block.last = (text_left <= LEN_W'(16));
         block.bytes = block_bytes;
         block.data = swap_block(text_le);
         if (icv_only) begin

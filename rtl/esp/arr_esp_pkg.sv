@@ -21,6 +21,10 @@ package arr_esp_pkg;
   localparam int unsigned NUM_CLASSES = 2;
   localparam int unsigned CLASS_W = 1;
 
+  // Framer pairs: one per AES lane, then the ChaCha20-Poly1305 lane on the LANE2 stream
+  localparam int unsigned NUM_FRAMERS = NUM_LANES + 1;
+  localparam int unsigned FRAMER_CHACHA = NUM_LANES;
+
   typedef enum logic [CLASS_W-1:0] {
     CLASS_GCM    = CLASS_W'(0),
     CLASS_CHACHA = CLASS_W'(1)

@@ -7,7 +7,9 @@
 module arr_sa
   import arr_pkg::*;
   import arr_sa_pkg::*;
-(
+#(
+    parameter bit CHACHA_EN = 1'b1
+) (
     input  logic                                             clk,
     // The bound checker samples rst_n in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
@@ -254,7 +256,9 @@ module arr_sa
       .error_sa       (lookup_error_sa)
   );
 
-  arr_sa_engine engine (
+  arr_sa_engine #(
+      .CHACHA_EN(CHACHA_EN)
+  ) engine (
       .clk                 (clk),
       .rst_n               (rst_n),
       .table_base          (host_sa_table_base),

@@ -9,7 +9,9 @@
 module arr_sa_engine
   import arr_pkg::*;
   import arr_sa_pkg::*;
-(
+#(
+    parameter bit CHACHA_EN = 1'b1
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic           [       ADDR_W-1:0] table_base,
@@ -262,7 +264,9 @@ module arr_sa_engine
   assign match_sa = job_q.sa_index;
   assign pin_query_entry = job_q.entry;
 
-  arr_sa_record record (
+  arr_sa_record #(
+      .CHACHA_EN(CHACHA_EN)
+  ) record (
       .clk             (clk),
       .capture_valid   (rd_data_valid && rd_data_ready),
       .capture_beat    (beat_q),

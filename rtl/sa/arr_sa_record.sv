@@ -7,7 +7,9 @@
 module arr_sa_record
   import arr_pkg::*;
   import arr_sa_pkg::*;
-(
+#(
+    parameter bit CHACHA_EN = 1'b1
+) (
     input  logic                              clk,
     input  logic                              capture_valid,
     input  logic           [             3:0] capture_beat,
@@ -94,18 +96,21 @@ module arr_sa_record
     end
   end
 
-  // Checks
+  // Checks. ChaCha20-Poly1305 takes a 256-bit key only.
+  logic cipher_bad;
+
+  assign cipher_bad = !(((control_q.cipher == 8'(CIPHER_AES_GCM)) && (control_q.key_size <= 8'd2)) ||
+                        (CHACHA_EN && (control_q.cipher == 8'(CIPHER_CHACHA)) &&
+                         (control_q.key_size == 8'(KEY_256))));
   assign record_valid = control_q.flags[SA_FLAG_VALID];
   assign record_malformed = (control_q.sa_index != 32'(sa_index)) ||
                             (record_state_q.sa_index != 32'(sa_index)) ||
                             (blob_head_q.format != BLOB_SEALED) ||
-                            (blob_head_q.length != 16'(SEALED_BLOB_BYTES)) ||
-                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
+                            (blob_head_q.length != 16'(SEALED_BLOB_BYTES)) || cipher_bad;
   assign record_open = record_state_q.state_flags[SA_STATE_OPEN] ||
                        record_state_q.state_flags[SA_STATE_POISONED];
   assign staged_malformed = !record_valid || (blob_head_q.format != BLOB_WRAPPED) ||
-                            (blob_head_q.length != 16'(WRAPPED_BLOB_BYTES)) ||
-                            (control_q.cipher != 8'(CIPHER_AES_GCM)) || (control_q.key_size > 8'd2);
+                            (blob_head_q.length != 16'(WRAPPED_BLOB_BYTES)) || cipher_bad;
 
   // Entry contents
   always_comb begin

@@ -8,11 +8,13 @@ module arr_top
 #(
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS = 256,
-    // Neither optional engine is in this build yet, so both switches have no effect
+    // The PKA is not in this build yet, so PKA_EN has no effect
     /* verilator lint_off UNUSEDPARAM */
     parameter bit PKA_EN = 1'b1,
-    parameter bit CHACHA_EN = 1'b1
     /* verilator lint_on UNUSEDPARAM */
+    // CHACHA_EN=0 leaves out the ChaCha20-Poly1305 lane and its framers, and sa_add refuses
+    // ChaCha20-Poly1305 SAs
+    parameter bit CHACHA_EN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -212,6 +214,13 @@ module arr_top
   logic [NUM_LANES-1:0] esp_lane_ready;
   lane_out_t [NUM_LANES-1:0] lane_esp_block;
 
+  logic esp_chacha_valid;
+  logic chacha_esp_ready;
+  arr_chacha_pkg::chacha_lane_in_t esp_chacha_block;
+  logic chacha_esp_valid;
+  logic esp_chacha_ready;
+  lane_out_t chacha_esp_block;
+
   logic [NUM_ERR_SRC-1:0] unit_host_err_valid;
   err_event_t [NUM_ERR_SRC-1:0] unit_host_err;
 
@@ -262,12 +271,12 @@ module arr_top
   axi_r_t dma_r;
 
   // Host and ring interface
-  // CONFIG reports the engines present, and neither optional engine is in this build yet
+  // CONFIG reports the engines present, and the PKA is not in this build yet
   arr_host #(
       .NUM_RINGS(NUM_RINGS),
       .NUM_JOBS (NUM_JOBS),
       .PKA_EN   (1'b0),
-      .CHACHA_EN(1'b0)
+      .CHACHA_EN(CHACHA_EN)
   ) host (
       .clk                        (clk),
       .rst_n                      (rst_n_sync),
@@ -428,7 +437,9 @@ module arr_top
   );
 
   // SA cache and key store
-  arr_sa sa (
+  arr_sa #(
+      .CHACHA_EN(CHACHA_EN)
+  ) sa (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
       .sched_sa_req_valid     (sched_sa_req_valid),
@@ -494,7 +505,9 @@ module arr_top
   );
 
   // ESP engine
-  arr_esp esp (
+  arr_esp #(
+      .CHACHA_EN(CHACHA_EN)
+  ) esp (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
       .sched_esp_job_valid   (sched_esp_job_valid),
@@ -527,27 +540,33 @@ module arr_top
       .lane_esp_valid        (lane_esp_valid),
       .esp_lane_ready        (esp_lane_ready),
       .lane_esp_block        (lane_esp_block),
+      .esp_chacha_valid      (esp_chacha_valid),
+      .chacha_esp_ready      (chacha_esp_ready),
+      .esp_chacha_block      (esp_chacha_block),
+      .chacha_esp_valid      (chacha_esp_valid),
+      .esp_chacha_ready      (esp_chacha_ready),
+      .chacha_esp_block      (chacha_esp_block),
       .esp_dma_hdr_cmd_valid (rd_cmd_valid[STREAM_HDR]),
       .dma_esp_hdr_cmd_ready (rd_cmd_ready[STREAM_HDR]),
       .esp_dma_hdr_cmd       (rd_cmd[STREAM_HDR]),
       .dma_esp_hdr_data_valid(rd_data_valid[STREAM_HDR]),
       .esp_dma_hdr_data_ready(rd_data_ready[STREAM_HDR]),
       .dma_esp_hdr_data      (rd_data[STREAM_HDR]),
-      .esp_dma_rd_cmd_valid  (rd_cmd_valid[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_rd_cmd_ready  (rd_cmd_ready[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_rd_cmd        (rd_cmd[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_rd_data_valid (rd_data_valid[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_rd_data_ready (rd_data_ready[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_rd_data       (rd_data[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_wr_cmd_valid  (wr_cmd_valid[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_wr_cmd_ready  (wr_cmd_ready[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_wr_cmd        (wr_cmd[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_wr_data_valid (wr_data_valid[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_wr_data_ready (wr_data_ready[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_wr_data       (wr_data[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_wr_resp_valid (wr_resp_valid[STREAM_LANE1:STREAM_LANE0]),
-      .esp_dma_wr_resp_ready (wr_resp_ready[STREAM_LANE1:STREAM_LANE0]),
-      .dma_esp_wr_resp       (wr_resp[STREAM_LANE1:STREAM_LANE0]),
+      .esp_dma_rd_cmd_valid  (rd_cmd_valid[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_rd_cmd_ready  (rd_cmd_ready[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_rd_cmd        (rd_cmd[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_rd_data_valid (rd_data_valid[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_rd_data_ready (rd_data_ready[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_rd_data       (rd_data[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_wr_cmd_valid  (wr_cmd_valid[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_wr_cmd_ready  (wr_cmd_ready[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_wr_cmd        (wr_cmd[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_wr_data_valid (wr_data_valid[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_wr_data_ready (wr_data_ready[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_wr_data       (wr_data[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_wr_resp_valid (wr_resp_valid[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_wr_resp_ready (wr_resp_ready[STREAM_LANE2:STREAM_LANE0]),
+      .dma_esp_wr_resp       (wr_resp[STREAM_LANE2:STREAM_LANE0]),
       .esp_sched_done_valid  (engine_sched_done_valid[DONE_SRC_ESP]),
       .sched_esp_done_ready  (sched_engine_done_ready[DONE_SRC_ESP]),
       .esp_sched_done        (engine_sched_done[DONE_SRC_ESP]),
@@ -570,6 +589,30 @@ module arr_top
         .esp_lane_ready(esp_lane_ready[lane]),
         .lane_esp_block(lane_esp_block[lane])
     );
+  end
+
+  // ChaCha20-Poly1305 lane
+  if (CHACHA_EN) begin : gen_chacha
+    arr_chacha_lane chacha_lane (
+        .clk           (clk),
+        .rst_n         (core_rst_n),
+        .esp_lane_valid(esp_chacha_valid),
+        .lane_esp_ready(chacha_esp_ready),
+        .esp_lane_block(esp_chacha_block),
+        .lane_esp_valid(chacha_esp_valid),
+        .esp_lane_ready(esp_chacha_ready),
+        .lane_esp_block(chacha_esp_block)
+    );
+  end else begin : gen_no_chacha
+    // The ESP engine keeps the lane's inputs idle in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_chacha_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_chacha_inputs = esp_chacha_valid ^ esp_chacha_ready ^ (^esp_chacha_block);
+    assign chacha_esp_ready = 1'b0;
+    assign chacha_esp_valid = 1'b0;
+    assign chacha_esp_block = '0;
   end
 
   // DRBG
@@ -619,7 +662,7 @@ module arr_top
   assign engine_sched_done[DONE_SRC_PKA] = '0;
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : gen_idle_stream
-    if (stream == STREAM_LANE2 || stream == STREAM_PKA) begin : gen_idle
+    if (stream == STREAM_PKA) begin : gen_idle
       assign rd_cmd_valid[stream]  = 1'b0;
       assign rd_cmd[stream]        = '0;
       assign rd_data_ready[stream] = 1'b1;

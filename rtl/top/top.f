@@ -4,6 +4,7 @@
 -f rtl/sched/sched.f
 -f rtl/dma/dma.f
 -f rtl/sa/sa.f
+-f rtl/chacha/chacha.f
 -f rtl/esp/esp.f
 -f rtl/aes/aes.f
 -f rtl/err/err.f

@@ -303,6 +303,37 @@ async def sa_add_delete_and_key_failures(dut):
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
+async def sa_add_chacha(dut):
+    """A ChaCha20-Poly1305 SA with a 256-bit key is added and filled like a GCM SA, its hits
+    carry cipher 4, and a ChaCha20-Poly1305 record with a shorter key is malformed."""
+    bench = Bench(dut, seed=8)
+    await bench.reset()
+    await bench.load_key()
+
+    chacha = SaRecord(4200, key=bytes(range(100, 132)))
+    chacha.cipher = 4
+    bench.memory.write(STAGE_BASE, chacha.staged_record(bench.device_key))
+    add = bench.sched.submit(OP_ADD, 4200, STAGE_BASE)
+    await bench.wait_quiet([add])
+    assert bench.sched.done.get(add) == ST_SUCCESS
+    assert bench.memory.record(4200)[2] == 4
+    bench.model(chacha)
+    use = bench.sched.submit(OP_ESP_OUT, 4200)
+    await bench.wait_quiet([use])
+    assert use in bench.esp.hit_jobs
+    assert bench.esp.hit_jobs[use]["cipher"] == 4
+
+    short = SaRecord(4201, key=bytes(16))
+    short.cipher = 4
+    bench.memory.write(STAGE_BASE + 0x1000, short.staged_record(bench.device_key))
+    bad_add = bench.sched.submit(OP_ADD, 4201, STAGE_BASE + 0x1000)
+    await bench.wait_quiet([bad_add])
+    assert bench.sched.done.get(bad_add) == ST_MALFORMED
+    await bench.drain_pins()
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
 async def rekey_under_traffic(dut):
     """Jobs ahead of sa_add use the old key and jobs behind it the new one."""
     bench = Bench(dut, seed=8, unpin_delay=(100, 200))
