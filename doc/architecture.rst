@@ -62,28 +62,33 @@ Parameter       Default  Effect
 ``NUM_RINGS``   64       ring count, reduced for small simulations and proofs
 ``NUM_JOBS``    256      job slots, reduced together with ``NUM_RINGS``
 ``PKA_EN``      1        no effect yet, because the PKA is not wired
-``CHACHA_EN``   1        no effect yet, because the ChaCha20-Poly1305 lane is not wired
+``CHACHA_EN``   1        0 leaves out the ChaCha20-Poly1305 lane and its framer pair
 ==============  =======  ================================================================
 
-``CONFIG`` reports neither optional engine, whatever the two switches say.
+``CONFIG`` reports the ChaCha20-Poly1305 lane as ``CHACHA_EN`` says, and never the PKA.
+With ``CHACHA_EN=0`` the generate blocks in ``arr_top`` and ``arr_esp`` drop the lane, the
+ChaCha framer pair and the key port arbiter, the LANE2 stream stays idle, and the SA
+engine's record check refuses ChaCha20-Poly1305 records, so ``sa_add`` completes with
+malformed descriptor. The ESP engine keeps its ChaCha class queues, which stay empty.
 
 The units in this build are:
 
-==================  =================  ====================================================
-Unit                Module             Contents
-==================  =================  ====================================================
-Host and rings      ``arr_host``       registers, ring and CQ state, descriptor fetch,
-                                       interrupt messages, first-error capture, soft reset
-Job scheduler       ``arr_sched``      slots, validation, job table, per-ring reorder,
-                                       CQ writes
-DMA                 ``arr_dma``        the AXI4 manager, ten streams with SG and
-                                       realignment
-SA cache            ``arr_sa``         1,024-entry SA cache, victim buffer, key store and
-                                       key engine, SA commands, zeroize
-ESP engine          ``arr_esp``        header fetch and parse, per-SA dispatch, lane
-                                       ingress and egress for AES-GCM
-AES lanes           ``arr_aes_lane``   two 28-stage AES pipelines with GHASH
-==================  =================  ====================================================
+==================  ===================  ====================================================
+Unit                Module               Contents
+==================  ===================  ====================================================
+Host and rings      ``arr_host``         registers, ring and CQ state, descriptor fetch,
+                                         interrupt messages, first-error capture, soft reset
+Job scheduler       ``arr_sched``        slots, validation, job table, per-ring reorder,
+                                         CQ writes
+DMA                 ``arr_dma``          the AXI4 manager, ten streams with SG and
+                                         realignment
+SA cache            ``arr_sa``           1,024-entry SA cache, victim buffer, key store and
+                                         key engine, SA commands, zeroize
+ESP engine          ``arr_esp``          class queues, header fetch and parse, per-SA
+                                         dispatch, lane ingress and egress
+AES lanes           ``arr_aes_lane``     two 28-stage AES pipelines with GHASH
+ChaCha lane         ``arr_chacha_lane``  ChaCha20 ring and Poly1305 (``CHACHA_EN=1``)
+==================  ===================  ====================================================
 
 Shared modules live in ``rtl/common``: the package ``arr_pkg``, the RAM wrappers
 ``arr_ram_1rw`` and ``arr_ram_1r1w``, ``arr_fifo``, ``arr_reg_slice``, the arbiters
@@ -106,14 +111,20 @@ Link                               Type              Carries
 ``host_sched_ring_clear``          ring number       clears the halted state of a reset ring
 ``sched_sa_req``                   ``sa_req_t``      lookups and SA commands in arrival order
 ``sched_esp_job``                  ``esp_job_t``     ESP job parameters, once per ESP job
-``sa_esp_hit``                     ``sa_hit_t``      a pinned hit with its cache entry
+``sa_esp_hit``                     ``sa_hit_t``      a pinned hit with its cache entry and the
+                                                     SA's cipher
 ``esp_sa_state_rd``/``_wr``        ``sa_state_t``    SA parameters and state, three-cycle read
-``esp_sa_key_rd``                  ``sa_keys_t``     keys and GHASH powers, one port per lane
+``esp_sa_key_rd``                  ``sa_keys_t``     keys and GHASH powers, one port per AES lane
+                                                     (the ChaCha framer shares lane 1's)
 ``esp_sa_unpin``                   entry number      releases a pin when a job has finished
 ``engine_sched_done``              ``job_done_t``    job results from the SA cache and the ESP
 ``esp_lane_block``                 ``lane_in_t``     one AES block with its key and operation
 ``lane_esp_block``                 ``lane_out_t``    one output block, or a tag beat with the
                                                      ICV match
+``esp_chacha_block``               struct            the ChaCha lane's block stream
+                                                     (``chacha_lane_in_t``), built from the
+                                                     framer's ``lane_in_t``
+``chacha_esp_block``               ``lane_out_t``    as ``lane_esp_block``
 ``unit_host_err``                  ``err_event_t``   error events for first-error capture
 ``esp_host_sa_irq``                SA index          soft lifetime reached, for the SA interrupt
 ``host_sa_*``, ``sa_host_*``       bits              SA table base, key load, zeroize and status
@@ -355,7 +366,7 @@ SA      2   read, write  32 beats     32 beats      SA cache, fills, write-backs
                                                     table copies
 LANE0   3   read, write  256 beats    64 beats      ESP engine, lane 0 payload
 LANE1   4   read, write  256 beats    64 beats      ESP engine, lane 1 payload
-LANE2   5   read, write  64 beats     32 beats      idle in this build
+LANE2   5   read, write  256 beats    64 beats      ESP engine, ChaCha20-Poly1305 payload
 PKA     6   read, write  64 beats     32 beats      idle in this build
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
@@ -417,13 +428,15 @@ specification (SA records). Only AES-GCM SAs are accepted in this build.
 ESP engine
 ----------
 
-``arr_esp`` runs the AES-GCM ESP path in both directions, in tunnel and transport mode,
-with IPv4 and IPv6 headers.
+``arr_esp`` runs AES-GCM and ChaCha20-Poly1305 ESP in both directions, in tunnel and
+transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
 =======================  =================================================================
-``arr_esp``              lane selection, completion merge, unpins, errors
+``arr_esp``              lane selection, key port sharing, completion merge, unpins,
+                         errors
+``arr_esp_classes``      hit queue and credits per dispatch class
 ``arr_esp_hdr_fetch``    job parameter RAM and HDR reads, up to 16 jobs waiting at once
 ``arr_esp_parse``        IP and ESP header parse, output lengths for all modes
 ``arr_esp_dispatch``     per-SA state pipeline with forwarding of the last four writes
@@ -435,7 +448,19 @@ Module                   Contents
 ``arr_esp_packer``       joins byte chunks into dense 32-byte write beats
 =======================  =================================================================
 
-Each pinned hit reads its job parameters and issues one read of the packet's first bytes
+Every pinned hit first waits in the queue of its dispatch class (``esp_class_e`` in
+``arr_esp_pkg``: ``CLASS_GCM`` or ``CLASS_CHACHA``), picked by the cipher that the SA
+cache puts in the hit. The class queues are RAM FIFOs with a place for every job, so the
+hit stream never stops on a busy class. A class is let into the shared header fetch,
+parse and dispatch only while it holds one of its 24 credits, and every credit stands for
+a place in that class's queue at the dispatch output. A credit comes back when the job
+leaves that queue for a framer, or when it leaves dispatch without going to a lane
+(failures and pre-rejects). So nothing ever stops in a shared stage for want of room, and
+a busy ChaCha lane holds up only ChaCha jobs. Admission is round-robin between classes
+that have a credit and a waiting hit. Adding a class means one more enum value, one more
+output of the class queues in dispatch and one more framer connection in ``arr_esp``.
+
+Each admitted hit reads its job parameters and issues one read of the packet's first bytes
 on the HDR stream, 64 bytes outbound and 96 inbound. Up to 16 jobs wait for their header
 beats at once, so the 200-cycle read latency overlaps. The parser reads the IP version
 and header length, finds the ESP header behind it and works out the output length of
@@ -484,7 +509,16 @@ ESP port reads and writes all 1,024 bits with the state while the SA engine move
 at a time on fills and evictions. The ESP port comes first, and the engine waits on a
 ready when both want the same port.
 
-Jobs go to the lane with fewer bytes queued. The ingress of that lane issues the payload
+GCM jobs go to the AES lane with fewer bytes queued, and ChaCha20-Poly1305 jobs to the
+ChaCha framer pair on the LANE2 stream. That pair is the same ``arr_esp_ingress`` and
+``arr_esp_egress`` as for the AES lanes, because the ChaCha lane takes the same block
+sequence. The ChaCha block is built from the ingress output with the nonce taken from the
+top 96 bits of the counter field (salt and IV), and the GHASH powers are dropped. The ChaCha
+ingress shares lane 1's key port: the two ask for a key once per packet, a round-robin
+arbiter grants one of them per cycle, and a small FIFO of owner bits routes each answer
+back. A third copy of the key RAM would cost far more than the odd cycle of waiting.
+
+The ingress of each lane issues the payload
 reads up to 4 jobs ahead and feeds the lane one block per cycle: J0, AAD, the data blocks
 (two per 32-byte read beat) and the length block. Outbound it merges the ESP trailer into
 the last blocks. Inbound it cuts the ICV from the end of the stream and sends it with the
@@ -1337,10 +1371,8 @@ These parts of the architecture are not in this build:
   class, DMA stream or key-store unwrap port drives it yet), and ECC with ECDSA and ECDH,
   so ``pk_*`` opcodes complete with malformed descriptor,
 * a consumer of the DRBG's random-word port, so CBC IVs cannot come from the DRBG,
-* the ChaCha20-Poly1305 lane in ``arr_top`` (the lane is built and has its own
-  testbench, but no framer, DMA stream or SA path drives it yet),
 * AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
-  than AES-GCM are rejected as malformed). The hash cluster they need is built and tested
+  than AES-GCM and ChaCha20-Poly1305 are rejected as malformed). The hash cluster they need is built and tested
   as a unit but not yet connected, and the CBC slots of the lanes are not built,
 * the unit watchdogs of the error manager, with the timeout status and ring quiesce
   under its control. The plan is a start and an end event per engine class and job into
@@ -1348,5 +1380,4 @@ These parts of the architecture are not in this build:
   drops the job, completes it once with timeout and only then frees its slot, and
   discards any response that arrives for it later,
 * scrubbing of the SA tags, the poison bitmap, the replay windows, the victim buffer and
-  the reorder memories,
-* the third lane stream (LANE2), which is tied off.
+  the reorder memories.

@@ -498,7 +498,7 @@ Bytes    Field               Meaning
 2        ``cipher``          0 NULL, 1 AES-GCM, 2 AES-CBC, 3 AES-CTR, 4 ChaCha20-Poly1305
 3        ``auth``            0 none, 1 HMAC-SHA1-96, 2 HMAC-SHA-256-128, 3 HMAC-SHA-384-192,
                              4 HMAC-SHA-512-256
-4        ``key_size``        0 AES-128, 1 AES-192, 2 AES-256
+4        ``key_size``        0 AES-128, 1 AES-192, 2 AES-256 (ChaCha20-Poly1305: always 2)
 5-7      —                   0
 8-11     ``spi``             SPI as an integer (sent big-endian on the wire)
 12-15    ``salt``            4 salt bytes of the GCM, CTR or ChaCha nonce, in wire order
@@ -531,7 +531,7 @@ the state back with ``open`` still set, because the entry stays cached and may c
 again. A fill that finds ``open`` or ``poisoned`` set poisons the SA.
 
 Key material is 32 bytes: the AES key left-aligned (16, 24 or 32 bytes) and zero
-padding. The staged record carries it wrapped with AES Key Wrap with Padding (RFC 5649)
+padding, or the 32-byte ChaCha20 key. The staged record carries it wrapped with AES Key Wrap with Padding (RFC 5649)
 under the device key as an AES-256 key: ``blob_length`` 40, ``blob_format`` 1. ``sa_add``
 unwraps it and writes the table record with the key material sealed by AES-SIV (RFC 5297)
 under the table key, with one associated-data string, the record's index as 4 bytes
@@ -548,9 +548,13 @@ the SA's state if it is dirty (or every dirty SA with ``FLUSH_ALL``). A job whos
 record is not valid completes with malformed descriptor.
 
 A staged record is rejected with malformed descriptor when ``flags.valid`` is clear,
-``blob_format`` is not 1, ``blob_length`` is not 40, the cipher is not AES-GCM, or the
-key size is above 2. It fails with key unwrap failure when the unwrap integrity check
-fails or no device key is loaded. In this build only AES-GCM SAs are accepted.
+``blob_format`` is not 1, ``blob_length`` is not 40, or the cipher and key size are not
+one of these pairs: AES-GCM with ``key_size`` 0, 1 or 2, ChaCha20-Poly1305 with
+``key_size`` 2. It fails with key unwrap failure when the unwrap integrity check fails or
+no device key is loaded. The build with ``CHACHA_EN=0`` (``CONFIG`` bit 1 clear) has no
+ChaCha20-Poly1305 lane and refuses ChaCha20-Poly1305 records with malformed descriptor,
+so its jobs on such an SA find no valid record. A fill applies the same check to the
+table record.
 
 RSA jobs
 --------
@@ -609,7 +613,8 @@ padding bytes 1, 2, 3, … so that payload, padding and the two trailer bytes fi
 multiple of 4 bytes, the pad length byte, the next header byte, and the 16-byte ICV.
 For AES-GCM (RFC 4106) the nonce is the salt followed by the IV, and the associated data
 is SPI and low sequence word (8 bytes) or, with ESN, SPI, high word and low word (12
-bytes). The record's ``out_len`` is the packet length and ``info`` the low sequence word.
+bytes). ChaCha20-Poly1305 (RFC 7634) uses the same nonce (salt and IV, 12 bytes), the same
+associated data and padding, and its 16-byte Poly1305 tag is the ICV. The record's ``out_len`` is the packet length and ``info`` the low sequence word.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.
@@ -688,9 +693,11 @@ status. For example, with a hard packet limit of 10 and 9 packets counted, packe
 21 and 20 again dispatched together complete with success, lifetime expired and
 lifetime expired, and the top becomes 20.
 
-Jobs of different engine classes never wait for each other. In particular AES-GCM jobs
-never wait behind CBC, CTR or NULL jobs with HMAC (not in this build), which are
-interleaved per packet with their own windows and realignment state.
+Jobs of different engine classes never wait for each other. AES-GCM jobs never wait
+behind ChaCha20-Poly1305 jobs or the reverse, and neither waits behind CBC, CTR or NULL
+jobs with HMAC (not in this build), which are interleaved per packet with their own
+windows and realignment state. Jobs of one class share that class's lanes, and the
+order between classes is free.
 
 Ordering
 --------

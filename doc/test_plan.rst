@@ -42,7 +42,8 @@ Testbench                   What it covers
                             counters compared
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
-                            write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
+                            write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a
+                            ChaCha20-Poly1305 SA and its cipher in the hit, rekey,
                             zeroize with pins, SECDED in tags and keys, the replay window read
                             and written through the ESP port and carried by evictions and fills
 ``dv/unit/hash``            plain SHA-1, SHA-256, SHA-384 and SHA-512 of every length from 0 to 300
@@ -127,6 +128,16 @@ Module                             Tests
                                    interval, a stuck entropy source and its captured error,
                                    reinstantiate, zeroize, the entropy port through ``rst_n`` and
                                    soft reset with a sample held from the first cycle
+``top_chacha``                     ChaCha20-Poly1305 ``sa_add`` (and refusal of short keys), outbound
+                                   in tunnel (IPv4 and IPv6 outer) and transport mode with ESN on and
+                                   off at lengths around the block edges, inbound from scapy with an
+                                   ICV error, a body error, bad padding and a wrong SPI, ESN rollover
+                                   in both directions with a replay, ChaCha on two rings beside GCM
+                                   on two others in both directions, and the outbound rate at 1,400
+                                   bytes on four rings (default build only). In the build with
+                                   ``CHACHA_EN=0`` the same cases expect every ChaCha ``sa_add`` to
+                                   fail with malformed descriptor and no ChaCha job to succeed, while
+                                   the GCM jobs beside them still do
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order

@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM ESP in both directions with inbound anti-replay, the SA commands and `drbg` jobs from descriptor to completion record. The hash cluster, the ChaCha20-Poly1305 lane and the PKA (RSA) are built and tested as units but are not yet connected in `arr_top` (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands and `drbg` jobs from descriptor to completion record. The hash cluster and the PKA (RSA) are built and tested as units but are not yet connected in `arr_top` (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -23,13 +23,13 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      |      arr_sa      |<-------------------------->|                 |
      +--+----------^----+                            |                 |
         | hit      | state, window, keys, unpin      |                 |
-     +--v----------+----+     HDR, LANE0, LANE1      |                 |
+     +--v----------+----+  HDR, LANE0, LANE1, LANE2  |                 |
      |     arr_esp      |<-------------------------->|                 |
-     +--+----------+----+                            +-----------------+
-        |          |
-  +-----v-----+  +-v---------+      units built alone, not yet in arr_top:
-  | aes_lane 0|  | aes_lane 1|      arr_hash, arr_chacha_lane, arr_pka
-  +-----------+  +-----------+
+     +--+-------+-----+-+                            +-----------------+
+        |       |     |
+  +-----v----+ +v---------+ +v------------+    units built alone, not yet in arr_top:
+  |aes_lane 0| |aes_lane 1| | chacha_lane |    arr_hash, arr_pka
+  +----------+ +----------+ +-------------+
 ```
 
 The ESP engine and the DRBG also take job parameters from the scheduler and return their results to it. The scheduler, DMA, SA cache, ESP engine, error manager and DRBG report errors to the host unit, which captures the first one. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
@@ -44,7 +44,7 @@ make -j4 lint elab models
 make test mutants
 ```
 
-These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the three units that are not yet in `arr_top` (`arr_hash`, `arr_chacha_lane`, `arr_pka`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 4 measurement and the two eviction soaks, which exercise nothing the build parameters change. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs (RSA-2048 and RSA-4096, the SA fill rate, the ESP engine with real lanes).
+These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the two units that are not yet in `arr_top` (`arr_hash`, `arr_pka`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 4 and ChaCha20-Poly1305 rate measurements and the two eviction soaks. There the ChaCha20-Poly1305 cases check that `sa_add` refuses such SAs and that GCM traffic beside them is unaffected. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs (RSA-2048 and RSA-4096, the SA fill rate, the ESP engine with real lanes).
 
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
@@ -72,16 +72,17 @@ These targets run outside CI:
 Each of these is shown by the unit tests under `make test`, and everything connected in `arr_top` also by the top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
 
 - AXI4-Lite register port with 64 rings, weighted round-robin descriptor fetch, completion-queue and job-slot reservation, interrupt coalescing with message writes, first-error capture and soft reset
-- 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table, and dispatch classes that never wait on each other
+- 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table, and dispatch classes that never wait on each other (also in the ESP engine, where AES-GCM and ChaCha20-Poly1305 jobs have their own queues)
 - a ring halted by a failed completion write, with its later records dropped and the other rings unaffected
 - one AXI4 manager with 32 outstanding reads and 32 outstanding writes, byte-aligned scatter-gather of up to 16 segments, 4 KB splits, and a bus error confined to the command that got it
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off), soft and hard lifetimes and the padding check
+- ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare), the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls, RSA from 1,024 to 4,096 bits by CRT with the public-exponent check)
+- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare) and the PKA (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls, RSA from 1,024 to 4,096 bits by CRT with the public-exponent check)
 
 ## Measured results
 
@@ -101,6 +102,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
+| ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 594.6 bits per 10 cycles (192 packets in 36,167 cycles, 28.5 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
 | PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
 | PKA core, RSA-2048 CRT with its check | 420,461 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
@@ -165,8 +167,7 @@ Features not built or not connected:
 
 - Target 3 is missed after two attempts. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix.
 - The PKA is not connected in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor and `PKA_EN` has no effect. ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, and nothing uses the PKA's random port. Private keys are unwrapped through a port of the unit that the testbench drives, because the key store side is not built.
-- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need is built and tested as a unit, but the CBC slots in the lanes, the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
-- The ChaCha20-Poly1305 lane is built and tested as a unit but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted. The third lane stream (LANE2) is tied off. Each packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
+- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted. The hash cluster they need is built and tested as a unit, but the CBC slots in the lanes, the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
 - The DRBG's random-word port has no consumer, so CBC IVs cannot come from the DRBG and the PKA gets no random words.
 - The error manager has no unit watchdogs, so the timeout status is not produced, a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
@@ -183,6 +184,9 @@ Weaknesses found and left:
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
 - `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
+- Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
+- The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
+- The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
