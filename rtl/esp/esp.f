@@ -4,6 +4,7 @@ rtl/esp/arr_esp_hdr_fetch.sv
 rtl/esp/arr_esp_parse.sv
 rtl/esp/arr_esp_replay.sv
 rtl/esp/arr_esp_classes.sv
+rtl/esp/arr_esp_classes_checker.sv
 rtl/esp/arr_esp_dispatch.sv
 rtl/esp/arr_esp_commit.sv
 rtl/esp/arr_esp_commit_checker.sv
