@@ -137,7 +137,7 @@ Faults found in the plan
        bytes), with Poly1305 sized for five blocks per 10 cycles.
      - ``test_chacha.py::test_chacha_lane`` (``throughput_1400``, lane alone: 608.7 bits
        per 10 cycles) and ``test_top.py::test_top`` (``top_chacha.chacha_outbound_rate``,
-       top level, four rings: 594.6 bits per 10 cycles)
+       top level, four rings: 587.7 bits per 10 cycles)
 
 The same review found no fault in these cases: a bus error on a read or write with other
 jobs of the stream in flight, SLVERR on a job's last write response (the record waits for

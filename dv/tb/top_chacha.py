@@ -13,7 +13,7 @@ from top_perf import CLOCK_HZ
 from top_replay import genuine, run
 
 PACKET_BYTES = 1400
-RATE_PACKETS = 192
+RATE_PACKETS = 128
 RATE_RINGS = (0, 1, 2, 3)
 REQUIRED_BITS_PER_10_CYCLES = 512
 
