@@ -4,11 +4,16 @@ Each constant is used in exactly one place of the model or scoreboard, so a ruli
 the specification changes one line here.
 """
 
+import os
+
+from common import sim
+
 # Reset value of a read-write register whose reset value the register tables omit
 UNLISTED_RESET_VALUE = 0
 
-# CONFIG bits 1:0 in this build, where the PKA and ChaCha engines are not present
-CONFIG_ENGINE_BITS = 0
+# CONFIG bits 1:0: the PKA is not present in any build, and the ChaCha20-Poly1305 lane is
+# present where the top-level build sets CHACHA_EN
+CONFIG_ENGINE_BITS = 0b10 if sim.TOP_BUILDS[os.environ.get("ARR_TOP_BUILD", "top")].get("CHACHA_EN", 1) else 0
 
 # SA commands write no output, so their records carry out_len 0 and info 0
 SA_COMMAND_OUT_LEN = 0

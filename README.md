@@ -183,6 +183,7 @@ Weaknesses found and left:
 - Mutant row m40 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
+- Several jobs in a row on an SA whose table record is not valid do not all complete: the first completes with malformed descriptor and the ones behind it never do, which stalls the ring. It was found by a top-level case that runs jobs on refused ChaCha20-Poly1305 SAs, and it happens the same way with AES-GCM indices on the tree before the ChaCha20-Poly1305 work, so the cause is in the SA cache's handling of jobs parked behind a failed fill. It is not fixed.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
 - The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
