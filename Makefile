@@ -27,8 +27,6 @@ lint-units:
 	slang --top arr_hash -f rtl/common/common.f -f $(HASH_F)
 	verilator --lint-only -Wall --top-module arr_hash_sa_tb rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
 	slang --top arr_hash_sa_tb -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
-	verilator --lint-only -Wall --top-module arr_chacha_lane rtl/lint_waivers.vlt -f rtl/common/common.f -f rtl/chacha/chacha.f
-	slang --top arr_chacha_lane -f rtl/common/common.f -f rtl/chacha/chacha.f
 
 # Both shipped top-level models, each built once and reused until its sources change
 models:

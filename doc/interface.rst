@@ -547,7 +547,7 @@ Bytes    Field               Meaning
 2        ``cipher``          0 NULL, 1 AES-GCM, 2 AES-CBC, 3 AES-CTR, 4 ChaCha20-Poly1305
 3        ``auth``            0 none, 1 HMAC-SHA1-96, 2 HMAC-SHA-256-128, 3 HMAC-SHA-384-192,
                              4 HMAC-SHA-512-256
-4        ``key_size``        0 AES-128, 1 AES-192, 2 AES-256
+4        ``key_size``        0 AES-128, 1 AES-192, 2 AES-256 (ChaCha20-Poly1305: always 2)
 5-7      —                   0
 8-11     ``spi``             SPI as an integer (sent big-endian on the wire)
 12-15    ``salt``            4 salt bytes of the GCM, CTR or ChaCha nonce, in wire order
@@ -580,7 +580,8 @@ the state back with ``open`` still set, because the entry stays cached and may c
 again. A fill that finds ``open`` or ``poisoned`` set poisons the SA.
 
 Key material begins with a 32-byte AES field: the AES key left-aligned (16, 24 or 32
-bytes by ``key_size``) and zero padding, all zero for NULL encryption. For an HMAC SA the
+bytes by ``key_size``) and zero padding, all zero for NULL encryption, or the 32-byte
+ChaCha20 key for ChaCha20-Poly1305. For an HMAC SA the
 staged key material goes on with the HMAC key, whose length RFC 2404 and RFC 4868 fix at
 the digest size (20, 32, 48 or 64 bytes). The staged record carries the key material
 wrapped with AES Key Wrap with Padding (RFC 5649) under the device key as an AES-256 key,
@@ -593,7 +594,7 @@ which is never stored. They are kept in digest byte order, each in a 32-byte fie
 (SHA-1's 20 bytes and zeros, or SHA-256's 32 bytes) or a 64-byte field (the eight 64-bit
 words of SHA-384 or SHA-512, so SHA-384 keeps all eight). The sealed key material is the
 AES field, the inner state field and the outer state field, in that order, or the AES
-field alone for AES-GCM.
+field alone for AES-GCM and ChaCha20-Poly1305.
 
 The table record holds the key material sealed by AES-SIV (RFC 5297) under the table key,
 with one associated-data string, the record's index as 4 bytes little-endian: ``blob`` is
@@ -604,6 +605,7 @@ the 16-byte synthetic IV followed by the ciphertext, with ``blob_format`` 2.
                                                   wrapped blob      sealed blob
 ======================================  ========  ================  =================
 AES-GCM, none                           0 to 2    32, 40            32, 48
+ChaCha20-Poly1305, none                 2         32, 40            32, 48
 AES-CBC or AES-CTR, HMAC-SHA1-96        0 to 2    52, 64            96, 112
 AES-CBC or AES-CTR, HMAC-SHA-256-128    0 to 2    64, 72            96, 112
 AES-CBC or AES-CTR, HMAC-SHA-384-192    0 to 2    80, 88            160, 176
@@ -628,10 +630,14 @@ record is not valid completes with malformed descriptor.
 A staged record is rejected with malformed descriptor when ``flags.valid`` is clear,
 ``blob_format`` is not 1, its ``cipher`` and ``auth`` pair is not in the table above, its
 key size is not one the table allows, or ``blob_length`` is not the pair's wrapped length.
-AES-CBC, AES-CTR or NULL without an HMAC, and AES-GCM with one, are therefore malformed. It
-fails with key unwrap failure when the unwrap integrity check fails, the unwrapped length
-differs from the staged material's, or no device key is loaded. In this build only AES-GCM
-SAs are accepted, and the HMAC pairs are refused with malformed descriptor.
+AES-CBC, AES-CTR or NULL without an HMAC, and AES-GCM or ChaCha20-Poly1305 with one, are
+therefore malformed. It fails with key unwrap failure when the unwrap integrity check
+fails, the unwrapped length differs from the staged material's, or no device key is
+loaded. In this build only AES-GCM and ChaCha20-Poly1305 SAs are accepted, and the HMAC
+pairs are refused with malformed descriptor. The build with ``CHACHA_EN=0`` (``CONFIG``
+bit 1 clear) has no ChaCha20-Poly1305 lane and refuses ChaCha20-Poly1305 records with
+malformed descriptor, so its jobs on such an SA find no valid record. A fill applies the
+same check to the table record.
 
 RSA jobs
 --------
@@ -702,7 +708,8 @@ padding bytes 1, 2, 3, … so that payload, padding and the two trailer bytes fi
 multiple of 4 bytes, the pad length byte, the next header byte, and the 16-byte ICV.
 For AES-GCM (RFC 4106) the nonce is the salt followed by the IV, and the associated data
 is SPI and low sequence word (8 bytes) or, with ESN, SPI, high word and low word (12
-bytes). The record's ``out_len`` is the packet length and ``info`` the low sequence word.
+bytes). ChaCha20-Poly1305 (RFC 7634) uses the same nonce (salt and IV, 12 bytes), the same
+associated data and padding, and its 16-byte Poly1305 tag is the ICV. The record's ``out_len`` is the packet length and ``info`` the low sequence word.
 
 An SA with an HMAC (not accepted in this build) changes three things. The IV is 16 bytes
 for AES-CBC (the descriptor's ``iv``, or 16 bytes from the DRBG when ``IV_DRBG`` is set),
@@ -794,9 +801,11 @@ status. For example, with a hard packet limit of 10 and 9 packets counted, packe
 21 and 20 again dispatched together complete with success, lifetime expired and
 lifetime expired, and the top becomes 20.
 
-Jobs of different engine classes never wait for each other. In particular AES-GCM jobs
-never wait behind CBC, CTR or NULL jobs with HMAC (not in this build), which are
-interleaved per packet with their own windows and realignment state.
+Jobs of different engine classes never wait for each other. AES-GCM jobs never wait
+behind ChaCha20-Poly1305 jobs or the reverse, and neither waits behind CBC, CTR or NULL
+jobs with HMAC (not in this build), which are interleaved per packet with their own
+windows and realignment state. Jobs of one class share that class's lanes, and the
+order between classes is free.
 
 Ordering
 --------

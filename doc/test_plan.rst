@@ -50,7 +50,8 @@ Testbench                   What it covers
                             counters compared
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
-                            write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, rekey,
+                            write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a
+                            ChaCha20-Poly1305 SA and its cipher in the hit, rekey,
                             zeroize with pins, SECDED in tags and keys, the replay window read
                             and written through the ESP port and carried by evictions and fills,
                             and the PKA unwrap port (``unwrap_tests``): records of 8 bytes to the
@@ -192,6 +193,16 @@ Module                             Tests
                                    12 to 64 bytes over scatter-gather, a bad ICV byte in each
                                    position of the 32-byte and 12-byte ICVs, the ``sa_add`` rules,
                                    and HMAC rings beside GCM rings
+``top_chacha``                     ChaCha20-Poly1305 ``sa_add`` (and refusal of short keys), outbound
+                                   in tunnel (IPv4 and IPv6 outer) and transport mode with ESN on and
+                                   off at lengths around the block edges, inbound from scapy with an
+                                   ICV error, a body error, bad padding and a wrong SPI, ESN rollover
+                                   in both directions with a replay, ChaCha on two rings beside GCM
+                                   on two others in both directions, and the outbound rate at 1,400
+                                   bytes on four rings (default build only). In the build with
+                                   ``CHACHA_EN=0`` the same cases expect every ChaCha ``sa_add`` to
+                                   fail with malformed descriptor and no ChaCha job to succeed, while
+                                   the GCM jobs beside them still do
 =================================  ================================================================
 
 The two ``top_spec`` modules are written from the interface specification without reading the

@@ -6,12 +6,15 @@ the specification changes one line here.
 
 import os
 
+from common import sim
+
 # Reset value of a read-write register whose reset value the register tables omit
 UNLISTED_RESET_VALUE = 0
 
-# CONFIG bits 1:0: the PKA is present in the default top build and absent from the reduced
-# one, and the ChaCha lane is not connected in either
-CONFIG_ENGINE_BITS = 1 if os.environ.get("ARR_TOP_BUILD", "top") == "top" else 0
+# CONFIG bits 1:0: the PKA (bit 0) and the ChaCha20-Poly1305 lane (bit 1) are present where the
+# top-level build sets PKA_EN and CHACHA_EN
+_BUILD = sim.TOP_BUILDS[os.environ.get("ARR_TOP_BUILD", "top")]
+CONFIG_ENGINE_BITS = (0b01 if _BUILD.get("PKA_EN", 1) else 0) | (0b10 if _BUILD.get("CHACHA_EN", 1) else 0)
 
 # SA commands write no output, so their records carry out_len 0 and info 0
 SA_COMMAND_OUT_LEN = 0

@@ -121,6 +121,8 @@ class Model:
         self.drbg_usable = False
         # The testbench sets this from CONFIG, because a build without the PKA refuses pk_* jobs
         self.pka_present = False
+        # ChaCha20-Poly1305 SAs are refused in builds without the lane
+        self.chacha_enabled = True
 
     # configuration
     def load_device_key(self, key):
@@ -293,9 +295,10 @@ class Model:
             not sa_flags & H.SA_FLAG_VALID
             or blob_format != H.BLOB_WRAPPED
             or blob_length != 40
-            or cipher != H.CIPHER_AES_GCM
             or auth != H.AUTH_NONE
             or key_size > H.KEY_256
+            or not (cipher == H.CIPHER_AES_GCM
+                    or (cipher == H.CIPHER_CHACHA and key_size == H.KEY_256 and self.chacha_enabled))
         ):
             expected.status = H.ST_MALFORMED
             return expected
@@ -319,6 +322,7 @@ class Model:
             replay=bool(sa_flags & 0x10),
             outer_ipv6=bool(sa_flags & H.SA_FLAG_OUTER_IPV6),
             template=staged[224:288],
+            cipher=cipher,
         )
         fields.soft_bytes, fields.hard_bytes, fields.soft_packets, fields.hard_packets = struct.unpack_from("<QQQQ", staged, 32)
         state = layouts.sa_state(staged)

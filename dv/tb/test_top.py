@@ -104,6 +104,14 @@ TOP_TESTS = {
     ],
     "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
                 "target3_rsa2048"],
+    "top_chacha": [
+        "chacha_sa_add",
+        "chacha_outbound_modes",
+        "chacha_inbound_modes",
+        "chacha_esn_rollover",
+        "chacha_mixed_with_gcm",
+        "chacha_outbound_rate",
+    ],
 }
 
 # RSA-2048 beyond the target 3 case and RSA-4096 run in the long stage
@@ -122,6 +130,7 @@ DEFAULT_ONLY = {
     "top_replay.replay_after_eviction_with_held_writeback",
     "top_traffic.sa_misses_and_evictions",
     "top_pka.target3_rsa2048",
+    "top_chacha.chacha_outbound_rate",
 }
 
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are

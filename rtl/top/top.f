@@ -5,6 +5,7 @@
 -f rtl/dma/dma.f
 -f rtl/sa/sa.f
 -f rtl/pka/pka.f
+-f rtl/chacha/chacha.f
 -f rtl/esp/esp.f
 -f rtl/aes/aes.f
 -f rtl/err/err.f

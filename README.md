@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record. The hash cluster and the ChaCha20-Poly1305 lane are built and tested as units but are not yet connected in `arr_top`, and the PKA has no ECC yet (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record. The hash cluster is built and tested as a unit but is not yet connected in `arr_top`, and the PKA has no ECC yet (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -28,13 +28,13 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      |      arr_sa      |<-------------------------->|                 |
      +--+----------^----+                            |                 |
         | hit      | state, window, keys, unpin      |                 |
-     +--v----------+----+     HDR, LANE0, LANE1      |                 |
+     +--v----------+----+  HDR, LANE0, LANE1, LANE2  |                 |
      |     arr_esp      |<-------------------------->|                 |
-     +--+----------+----+                            +-----------------+
-        |          |
-  +-----v-----+  +-v---------+      units built alone, not yet in arr_top:
-  | aes_lane 0|  | aes_lane 1|      arr_hash, arr_chacha_lane
-  +-----------+  +-----------+
+     +--+-------+-----+-+                            +-----------------+
+        |       |     |
+  +-----v----+ +v---------+ +v------------+    units built alone, not yet in arr_top:
+  |aes_lane 0| |aes_lane 1| | chacha_lane |
+  +----------+ +----------+ +-------------+
 ```
 
 The ESP engine, the DRBG and the PKA also take job parameters from the scheduler and return their results to it. The PKA's private key records are unwrapped by a server in `arr_sa` on the key store's AES core. The scheduler, DMA, SA cache, ESP engine, error manager and DRBG report errors to the host unit, which captures the first one. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
@@ -49,7 +49,7 @@ make -j4 lint elab models
 make test mutants
 ```
 
-These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the two units that are not yet in `arr_top` (`arr_hash`, also with the SA engine's HMAC state requester `arr_sa_hmac`, and `arr_chacha_lane`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 3 and target 4 measurements and the two eviction soaks, which exercise nothing the build parameters change. There every `pk_*` job must complete with malformed descriptor. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, the SA fill rate, the ESP engine with real lanes).
+These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the hash cluster, which is not yet in `arr_top` (`arr_hash`, also with the SA engine's HMAC state requester `arr_sa_hmac`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 3 and target 4 measurements and the two eviction soaks, which exercise nothing the build parameters change. There every `pk_*` job must complete with malformed descriptor. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, the SA fill rate, the ESP engine with real lanes).
 
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
@@ -77,18 +77,19 @@ These targets run outside CI:
 Each of these is shown by the unit tests under `make test`, and everything connected in `arr_top` also by the top-level tests (`dv/tb`), which check every job's record and output bytes against the job-level model, scapy and the `cryptography` package:
 
 - AXI4-Lite register port with 64 rings, weighted round-robin descriptor fetch, completion-queue and job-slot reservation, interrupt coalescing with message writes, first-error capture and soft reset
-- 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table, and dispatch classes that never wait on each other
+- 256 job slots with descriptor validation, per-ring in-order completion and up to four records per completion-queue write, with SECDED on the job table, and dispatch classes that never wait on each other (also in the ESP engine, where AES-GCM and ChaCha20-Poly1305 jobs have their own queues)
 - a ring halted by a failed completion write, with its later records dropped and the other rings unaffected
 - one AXI4 manager with 32 outstanding reads and 32 outstanding writes, byte-aligned scatter-gather of up to 16 segments, 4 KB splits, and a bus error confined to the command that got it
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off), soft and hard lifetimes and the padding check
+- ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port) with the SA engine's HMAC state requester, the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA's arithmetic on its own (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls)
+- as a unit with its own testbench: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port) with the SA engine's HMAC state requester
 
 ## Measured results
 
@@ -112,6 +113,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
+| ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 587.7 bits per 10 cycles (128 packets in 24,395 cycles, 28.2 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
 | PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
 | PKA core, RSA-2048 CRT with its check | 420,461 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
@@ -177,9 +179,8 @@ Features not built or not connected:
 
 - Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
 - ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, so `pk_ecdsa` and `pk_ecdh` reach the PKA and complete with malformed descriptor, and the PKA does not take words from its random-word buffer.
-- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
+- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
-- The ChaCha20-Poly1305 lane is built and tested as a unit but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted. The third lane stream (LANE2) is tied off. Each packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
 - Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
@@ -196,6 +197,10 @@ Weaknesses found and left:
 - Mutant row m40 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
+- Several jobs in a row on an SA whose table record is not valid do not all complete: the first completes with malformed descriptor and the ones behind it never do, which stalls the ring. It was found by a top-level case that runs jobs on refused ChaCha20-Poly1305 SAs, and it happens the same way with AES-GCM indices on the tree before the ChaCha20-Poly1305 work, so the cause is in the SA cache's handling of jobs parked behind a failed fill. It is not fixed.
+- Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
+- The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
+- The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
