@@ -65,6 +65,14 @@ TOP_TESTS = {
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
+    "top_corners": [
+        "five_sas_one_set",
+        "zeroize_with_jobs_in_flight",
+        "descriptor_fetch_bus_error",
+        "sa_writeback_error",
+        "drbg_write_error",
+        "drbg_fault_mid_job",
+    ],
 }
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
@@ -76,8 +84,19 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
 }
 
+# Known failures of the design, each kept as a strict expected failure with its reason
+KNOWN_FAILURES = {}
+
 TOP_CASES = [
-    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}")
+    pytest.param(
+        build_name,
+        module,
+        testcase,
+        id=f"{build_name}-{module}.{testcase}",
+        marks=[pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[f"{module}.{testcase}"])]
+        if f"{module}.{testcase}" in KNOWN_FAILURES
+        else [],
+    )
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
