@@ -147,6 +147,12 @@ Module                             Tests
                                    (AES-GCM with an HMAC, AES-CBC, AES-CTR or NULL without one,
                                    unknown codes), none of them reaching the table, and a GCM SA
                                    behind them carrying packets
+``top_corners``                    five SAs of one cache set used in turn (four outbound, one
+                                   inbound) and a fifth SA beside four kept busy, zeroize with
+                                   jobs in flight and jobs rung in while it runs, SLVERR on two
+                                   descriptor reads beside two other rings, a failed write-back
+                                   of a dirty SA poisoning it until ``sa_add``, a write error on a
+                                   ``drbg`` job and a health test failure in the middle of one
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
@@ -167,15 +173,12 @@ by reading the plan, and are kept here until their test exists.
 * 28 CBC encrypt jobs on one lane at the top level under W backpressure, each with its own
   source and destination byte offsets and SG layout (DR-4, DR-6), once the ESP engine
   drives the CBC slots.
-* Five SAs in one cache set with continuous traffic on four of them, checking that the
-  fifth completes within a bound.
 * Unit watchdogs: a B response held past the ESP watchdog and a read that never
   returns, with other rings completing and the late response discarded (timeout status).
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
-* Zeroize with jobs in flight at the top level.
 * PKA jobs at the top level against the job-level model: RSA signatures compared with the
   cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
   wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in

@@ -67,6 +67,7 @@ TOP_TESTS = {
     "top_hmac": ["sa_add_algorithm_pairs"],
     "top_corners": [
         "five_sas_one_set",
+        "fifth_sa_beside_busy_set",
         "zeroize_with_jobs_in_flight",
         "descriptor_fetch_bus_error",
         "sa_writeback_error",

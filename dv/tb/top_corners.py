@@ -1,4 +1,4 @@
-"""Corner cases at the top level: one crowded cache set, zeroize, fetch and write-back errors, DRBG faults."""
+"""Top-level corner cases: a crowded SA cache set, zeroize, fetch and write-back errors, DRBG faults."""
 
 import itertools
 
@@ -15,11 +15,9 @@ from top_drbg import (
     CHUNK_BLOCKS,
     LONG_STALL,
     REFILL_BLOCKS,
-    REFILLS_AFTER_INSTANTIATE,
     Entropy,
     check_outputs,
     clone,
-    drbg_command,
     drbg_idle,
     error_capture,
     healthy_stream,
@@ -31,20 +29,13 @@ from top_esp import add_sas, bring_up
 # Unit numbers of the first-error capture
 UNIT_DMA = 2
 
-# Cache set of an SA index, as the SA unit testbench computes it. The specification leaves
-# the hash open, so the cases below still check every record if it changes, but then the
-# SAs would no longer share a set.
-SETS = 256
-
-
-def set_of(index):
-    return (index & 0xFF) ^ (index >> 8)
-
 
 def same_set(set_index, count, start=1):
-    indices = [(high << 8) | (set_index ^ high) for high in range(start, start + count)]
-    assert all(set_of(index) == set_index for index in indices)
-    return indices
+    """SA indices whose low byte XOR high byte is set_index.
+
+    This is the set hash the SA unit testbench uses. The specification leaves the hash open,
+    so if it changes these cases still check every record but no longer crowd one set."""
+    return [(high << 8) | (set_index ^ high) for high in range(start, start + count)]
 
 
 def post_raw(env, number, desc, expected):
@@ -118,6 +109,42 @@ async def five_sas_one_set(dut):
     fills = sum(1 for _, _, base, _ in env.memory.read_log if base in records)
     dut._log.info("%d fills of the five SAs", fills)
     assert fills > 5, f"only {fills} fills, so the set never evicted"
+    env.finish()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def fifth_sa_beside_busy_set(dut):
+    env = await bring_up(dut, seed=77, rings=(0, 1, 2, 3, 4))
+    rng = env.rng
+    indices = same_set(0xC4, 5)
+    busy = [sa_fields(rng, index) for index in indices[:4]]
+    fifth = sa_fields(rng, indices[4])
+    for fields in busy + [fifth]:
+        env.install_sa(fields)
+
+    # Rings 0 to 3 keep their own SA of the set in use, so the fifth SA of the set must
+    # still get a way. We stop feeding after 240 jobs, and its record must come first.
+    for number, fields in enumerate(busy):
+        for _ in range(6):
+            env.esp_out(number, fields.index, inner_packet(rng, 64))
+        await env.doorbell(number)
+    await wait_for_records(env, 4)
+    waiting = env.esp_out(4, fifth.index, inner_packet(rng, 300))
+    await env.doorbell(4)
+
+    posted = 24
+    while env.scoreboard.completed[4] == 0 and posted < 240:
+        for number, fields in enumerate(busy):
+            if env.scoreboard.outstanding(number) < 6:
+                env.esp_out(number, fields.index, inner_packet(rng, 64))
+                posted += 1
+                await env.doorbell(number)
+        await ClockCycles(dut.clk, 32)
+    delivered_in_traffic = env.scoreboard.completed[4] == 1
+    dut._log.info("fifth SA done after %d busy jobs were posted", posted)
+    await env.wait_done()
+    assert delivered_in_traffic, f"the fifth SA's job waited through {posted} jobs on the other four"
+    assert waiting.status == H.ST_SUCCESS
     env.finish()
 
 

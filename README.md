@@ -197,5 +197,5 @@ Weaknesses found and left:
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
 - The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet, and they are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`), so RAM address decode and the read muxes of large flop FIFOs are not timed.
 - The whole block has not been synthesized. `arr_sa`, `arr_dma`, `arr_err`, `arr_drbg`, the hash cluster as a whole, the ChaCha lane as a whole and the PKA sequencer, adder and front end have not been timed. Up to floorplan, `arr_aes_ghash` misses by 4 ps on an input path, the DMA's realigner and packer fail only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. The DRBG's 128-bit counter increment feeds the AES core's start state in one cycle and has not been timed.
-- The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors, double-bit errors in the SA tags, parameters and keys seen from the ports, a DRBG fault in the middle of a job or a write error on a `drbg` job. The unit testbenches cover these.
+- The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - `.ci/run` took 17 min 39 s on a fresh clone with an empty HOME on 8 cores (6,924 CPU-seconds). The 2-core time was not measured. From the CPU-seconds it should be about an hour, inside the 90-minute bound, but that is an estimate.
