@@ -233,38 +233,55 @@ async def descriptor_fetch_bus_error(dut):
     sa_list = [sa_fields(rng, 950 + k) for k in range(3)]
     for fields in sa_list:
         env.install_sa(fields)
-    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
 
-    # Ring 0 loses descriptors 3 and 9 to read errors, one alone and one inside a burst
-    # of four, while rings 1 and 2 run beside it
+    # Ring 2 loses descriptors 3 and 9 to read errors, one alone and one inside a burst
+    # of four, while rings 0 and 1 run beside it
+    failing = 2
     failed_addresses = []
     for position in range(14):
         if position in (3, 9):
             cookie = env.next_cookie()
-            desc = layouts.esp_descriptor(H.OP_ESP_OUT, cookie, sa_list[0].index, 100, 0, 0, 200)
-            expected = failure(0, 0, H.ST_BUS_ERROR, "descriptor read error")
-            address = post_raw(env, 0, desc, expected)
+            desc = layouts.esp_descriptor(H.OP_ESP_OUT, cookie, sa_list[failing].index, 100, 0, 0, 200)
+            expected = failure(failing, 0, H.ST_BUS_ERROR, "descriptor read error")
+            address = post_raw(env, failing, desc, expected)
             env.memory.inject_error(address, address + layouts.DESC_BYTES, SLVERR, "read", count=1)
             failed_addresses.append(address)
         else:
-            env.esp_out(0, sa_list[0].index, inner_packet(rng, rng.randrange(64, 1400)))
+            env.esp_out(failing, sa_list[failing].index, inner_packet(rng, rng.randrange(64, 1400)))
         if position in (2, 5):
-            await env.doorbell(0)
-        for ring in (1, 2):
+            await env.doorbell(failing)
+        for ring in (0, 1):
             env.esp_out(ring, sa_list[ring].index, inner_packet(rng, rng.randrange(64, 1400)))
-        await env.doorbell(1)
-        await env.doorbell(2)
-    await env.doorbell(0)
+            await env.doorbell(ring)
+    await env.doorbell(failing)
     await env.wait_done()
 
     hits = [rule.hits for rule in env.memory.error_rules]
     assert hits == [1, 1], f"descriptor read errors hit {hits}"
-    valid, unit, code = await error_capture(env)
-    assert valid and unit == UNIT_DMA and code == H.ST_BUS_ERROR, (valid, unit, code)
-    address = await env.regs.read(H.REG_ERR_ADDR_HI) << 32 | await env.regs.read(H.REG_ERR_ADDR_LO)
-    assert address == failed_addresses[0], f"ERR_ADDR 0x{address:x}, descriptor at 0x{failed_addresses[0]:x}"
     assert env.scoreboard.statuses[H.ST_BUS_ERROR] == 2
+
+    # The first error is captured with the descriptor's address and ring, the second only
+    # sets overflow, and one error interrupt goes out
+    problems = []
+    status = await env.regs.read(H.REG_ERR_STATUS)
+    unit = (status & H.ERR_STATUS_UNIT_MASK) >> H.ERR_STATUS_UNIT_SHIFT
+    code = (status & H.ERR_STATUS_CODE_MASK) >> H.ERR_STATUS_CODE_SHIFT
+    if not status & H.ERR_STATUS_VALID or unit != UNIT_DMA or code != H.ST_BUS_ERROR:
+        problems.append(f"ERR_STATUS 0x{status:08x}, expected a DMA bus error")
+    if not status & H.ERR_STATUS_OVERFLOW:
+        problems.append(f"ERR_STATUS 0x{status:08x} without overflow after the second error")
+    info = await env.regs.read(H.REG_ERR_INFO)
+    if (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT != failing:
+        problems.append(f"ERR_INFO 0x{info:08x} does not name ring {failing}")
+    address = await env.regs.read(H.REG_ERR_ADDR_HI) << 32 | await env.regs.read(H.REG_ERR_ADDR_LO)
+    if address != failed_addresses[0]:
+        problems.append(f"ERR_ADDR 0x{address:x}, descriptor at 0x{failed_addresses[0]:x}")
+    interrupts = [int.from_bytes(data, "little") for _, data in env.error_interrupts]
+    if interrupts != [0xE0E0_0001]:
+        problems.append(f"error interrupts {interrupts}")
     env.finish()
+    assert not problems, "\n".join(problems)
 
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
