@@ -150,15 +150,16 @@ async def fifth_sa_beside_busy_set(dut):
 
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def zeroize_with_jobs_in_flight(dut):
-    env = await bring_up(dut, seed=72, rings=(0, 1))
+    env = await bring_up(dut, seed=72, rings=(0, 1), limit=4)
     rng = env.rng
     sa_list = [sa_fields(rng, 900 + k) for k in range(2)]
     for fields in sa_list:
         env.install_sa(fields)
 
     # Jobs looked up before the zeroize run with the old keys, later ones miss and find no
-    # key. Which side each in-flight job falls on is timing, so either record is accepted,
-    # but never a success behind a refusal on one ring.
+    # key. The ring limit of 4 leaves most jobs unfetched when it starts. Which side each
+    # job falls on is timing, so either record is accepted, but never a success behind a
+    # refusal on one ring.
     in_flight = []
     for position in range(24):
         fields = sa_list[position % 2]
