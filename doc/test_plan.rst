@@ -151,8 +151,8 @@ Module                             Tests
                                    inbound) and a fifth SA beside four kept busy, zeroize with
                                    jobs in flight and jobs rung in while it runs, SLVERR on two
                                    descriptor reads beside two other rings, a failed write-back
-                                   of a dirty SA poisoning it until ``sa_add``, a write error on a
-                                   ``drbg`` job and a health test failure in the middle of one
+                                   of a dirty SA poisoning it until ``sa_add``, write errors on two
+                                   ``drbg`` jobs and a health test failure in the middle of one
 =================================  ================================================================
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order

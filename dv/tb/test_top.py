@@ -85,19 +85,8 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
 }
 
-# Known failures of the design, each kept as a strict expected failure with its reason
-KNOWN_FAILURES = {}
-
 TOP_CASES = [
-    pytest.param(
-        build_name,
-        module,
-        testcase,
-        id=f"{build_name}-{module}.{testcase}",
-        marks=[pytest.mark.xfail(strict=True, reason=KNOWN_FAILURES[f"{module}.{testcase}"])]
-        if f"{module}.{testcase}" in KNOWN_FAILURES
-        else [],
-    )
+    pytest.param(build_name, module, testcase, id=f"{build_name}-{module}.{testcase}")
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases

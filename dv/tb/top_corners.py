@@ -361,6 +361,13 @@ async def drbg_write_error(dut):
     env.model.add_bus_error(dst, dst + 3000)
     expected = env.post(1, layouts.drbg_descriptor(H.OP_DRBG, env.next_cookie(), 3000, dst))
     assert expected.status == H.ST_BUS_ERROR
+
+    # a second job loses only one beat in its middle
+    dst, _ = env.reserve(5000, tag="drbg-error")
+    env.memory.inject_error(dst + 2500, dst + 2501, SLVERR, "write")
+    env.model.add_bus_error(dst + 2500, dst + 2501)
+    expected = env.post(2, layouts.drbg_descriptor(H.OP_DRBG, env.next_cookie(), 5000, dst))
+    assert expected.status == H.ST_BUS_ERROR
     for _ in range(4):
         env.esp_out(0, outbound.index, inner_packet(rng, rng.randrange(64, 1400)))
     post_drbg(env, 2, 64)
