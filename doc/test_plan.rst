@@ -203,6 +203,12 @@ Module                             Tests
                                    ``CHACHA_EN=0`` the same cases expect every ChaCha ``sa_add`` to
                                    fail with malformed descriptor and no ChaCha job to succeed, while
                                    the GCM jobs beside them still do
+``top_corners``                    five SAs of one cache set used in turn (four outbound, one
+                                   inbound) and a fifth SA beside four kept busy, zeroize with
+                                   jobs in flight and jobs rung in while it runs, SLVERR on two
+                                   descriptor reads beside two other rings, a failed write-back
+                                   of a dirty SA poisoning it until ``sa_add``, write errors on two
+                                   ``drbg`` jobs and a health test failure in the middle of one
 =================================  ================================================================
 
 The two ``top_spec`` modules are written from the interface specification without reading the
@@ -240,6 +246,18 @@ by reading the plan, and are kept here until their test exists.
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.
+* Unit watchdogs: a B response held past the ESP watchdog and a read that never
+  returns, with other rings completing and the late response discarded (timeout status).
+* Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
+  (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
+* Single- and double-bit errors in the SA parameters and keys at the top level, and in
+  the memories that are not scrubbed yet.
+* PKA jobs at the top level against the job-level model: RSA signatures compared with the
+  cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
+  wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in
+  the longer run (``arr_pka`` connected in ``arr_top``).
+* Target 3 at the top level, from doorbell to completion record with 200-cycle read
+  latency and 10% ready drops.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
 * ECC on P-256 and P-384: scalar multiplication with blinding, on-curve checks of inputs

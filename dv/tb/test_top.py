@@ -112,6 +112,15 @@ TOP_TESTS = {
         "chacha_mixed_with_gcm",
         "chacha_outbound_rate",
     ],
+    "top_corners": [
+        "five_sas_one_set",
+        "fifth_sa_beside_busy_set",
+        "zeroize_with_jobs_in_flight",
+        "descriptor_fetch_bus_error",
+        "sa_writeback_error",
+        "drbg_write_error",
+        "drbg_fault_mid_job",
+    ],
 }
 
 # RSA-2048 beyond the target 3 case and RSA-4096 run in the long stage
