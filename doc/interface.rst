@@ -591,6 +591,97 @@ key unwrap failure, then the input check and the result check. Only a successful
 writes ``dst_addr``. The PKA's operand memory is cleared before every job completes. In
 this build ``arr_pka`` is not connected, so ``pk_rsa`` completes with malformed descriptor.
 
+ECC jobs
+--------
+
+``pk_ecdsa`` and ``pk_ecdh`` work on the NIST curves P-256 and P-384 of FIPS 186-5. Byte 9
+``curve`` names the curve, and ``size_bits`` must match it. Below, h is the curve size in
+64-bit words and L = 8h its size in bytes, n is the group order, p the field prime and G
+the base point.
+
+=====  =====  =============  ===  ===
+curve  Curve  ``size_bits``  h    L
+=====  =====  =============  ===  ===
+1      P-256  256            4    32
+2      P-384  384            6    48
+=====  =====  =============  ===  ===
+
+The operation byte carries its opcode's class in bits 7:6 (0 for ``pk_rsa``, 1 for
+``pk_ecdsa``, 2 for ``pk_ecdh``). Descriptor validation completes a PK descriptor whose
+operation byte belongs to another opcode's class with malformed descriptor.
+
+=============  ======  ==============  ===========  ===================  ==================
+Opcode         Byte 8  Operation       Key record   Input (bytes)        Output (``out_len``)
+=============  ======  ==============  ===========  ===================  ==================
+``pk_ecdsa``   0x40    sign            private      e (L)                r, s (2L)
+``pk_ecdsa``   0x41    verify          public       e, r, s (3L)         none (0)
+``pk_ecdh``    0x80    key generation  private      none                 Qx, Qy (2L)
+``pk_ecdh``    0x81    shared secret   private      Px, Py (2L)          x of d·P (L)
+=============  ======  ==============  ===========  ===================  ==================
+
+Any other operation byte, a curve other than 1 or 2, or a ``size_bits`` that does not
+match the curve is malformed descriptor. The input at ``src_addr`` and the result at
+``dst_addr`` are L-byte big-endian integers placed one after another in the order of the
+table, so a point is its SEC 1 uncompressed encoding without the leading 0x04 byte. Key
+generation does not read ``src_addr``, and verify writes nothing. For example, a P-256
+sign job reads 40 bytes at ``key_addr`` and 32 at ``src_addr``, and writes r in bytes 0-31
+and s in bytes 32-63 of ``dst_addr``.
+
+e is the message hash as an L-byte integer. The caller cuts a longer hash to its
+leftmost L bytes and pads a shorter one with leading zero bytes, which gives the e of FIPS
+186-5. The block reduces e mod n, so any L-byte value is accepted.
+
+The key record at ``key_addr`` is a sequence of little-endian 64-bit words, each value
+least significant word first, as for RSA:
+
+=======  ======================================================================
+Record   Layout
+=======  ======================================================================
+private  d (h words), wrapped with AES Key Wrap (RFC 3394) under the device key:
+         h + 1 words (40 bytes for P-256, 56 for P-384)
+public   Qx, Qy (h words each): 2h words in the clear (64 or 96 bytes)
+=======  ======================================================================
+
+Sign computes the nonce point k·G and gives r = x(k·G) mod n and s = k^-1 (e + r·d) mod n.
+Verify computes u1·G + u2·Q with w = s^-1 mod n, u1 = e·w mod n and u2 = r·w mod n, and
+accepts when the point's x mod n equals r. Key generation writes Q = d·G, and the shared
+secret is the x coordinate of d·P.
+
+Every job that uses d multiplies by the blinded scalar d + b·n (sign uses k + b·n), with b
+the low 64 bits of a random word. Sign, key generation and shared secret first take
+random words from the DRBG's random port, 128 bits each: word 0 is the blinding word, and
+sign takes (h + 2)/2 more, rounded down (3 for P-256, 4 for P-384). Their values, least
+significant word first, form c, whose low 64(h + 1) bits give the nonce k = c mod n.
+Verify takes no random word. A job waits for as long as the port has no word. A word
+flagged as faulty (the DRBG not instantiated or failed) ends the job with fault-check
+failure. The cycle count of a job does not depend on d, k or the random words, apart from
+stalls on the DMA, the key store and the random port.
+
+==========================  ==============================================================
+Status                      When
+==========================  ==============================================================
+success                     the result is written (verify: the signature is valid), with
+                            ``out_len`` as in the operation table
+ICV mismatch                verify: r or s is 0 or not below n, u1·G + u2·Q is the point
+                            at infinity, or its x mod n differs from r
+malformed descriptor        a descriptor rule above, d is 0 or not below n, or an input
+                            point (Q of verify, P of shared secret) has a coordinate not
+                            below p or is not on the curve
+bus error                   a read of the key record or the input, or the result write
+key unwrap failure          the wrap integrity check of a private key record fails
+fault-check failure         a faulty random word, a computed point (k·G, d·G, d·P or
+                            u1·G + u2·Q) not on the curve, the point at infinity as the
+                            result of sign, key generation or shared secret, or r or s of
+                            a signature equal to 0
+==========================  ==============================================================
+
+When several apply, the first in this order is reported: a descriptor rule, a bus error
+on a read, key unwrap failure, a faulty random word, the check of d, the check of the
+input point, the range of r and s, then the checks of the computed point in the order of
+the table. A bus error on the result write is reported only for a job that would
+otherwise succeed. Only a successful job writes ``dst_addr``, and the operand memory is
+cleared before every job completes.
+
 ESP processing
 --------------
 
