@@ -127,7 +127,7 @@ package arr_pka_pkg;
   } add_flags_t;
 
   // Instruction format
-  localparam int unsigned PC_W = 8;
+  localparam int unsigned PC_W = 9;
   localparam int unsigned ROM_DEPTH = 1 << PC_W;
   localparam int unsigned LOOP_DEPTH = 2;
   localparam int unsigned CALL_DEPTH = 4;
@@ -152,7 +152,8 @@ package arr_pka_pkg;
     OP_CALL     = 5'd15,
     OP_RET      = 5'd16,
     OP_BRANCH   = 5'd17,
-    OP_HALT     = 5'd18
+    OP_HALT     = 5'd18,
+    OP_LADDER   = 5'd19
   } opcode_e;
 
   // Operand sizes in words, from the job's half size h and full size f
@@ -185,7 +186,8 @@ package arr_pka_pkg;
   typedef enum logic [1:0] {
     HALT_OK        = 2'd0,
     HALT_MALFORMED = 2'd1,
-    HALT_FAULT     = 2'd2
+    HALT_FAULT     = 2'd2,
+    HALT_INVALID   = 2'd3
   } halt_status_e;
 
   typedef struct packed {
@@ -219,6 +221,14 @@ package arr_pka_pkg;
   localparam logic [7:0] PKA_OP_RSA_PRIVATE = 8'h01;
   localparam int unsigned RSA_MIN_HALF_WORDS = 8;
   localparam int unsigned RSA_MAX_HALF_WORDS = 32;
+  localparam logic [7:0] PKA_OP_ECDSA_SIGN = 8'h40;
+  localparam logic [7:0] PKA_OP_ECDSA_VERIFY = 8'h41;
+  localparam logic [7:0] PKA_OP_ECDH_KEYGEN = 8'h80;
+  localparam logic [7:0] PKA_OP_ECDH_SHARED = 8'h81;
+
+  // Curve codes of the job's curve byte
+  localparam logic [7:0] CURVE_P256 = 8'd1;
+  localparam logic [7:0] CURVE_P384 = 8'd2;
 
   // Key unwrap port to the key store's AES core. The wrapped blob goes out 64 bits at a
   // time, the plaintext key words come back in order, and the last response word carries

@@ -3,6 +3,8 @@
 // the unit it needs can take it. Loops close without a branch instruction: the instruction
 // at a loop's end jumps back while the count lasts, so nested loops may share an end. Calls
 // and loops have their own small stacks, and an overflow stops the routine with an error.
+// For the ECC ladder a swap bit taken from the scalar flips slot bit 3 of every table-bank
+// operand, so the two ladder points trade places without any data moving.
 module arr_pka_seq
   import arr_pka_pkg::*;
   import arr_pka_ucode_pkg::*;
@@ -55,6 +57,7 @@ module arr_pka_seq
   logic [WORD_COUNT_W-1:0] exponent_index;
   logic [LOOP_COUNT_W-1:0] exponent_bits;
   logic [1:0] exponent_load_step;
+  logic swap;
 
   assign instr = ucode_rom(pc);
 
@@ -80,11 +83,12 @@ module arr_pka_seq
   // Operand addresses; lane 1 of a dual instruction uses the other side
   function automatic word_addr_t operand_addr(input operand_t operand, input logic flip,
                                               input logic [2:0] slot_shift,
-                                              input logic [2:0] table_shift);
+                                              input logic [2:0] table_shift,
+                                              input logic swap_bit);
     word_addr_t addr;
     addr.bank = {operand.bank.side ^ flip, operand.bank.kind};
     if (operand.bank.kind == KIND_TABLE) begin
-      addr.offset = BANK_ADDR_W'(operand.slot) << table_shift;
+      addr.offset = BANK_ADDR_W'(operand.slot ^ {swap_bit, 3'b000}) << table_shift;
     end else begin
       addr.offset = BANK_ADDR_W'(operand.slot) << slot_shift;
     end
@@ -98,10 +102,10 @@ module arr_pka_seq
       if (instr.opcode == OP_MULW) begin
         a_operand.slot = exponent[lane][WORD_W-1-:WINDOW_W];
       end
-      lane_cmd[lane].a = operand_addr(a_operand, 1'(lane), job_slot_shift, job_table_shift);
-      lane_cmd[lane].b = operand_addr(instr.b, 1'(lane), job_slot_shift, job_table_shift);
-      lane_cmd[lane].n = operand_addr(instr.n, 1'(lane), job_slot_shift, job_table_shift);
-      lane_cmd[lane].d = operand_addr(instr.d, 1'(lane), job_slot_shift, job_table_shift);
+      lane_cmd[lane].a = operand_addr(a_operand, 1'(lane), job_slot_shift, job_table_shift, swap);
+      lane_cmd[lane].b = operand_addr(instr.b, 1'(lane), job_slot_shift, job_table_shift, swap);
+      lane_cmd[lane].n = operand_addr(instr.n, 1'(lane), job_slot_shift, job_table_shift, swap);
+      lane_cmd[lane].d = operand_addr(instr.d, 1'(lane), job_slot_shift, job_table_shift, swap);
       lane_cmd[lane].nprime = lane_cmd[lane].n;
       lane_cmd[lane].nprime.offset = lane_cmd[lane].n.offset
           + (BANK_ADDR_W'(1) << job_slot_shift) - 1'b1;
@@ -122,10 +126,10 @@ module arr_pka_seq
       OP_SHL1: add_cmd.op = ADD_OP_SHL1;
       default: add_cmd.op = ADD_OP_COPY;
     endcase
-    add_cmd.x = operand_addr(instr.a, 1'b0, job_slot_shift, job_table_shift);
-    add_cmd.y = operand_addr(instr.b, 1'b0, job_slot_shift, job_table_shift);
-    add_cmd.n = operand_addr(instr.n, 1'b0, job_slot_shift, job_table_shift);
-    add_cmd.d = operand_addr(instr.d, 1'b0, job_slot_shift, job_table_shift);
+    add_cmd.x = operand_addr(instr.a, 1'b0, job_slot_shift, job_table_shift, swap);
+    add_cmd.y = operand_addr(instr.b, 1'b0, job_slot_shift, job_table_shift, swap);
+    add_cmd.n = operand_addr(instr.n, 1'b0, job_slot_shift, job_table_shift, swap);
+    add_cmd.d = operand_addr(instr.d, 1'b0, job_slot_shift, job_table_shift, swap);
     if (instr.opcode == OP_SHR1) begin
       add_cmd.y = add_cmd.x;
       add_cmd.y.offset = add_cmd.x.offset + 1'b1;
@@ -187,12 +191,12 @@ module arr_pka_seq
     mem_read = '0;
     if (running && instr.opcode == OP_EXPLOAD && exponent_load_step == 2'd0) begin
       mem_read.valid = (&lane_cmd_ready) && !add_busy;
-      mem_read.addr = operand_addr(instr.a, 1'b0, job_slot_shift, job_table_shift);
+      mem_read.addr = operand_addr(instr.a, 1'b0, job_slot_shift, job_table_shift, swap);
       mem_read.addr.offset = mem_read.addr.offset + BANK_ADDR_W'(exponent_index);
     end
     if (running && instr.opcode == OP_EXPLOAD && exponent_load_step == 2'd1) begin
       mem_read.valid = 1'b1;
-      mem_read.addr = operand_addr(instr.a, 1'b1, job_slot_shift, job_table_shift);
+      mem_read.addr = operand_addr(instr.a, 1'b1, job_slot_shift, job_table_shift, swap);
       mem_read.addr.offset = mem_read.addr.offset + BANK_ADDR_W'(exponent_index);
     end
   end
@@ -246,9 +250,25 @@ module arr_pka_seq
           exponent[0] <= exponent[0] << WINDOW_W;
           exponent[1] <= exponent[1] << WINDOW_W;
         end
+        OP_LADDER: begin
+          if (instr.imm[0]) begin
+            exponent[0] <= exponent[0] << 1;
+          end
+        end
         default: begin
         end
       endcase
+    end
+  end
+
+  // Ladder swap bit: the next scalar bit with imm 1, cleared with imm 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap <= 1'b0;
+    end else if (start_valid && start_ready) begin
+      swap <= 1'b0;
+    end else if (step && instr.opcode == OP_LADDER) begin
+      swap <= instr.imm[0] && exponent[0][WORD_W-1];
     end
   end
 

@@ -34,3 +34,7 @@ def test_pka_jobs():
         test_dir=HERE,
         testcase=os.environ.get("ARR_PKA_TEST"),
     )
+
+
+def test_pka_ecc_routines():
+    run("ecc_tests")
