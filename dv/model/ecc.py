@@ -5,7 +5,7 @@ from dataclasses import dataclass
 from cryptography.exceptions import InvalidSignature
 from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import ec
-from cryptography.hazmat.primitives.asymmetric.utils import decode_dss_signature, encode_dss_signature
+from cryptography.hazmat.primitives.asymmetric.utils import Prehashed, decode_dss_signature, encode_dss_signature
 from cryptography.hazmat.primitives.keywrap import aes_key_wrap
 
 OP_ECDSA_SIGN = 0x40
@@ -124,8 +124,6 @@ def shared_secret(curve, d, x, y):
 
 def signature_valid(curve, x, y, e_bytes, r, s):
     """The package's verifier on a prehashed e of L bytes."""
-    from cryptography.hazmat.primitives.asymmetric.utils import Prehashed
-
     public = ec.EllipticCurvePublicNumbers(x, y, curve.package_curve()).public_key()
     algorithm = ec.ECDSA(Prehashed(_prehash_algorithm(curve)))
     try:
@@ -137,8 +135,6 @@ def signature_valid(curve, x, y, e_bytes, r, s):
 
 def sign(curve, d, e_bytes):
     """The package's signer on a prehashed e of L bytes: (r, s)."""
-    from cryptography.hazmat.primitives.asymmetric.utils import Prehashed
-
     algorithm = ec.ECDSA(Prehashed(_prehash_algorithm(curve)))
     return decode_dss_signature(private_key(curve, d).sign(e_bytes, algorithm))
 

@@ -26,11 +26,8 @@ module arr_pka
     input  logic         dma_pka_wr_resp_valid,
     output logic         pka_dma_wr_resp_ready,
     input  dma_wr_resp_t dma_pka_wr_resp,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Random words are for ECC blinding and nonces, which this build does not have yet
     input  logic         drbg_pka_rand_valid,
     input  rand_word_t   drbg_pka_rand,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic         pka_drbg_rand_ready,
     output logic         pka_keys_unwrap_req_valid,
     input  logic         keys_pka_unwrap_req_ready,
@@ -52,8 +49,23 @@ module arr_pka
   mem_write_t host_mirror_write;
   logic clear_valid;
   logic [BANK_ADDR_W-1:0] clear_offset;
+  logic curve_start;
+  logic curve_p384;
+  logic curve_done;
+  logic random_start;
+  logic [2:0] random_count;
+  logic random_done;
+  logic random_fault;
+  mem_write_t job_write;
+  mem_write_t load_write;
 
-  assign pka_drbg_rand_ready = 1'b0;
+  // The front end and the ECC loads never write in the same cycle
+  always_comb begin
+    host_write = job_write;
+    if (load_write.valid) begin
+      host_write = load_write;
+    end
+  end
 
   arr_pka_job front_end (
       .clk              (clk),
@@ -93,10 +105,34 @@ module arr_pka
       .core_done_error  (core_done_error),
       .host_read        (host_read),
       .host_read_data   (host_read_data),
-      .host_write       (host_write),
+      .host_write       (job_write),
       .host_mirror_write(host_mirror_write),
       .clear_valid      (clear_valid),
-      .clear_offset     (clear_offset)
+      .clear_offset     (clear_offset),
+      .curve_start      (curve_start),
+      .curve_p384       (curve_p384),
+      .curve_done       (curve_done),
+      .random_start     (random_start),
+      .random_count     (random_count),
+      .random_done      (random_done),
+      .random_fault     (random_fault)
+  );
+
+  arr_pka_ecc_load ecc_load (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .curve_start (curve_start),
+      .curve_p384  (curve_p384),
+      .curve_done  (curve_done),
+      .random_start(random_start),
+      .random_count(random_count),
+      .random_done (random_done),
+      .random_fault(random_fault),
+      .rand_valid  (drbg_pka_rand_valid),
+      .rand_ready  (pka_drbg_rand_ready),
+      .rand_word   (drbg_pka_rand),
+      .slot_shift  (start.slot_shift),
+      .mem_write   (load_write)
   );
 
   arr_pka_core core (

@@ -1,8 +1,8 @@
 // PKA job front end: takes a job from the scheduler and runs it through the core.
-// It clears the operand memory, reads the key record (through the key store's unwrap port
-// when it is private) and the input on the PKA stream, starts the routine and, on success,
-// writes the result. The memory is cleared again before the job completes, so no key
-// material outlives the job.
+// It clears the operand memory, loads the curve constants of an ECC job, reads the key record
+// (through the key store's unwrap port when it is private) and the input on the PKA stream,
+// takes the job's random words, starts the routine and, on success, writes the result. The
+// memory is cleared again before the job completes, so no key material outlives the job.
 module arr_pka_job
   import arr_pkg::*;
   import arr_pka_pkg::*;
@@ -55,7 +55,14 @@ module arr_pka_job
     output mem_write_t                     host_write,
     output mem_write_t                     host_mirror_write,
     output logic                           clear_valid,
-    output logic         [BANK_ADDR_W-1:0] clear_offset
+    output logic         [BANK_ADDR_W-1:0] clear_offset,
+    output logic                           curve_start,
+    output logic                           curve_p384,
+    input  logic                           curve_done,
+    output logic                           random_start,
+    output logic         [            2:0] random_count,
+    input  logic                           random_done,
+    input  logic                           random_fault
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / WORD_W;
@@ -64,10 +71,12 @@ module arr_pka_job
   typedef enum logic [3:0] {
     STATE_IDLE,
     STATE_CLEAR_FRONT,
+    STATE_CURVE,
     STATE_KEY_CMD,
     STATE_KEY_DATA,
     STATE_INPUT_CMD,
     STATE_INPUT_DATA,
+    STATE_RANDOM,
     STATE_RUN_START,
     STATE_RUN_WAIT,
     STATE_OUT_CMD,
@@ -76,6 +85,22 @@ module arr_pka_job
     STATE_CLEAR_BACK,
     STATE_DONE
   } state_e;
+
+  typedef enum logic [2:0] {
+    LAYOUT_RSA_PUBLIC,
+    LAYOUT_RSA_PRIVATE,
+    LAYOUT_ECC_PRIVATE,
+    LAYOUT_ECC_PUBLIC
+  } key_layout_e;
+
+  typedef enum logic [2:0] {
+    JOB_RSA_PUBLIC,
+    JOB_RSA_PRIVATE,
+    JOB_ECDSA_SIGN,
+    JOB_ECDSA_VERIFY,
+    JOB_ECDH_KEYGEN,
+    JOB_ECDH_SHARED
+  } job_kind_e;
 
   // Key record segments in record order; a modulus constant goes to the last word of its slot
   typedef struct packed {
@@ -91,12 +116,22 @@ module arr_pka_job
   localparam bank_t FACTOR_SIDE1 = '{side: 1'b1, kind: KIND_FACTOR};
   localparam bank_t WORK_SIDE0 = '{side: 1'b0, kind: KIND_WORK};
   localparam logic [SLOT_W-1:0] RESULT_SLOT = 4'd5;
+  localparam logic [SLOT_W-1:0] RESULT_HIGH_SLOT = 4'd11;
   localparam logic [SLOT_W-1:0] INPUT_SLOT = 4'd2;
   localparam logic [3:0] PRIVATE_SEGMENTS = 4'd13;
   localparam logic [3:0] PUBLIC_SEGMENTS = 4'd4;
+  localparam logic [3:0] ECC_PRIVATE_SEGMENTS = 4'd1;
+  localparam logic [3:0] ECC_PUBLIC_SEGMENTS = 4'd2;
+  localparam logic [2:0] ECC_SLOT_SHIFT = 3'd5;
+  localparam int unsigned P256_HALF_WORDS = 4;
+  localparam int unsigned P384_HALF_WORDS = 6;
 
-  function automatic segment_t key_segment(input logic private_key, input logic [3:0] index);
-    if (private_key) begin
+  function automatic segment_t key_segment(input key_layout_e layout, input logic [3:0] index);
+    if (layout == LAYOUT_ECC_PRIVATE) begin
+      return '{size: SIZE_HALF, bank: FACTOR_SIDE1, slot: 4'd0, last_word: 1'b0};
+    end else if (layout == LAYOUT_ECC_PUBLIC) begin
+      return '{size: SIZE_HALF, bank: FACTOR_SIDE1, slot: 4'(index + 1'b1), last_word: 1'b0};
+    end else if (layout == LAYOUT_RSA_PRIVATE) begin
       case (index)
         4'd0: return '{size: SIZE_HALF, bank: MODULUS_SIDE0, slot: 4'd0, last_word: 1'b0};
         4'd1: return '{size: SIZE_HALF, bank: MODULUS_SIDE1, slot: 4'd0, last_word: 1'b0};
@@ -127,9 +162,15 @@ module arr_pka_job
   logic [ADDR_W-1:0] key_addr;
   logic [ADDR_W-1:0] src_addr;
   logic [ADDR_W-1:0] dst_addr;
+  job_kind_e kind;
+  key_layout_e key_layout;
   logic private_key;
+  logic ecc;
+  logic p384;
   logic [WORD_COUNT_W-1:0] half_words;
   logic [WORD_COUNT_W-1:0] full_words;
+  logic [WORD_COUNT_W-1:0] input_words;
+  logic [WORD_COUNT_W-1:0] output_words;
   logic [2:0] slot_shift;
   logic [2:0] table_shift;
   status_e status;
@@ -141,13 +182,41 @@ module arr_pka_job
   logic [COUNT_W-1:0] clear_count;
 
   // Job decode
+  job_kind_e job_kind;
+  logic job_rsa_supported;
+  logic job_ecc_operation;
+  logic job_ecc_supported;
+  logic job_p384;
   logic [WORD_COUNT_W-1:0] job_half_words;
-  logic job_supported;
+  logic [WORD_COUNT_W-1:0] rsa_half_words;
+  logic [WORD_COUNT_W-1:0] ecc_words;
 
-  assign job_half_words = WORD_COUNT_W'(job.size_bits[15:7]);
-  assign job_supported = (job.operation == PKA_OP_RSA_PUBLIC || job.operation == PKA_OP_RSA_PRIVATE)
-      && job.curve == '0 && job.size_bits[6:0] == '0 && job.size_bits[15:7] >= 9'(RSA_MIN_HALF_WORDS)
+  always_comb begin
+    case (job.operation)
+      PKA_OP_RSA_PRIVATE: job_kind = JOB_RSA_PRIVATE;
+      PKA_OP_ECDSA_SIGN: job_kind = JOB_ECDSA_SIGN;
+      PKA_OP_ECDSA_VERIFY: job_kind = JOB_ECDSA_VERIFY;
+      PKA_OP_ECDH_KEYGEN: job_kind = JOB_ECDH_KEYGEN;
+      PKA_OP_ECDH_SHARED: job_kind = JOB_ECDH_SHARED;
+      default: job_kind = JOB_RSA_PUBLIC;
+    endcase
+  end
+
+  assign rsa_half_words = WORD_COUNT_W'(job.size_bits[15:7]);
+  assign job_rsa_supported = (job.operation == PKA_OP_RSA_PUBLIC
+      || job.operation == PKA_OP_RSA_PRIVATE) && job.curve == '0 && job.size_bits[6:0] == '0
+      && job.size_bits[15:7] >= 9'(RSA_MIN_HALF_WORDS)
       && job.size_bits[15:7] <= 9'(RSA_MAX_HALF_WORDS);
+
+  assign job_ecc_operation = (job.operation == PKA_OP_ECDSA_SIGN)
+      || (job.operation == PKA_OP_ECDSA_VERIFY) || (job.operation == PKA_OP_ECDH_KEYGEN)
+      || (job.operation == PKA_OP_ECDH_SHARED);
+  assign job_p384 = (job.curve == CURVE_P384);
+  assign job_ecc_supported = job_ecc_operation
+      && ((job.curve == CURVE_P256 && job.size_bits == 16'd256)
+      || (job.curve == CURVE_P384 && job.size_bits == 16'd384));
+  assign ecc_words = job_p384 ? WORD_COUNT_W'(P384_HALF_WORDS) : WORD_COUNT_W'(P256_HALF_WORDS);
+  assign job_half_words = job_ecc_operation ? ecc_words : rsa_half_words;
 
   always_ff @(posedge clk) begin
     if (job_valid && job_ready) begin
@@ -155,35 +224,91 @@ module arr_pka_job
       key_addr <= job.key_addr;
       src_addr <= job.src_addr;
       dst_addr <= job.dst_addr;
-      private_key <= (job.operation == PKA_OP_RSA_PRIVATE);
+      kind <= job_kind;
+      ecc <= job_ecc_operation;
+      p384 <= job_p384;
       half_words <= job_half_words;
       full_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-      if (job_half_words <= WORD_COUNT_W'(14)) begin
+
+      // Slots and table entries sized for the operands
+      if (job_ecc_operation || job_half_words <= WORD_COUNT_W'(14)) begin
         slot_shift <= 3'd5;
       end else if (job_half_words <= WORD_COUNT_W'(30)) begin
         slot_shift <= 3'd6;
       end else begin
         slot_shift <= 3'd7;
       end
-      if (job_half_words <= WORD_COUNT_W'(15)) begin
+      if (job_ecc_operation) begin
+        table_shift <= ECC_SLOT_SHIFT;
+      end else if (job_half_words <= WORD_COUNT_W'(15)) begin
         table_shift <= 3'd4;
       end else if (job_half_words <= WORD_COUNT_W'(31)) begin
         table_shift <= 3'd5;
       end else begin
         table_shift <= 3'd6;
       end
-      if (job.operation == PKA_OP_RSA_PRIVATE) begin
-        key_words <= COUNT_W'(11) * COUNT_W'(job_half_words) + COUNT_W'(5);
-      end else begin
-        key_words <= COUNT_W'(4) * COUNT_W'(job_half_words) + COUNT_W'(2);
-      end
+
+      // Transfer sizes in words
+      case (job_kind)
+        JOB_RSA_PRIVATE: begin
+          key_words <= COUNT_W'(11) * COUNT_W'(job_half_words) + COUNT_W'(5);
+          input_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          random_count <= 3'd0;
+        end
+        JOB_ECDSA_SIGN: begin
+          key_words <= COUNT_W'(job_half_words) + COUNT_W'(1);
+          input_words <= job_half_words;
+          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          random_count <= job_p384 ? 3'd5 : 3'd4;
+        end
+        JOB_ECDSA_VERIFY: begin
+          key_words <= COUNT_W'({job_half_words, 1'b0});
+          input_words <= WORD_COUNT_W'(3) * job_half_words;
+          output_words <= '0;
+          random_count <= 3'd0;
+        end
+        JOB_ECDH_KEYGEN: begin
+          key_words <= COUNT_W'(job_half_words) + COUNT_W'(1);
+          input_words <= '0;
+          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          random_count <= 3'd1;
+        end
+        JOB_ECDH_SHARED: begin
+          key_words <= COUNT_W'(job_half_words) + COUNT_W'(1);
+          input_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          output_words <= job_half_words;
+          random_count <= 3'd1;
+        end
+        default: begin
+          key_words <= COUNT_W'(4) * COUNT_W'(job_half_words) + COUNT_W'(2);
+          input_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
+          random_count <= 3'd0;
+        end
+      endcase
     end
   end
 
+  always_comb begin
+    case (kind)
+      JOB_RSA_PRIVATE: key_layout = LAYOUT_RSA_PRIVATE;
+      JOB_ECDSA_VERIFY: key_layout = LAYOUT_ECC_PUBLIC;
+      JOB_ECDSA_SIGN, JOB_ECDH_KEYGEN, JOB_ECDH_SHARED: key_layout = LAYOUT_ECC_PRIVATE;
+      default: key_layout = LAYOUT_RSA_PUBLIC;
+    endcase
+  end
+
+  assign private_key = (key_layout != LAYOUT_RSA_PUBLIC) && (key_layout != LAYOUT_ECC_PUBLIC);
+
   // Job state
+  logic job_supported;
   logic rd_last_word;
   logic word_taken;
   logic key_done;
+  logic random_waiting;
+
+  assign job_supported = job_rsa_supported || job_ecc_supported;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,6 +316,7 @@ module arr_pka_job
       status <= ST_SUCCESS;
       clear_count <= '0;
       cleared <= 1'b1;
+      random_waiting <= 1'b0;
     end else begin
       case (state)
         STATE_IDLE: begin
@@ -204,6 +330,11 @@ module arr_pka_job
         STATE_CLEAR_FRONT: begin
           clear_count <= clear_count + 1'b1;
           if (clear_count == COUNT_W'(BANK_DEPTH - 1)) begin
+            state <= ecc ? STATE_CURVE : STATE_KEY_CMD;
+          end
+        end
+        STATE_CURVE: begin
+          if (curve_done) begin
             state <= STATE_KEY_CMD;
           end
         end
@@ -214,7 +345,7 @@ module arr_pka_job
         end
         STATE_KEY_DATA: begin
           if (key_done) begin
-            state <= STATE_INPUT_CMD;
+            state <= (input_words == '0) ? STATE_RANDOM : STATE_INPUT_CMD;
           end
         end
         STATE_INPUT_CMD: begin
@@ -224,8 +355,29 @@ module arr_pka_job
         end
         STATE_INPUT_DATA: begin
           if (word_taken && rd_last_word) begin
-            state <= (status == ST_SUCCESS) ? STATE_RUN_START : STATE_CLEAR_BACK;
-            clear_count <= '0;
+            state <= STATE_RANDOM;
+          end
+        end
+
+        // The status is settled a cycle after the last key or input word
+        STATE_RANDOM: begin
+          clear_count <= '0;
+          if (!random_waiting) begin
+            if (status != ST_SUCCESS) begin
+              state <= STATE_CLEAR_BACK;
+            end else if (random_count == '0) begin
+              state <= STATE_RUN_START;
+            end else begin
+              random_waiting <= 1'b1;
+            end
+          end else if (random_done) begin
+            random_waiting <= 1'b0;
+            if (random_fault) begin
+              status <= ST_FAULT_CHECK;
+              state  <= STATE_CLEAR_BACK;
+            end else begin
+              state <= STATE_RUN_START;
+            end
           end
         end
         STATE_RUN_START: begin
@@ -236,9 +388,13 @@ module arr_pka_job
         STATE_RUN_WAIT: begin
           if (core_done_valid) begin
             case (core_done_status)
-              HALT_OK: state <= STATE_OUT_CMD;
+              HALT_OK: state <= (output_words == '0) ? STATE_CLEAR_BACK : STATE_OUT_CMD;
               HALT_MALFORMED: begin
                 status <= ST_MALFORMED;
+                state  <= STATE_CLEAR_BACK;
+              end
+              HALT_INVALID: begin
+                status <= ST_ICV_MISMATCH;
                 state  <= STATE_CLEAR_BACK;
               end
               default: begin
@@ -301,6 +457,11 @@ module arr_pka_job
   end
 
   assign job_ready = (state == STATE_IDLE);
+  assign curve_start = (state == STATE_CLEAR_FRONT) && (clear_count == COUNT_W'(BANK_DEPTH - 1))
+      && ecc;
+  assign curve_p384 = p384;
+  assign random_start = (state == STATE_RANDOM) && !random_waiting && (status == ST_SUCCESS)
+      && (random_count != '0);
   assign clear_valid = (state == STATE_CLEAR_FRONT) || (state == STATE_CLEAR_BACK);
   assign clear_offset = BANK_ADDR_W'(clear_count);
 
@@ -315,7 +476,7 @@ module arr_pka_job
       rd_cmd.length = LEN_W'({key_words, 3'b000});
     end else begin
       rd_cmd.addr   = src_addr;
-      rd_cmd.length = LEN_W'({full_words, 3'b000});
+      rd_cmd.length = LEN_W'({input_words, 3'b000});
     end
   end
 
@@ -389,8 +550,16 @@ module arr_pka_job
   assign key_word_valid = private_key ? (unwrap_rsp_valid && unwrap_rsp_ready)
       : (state == STATE_KEY_DATA && word_taken);
   assign key_word = private_key ? unwrap_rsp.data : word;
-  assign segment = key_segment(private_key, segment_index);
-  assign segment_count = private_key ? PRIVATE_SEGMENTS : PUBLIC_SEGMENTS;
+  assign segment = key_segment(key_layout, segment_index);
+
+  always_comb begin
+    case (key_layout)
+      LAYOUT_RSA_PRIVATE: segment_count = PRIVATE_SEGMENTS;
+      LAYOUT_ECC_PRIVATE: segment_count = ECC_PRIVATE_SEGMENTS;
+      LAYOUT_ECC_PUBLIC: segment_count = ECC_PUBLIC_SEGMENTS;
+      default: segment_count = PUBLIC_SEGMENTS;
+    endcase
+  end
 
   always_comb begin
     case (segment.size)
@@ -420,11 +589,30 @@ module arr_pka_job
     end
   end
 
-  // Memory writes: key words, and the input as a big-endian byte string on both sides
+  // Memory writes: key words, and the input as a big-endian byte string. An RSA input goes to
+  // both sides, and each ECC input value to its own slot.
   logic [WORD_COUNT_W-1:0] input_index;
   logic [WORD_W-1:0] input_word;
+  logic [SLOT_W-1:0] input_value;
+  logic [WORD_COUNT_W-1:0] input_value_word;
 
   assign input_index = full_words - 1'b1 - WORD_COUNT_W'(sent_words);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_value <= '0;
+      input_value_word <= '0;
+    end else if (state == STATE_INPUT_CMD) begin
+      input_value <= '0;
+      input_value_word <= half_words - 1'b1;
+    end else if (state == STATE_INPUT_DATA && word_taken) begin
+      input_value_word <= input_value_word - 1'b1;
+      if (input_value_word == '0) begin
+        input_value <= input_value + 1'b1;
+        input_value_word <= half_words - 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < WORD_W / 8; k++) begin
@@ -443,7 +631,14 @@ module arr_pka_job
           : BANK_ADDR_W'(segment_word));
       host_write.data = key_word;
     end
-    if (state == STATE_INPUT_DATA && word_taken) begin
+    if (state == STATE_INPUT_DATA && word_taken && ecc) begin
+      host_write.valid = 1'b1;
+      host_write.addr.bank = {MODULUS_SIDE1.side, MODULUS_SIDE1.kind};
+      host_write.addr.offset = (BANK_ADDR_W'(input_value) << slot_shift)
+          + BANK_ADDR_W'(input_value_word);
+      host_write.data = input_word;
+    end
+    if (state == STATE_INPUT_DATA && word_taken && !ecc) begin
       host_write.valid = 1'b1;
       host_write.addr.bank = {MODULUS_SIDE0.side, MODULUS_SIDE0.kind};
       host_write.addr.offset = (BANK_ADDR_W'(INPUT_SLOT) << slot_shift) + BANK_ADDR_W'(input_index);
@@ -455,14 +650,26 @@ module arr_pka_job
 
   // Routine start
   assign start_valid = (state == STATE_RUN_START);
-  assign start.entry = private_key ? arr_pka_ucode_pkg::RSA_CRT : arr_pka_ucode_pkg::RSA_PUBLIC;
+  always_comb begin
+    case (kind)
+      JOB_RSA_PRIVATE: start.entry = arr_pka_ucode_pkg::RSA_CRT;
+      JOB_ECDSA_SIGN: start.entry = arr_pka_ucode_pkg::EC_SIGN;
+      JOB_ECDSA_VERIFY: start.entry = arr_pka_ucode_pkg::EC_VERIFY;
+      JOB_ECDH_KEYGEN: start.entry = arr_pka_ucode_pkg::EC_KEYGEN;
+      JOB_ECDH_SHARED: start.entry = arr_pka_ucode_pkg::EC_SHARED;
+      default: start.entry = arr_pka_ucode_pkg::RSA_PUBLIC;
+    endcase
+  end
+
   assign start.half_words = half_words;
   assign start.slot_shift = slot_shift;
   assign start.table_shift = table_shift;
 
-  // Result: read from the top word down, each word byte-swapped, four to a beat
+  // Result: read from the top word down, each word byte-swapped, four to a beat. An ECC result
+  // of two values has its first value in a slot of its own.
   logic [WORD_COUNT_W-1:0] out_index;
   logic [WORD_COUNT_W-1:0] out_word;
+  logic out_high;
   logic out_read_pending;
   logic [AXI_DATA_W-1:0] out_beat;
   logic [2:0] out_beat_words;
@@ -471,14 +678,20 @@ module arr_pka_job
 
   assign out_beat_full = (out_beat_words == 3'(BEAT_WORDS)) || out_beat_last;
 
-  assign out_word = full_words - 1'b1 - out_index;
+  assign out_word = output_words - 1'b1 - out_index;
+  assign out_high = ecc && (out_word >= half_words);
 
   always_comb begin
     host_read = '0;
     host_read.valid = (state == STATE_OUT_DATA) && !out_read_pending && !out_beat_full
-        && (out_index != full_words);
+        && (out_index != output_words);
     host_read.addr.bank = {WORK_SIDE0.side, WORK_SIDE0.kind};
-    host_read.addr.offset = (BANK_ADDR_W'(RESULT_SLOT) << slot_shift) + BANK_ADDR_W'(out_word);
+    if (out_high) begin
+      host_read.addr.offset = (BANK_ADDR_W'(RESULT_HIGH_SLOT) << slot_shift)
+          + BANK_ADDR_W'(out_word - half_words);
+    end else begin
+      host_read.addr.offset = (BANK_ADDR_W'(RESULT_SLOT) << slot_shift) + BANK_ADDR_W'(out_word);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -499,7 +712,7 @@ module arr_pka_job
       end
       if (out_read_pending) begin
         out_beat_words <= out_beat_words + 1'b1;
-        out_beat_last  <= (out_index == full_words);
+        out_beat_last  <= (out_index == output_words);
       end
       if (wr_data_valid && wr_data_ready) begin
         out_beat_words <= '0;
@@ -523,7 +736,7 @@ module arr_pka_job
     wr_cmd.job = job_id;
     wr_cmd.sg_count = SG_COUNT_W'(1);
     wr_cmd.addr = dst_addr;
-    wr_cmd.length = LEN_W'({full_words, 3'b000});
+    wr_cmd.length = LEN_W'({output_words, 3'b000});
   end
 
   assign wr_data_valid = (state == STATE_OUT_DATA) && out_beat_full && !out_read_pending;
@@ -540,7 +753,7 @@ module arr_pka_job
     done.job = job_id;
     done.status = status;
     if (status == ST_SUCCESS) begin
-      done.out_len = 32'({full_words, 3'b000});
+      done.out_len = 32'({output_words, 3'b000});
     end
   end
 

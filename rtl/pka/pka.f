@@ -1,4 +1,5 @@
 rtl/pka/arr_pka_pkg.sv
+rtl/pka/arr_pka_curve_pkg.sv
 rtl/pka/arr_pka_ucode_pkg.sv
 rtl/pka/arr_pka_mul64.sv
 rtl/pka/arr_pka_mont.sv
@@ -7,6 +8,7 @@ rtl/pka/arr_pka_addsub.sv
 rtl/pka/arr_pka_seq.sv
 rtl/pka/arr_pka_core.sv
 rtl/pka/arr_pka_job.sv
+rtl/pka/arr_pka_ecc_load.sv
 rtl/pka/arr_pka.sv
 rtl/pka/arr_pka_mont_checker.sv
 rtl/pka/arr_pka_mem_checker.sv
