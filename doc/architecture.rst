@@ -858,10 +858,10 @@ Public-key accelerator
 
 The PKA does modular arithmetic on operands of 256 to 4,096 bits in 64-bit words. Its
 arithmetic core (``arr_pka_core``) holds an operand memory, two Montgomery lanes, a
-multiprecision adder and a microcode sequencer. A routine in the microcode ROM runs RSA
-from operands already in the operand memory and ends in a HALT with a status. The job
-front end (``arr_pka_job``) loads a job's key record and input into the operand memory,
-starts the routine and writes the result. ``arr_pka`` is not yet connected in ``arr_top``,
+multiprecision adder and a microcode sequencer. A routine in the microcode ROM runs RSA,
+ECDSA or ECDH from operands already in the operand memory and ends in a HALT with a
+status. The job front end (``arr_pka_job``) loads a job's key record and input into the
+operand memory, starts the routine and writes the result. ``arr_pka`` is not yet connected in ``arr_top``,
 so the unit is tested on its own.
 
 =====================  ============================================================
@@ -869,8 +869,10 @@ Module                 Contents
 =====================  ============================================================
 ``arr_pka_pkg``        instruction format, operand memory map, stream types, ports
 ``arr_pka_ucode_pkg``  the microcode routines as named instruction constants
-``arr_pka``            the unit: front end and core
+``arr_pka_curve_pkg``  P-256 and P-384 constants and their load order
+``arr_pka``            the unit: front end, ECC loads and core
 ``arr_pka_job``        job front end: clears, key record, input, result, completion
+``arr_pka_ecc_load``   curve constants and random words into operand memory
 ``arr_pka_core``       the core and its host access ports
 ``arr_pka_mem``        eight operand banks with read and write crossbars
 ``arr_pka_mont``       one Montgomery lane with two 64x64 multipliers
@@ -910,6 +912,20 @@ table        c^k R mod p for k = 0 to 15           c^k R mod q
 Here R = 2^(64(h+1)) for halves of h words and R_f = 2^(64(2h+1)). A modulus slot keeps
 -N^-1 mod 2^64 in its last word, and every slot is zero above its value. The slot shift
 is 5 for RSA-1024, 6 for RSA-2048 and 7 for RSA-4096.
+
+An ECC job runs on lane 0 alone, with h the curve size in words (4 for P-256, 6 for
+P-384), R = 2^(64(h+1)) and both shifts 5. Every value is h+1 words. Side 1 is used only
+for storage, because lane 0 may read any bank.
+
+===========  ===========================================  ===================================
+Bank kind    Side 0                                       Side 1
+===========  ===========================================  ===================================
+modulus      p, n                                         input values, blinding word, nonce
+factor       R² mod p, R² mod n, b, G, then derived       d or Q, signature and verify values
+             constants (1, Montgomery forms, p - 2)
+work         formula temporaries, the two result slots    base point, scalar, inversion values
+table        ladder points R0 (slots 0-2), R1 (8-10)
+===========  ===========================================  ===================================
 
 Montgomery lanes
 ~~~~~~~~~~~~~~~~
@@ -1005,8 +1021,15 @@ Field               Meaning
 The operations are ``MUL``, ``MULW`` (multiply by the table entry that the exponent window
 selects, then shift the window out), the adder operations ``MODADD``, ``MODSUB``, ``CMP``,
 ``COPY``, ``CONST``, ``SHL1`` and ``SHR1``, the exponent operations ``EXPINIT``,
-``EXPLOAD``, ``EXPNORM`` and ``EXPSHIFT``, and ``LOOP``, ``CALL``, ``RET``, ``BRANCH`` and
-``HALT``.
+``EXPLOAD``, ``EXPNORM`` and ``EXPSHIFT``, ``LADDER``, and ``LOOP``, ``CALL``, ``RET``,
+``BRANCH`` and ``HALT``.
+
+``LADDER`` with ``imm`` 1 moves the top bit of the exponent register into the swap bit and
+shifts the register, and with ``imm`` 0 clears the swap bit. While the swap bit is set,
+slot bit 3 of every table-bank operand is inverted. The ECC ladder keeps R0 in table slots
+0-2 and R1 in slots 8-10, so a scalar bit of 1 makes the same add and double instructions
+work on the two points the other way round. No data moves and no instruction depends on
+the bit, only the addresses do. The ROM has 512 entries (9-bit program counter).
 
 A ``LOOP`` pushes its body onto a two-entry loop stack. The instruction at the body's end
 jumps back while the count lasts, with no cycle spent on the loop. Two nested loops may end
@@ -1018,20 +1041,42 @@ fault status and an error flag, which the microcode never does.
 Routines
 ~~~~~~~~
 
-=================  =============================================================================
-Routine            Work
-=================  =============================================================================
-``RSA_CRT``        checks c < n, reduces c mod p and mod q, builds the 16-entry tables, raises to
-                   dp and dq with fixed 4-bit windows on both lanes, recombines
-                   m = m2 + q (qInv (m1 - m2) mod p), then checks m^e mod n = c
-``RSA_PUBLIC``     checks c < n and computes c^e mod n
-``POWER_PUBLIC``   subroutine, square and multiply over the public exponent after its leading one
-``MODMUL``         one dual Montgomery product, for the lane tests
-=================  =============================================================================
+=====================  =============================================================================
+Routine                Work
+=====================  =============================================================================
+``RSA_CRT``            checks c < n, reduces c mod p and mod q, builds the 16-entry tables, raises to
+                       dp and dq with fixed 4-bit windows on both lanes, recombines
+                       m = m2 + q (qInv (m1 - m2) mod p), then checks m^e mod n = c
+``RSA_PUBLIC``         checks c < n and computes c^e mod n
+``POWER_PUBLIC``       subroutine, square and multiply over the public exponent after its leading one
+``MODMUL``             one dual Montgomery product, for the lane tests
+``EC_SIGN``            ECDSA sign: k = c mod n, blinding, k G, r, then s by Fermat inversion of k mod n
+``EC_VERIFY``          ECDSA verify: Q and r, s range checks, w = s^-1, two ladders and one addition
+``EC_KEYGEN``          d G with blinding, to affine coordinates
+``EC_SHARED``          input point check, d P with blinding, x of the result
+``EC_LADDER``          subroutine, Montgomery ladder over h+1 scalar words, one add and one double a bit
+``EC_POINT_ADD``,      subroutines, complete projective formulas for a = -3 (Renes, Costello and Batina
+``EC_POINT_DOUBLE``    2016, algorithms 4 and 6), so the point at infinity and equal inputs need no branch
+``EC_BLINDING``        subroutine, SCALAR + b n by 64 rounds of shift and add with b selected by the
+                       swap bit, so the rounds do not depend on b
+``EC_INVERT_P``,       subroutines, Fermat inversion, square and multiply over the bits of p - 2 or n - 2
+``EC_INVERT_N``
+``EC_TO_AFFINE``       subroutine, Z^-1 and the on-curve check of the result
+=====================  =============================================================================
 
 The private exponentiation does the same operations for every exponent of a size, four
 squarings and one table multiplication per window over every bit of dp and dq, so its
-instruction sequence and its time do not depend on the key. Only ``POWER_PUBLIC``
+instruction sequence and its time do not depend on the key. The ECC routines only branch
+on public values (input checks, the bits of p - 2 and n - 2) and to a failing HALT, so an
+ECC job takes the same time for every scalar and random word.
+
+ECC values are kept in the Montgomery domain and below the modulus. A product lands in a
+scratch slot below 2p and a ``MODADD`` with zero brings it below p on its way to its
+destination. The adder's modular operations need inputs below the modulus, and a lane must
+not write a slot that it is still reading, so this costs an adder pass per product but
+keeps the microcode simple. The complete formulas
+take 14 products and 29 additions for an addition and 13 and 21 for a doubling, where we
+compute 2YZ early so that the results can overwrite R0. Only ``POWER_PUBLIC``
 branches on exponent bits, and those are the public exponent's. A failed check ends with
 fault status, an input not below n with malformed status. The result slot is only copied
 out by the job front end when the status is success.
@@ -1057,8 +1102,7 @@ Port                                Type                 Carries
                                                          the last word
 ==================================  ===================  =============================================
 
-Every port is a valid/ready stream. The random port's ready stays low in this build,
-because only ECC uses random words.
+Every port is a valid/ready stream.
 
 Job front end
 ~~~~~~~~~~~~~
@@ -1078,8 +1122,17 @@ their slots. An integrity failure on the last word ends the job with key unwrap 
 A public key record is read in the clear.
 
 The input and the result are big-endian byte strings, so the front end reverses the word
-order and swaps the bytes of each word. The operation byte is ``pk_rsa``'s. The ECC
-classes will use bits 7:6 of it, which the scheduler sets from the opcode.
+order and swaps the bytes of each word. An RSA input goes to both sides. Each ECC input
+value goes to a slot of its own, and a two-value ECC result (r and s, or x and y) is read
+from two slots. The front end relies on the scheduler to refuse an operation byte whose
+bits 7:6 are not the opcode's class.
+
+For an ECC job the front end first has ``arr_pka_ecc_load`` write the curve constants
+(about 40 cycles) after the clear. After the input it takes the job's random words from
+the DRBG port, two cycles per 128-bit word, and waits for as long as the port has none. A
+word with its fault flag set ends the job with fault-check failure. Verify writes no
+result, and ``HALT_INVALID`` (a signature that does not verify) completes the job with ICV
+mismatch.
 
 PKA testbench
 ~~~~~~~~~~~~~

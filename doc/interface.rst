@@ -648,9 +648,10 @@ accepts when the point's x mod n equals r. Key generation writes Q = d·G, and t
 secret is the x coordinate of d·P.
 
 Every job that uses d multiplies by the blinded scalar d + b·n (sign uses k + b·n), with b
-the low 64 bits of a random word. Sign, key generation and shared secret first take
-random words from the DRBG's random port, 128 bits each: word 0 is the blinding word, and
-sign takes (h + 2)/2 more, rounded down (3 for P-256, 4 for P-384). Their values, least
+the low 64 bits of a random word. Sign, key generation and shared secret take random words
+of 128 bits from the DRBG's random port once the key record and the input have been read,
+and a job that has already failed takes none. Word 0 is the blinding word, and sign takes
+(h + 2)/2 more, rounded down (3 for P-256, 4 for P-384). Their values, least
 significant word first, form c, whose low 64(h + 1) bits give the nonce k = c mod n.
 Verify takes no random word. A job waits for as long as the port has no word. A word
 flagged as faulty (the DRBG not instantiated or failed) ends the job with fault-check

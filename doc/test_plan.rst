@@ -69,7 +69,20 @@ Testbench                   What it covers
                             its check and the public operation against ``pow``, a wrong dp, an
                             input not below n, timing independence of the exponent, the RSA-2048
                             cycle count, and whole jobs with the testbench as DMA and key store
-                            (AES Key Wrap, corrupted wraps, read errors, memory cleared after)
+                            (AES Key Wrap, corrupted wraps, read errors, memory cleared after).
+                            ECC on P-256: each routine against Python integers (curve setup,
+                            scalar and point checks, both Fermat inversions, blinding, complete
+                            addition and doubling with the point at infinity and equal and
+                            opposite inputs, the ladder and the affine conversion), and whole
+                            jobs with the testbench as DRBG random port: the sign job's (r, s)
+                            against FIPS 186-5 for the nonce its random words give and against
+                            the ``cryptography`` verifier, verify of the package's signatures,
+                            valid and with one bit of s changed, key generation and shared
+                            secret against the package, equal cycle counts for two scalars with
+                            the same random words, a held random port, off-curve points,
+                            coordinates not below p, scalars of 0 and n, r or s out of range,
+                            a corrupted wrap, a faulty random word, a key read error and the
+                            descriptor rules. P-384 jobs and ladder run with ``ARR_LONG=1``
 ``dv/unit/drbg``            CTR_DRBG against the model from SP 800-90A with the ``cryptography``
                             AES: instantiate with and without a personalization string, jobs of
                             1 byte to 4 KB, reseed by command and by interval, the random port
@@ -161,5 +174,8 @@ by reading the plan, and are kept here until their test exists.
   latency and 10% ready drops.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
-* ECC on P-256 and P-384: scalar multiplication with blinding, on-curve checks of inputs
-  and results, ECDSA sign and verify, ECDH, once the routines and the DRBG exist.
+* ECDSA and ECDH jobs at the top level against the job-level model, with the DRBG's
+  random port connected (P-256 in ``make test``, P-384 in the longer run).
+* A computed point that fails its on-curve check inside a job (fault-check failure). The
+  unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
+  because a correct core cannot produce an off-curve result.

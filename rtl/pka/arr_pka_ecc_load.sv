@@ -7,20 +7,20 @@ module arr_pka_ecc_load
   import arr_pka_pkg::*;
   import arr_pka_curve_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                curve_start,
-    input  logic                                curve_p384,
-    output logic                                curve_done,
-    input  logic                                random_start,
-    input  logic             [             2:0] random_count,
-    output logic                                random_done,
-    output logic                                random_fault,
-    input  logic                                rand_valid,
-    output logic                                rand_ready,
-    input  rand_word_t                          rand_word,
-    input  logic             [             2:0] slot_shift,
-    output mem_write_t                          mem_write
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             curve_start,
+    input  logic             curve_p384,
+    output logic             curve_done,
+    input  logic             random_start,
+    input  logic       [2:0] random_count,
+    output logic             random_done,
+    output logic             random_fault,
+    input  logic             rand_valid,
+    output logic             rand_ready,
+    input  rand_word_t       rand_word,
+    input  logic       [2:0] slot_shift,
+    output mem_write_t       mem_write
 );
 
   localparam bank_t RANDOM_BANK = '{side: 1'b1, kind: KIND_MODULUS};
@@ -57,7 +57,7 @@ module arr_pka_ecc_load
   // Random words; the high half is written second, as the word is taken
   logic random_take;
 
-  assign rand_ready = (state == STATE_RANDOM) && random_half;
+  assign rand_ready  = (state == STATE_RANDOM) && random_half;
   assign random_take = rand_valid && rand_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,9 +104,9 @@ module arr_pka_ecc_load
             random_half <= 1'b1;
           end
           if (random_take) begin
-            random_half <= 1'b0;
+            random_half  <= 1'b0;
             random_index <= random_index + 1'b1;
-            random_left <= random_left - 1'b1;
+            random_left  <= random_left - 1'b1;
             if (rand_word.fault || random_left == 3'd1) begin
               state <= STATE_IDLE;
               random_done <= 1'b1;

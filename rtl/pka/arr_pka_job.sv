@@ -661,8 +661,8 @@ module arr_pka_job
     endcase
   end
 
-  assign start.half_words = half_words;
-  assign start.slot_shift = slot_shift;
+  assign start.half_words  = half_words;
+  assign start.slot_shift  = slot_shift;
   assign start.table_shift = table_shift;
 
   // Result: read from the top word down, each word byte-swapped, four to a beat. An ECC result

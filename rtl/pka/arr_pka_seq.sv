@@ -83,8 +83,7 @@ module arr_pka_seq
   // Operand addresses; lane 1 of a dual instruction uses the other side
   function automatic word_addr_t operand_addr(input operand_t operand, input logic flip,
                                               input logic [2:0] slot_shift,
-                                              input logic [2:0] table_shift,
-                                              input logic swap_bit);
+                                              input logic [2:0] table_shift, input logic swap_bit);
     word_addr_t addr;
     addr.bank = {operand.bank.side ^ flip, operand.bank.kind};
     if (operand.bank.kind == KIND_TABLE) begin

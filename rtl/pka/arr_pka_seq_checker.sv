@@ -21,7 +21,9 @@ module arr_pka_seq_checker
     input logic                    add_cmd_ready,
     input logic                    start_valid,
     input logic                    start_ready,
-    input logic                    done_valid
+    input logic                    done_valid,
+    input logic                    halt_step,
+    input logic                    swap
 );
 
   // Stacks stay within their depth
@@ -65,6 +67,10 @@ module arr_pka_seq_checker
   assert_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (start_valid && start_ready) |-> !running);
 
+  // The ladder swap bit is cleared before any routine ends, so results sit in their own slots
+  assert_swap_clear_at_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) halt_step |-> !swap);
+
   assert_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid);
 
@@ -90,5 +96,7 @@ bind arr_pka_seq arr_pka_seq_checker #(
     .add_cmd_ready (add_cmd_ready),
     .start_valid   (start_valid),
     .start_ready   (start_ready),
-    .done_valid    (done_valid)
+    .done_valid    (done_valid),
+    .halt_step     (step && instr.opcode == OP_HALT),
+    .swap          (swap)
 );

@@ -819,20 +819,20 @@ package arr_pka_ucode_pkg;
       9'd477: return halt(HALT_OK);
 
       // ECDH shared secret
-      9'd478: return call(EC_SETUP);
-      9'd479: return call(EC_CHECK_SCALAR);
-      9'd480: return field_copy(EC_IN0, POINT_X);
-      9'd481: return field_copy(EC_IN1, POINT_Y);
-      9'd482: return call(EC_CHECK_POINT);
-      9'd483: return field_copy(AFFINE_X, BASE_X);
-      9'd484: return field_copy(AFFINE_Y, BASE_Y);
-      9'd485: return field_copy(EC_D, SCALAR);
-      9'd486: return call(EC_BLINDING);
-      9'd487: return call(EC_LADDER);
-      9'd488: return call(EC_TO_AFFINE);
-      9'd489: return product(AFFINE_X, EC_ONE, EC_P, SCRATCH);
-      9'd490: return reduce(EC_P, OUT_LOW);
-      9'd491: return halt(HALT_OK);
+      9'd478:  return call(EC_SETUP);
+      9'd479:  return call(EC_CHECK_SCALAR);
+      9'd480:  return field_copy(EC_IN0, POINT_X);
+      9'd481:  return field_copy(EC_IN1, POINT_Y);
+      9'd482:  return call(EC_CHECK_POINT);
+      9'd483:  return field_copy(AFFINE_X, BASE_X);
+      9'd484:  return field_copy(AFFINE_Y, BASE_Y);
+      9'd485:  return field_copy(EC_D, SCALAR);
+      9'd486:  return call(EC_BLINDING);
+      9'd487:  return call(EC_LADDER);
+      9'd488:  return call(EC_TO_AFFINE);
+      9'd489:  return product(AFFINE_X, EC_ONE, EC_P, SCRATCH);
+      9'd490:  return reduce(EC_P, OUT_LOW);
+      9'd491:  return halt(HALT_OK);
       default: return halt(HALT_FAULT);
     endcase
   endfunction

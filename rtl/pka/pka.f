@@ -15,3 +15,4 @@ rtl/pka/arr_pka_mem_checker.sv
 rtl/pka/arr_pka_seq_checker.sv
 rtl/pka/arr_pka_addsub_checker.sv
 rtl/pka/arr_pka_job_checker.sv
+rtl/pka/arr_pka_ecc_load_checker.sv
