@@ -672,16 +672,18 @@ bus error                   a read of the key record or the input, or the result
 key unwrap failure          the wrap integrity check of a private key record fails
 fault-check failure         a faulty random word, a computed point (k·G, d·G, d·P or
                             u1·G + u2·Q) not on the curve, the point at infinity as the
-                            result of sign, key generation or shared secret, or r or s of
-                            a signature equal to 0
+                            result of sign, key generation or shared secret, or a nonce k,
+                            r or s of a signature equal to 0
 ==========================  ==============================================================
 
-When several apply, the first in this order is reported: a descriptor rule, a bus error
-on a read, key unwrap failure, a faulty random word, the check of d, the check of the
-input point, the range of r and s, then the checks of the computed point in the order of
-the table. A bus error on the result write is reported only for a job that would
-otherwise succeed. Only a successful job writes ``dst_addr``, and the operand memory is
-cleared before every job completes.
+When several apply, the first in this order is reported: a descriptor rule, a bus error on
+a read, key unwrap failure, a faulty random word, the check of d, the check of the input
+point, the range of r and s, and then the checks of the computed point. Verify checks the
+point at infinity first, then the curve, then x mod n against r. Sign checks k = 0 before
+the ladder, and then the curve (which also catches infinity) before r = 0 and s = 0. A bus
+error on the result write is reported only for a job that would otherwise succeed. Only a
+successful job writes ``dst_addr``, and the operand memory is cleared before every job
+completes.
 
 ESP processing
 --------------
