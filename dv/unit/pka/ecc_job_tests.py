@@ -6,7 +6,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
 from model import ecc
 from model.ecc import P256, P384
@@ -26,6 +26,7 @@ class EccUnit(PkaUnit):
         self.random_words = []
         self.random_taken = []
         self.hold_random = False
+        self.random_changed = Event()
 
     async def reset(self):
         await super().reset()
@@ -34,6 +35,11 @@ class EccUnit(PkaUnit):
     def offer(self, words, fault_at=None):
         self.random_words = [(word, index == fault_at) for index, word in enumerate(words)]
         self.random_taken = []
+        self.random_changed.set()
+
+    def hold(self, held):
+        self.hold_random = held
+        self.random_changed.set()
 
     async def _random_port(self):
         dut = self.dut
@@ -41,6 +47,8 @@ class EccUnit(PkaUnit):
             await FallingEdge(dut.clk)
             if self.hold_random or not self.random_words:
                 dut.drbg_pka_rand_valid.value = 0
+                self.random_changed.clear()
+                await self.random_changed.wait()
                 continue
             word, fault = self.random_words[0]
             dut.drbg_pka_rand.value = (word << 1) | int(fault)
@@ -161,12 +169,12 @@ async def ecdh_shared_held_random(dut):
     d = unit.rng.randrange(1, P256.n)
     peer = unit.rng.randrange(1, P256.n)
     px, py = ecc.public_point(P256, peer)
-    unit.hold_random = True
+    unit.hold(True)
     job = cocotb.start_soon(unit.ecc_job(P256, ecc.OP_ECDH_SHARED, ecc.private_record(DEVICE_KEY, P256, d),
                                          ecc.big_endian(P256, px, py)))
     await ClockCycles(dut.clk, 5000)
     assert not job.done() and unit.random_taken == []
-    unit.hold_random = False
+    unit.hold(False)
     status, out_len, cycles = await job
     assert (status, out_len) == (ST_SUCCESS, P256.size)
     assert unit.writes == {DST_ADDR: ecc.shared_secret(P256, d, px, py)}

@@ -2,9 +2,11 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 WORD = 64
+CLOCK_NS = 2
 MASK = (1 << WORD) - 1
 
 # Bank kinds of arr_pka_pkg
@@ -31,6 +33,20 @@ def value_of(words):
     return sum(word << (WORD * i) for i, word in enumerate(words))
 
 
+async def wait_cycles(signal, started, limit):
+    """Cycles from the clock edge at sim time started until signal is seen high, or None past
+    limit. The count is the one a loop over clock edges gives: the starting edge is 1, and a
+    register raised at an edge is read at the next one. Waiting on the signal itself spares
+    the simulator a Python call every cycle, which long PKA routines cannot afford."""
+    if int(signal.value):
+        # Called between edges with the signal already high: it is read at the next edge
+        return 1 + round((get_sim_time("ns") + CLOCK_NS / 2 - started) / CLOCK_NS)
+    done = RisingEdge(signal)
+    if await First(done, Timer(limit * CLOCK_NS, "ns")) is not done:
+        return None
+    return 2 + round((get_sim_time("ns") - started) / CLOCK_NS)
+
+
 def nprime(modulus):
     return (-pow(modulus, -1, 1 << WORD)) & MASK
 
@@ -44,7 +60,7 @@ class PkaCore:
 
     async def reset(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         dut.rst_n.value = 0
         dut.start_valid.value = 0
         dut.start.value = 0
@@ -100,14 +116,10 @@ class PkaCore:
         dut.start_valid.value = 1
         await RisingEdge(dut.clk)
         assert int(dut.start_ready.value) == 1
+        started = get_sim_time("ns")
         await FallingEdge(dut.clk)
         dut.start_valid.value = 0
-        cycles = 1
-        while True:
-            await RisingEdge(dut.clk)
-            cycles += 1
-            if int(dut.done_valid.value):
-                break
-            assert cycles < limit, f"routine at {entry} did not halt in {limit} cycles"
+        cycles = await wait_cycles(dut.done_valid, started, limit)
+        assert cycles is not None, f"routine at {entry} did not halt in {limit} cycles"
         await FallingEdge(dut.clk)
         return int(dut.done_status.value), int(dut.done_error.value), cycles

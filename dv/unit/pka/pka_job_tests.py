@@ -5,8 +5,10 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
 from cryptography.hazmat.primitives.asymmetric import rsa
 from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap, aes_key_wrap
+from pka_env import wait_cycles
 
 ST_SUCCESS, ST_KEY_UNWRAP_FAIL, ST_BUS_ERROR, ST_MALFORMED, ST_FAULT_CHECK = 0, 6, 7, 8, 11
 OP_RSA_PUBLIC, OP_RSA_PRIVATE = 0x00, 0x01
@@ -82,6 +84,8 @@ class PkaUnit:
     async def _dma_read(self):
         dut = self.dut
         while True:
+            if not int(dut.pka_dma_rd_cmd_valid.value):
+                await RisingEdge(dut.pka_dma_rd_cmd_valid)
             await FallingEdge(dut.clk)
             dut.dma_pka_rd_cmd_ready.value = self.rng.random() < 0.7
             await RisingEdge(dut.clk)
@@ -113,6 +117,8 @@ class PkaUnit:
     async def _dma_write(self):
         dut = self.dut
         while True:
+            if not int(dut.pka_dma_wr_cmd_valid.value):
+                await RisingEdge(dut.pka_dma_wr_cmd_valid)
             await FallingEdge(dut.clk)
             dut.dma_pka_wr_cmd_ready.value = self.rng.random() < 0.7
             await RisingEdge(dut.clk)
@@ -150,6 +156,8 @@ class PkaUnit:
         """Unwraps with AES Key Wrap under the device key, as the key store's AES core does."""
         dut = self.dut
         while True:
+            if not int(dut.pka_keys_unwrap_req_valid.value):
+                await RisingEdge(dut.pka_keys_unwrap_req_valid)
             await FallingEdge(dut.clk)
             dut.keys_pka_unwrap_req_ready.value = self.rng.random() < 0.8
             await RisingEdge(dut.clk)
@@ -189,17 +197,15 @@ class PkaUnit:
             await RisingEdge(dut.clk)
             if int(dut.pka_sched_job_ready.value):
                 break
+        started = get_sim_time("ns")
         await FallingEdge(dut.clk)
         dut.sched_pka_job_valid.value = 0
         dut.sched_pka_done_ready.value = 1
-        cycles = 0
-        while True:
-            await RisingEdge(dut.clk)
-            cycles += 1
-            assert cycles < limit, "job did not complete"
-            if int(dut.pka_sched_done_valid.value):
-                done = int(dut.pka_sched_done.value)
-                break
+        cycles = await wait_cycles(dut.pka_sched_done_valid, started, limit)
+        assert cycles is not None, "job did not complete"
+        cycles -= 1
+        done = int(dut.pka_sched_done.value)
+        await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.sched_pka_done_ready.value = 0
         assert field(done, 73, 8) == job_id
