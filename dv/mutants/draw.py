@@ -108,7 +108,7 @@ TESTS = {
     "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
     "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
     "rtl/pka/arr_pka_seq.sv": ("dv/unit/pka/test_pka.py", "-"),
-    "rtl/pka/arr_pka_ecc_load.sv": ("dv/unit/pka/test_pka.py::test_pka_ecc_jobs[ecdh_shared_held_random]", "-"),
+    "rtl/pka/arr_pka_ecc_load.sv": ("dv/unit/pka/test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]", "-"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),

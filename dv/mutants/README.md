@@ -55,7 +55,9 @@ The first 30 rows are shared by lines of RTL among the units of the first build.
 landed later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the
 unit's own tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the inbound commit and
 replay window of the ESP engine, the error manager (over `arr_err` and `arr_ecc_ram_1r1w`), the
-PKA and the DRBG.
+PKA and the DRBG. The PKA's ECC loads (`arr_pka_ecc_load`) added four more with
+`draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run by the P-256 sign job, which takes four
+random words.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -69,7 +71,7 @@ PKA and the DRBG.
 | hash | 2 | 2 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
-| pka | 2 | 2 |
+| pka | 2 + 2 | 2 + 2 |
 | drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
