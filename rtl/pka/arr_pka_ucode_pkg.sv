@@ -104,10 +104,10 @@ package arr_pka_ucode_pkg;
   localparam operand_t AFFINE_Y = '{bank: WORK1, slot: 4'd7};
   localparam operand_t ACC = '{bank: WORK1, slot: 4'd8};
   localparam operand_t SQUARE = '{bank: WORK1, slot: 4'd9};
-  localparam operand_t INV_IN = '{bank: WORK1, slot: 4'd10};
+  localparam operand_t INVERSE_INPUT = '{bank: WORK1, slot: 4'd10};
   localparam operand_t NONCE = '{bank: FACTOR1, slot: 4'd3};
-  localparam operand_t SIG_R = '{bank: FACTOR1, slot: 4'd4};
-  localparam operand_t SIG_S = '{bank: FACTOR1, slot: 4'd5};
+  localparam operand_t SIGNATURE_R = '{bank: FACTOR1, slot: 4'd4};
+  localparam operand_t SIGNATURE_S = '{bank: FACTOR1, slot: 4'd5};
   localparam operand_t U1 = '{bank: FACTOR1, slot: 4'd6};
   localparam operand_t U2 = '{bank: FACTOR1, slot: 4'd7};
   localparam operand_t POINT_X = '{bank: FACTOR1, slot: 4'd8};
@@ -510,7 +510,7 @@ package arr_pka_ucode_pkg;
       9'd205: return field_compare(CURVE_LEFT, CURVE_RIGHT);
       9'd206: return RET;
 
-      // ACC = INV_IN^(p - 2) mod p, branching only on the public exponent
+      // ACC = INVERSE_INPUT^(p - 2) mod p, branching only on the public exponent
       9'd207: return field_copy(EC_ONE_P, ACC);
       9'd208: return exponent_op(OP_EXPINIT, EC_P_MINUS2, SIZE_HALF, 1'b0);
       9'd209: return loop(COUNT_SIZE, 8'd0, SIZE_HALF, EC_INVERT_P_END);
@@ -518,13 +518,13 @@ package arr_pka_ucode_pkg;
       9'd211: return loop(COUNT_IMM, 8'd64, SIZE_ONE, EC_INVERT_P_END);
       9'd212: return product(ACC, ACC, EC_P, SQUARE);
       9'd213: return branch(COND_EXP_CLEAR, EC_INVERT_P_SKIP);
-      9'd214: return product(SQUARE, INV_IN, EC_P, ACC);
+      9'd214: return product(SQUARE, INVERSE_INPUT, EC_P, ACC);
       9'd215: return branch(COND_ALWAYS, EC_INVERT_P_END);
       9'd216: return field_copy(SQUARE, ACC);
       9'd217: return exponent_op(OP_EXPSHIFT, EC_P_MINUS2, SIZE_ONE, 1'b0);
       9'd218: return RET;
 
-      // ACC = INV_IN^(n - 2) mod n
+      // ACC = INVERSE_INPUT^(n - 2) mod n
       9'd219: return field_copy(EC_ONE_N, ACC);
       9'd220: return exponent_op(OP_EXPINIT, EC_N_MINUS2, SIZE_HALF, 1'b0);
       9'd221: return loop(COUNT_SIZE, 8'd0, SIZE_HALF, EC_INVERT_N_END);
@@ -532,14 +532,14 @@ package arr_pka_ucode_pkg;
       9'd223: return loop(COUNT_IMM, 8'd64, SIZE_ONE, EC_INVERT_N_END);
       9'd224: return product(ACC, ACC, EC_N, SQUARE);
       9'd225: return branch(COND_EXP_CLEAR, EC_INVERT_N_SKIP);
-      9'd226: return product(SQUARE, INV_IN, EC_N, ACC);
+      9'd226: return product(SQUARE, INVERSE_INPUT, EC_N, ACC);
       9'd227: return branch(COND_ALWAYS, EC_INVERT_N_END);
       9'd228: return field_copy(SQUARE, ACC);
       9'd229: return exponent_op(OP_EXPSHIFT, EC_N_MINUS2, SIZE_ONE, 1'b0);
       9'd230: return RET;
 
       // R0 to affine coordinates, which must lie on the curve
-      9'd231: return field_copy(R0_Z, INV_IN);
+      9'd231: return field_copy(R0_Z, INVERSE_INPUT);
       9'd232: return call(EC_INVERT_P);
       9'd233: return product(R0_X, ACC, EC_P, SCRATCH);
       9'd234: return reduce(EC_P, AFFINE_X);
@@ -713,14 +713,14 @@ package arr_pka_ucode_pkg;
       9'd385: return call(EC_TO_AFFINE);
       9'd386: return product(AFFINE_X, EC_ONE, EC_P, SCRATCH);
       9'd387: return reduce(EC_P, T0);
-      9'd388: return field_add(T0, EC_ZERO, EC_N, SIG_R);
-      9'd389: return field_compare(SIG_R, EC_ZERO);
+      9'd388: return field_add(T0, EC_ZERO, EC_N, SIGNATURE_R);
+      9'd389: return field_compare(SIGNATURE_R, EC_ZERO);
       9'd390: return branch(COND_EQUAL, EC_FAULT);
 
       // s = k^-1 (e + r d) mod n
       9'd391: return product(EC_IN0, EC_R2N, EC_N, SCRATCH);
       9'd392: return reduce(EC_N, T0);
-      9'd393: return product(SIG_R, EC_R2N, EC_N, SCRATCH);
+      9'd393: return product(SIGNATURE_R, EC_R2N, EC_N, SCRATCH);
       9'd394: return reduce(EC_N, T1);
       9'd395: return product(EC_D, EC_R2N, EC_N, SCRATCH);
       9'd396: return reduce(EC_N, T2);
@@ -728,15 +728,15 @@ package arr_pka_ucode_pkg;
       9'd398: return reduce(EC_N, T3);
       9'd399: return field_add(T3, T0, EC_N, T3);
       9'd400: return product(NONCE, EC_R2N, EC_N, SCRATCH);
-      9'd401: return reduce(EC_N, INV_IN);
+      9'd401: return reduce(EC_N, INVERSE_INPUT);
       9'd402: return call(EC_INVERT_N);
       9'd403: return product(ACC, T3, EC_N, SCRATCH);
       9'd404: return product(SCRATCH, EC_ONE, EC_N, T4);
-      9'd405: return field_add(T4, EC_ZERO, EC_N, SIG_S);
-      9'd406: return field_compare(SIG_S, EC_ZERO);
+      9'd405: return field_add(T4, EC_ZERO, EC_N, SIGNATURE_S);
+      9'd406: return field_compare(SIGNATURE_S, EC_ZERO);
       9'd407: return branch(COND_EQUAL, EC_FAULT);
-      9'd408: return field_copy(SIG_R, OUT_HIGH);
-      9'd409: return field_copy(SIG_S, OUT_LOW);
+      9'd408: return field_copy(SIGNATURE_R, OUT_HIGH);
+      9'd409: return field_copy(SIGNATURE_S, OUT_LOW);
       9'd410: return halt(HALT_OK);
 
       // ECDSA verify
@@ -759,7 +759,7 @@ package arr_pka_ucode_pkg;
 
       // u1 = e w and u2 = r w with w = s^-1
       9'd425: return product(EC_IN2, EC_R2N, EC_N, SCRATCH);
-      9'd426: return reduce(EC_N, INV_IN);
+      9'd426: return reduce(EC_N, INVERSE_INPUT);
       9'd427: return call(EC_INVERT_N);
       9'd428: return product(EC_IN0, EC_R2N, EC_N, SCRATCH);
       9'd429: return reduce(EC_N, T0);

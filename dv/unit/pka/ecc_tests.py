@@ -156,7 +156,7 @@ async def inversions(dut):
     rng = random.Random(41)
     for modulus, routine in ((curve.p, "EC_INVERT_P"), (curve.n, "EC_INVERT_N")):
         for value in (1, modulus - 1, rng.randrange(1, modulus)):
-            await core.put("INV_IN", value * r % modulus)
+            await core.put("INVERSE_INPUT", value * r % modulus)
             cycles = await core.returns(routine)
             result = await core.get("ACC")
             assert result < 2 * modulus
