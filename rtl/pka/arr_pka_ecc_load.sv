@@ -85,7 +85,6 @@ module arr_pka_ecc_load
             random_left <= random_count;
             random_index <= '0;
             random_half <= 1'b0;
-            random_fault <= 1'b0;
           end
         end
         STATE_CURVE: begin

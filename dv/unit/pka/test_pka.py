@@ -53,9 +53,12 @@ def run_jobs(module, testcase=None):
     )
 
 
-# One case per test so that the long ECC jobs spread over the workers
+# One case per test so that the long ECC jobs spread over the workers. A case named in the
+# filter runs even when marked skip, so the P-384 case is only listed under ARR_LONG=1.
 ECC_JOB_CASES = ["ecdsa_sign_p256", "ecdsa_verify_p256", "ecdsa_verify_p256_changed", "ecdh_keygen_timing",
-                 "ecdh_shared_held_random", "ecc_job_failures", "ecc_p384_jobs"]
+                 "ecdh_shared_held_random", "ecc_job_failures"]
+if os.environ.get("ARR_LONG") == "1":
+    ECC_JOB_CASES.append("ecc_p384_jobs")
 
 
 @pytest.mark.parametrize("case", ECC_JOB_CASES)
