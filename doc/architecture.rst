@@ -1108,8 +1108,10 @@ Job front end
 ~~~~~~~~~~~~~
 
 The front end takes one job at a time. It decodes the operation byte (``0x00`` RSA public
-operation, ``0x01`` RSA private operation by CRT, other values malformed) and the size,
-which must be a multiple of 128 bits from 1,024 to 4,096. It then clears every bank (1,024
+operation, ``0x01`` RSA private operation by CRT, ``0x40`` and ``0x41`` ECDSA sign and
+verify, ``0x80`` and ``0x81`` ECDH key generation and shared secret, other values
+malformed), the curve and the size. An RSA size must be a multiple of 128 bits from 1,024
+to 4,096, and an ECC size must be the curve's own. It then clears every bank (1,024
 cycles, all banks at once), reads the key record from ``key_addr`` and the input from
 ``src_addr`` on the PKA stream, and starts the routine. On success it writes the result
 to ``dst_addr``. It clears the banks again before the completion, whatever the outcome, so
@@ -1138,8 +1140,11 @@ PKA testbench
 ~~~~~~~~~~~~~
 
 The PKA has its own cocotb testbench (``dv/unit/pka``). The core tests load operands
-through the host write port, and the unit tests play the DMA and the key store (with the
-cryptography package's AES Key Wrap) under random backpressure. Results are compared with
+through the host write port, and the unit tests play the DMA, the key store (with the
+cryptography package's AES Key Wrap) and the DRBG's random port under random
+backpressure. An ECC subroutine is tested by starting the core at its entry; its RET then
+finds the call stack empty and stops the run with the stack error, which the test takes
+as the return. Results are compared with
 Python integers and with keys from the cryptography package.
 
 ==================================  ==================================================================
@@ -1165,6 +1170,25 @@ Test                                Checks
 ``rsa_job_failures``                corrupted wrap, wrong dp, c = n, bad size and operation, read
                                     error, each with its status and no result written
 ``key_material_cleared``            every operand bank reads zero after a private job
+``curve_setup``                     Montgomery forms of 1, b and G, p - 2, n - 2, the all-ones word
+``scalar_and_point_checks``         d of 0, n and n + 5 refused, 1 and n - 1 taken, points off the
+                                    curve or with a coordinate not below p refused
+``inversions``                      both Fermat inversions of 1, the largest value and a random one
+``blinding``                        k + b n for the largest and smallest k and b
+``point_add_and_double``            complete formulas with random Z, the point at infinity, P + P
+                                    and P + (-P)
+``ladder_and_affine``               k G for a blinded k, affine result, infinity fails its check
+``p384_ladder``                     the P-384 ladder (``ARR_LONG=1``)
+``ecdsa_sign_p256``                 (r, s) as FIPS 186-5 gives it for the nonce of the random words,
+                                    and the ``cryptography`` verifier accepts it
+``ecdsa_verify_p256``,              the package's signature accepted, and refused with ICV mismatch
+``ecdsa_verify_p256_changed``       when one bit of s is changed
+``ecdh_keygen_timing``              d G equal to the package's public key, the same cycle count for
+                                    two scalars with the same random words
+``ecdh_shared_held_random``         the package's shared secret, the job waiting on a held random
+                                    port, operand memory clear afterwards
+``ecc_job_failures``                each early ECC failure with its status and nothing written
+``ecc_p384_jobs``                   P-384 sign, verify and shared secret (``ARR_LONG=1``)
 ==================================  ==================================================================
 
 Reset and soft reset
