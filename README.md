@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM ESP in both directions with inbound anti-replay, the SA commands and `drbg` jobs from descriptor to completion record. The hash cluster, the ChaCha20-Poly1305 lane and the PKA (RSA) are built and tested as units but are not yet connected in `arr_top` (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM ESP in both directions with inbound anti-replay, the SA commands and `drbg` jobs from descriptor to completion record. The hash cluster, the ChaCha20-Poly1305 lane and the PKA (RSA, ECDSA and ECDH) are built and tested as units but are not yet connected in `arr_top` (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -44,7 +44,7 @@ make -j4 lint elab models
 make test mutants
 ```
 
-These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the three units that are not yet in `arr_top` (`arr_hash`, `arr_chacha_lane`, `arr_pka`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 4 measurement and the two eviction soaks, which exercise nothing the build parameters change. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs (RSA-2048 and RSA-4096, the SA fill rate, the ESP engine with real lanes).
+These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the three units that are not yet in `arr_top` (`arr_hash`, `arr_chacha_lane`, `arr_pka`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 4 measurement and the two eviction soaks, which exercise nothing the build parameters change. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer unit runs (RSA-2048 and RSA-4096, the P-384 ladder and jobs, the SA fill rate, the ESP engine with real lanes).
 
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
@@ -81,7 +81,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare), the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls, RSA from 1,024 to 4,096 bits by CRT with the public-exponent check)
+- as units with their own testbenches: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare), the ChaCha20-Poly1305 lane (ten-stage ring, pipelined Poly1305), and the PKA (two Montgomery lanes on pipelined 64x64 multipliers, microcode sequencer with loops and calls, RSA from 1,024 to 4,096 bits by CRT with the public-exponent check, and ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384, with a Montgomery ladder over complete projective formulas, scalar blinding from the random port and on-curve checks of every input point and result)
 
 ## Measured results
 
@@ -105,7 +105,12 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
 | PKA core, RSA-2048 CRT with its check | 420,461 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
 | PKA core, RSA-4096 CRT with its check | 2,948,333 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
-| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,370 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,366 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| PKA core, P-256 complete point addition / doubling | 2,159 / 1,861 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_routines`, `point_add_and_double`) |
+| PKA core, P-256 inversion mod p / mod n (Fermat) | 34,860 / 37,238 cycles | `make test` (`test_pka_ecc_routines`, `inversions`) |
+| PKA core, P-256 Montgomery ladder over 320 scalar bits | 1,299,996 cycles | `make test` (`test_pka_ecc_routines`, `ladder_and_affine`) |
+| PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 1,380,012 / 2,679,817 / 1,341,815 / 1,346,360 cycles (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
+| PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 2,615,229 / 5,061,742 / 2,536,671 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
 | DRBG random-word port, one consumer taking every word | above 0.5 bytes per cycle (the unit test's bound; CBC IVs at the target 2 rate need about 0.08) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -164,10 +169,10 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 Features not built or not connected:
 
 - Target 3 is missed after two attempts. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix.
-- The PKA is not connected in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor and `PKA_EN` has no effect. ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, and nothing uses the PKA's random port. Private keys are unwrapped through a port of the unit that the testbench drives, because the key store side is not built.
+- The PKA is not connected in `arr_top`, so the `pk_rsa`, `pk_ecdsa` and `pk_ecdh` opcodes complete with malformed descriptor and `PKA_EN` has no effect. ECDSA sign and scalar blinding (in sign, key generation and shared secret) take their random words from the PKA's random port, which only the unit testbench drives until the DRBG is connected to it. Private keys are unwrapped through a port of the unit that the testbench drives, because the key store side is not built.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM SAs are accepted. The hash cluster they need is built and tested as a unit, but the CBC slots in the lanes, the ESP integration and `sa_add` of the HMAC states are not. The hash cluster has no abort for a failed job, and an inbound context that never gets its ICV chunks is compared with whatever the previous context left.
 - The ChaCha20-Poly1305 lane is built and tested as a unit but not wired into `arr_top`, so `CHACHA_EN` has no effect and ChaCha20-Poly1305 SAs are not accepted. The third lane stream (LANE2) is tied off. Each packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
-- The DRBG's random-word port has no consumer, so CBC IVs cannot come from the DRBG and the PKA gets no random words.
+- The DRBG's random-word port has no consumer in `arr_top`, so CBC IVs cannot come from the DRBG and the PKA's random port is not connected to it.
 - The error manager has no unit watchdogs, so the timeout status is not produced, a lost AXI response still blocks its stream, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
@@ -183,6 +188,10 @@ Weaknesses found and left:
 - SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
 - A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
 - `arr_sa_engine.sv` is about 730 lines of logic, above the house limit of about 600.
+- ECC is slow: a P-256 sign job takes about 1.38 million cycles (2.9 ms at 480 MHz) and a verify about 2.68 million. An ECC job runs on one Montgomery lane, whose 14-cycle minimum row leaves it mostly idle at 5 words, and every product is followed by an adder pass that brings it below p. The specification sets no ECC figure. Running independent products on both lanes and keeping products lazily reduced where only another product reads them are the obvious next steps.
+- The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
+- `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
+- Each P-256 ECC job test simulates 1.5 to 3 million cycles, a few minutes each on a loaded machine, and they run as separate pytest cases so that they spread over the workers.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
