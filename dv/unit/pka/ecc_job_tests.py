@@ -14,7 +14,8 @@ from pka_job_tests import (DEVICE_KEY, DST_ADDR, KEY_ADDR, SRC_ADDR, ST_BUS_ERRO
                            ST_KEY_UNWRAP_FAIL, ST_MALFORMED, ST_SUCCESS, PkaUnit)
 
 ST_ICV_MISMATCH = 1
-JOB_CYCLES = 12_000_000
+# Job limits about twice the longest job of each curve (verify), so that a hung job fails soon
+JOB_CYCLES = {P256.code: 6_000_000, P384.code: 12_000_000}
 LONG = os.environ.get("ARR_LONG") == "1"
 
 
@@ -67,7 +68,7 @@ class EccUnit(PkaUnit):
         self.place(SRC_ADDR, data)
         self.writes.clear()
         self.offer(self.random_for(curve, operation) if words is None else words, fault_at)
-        status, out_len, cycles = await self.run_job(job_id, operation, curve.bits, curve.code, limit=JOB_CYCLES)
+        status, out_len, cycles = await self.run_job(job_id, operation, curve.bits, curve.code, limit=JOB_CYCLES[curve.code])
         return status, out_len, cycles
 
 
@@ -206,7 +207,7 @@ async def ecc_job_failures(dut):
         unit.writes.clear()
         unit.offer(unit.random_for(curve, operation), fault_at)
         code = curve.code if curve_code is None else curve_code
-        result = await unit.run_job(3, operation, size or curve.bits, code, limit=JOB_CYCLES)
+        result = await unit.run_job(3, operation, size or curve.bits, code, limit=JOB_CYCLES[P384.code])
         assert result[:2] == (status, 0), f"operation {operation:#x}: {result[:2]} instead of {status}"
         assert unit.writes == {}
 

@@ -14,6 +14,7 @@ from pka_env import FACTOR, HALT_FAULT, HALT_MALFORMED, MODULUS, TABLE, WORK, Pk
 ECC_SLOT_SHIFT = 5
 ECC_TABLE_SHIFT = 5
 DRAIN_CYCLES = 64
+ROUTINE_CYCLES = 6_000_000
 
 
 def routine_entries():
@@ -82,7 +83,7 @@ class EccCore(PkaCore):
         """Runs a subroutine alone. Its RET finds the call stack empty and ends the run with
         the stack error, which here marks a normal return. RET does not wait for the adder,
         so the memory is read only after the last operation has drained."""
-        status, error, cycles = await self.run(ENTRY[name])
+        status, error, cycles = await self.run(ENTRY[name], limit=ROUTINE_CYCLES)
         await ClockCycles(self.dut.clk, DRAIN_CYCLES)
         return status, error, cycles
 
