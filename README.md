@@ -110,6 +110,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | PKA core, P-256 inversion mod p / mod n (Fermat) | 34,860 / 37,238 cycles | `make test` (`test_pka_ecc_routines`, `inversions`) |
 | PKA core, P-256 Montgomery ladder over 320 scalar bits | 1,299,996 cycles | `make test` (`test_pka_ecc_routines`, `ladder_and_affine`) |
 | PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 1,380,012 / 2,679,817 / 1,341,815 / 1,346,360 cycles (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
+| PKA core, P-384 Montgomery ladder over 448 scalar bits | 2,446,736 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_routines`, `p384_ladder`) |
 | PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 2,615,229 / 5,061,742 / 2,536,671 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
 | DRBG random-word port, one consumer taking every word | above 0.5 bytes per cycle (the unit test's bound; CBC IVs at the target 2 rate need about 0.08) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
