@@ -6,7 +6,7 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, RisingEdge
 
 from model import ecc
 from model.ecc import P256, P384
@@ -54,6 +54,12 @@ class EccUnit(PkaUnit):
             word, fault = self.random_words[0]
             dut.drbg_pka_rand.value = (word << 1) | int(fault)
             dut.drbg_pka_rand_valid.value = 1
+            if not int(dut.pka_drbg_rand_ready.value):
+                # A new offer replaces a word left over from a job that stopped taking them
+                self.random_changed.clear()
+                await First(RisingEdge(dut.pka_drbg_rand_ready), self.random_changed.wait())
+                if self.random_changed.is_set():
+                    continue
             await RisingEdge(dut.clk)
             if int(dut.pka_drbg_rand_ready.value):
                 self.random_taken.append(self.random_words.pop(0)[0])
