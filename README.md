@@ -192,7 +192,7 @@ Weaknesses found and left:
 - ECC is slow: a P-256 sign job takes about 1.38 million cycles (2.9 ms at 480 MHz) and a verify about 2.68 million. An ECC job runs on one Montgomery lane, whose 14-cycle minimum row leaves it mostly idle at 5 words, and every product is followed by an adder pass that brings it below p. The specification sets no ECC figure. Running independent products on both lanes and keeping products lazily reduced where only another product reads them are the obvious next steps.
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
 - `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
-- Each P-256 ECC job test simulates 1.5 to 3 million cycles, a few minutes each on a loaded machine, and they run as separate pytest cases so that they spread over the workers.
+- Each P-256 ECC job test simulates 1.3 to 2.7 million cycles (2.5 to 4 minutes each with eight workers on this shared machine), and they run as separate pytest cases so that they spread over the workers.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
