@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record. The hash cluster is built and tested as a unit but is not yet connected in `arr_top`, and the PKA has no ECC yet (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa`, `pk_ecdsa` and `pk_ecdh` jobs from descriptor to completion record. The hash cluster is built and tested as a unit but is not yet connected in `arr_top` (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -119,7 +119,13 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | PKA core, RSA-2048 CRT with its check | 420,461 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
 | PKA core, RSA-4096 CRT with its check | 2,948,333 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
 | Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 442,187 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`, strict expected failure) |
-| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,370 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,366 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| PKA core, P-256 complete point addition / doubling | 2,159 / 1,861 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_routines`, `point_add_and_double`) |
+| PKA core, P-256 inversion mod p / mod n (Fermat) | 34,860 / 37,238 cycles | `make test` (`test_pka_ecc_routines`, `inversions`) |
+| PKA core, P-256 Montgomery ladder over 320 scalar bits | 1,299,996 cycles | `make test` (`test_pka_ecc_routines`, `ladder_and_affine`) |
+| PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 1,380,012 / 2,679,817 / 1,341,815 / 1,346,360 cycles (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
+| PKA core, P-384 Montgomery ladder over 448 scalar bits | 2,446,736 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_routines`, `p384_ladder`) |
+| PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 2,615,229 / 5,061,742 / 2,536,671 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
 | DRBG random-word port, one consumer taking every word | above 0.5 bytes per cycle (the unit test's bound; CBC IVs at the target 2 rate need about 0.08) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -178,7 +184,6 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 Features not built or not connected:
 
 - Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
-- ECC is not built: no P-256 or P-384 scalar multiplication, ECDSA or ECDH, so `pk_ecdsa` and `pk_ecdh` reach the PKA and complete with malformed descriptor, and the PKA does not take words from its random-word buffer.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
@@ -201,6 +206,10 @@ Weaknesses found and left:
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
 - The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
+- ECC is slow: a P-256 sign job takes about 1.38 million cycles (2.9 ms at 480 MHz) and a verify about 2.68 million. An ECC job runs on one Montgomery lane, whose 14-cycle minimum row leaves it mostly idle at 5 words, and every product is followed by an adder pass that brings it below p. The specification sets no ECC figure. Running independent products on both lanes and keeping products lazily reduced where only another product reads them are the obvious next steps.
+- The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
+- `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
+- Each P-256 ECC job test simulates 1.3 to 2.7 million cycles (2.5 to 4 minutes each with eight workers on this shared machine), and they run as separate pytest cases so that they spread over the workers.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.

@@ -56,8 +56,10 @@ later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` onc
 tests passed: the CBC slots of the AES lane, the hash cluster, the ChaCha20-Poly1305 lane, the
 inbound commit and replay window of the ESP engine, the error manager (over `arr_err` and
 `arr_ecc_ram_1r1w`), the PKA and the DRBG. The CBC slot rows come from `draw.py aes --files
-rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only, and the DMA's response
-watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`.
+rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only. The DMA's response
+watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`, and the PKA's
+ECC loads (`arr_pka_ecc_load`) four with `draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run
+by the P-256 sign job, which takes four random words.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -71,7 +73,7 @@ watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`.
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
-| pka | 2 | 2 |
+| pka | 2 + 2 | 2 + 2 |
 | drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
