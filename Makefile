@@ -50,10 +50,11 @@ model:
 # One unit through the OpenROAD flow up to floorplan timing (outside CI): make synth UNIT=arr_aes_round
 UNIT ?= arr_aes_round
 UNIT_F ?= $(TOP_F)
-FLOW_TARGET ?= floorplan
+FLOW_TARGET ?= 2_1_floorplan
 synth:
 	TMPDIR=/tmp syn/run $(UNIT) $(UNIT_F) $(BUILD)/syn/$(UNIT) $(FLOW_TARGET)
 	@grep -E "^(tns|wns|worst slack)" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
+	@grep -E "Chip area|Number of cells" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -2
 
 perf:
 	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target4"

@@ -10,10 +10,10 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 
-# Memories over 4,096 bits are cut to one row, because arr_ram_1r1w and arr_ram_1rw do not map
-# to fakeram macros yet. Read data then starts at a flop and the address decode goes untimed,
-# and large arr_fifo arrays lose their read mux the same way.
-export SYNTH_MOCK_LARGE_MEMORIES ?= 1
+# RAM wrappers over 4,096 bits are built from the fakeregfile macros
+MACRO_NAMES = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export CORNER = WC
 export CORNERS = WC BC

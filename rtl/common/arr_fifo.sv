@@ -17,7 +17,9 @@ module arr_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T storage[DEPTH];
+  // Packed, so synthesis builds it from flops. The flow refuses an inferred memory over
+  // 4,096 bits, and an asynchronous read cannot go to a macro.
+  T [DEPTH-1:0] storage;
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic push;

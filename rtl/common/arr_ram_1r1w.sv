@@ -1,7 +1,7 @@
 // Two-port RAM wrapper, one read and one write port, one-cycle read latency
 module arr_ram_1r1w #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,15 +13,34 @@ module arr_ram_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Behavioural model. A read of the address being written returns the old word.
-  logic [WIDTH-1:0] memory[DEPTH]  /*verilator public*/;
+  // Arrays over 4,096 bits go to fakeregfile macros, the rest stay in flops
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH) > MACRO_MIN_BITS;
 
-  always_ff @(posedge clk) begin
-    if (write_enable) begin
-      memory[write_addr] <= write_data;
-    end
-    if (read_enable) begin
-      read_data <= memory[read_addr];
+  if (USE_MACRO) begin : gen_macro
+    arr_ram_1r1w_tiled #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) tiled (
+        .clk         (clk),
+        .write_enable(write_enable),
+        .write_addr  (write_addr),
+        .write_data  (write_data),
+        .read_enable (read_enable),
+        .read_addr   (read_addr),
+        .read_data   (read_data)
+    );
+  end else begin : gen_flops
+    // A read of the address being written returns the old word
+    logic [WIDTH-1:0] memory[DEPTH]  /*verilator public*/;
+
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory[write_addr] <= write_data;
+      end
+      if (read_enable) begin
+        read_data <= memory[read_addr];
+      end
     end
   end
 
