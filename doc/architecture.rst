@@ -1150,36 +1150,69 @@ that software sees are in the interface specification (Ring commands).
 Memories
 --------
 
-All RAMs go through ``arr_ram_1rw`` or ``arr_ram_1r1w``. In this build both wrappers
-hold a behavioural model with a one-cycle read, and a read of the address being written
-returns the old word. The wrappers are where the ASAP7 fakeram and fakeregfile macros
-will be mapped. ``arr_sa_ecc_ram`` and ``arr_ecc_ram_1r1w`` add SECDED around the 1R1W
-wrapper. ``arr_ecc_ram_1r1w`` also has the scrub port and the error injection of the
-error manager, and holds the job table words and the SA state, parameters and keys.
+All RAMs go through ``arr_ram_1rw`` or ``arr_ram_1r1w``. Both have a one-cycle read, and a
+read of the address being written returns the old word. ``arr_sa_ecc_ram`` and
+``arr_ecc_ram_1r1w`` add SECDED around the 1R1W wrapper. ``arr_ecc_ram_1r1w`` also has the
+scrub port and the error injection of the error manager, and holds the job table words and
+the SA state, parameters and keys.
 
-================================  ================  ========================  ======
-Memory                            Owner             Entries                   SECDED
-================================  ================  ========================  ======
-Free slot list                    ``arr_sched``     256 slot numbers          no
-Job table, descriptor word        ``arr_sched``     256                       yes
-Job table, result word            ``arr_sched``     256                       yes
-Lookup queue and immediate queue  ``arr_sched``     256 each                  no
-Expected next CQ address          ``arr_sched``     64, one per ring          no
-DMA read and write buffers        ``arr_dma``       per stream, see Streams   no
-SG tables                         ``arr_dma``       4 x 16 entries per        no
+A 1R1W wrapper of up to 4,096 bits is a flop array. A larger one is built in
+``arr_ram_1r1w_tiled`` from the ASAP7 fakeregfile macros, which are 1R1W with separate
+read and write clocks (both tied to ``clk``). The depth picks the macro: up to 32 words
+gives ``fakeregfile_32x46``, up to 64 gives ``fakeregfile_64x64``, and anything deeper
+uses ``fakeregfile_128x64`` banks. The width is split into columns of the macro width,
+with the top column padded. A write enables only the bank its address falls in, and so does
+a read. The bank of the last read is registered and steers a mux after the macros, so
+read data holds between reads as it does in the flop array. For example the SA key RAM
+(1,024 words of 1,152 bits with SECDED) is 8 banks of 18 columns, 144 macros per lane.
+
+Simulation runs the same tiling. Each macro has a simulation model of our own in
+``rtl/common/macros``, because the platform ships only black boxes and a register file
+model with a different port list. The models hold read data while ``ren_in`` is low and
+return the old word when one row is read and written in the same cycle, which the wrapper
+relies on. Synthesis leaves the models out and takes the macros from the platform
+libraries. ``arr_ram_1rw`` has no instance in this build and no macro tiling, and it stops
+at elaboration above 4,096 bits.
+
+================================  ================  ========================  ======  ============================
+Memory                            Owner             Entries                   SECDED  Built from
+================================  ================  ========================  ======  ============================
+Free slot list                    ``arr_sched``     256 slot numbers          no      flops
+Job table, descriptor word        ``arr_sched``     256                       yes     2 x 2 of 128x64
+Job table, result word            ``arr_sched``     256                       yes     2 x 2 of 128x64
+Lookup queue                      ``arr_sched``     256                       no      2 x 2 of 128x64
+Immediate queue                   ``arr_sched``     256                       no      flops
+DRBG job queue                    ``arr_sched``     256                       no      2 x 2 of 128x64
+Expected next CQ address          ``arr_sched``     64, one per ring          no      flops
+DMA read buffers                  ``arr_dma``       per stream, see Streams   no      1 x 6 of 32x46, 1 x 5 of
+                                                                                      64x64 or 2 x 5 of 128x64
+DMA write buffers                 ``arr_dma``       per stream, see Streams   no      1 x 7 of 32x46 or
+                                                                                      1 x 5 of 64x64
+SG tables                         ``arr_dma``       4 x 16 entries per        no      flops
                                                     stream direction
-SA tags                           ``arr_sa``        4 ways x 256 sets         yes
-Poison bitmap                     ``arr_sa``        1,024 x 64 bits           yes
-SA parameters, state, index copy  ``arr_sa``        1,024 each                yes
-SA keys and GHASH powers          ``arr_sa``        1,024, one copy per lane  yes
-Replay windows                    ``arr_sa``        4 banks of 1,024 x 256    yes
-Inbound results awaiting commit   ``arr_esp``       256                       no
-Victim buffer                     ``arr_sa``        8 entries x 8 beats       yes
-Staged SA record                  ``arr_sa``        16 beats                  yes
-ESP job parameters                ``arr_esp``       256                       no
-Lane output FIFO                  ``arr_aes_lane``  64                        no
-GHASH powers queue                ``arr_aes_lane``  16                        no
-================================  ================  ========================  ======
+SA tags                           ``arr_sa``        4 ways x 256 sets         yes     2 x 1 of 128x64 per way
+Poison bitmap                     ``arr_sa``        1,024 x 64 bits           yes     8 x 2 of 128x64
+SA parameters                     ``arr_sa``        1,024                     yes     8 x 16 of 128x64
+SA state                          ``arr_sa``        1,024                     yes     8 x 5 of 128x64
+SA index copy                     ``arr_sa``        1,024                     yes     8 x 2 of 128x64
+SA keys and GHASH powers          ``arr_sa``        1,024, one copy per lane  yes     8 x 18 of 128x64 per lane
+Replay windows                    ``arr_sa``        4 banks of 1,024 x 256    yes     8 x 5 of 128x64 per bank
+Victim buffer                     ``arr_sa``        8 entries x 8 beats       yes     1 x 5 of 64x64
+Staged SA record                  ``arr_sa``        16 beats                  yes     1 x 7 of 32x46
+Inbound results awaiting commit   ``arr_esp``       256                       no      2 x 3 of 128x64
+ESP job parameters                ``arr_esp``       256                       no      2 x 5 of 128x64
+ESP hit queues                    ``arr_esp``       256 per class             no      2 x 1 of 128x64 per class
+ESP dispatch class FIFOs          ``arr_esp``       32 per class              no      1 x 26 of 32x46 per class
+Lane output FIFO                  ``arr_aes_lane``  64                        no      1 x 3 of 64x64
+GHASH powers queue                ``arr_aes_lane``  16                        no      1 x 12 of 32x46
+================================  ================  ========================  ======  ============================
+
+The last column gives banks x columns of the fakeregfile macro. The units built on their
+own map the same way: the hash cluster's chain and outer tables are 1 x 12 of 32x46 each
+and its ICV table 1 x 2 of 64x64, the ChaCha lane's beat and output FIFOs are 1 x 3 of
+64x64 and its keystream FIFO 1 x 12 of 32x46, and the PKA operand memory is eight banks of
+8 x 1 of 128x64, with one 128x64 macro per Montgomery accumulator and two for the adder's
+scratch RAM.
 
 Ring state (about 32k bits) and the scheduler's per-slot next pointers are flops.
 

@@ -68,12 +68,19 @@ module arr_aes_ghash
 
   // The first block of each accumulator in a packet starts from zero
   logic [127:0] accumulator[ACCUMULATORS];
-  logic [127:0] last_input [ACCUMULATORS];
+  logic [127:0] last_input[ACCUMULATORS];
   logic [127:0] block_poly;
   logic [127:0] sum_now;
 
+  // A start block never reads an accumulator, so the read muxes are steered by the registered
+  // index and in_start only gates their output. This keeps in_start off the 128-bit mux selects.
+  logic accumulator_live;
+  logic [127:0] accumulator_held;
+
   assign block_poly = reflect(in_block);
-  assign sum_now = ((block_count_now < 3'd4) ? 128'h0 : accumulator[accumulator_now]) ^ block_poly;
+  assign accumulator_live = !in_start && (block_count == 3'd4);
+  assign accumulator_held = accumulator[accumulator_index];
+  assign sum_now = (accumulator_live ? accumulator_held : 128'h0) ^ block_poly;
 
   always_ff @(posedge clk) begin
     if (in_valid && in_hash) begin
@@ -139,13 +146,13 @@ module arr_aes_ghash
 
   assign fold_valid = in_valid && in_hash && in_length;
   assign fold_a[0] = sum_now;
-  assign fold_a[1] = (block_count_now >= 3'd1) ? last_input[accumulator_now-2'd1] : 128'h0;
-  assign fold_a[2] = (block_count_now >= 3'd2) ? last_input[accumulator_now-2'd2] : 128'h0;
+  assign fold_a[1] = (block_count_now >= 3'd1) ? last_input[accumulator_index-2'd1] : 128'h0;
+  assign fold_a[2] = (block_count_now >= 3'd2) ? last_input[accumulator_index-2'd2] : 128'h0;
   assign fold_b[0] = reflect(powers_now.h1);
   assign fold_b[1] = reflect(powers_now.h2);
   assign fold_b[2] = reflect(powers_now.h3);
   assign fold_extra = tag_mask ^
-      ((block_count_now >= 3'd3) ? accumulator[accumulator_now+2'd1] : 128'h0);
+      ((block_count_now >= 3'd3) ? accumulator[accumulator_index+2'd1] : 128'h0);
 
   arr_aes_ghash_mul #(
       .TERMS(3)
