@@ -138,6 +138,9 @@ module arr_drbg
   logic beat_needs_two;
   logic beat_ready_to_send;
   logic beat_fire;
+  logic beat_valid;
+  logic beat_in_ready;
+  dma_wr_beat_t beat_data;
   logic cmd_sent_q;
   logic core_job_take;
 
@@ -314,7 +317,7 @@ module arr_drbg
 
   // Random buffer. A fault empties it, and its port then answers with fault words.
   assign rand_push = core_out_valid && !to_job_q;
-  assign core_out_ready = to_job_q ? (!half_valid_q || (beat_ready_to_send && dma_drbg_wr_data_ready))
+  assign core_out_ready = to_job_q ? (!half_valid_q || (beat_ready_to_send && beat_in_ready))
                                    : rand_push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -364,20 +367,34 @@ module arr_drbg
   // Once the job has faulted, the rest of its beats leave as zeros without the core
   assign beat_ready_to_send = (job_state_q == J_WRITE) && cmd_sent_q
       && (job_fault_q || (half_valid_q && (!beat_needs_two || core_out_valid && to_job_q)));
-  assign drbg_dma_wr_data_valid = beat_ready_to_send && (job_bytes_left_q != '0);
-  assign beat_fire = drbg_dma_wr_data_valid && dma_drbg_wr_data_ready;
+  assign beat_valid = beat_ready_to_send && (job_bytes_left_q != '0);
+  assign beat_fire = beat_valid && beat_in_ready;
 
   always_comb begin
-    drbg_dma_wr_data = '0;
-    drbg_dma_wr_data.bytes = (job_bytes_left_q >= JOB_BYTES_W'(BEAT_BYTES)) ?
+    beat_data = '0;
+    beat_data.bytes = (job_bytes_left_q >= JOB_BYTES_W'(BEAT_BYTES)) ?
         BEAT_COUNT_W'(BEAT_BYTES) : BEAT_COUNT_W'(job_bytes_left_q);
-    drbg_dma_wr_data.last = (job_bytes_left_q <= JOB_BYTES_W'(BEAT_BYTES));
+    beat_data.last = (job_bytes_left_q <= JOB_BYTES_W'(BEAT_BYTES));
     if (!job_fault_q) begin
-      drbg_dma_wr_data.data = {
-        beat_needs_two ? lanes_of(core_out_block) : 128'h0, lanes_of(half_q)
-      };
+      beat_data.data = {beat_needs_two ? lanes_of(core_out_block) : 128'h0, lanes_of(half_q)};
     end
   end
+
+  // The beat reaches the port through a slice. Its valid comes from the core's output
+  // logic, which leaves too little of the cycle for the DMA side. Job done waits for the
+  // write response, so the extra cycle is not seen.
+  arr_reg_slice #(
+      .T(dma_wr_beat_t)
+  ) beat_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (beat_in_ready),
+      .in_data  (beat_data),
+      .out_valid(drbg_dma_wr_data_valid),
+      .out_ready(dma_drbg_wr_data_ready),
+      .out_data (drbg_dma_wr_data)
+  );
 
   assign drbg_dma_wr_cmd = '{
           job: job_q.job,
@@ -437,7 +454,7 @@ module arr_drbg
           if (beat_fire) begin
             job_bytes_left_q <= (job_bytes_left_q > JOB_BYTES_W'(BEAT_BYTES)) ?
                 job_bytes_left_q - JOB_BYTES_W'(BEAT_BYTES) : '0;
-            if (drbg_dma_wr_data.last) begin
+            if (beat_data.last) begin
               job_state_q <= J_RESPONSE;
             end
           end
