@@ -6,7 +6,7 @@ HASH_F := rtl/hash/hash.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced lint-units test models elab model synth perf mutants clean
+.PHONY: lint lint-default lint-reduced lint-units test models elab model synth flops perf mutants clean
 
 # The two shipped builds and the units not yet in arr_top lint side by side under make -j
 lint: lint-default lint-reduced lint-units
@@ -48,13 +48,19 @@ model:
 	dv/murphi/run $(BUILD)/murphi
 
 # One unit through the OpenROAD flow up to floorplan timing (outside CI): make synth UNIT=arr_aes_round
+# Slack of an earlier run at the end of synthesis: make synth UNIT=arr_drbg FLOW_TARGET=slack SLACK_STAGE=1_synth
 UNIT ?= arr_aes_round
 UNIT_F ?= $(TOP_F)
 FLOW_TARGET ?= 2_1_floorplan
 synth:
 	TMPDIR=/tmp syn/run $(UNIT) $(UNIT_F) $(BUILD)/syn/$(UNIT) $(FLOW_TARGET)
-	@grep -E "^(tns|wns|worst slack)" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/2_floorplan_final.rpt
-	@grep -E "Chip area|Number of cells" $(BUILD)/syn/$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt | tail -2
+
+# Flop bits per instance group of one unit, from elaboration: make flops UNIT=arr_host
+flops:
+	mkdir -p $(BUILD)/flops/$(UNIT)
+	$(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); from common.sim import expand_file_list as e; print('\n'.join(f for f in e('$(UNIT_F)') if not f.endswith('_checker.sv')))" > $(BUILD)/flops/$(UNIT)/design.f
+	cd $(BUILD)/flops/$(UNIT) && UNIT=$(UNIT) yosys -q -l yosys.log -c $(CURDIR)/syn/flops.tcl > flops.txt
+	@grep "^flops" $(BUILD)/flops/$(UNIT)/flops.txt | head -21
 
 perf:
 	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target4"

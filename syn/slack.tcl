@@ -1,6 +1,7 @@
 # Worst setup slack at floorplan, split into register-to-register and port paths
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+set stage [expr {[info exists ::env(SLACK_STAGE)] ? $::env(SLACK_STAGE) : "2_1_floorplan"}]
+load_design $stage.odb $stage.sdc
 
 set clk_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]

@@ -54,6 +54,7 @@ These targets run outside CI:
 |---|---|
 | `make model` | builds and runs the Murphi protocol models with rumur |
 | `make synth UNIT=arr_aes_round` | one unit through the OpenROAD flow on ASAP7 up to floorplan timing (`FLOW_HOME` must point to the flow, `UNIT_F` names the file list) |
+| `make flops UNIT=arr_host` | flop bits of one unit by instance group, read with Yosys |
 | `make perf` | the target 1 and target 4 measurements alone, with each figure printed (they also run in `make test`) |
 | `ARR_PROBE=1 make perf` | the target 1 run on a model of its own with `dv/tb/arr_top_probe.sv` bound in, which prints transfer, stall and starve counts of every unit interface and AXI channel (`dv/tb/probe_report.py` turns the log into tables) |
 
@@ -117,16 +118,6 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Retirement, all jobs done, 64 rings x 4 jobs | 0.856 records per cycle | `make test` (`dv/unit/sched`) |
 | Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
 | SA fills, 24 SAs thrashing 4 sets | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
-| `arr_aes_round` at the WC corner, 2,083 ps clock, 60% port budget, up to floorplan | 16,506 cells, worst setup slack +68 ps | `make synth UNIT=arr_aes_round` |
-| `arr_sched`, same conditions | 132,589 cells, worst slack +317 ps (register to register +810 ps) | `make synth UNIT=arr_sched` |
-| `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
-| `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
-| `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
-| `arr_hash_core` (one SHA core), same conditions | 33,906 cells, worst slack +213 ps | `make synth UNIT=arr_hash_core UNIT_F=rtl/hash/hash_core.f` |
-| `arr_chacha_core` (ChaCha20 ring), same conditions | 41,471 cells, worst slack +184 ps on an input path | `make synth UNIT=arr_chacha_core UNIT_F=rtl/chacha/chacha_syn.f` |
-| `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path | `make synth UNIT=arr_chacha_poly_mul UNIT_F=rtl/chacha/chacha_syn.f` |
-| `arr_pka_mul64`, same conditions | 28,601 cells, worst slack +464 ps | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
-| `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst slack +54 ps on the operand read address leaving the lane (its accumulator RAM is cut to one row, as the flow does for large memories) | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
@@ -159,6 +150,66 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 | `arr_chacha_lane` | ChaCha20 ring (`arr_chacha_core`) and Poly1305 multiplier (`arr_chacha_poly_mul`) |
 | `arr_pka` | 64x64 multiplier (`arr_pka_mul64`) and Montgomery lane (`arr_pka_mont`) |
 
+## Synthesis and timing
+
+`make synth UNIT=<unit>` takes one unit through the OpenROAD flow on ASAP7 and stops after the floorplan step's timing repair (`2_1_floorplan`). It then prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget alone, and such a path is judged at the level that contains both ends. Only data pins are timed before placement, because resets are not yet buffered.
+
+### RAM macros
+
+Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfile macros (`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` in `syn/config.mk`), tiled by depth and width inside the wrapper. The tiling and the macro chosen for each memory are given in the architecture document (Memories). The simulation models in `rtl/common/macros` are our own, and Verilator runs the same tiling that synthesis maps, so every unit and top-level test exercises it. `dv/unit/common` (`test_ram_wrapper`) checks three shapes, one per macro, against a dictionary, including reads of the row being written and read data held between reads. The flow no longer cuts large memories to one row, so RAM address decode and the bank read muxes are timed. Flop FIFOs (`arr_fifo`) hold their entries in a packed array, which the flow builds from flops at any size.
+
+### Results
+
+| Unit | Cells | Worst internal path | Worst port path | Printed by |
+|---|---|---|---|---|
+| `arr_drbg`, at the end of synthesis | 67,074, no memory over 4,096 bits | −440 ps, `arr_aes_iter` round (`key_size_q` to `block_out`) | −774 ps, port to port (`host_drbg_zeroize` to `entropy_ready`) | `make synth UNIT=arr_drbg FLOW_TARGET=slack SLACK_STAGE=1_synth` |
+| `arr_drbg` before the write-beat slice, at the end of synthesis | 65,222 | −469 ps, `arr_aes_iter` round (`decrypt_q` to `block_out`) | −892 ps, port to port (`host_drbg_zeroize` to `drbg_dma_wr_data_valid`), 320 failing endpoints | same command, run before the change |
+| `arr_dma` | not finished | | | `make synth UNIT=arr_dma` was stopped by a 40-minute time-out in the ABC mapping step, after 32 modules |
+
+The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. A port-to-port path cannot meet the 60% budgets at both ends, so in `arr_drbg` the zeroize input must be registered, or the outputs it reaches (`entropy_ready` among them) must come from flops. The internal figure is the real failure. The iterative AES core (`arr_aes_iter`, shared with the SA key engine) does a whole round in one cycle and misses by about 450 ps at the slow corner before any repair. The floorplan step's repair of the fixed `arr_drbg` was stopped before it finished, so no figure after repair is given.
+
+The runs below came before the macro mapping, with memories over 4,096 bits cut to one row (`SYNTH_MOCK_LARGE_MEMORIES`), and each gives one worst slack over all path groups. They have not been repeated.
+
+| Unit and conditions | Result | Printed by |
+|---|---|---|
+| `arr_aes_round` at the WC corner, 2,083 ps clock, 60% port budget, up to floorplan | 16,506 cells, worst setup slack +68 ps | `make synth UNIT=arr_aes_round` |
+| `arr_sched`, same conditions | 132,589 cells, worst slack +317 ps (register to register +810 ps) | `make synth UNIT=arr_sched` |
+| `arr_host`, same conditions | 257,254 cells, worst slack +307 ps | `make synth UNIT=arr_host` |
+| `arr_esp`, same conditions | 268,009 cells, worst slack +219 ps | `make synth UNIT=arr_esp` |
+| `arr_aes_ghash`, same conditions | 136,769 cells, worst slack −4 ps on an input path (register to register +1,060 ps before repair) | `make synth UNIT=arr_aes_ghash` |
+| `arr_hash_core` (one SHA core), same conditions | 33,906 cells, worst slack +213 ps | `make synth UNIT=arr_hash_core UNIT_F=rtl/hash/hash_core.f` |
+| `arr_chacha_core` (ChaCha20 ring), same conditions | 41,471 cells, worst slack +184 ps on an input path | `make synth UNIT=arr_chacha_core UNIT_F=rtl/chacha/chacha_syn.f` |
+| `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path | `make synth UNIT=arr_chacha_poly_mul UNIT_F=rtl/chacha/chacha_syn.f` |
+| `arr_pka_mul64`, same conditions | 28,601 cells, worst slack +464 ps | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
+| `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst slack +54 ps on the operand read address leaving the lane (its accumulator RAM is cut to one row, as the flow does for large memories) | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
+
+### What makes arr_host and arr_esp large
+
+`make flops UNIT=<unit>` reads a unit with Yosys, and sums flop bits by the first three levels of instance path (array indices folded, so `[]` stands for every ring or lane). Memories in the RAM wrappers are not counted. These are bit counts at elaboration, not cells after synthesis. As a rough guide, a flop with its enable mux is two or three ASAP7 cells.
+
+| Unit | Group | Flop bits |
+|---|---|---|
+| `arr_host` | whole unit | 36,876 |
+| `arr_host` | ring state in `arr_host_rings` (64 rings), of which: | 28,391 |
+| | interrupt address `irq_addr` | 4,096 |
+| | SQ and CQ base addresses `base`, `cq_base` | 7,424 |
+| | interrupt timer and elapsed count `irq_timer`, `irq_elapsed` | 4,096 |
+| | interrupt data `irq_data` | 2,048 |
+| | six 16-bit ring indices | 6,144 |
+| `arr_host` | fetch descriptor and metadata FIFOs | 4,528 |
+| `arr_esp` | whole unit | 109,833 |
+| `arr_esp` | egress job FIFO, 8 jobs x 1,164 bits per lane | 18,644 |
+| `arr_esp` | ingress read-wait FIFO, 4 jobs x 1,160 bits per lane | 9,294 |
+| `arr_esp` | commit tail job per SA entry (1,024 x 8) | 8,192 |
+| `arr_esp` | header fetch pending FIFO, 16 x 350 | 5,600 |
+| `arr_esp` | ingress lane slice, feed and queue FIFOs | 13,978 |
+| `arr_esp` | dispatch history window | 4,096 |
+| `arr_esp` | egress transport fixup | 4,054 |
+
+In `arr_host`, the interrupt address and data and the two base addresses (13,568 bits) are read for one ring at a time, by the fetch for the ring it has picked, by the interrupt message for one ring and by register reads. They would fit four columns of `fakeregfile_64x64`. They were not moved, because today those three readers see the values in the same cycle, and a RAM needs a read arbiter and an extra cycle in each of them. The timer and elapsed count are compared for every ring in every cycle and must stay in flops unless the timer becomes one shared counter with a deadline per ring.
+
+In `arr_esp`, the egress job FIFO and the read-wait FIFO carry the whole 1,160-bit job and header template of every job and are read one job at a time. They are the natural candidates for `arr_ram_fifo`, which would put each on 26 columns of `fakeregfile_32x46`. They were not moved, because `arr_ram_fifo` has no input ready (the writer must hold a credit) and its registered head adds a cycle, so both the ingress queue logic and the egress pop logic would change.
+
 ## Known issues
 
 Features not built or not connected:
@@ -189,7 +240,10 @@ Weaknesses found and left:
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane.
 - Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
-- The RAM wrappers hold behavioural models and are not yet mapped to the ASAP7 memory macros, so large memories cannot go through the flow yet, and they are cut to one row in synthesis (`SYNTH_MOCK_LARGE_MEMORIES`), so RAM address decode and the read muxes of large flop FIFOs are not timed.
-- The whole block has not been synthesized. `arr_sa`, `arr_dma`, `arr_err`, `arr_drbg`, the hash cluster as a whole, the ChaCha lane as a whole and the PKA sequencer, adder and front end have not been timed. Up to floorplan, `arr_aes_ghash` misses by 4 ps on an input path, the DMA's realigner and packer fail only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. The DRBG's 128-bit counter increment feeds the AES core's start state in one cycle and has not been timed.
+- `arr_ram_1rw` has no macro tiling, because no instance is over 4,096 bits. A larger instance stops at elaboration. The fakeregfile models are our own, and the platform defines no read-enable or same-row behaviour for these macros, so the models' choices (read data held while `ren_in` is low, old word on a same-row read and write) are assumptions the wrapper relies on.
+- The whole block has not been synthesized at full size. The unit runs on this shared machine took longer than the session allowed (`arr_dma` alone did not finish its mapping in 40 minutes), so there was no time for it.
+- Of the units to be timed in this round, only `arr_drbg` has been run, and it has no memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_err`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
+- `arr_aes_iter` (the iterative AES core of the DRBG and the SA key engine) misses 480 MHz by about 450 ps at the slow corner on its round path, and in `arr_drbg` the zeroize input reaches `entropy_ready` combinationally (−774 ps against the port budgets). Neither is fixed.
+- `arr_aes_ghash` missed by 4 ps on an input path before its accumulator read muxes were steered by the registered index. The change passes `dv/unit/aes`, but the unit has not been synthesized again. The DMA's realigner and packer fail alone only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. These are to be judged in the `arr_dma` and `arr_hash` runs, which have not been done. The DRBG's 128-bit counter increment into the AES core's start state is an internal path of `arr_drbg`, so it is no worse than the internal figure in the synthesis table, which fails.
 - The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors, double-bit errors in the SA tags, parameters and keys seen from the ports, a DRBG fault in the middle of a job or a write error on a `drbg` job. The unit testbenches cover these.
 - `.ci/run` took 17 min 39 s on a fresh clone with an empty HOME on 8 cores (6,924 CPU-seconds). The 2-core time was not measured. From the CPU-seconds it should be about an hour, inside the 90-minute bound, but that is an estimate.
