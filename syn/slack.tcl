@@ -1,4 +1,4 @@
-# Worst setup slack at floorplan, split into register-to-register and port paths
+# Worst setup slack of one unit by path group: internal, from inputs, to outputs, port to port
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage [expr {[info exists ::env(SLACK_STAGE)] ? $::env(SLACK_STAGE) : "2_1_floorplan"}]
 load_design $stage.odb $stage.sdc
