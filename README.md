@@ -164,6 +164,7 @@ Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfil
 |---|---|---|---|---|
 | `arr_drbg`, at the end of synthesis | 67,074, no memory over 4,096 bits | −440 ps, `arr_aes_iter` round (`key_size_q` to `block_out`) | −774 ps, port to port (`host_drbg_zeroize` to `entropy_ready`) | `make synth UNIT=arr_drbg FLOW_TARGET=slack SLACK_STAGE=1_synth` |
 | `arr_drbg` before the write-beat slice, at the end of synthesis | 65,222 | −469 ps, `arr_aes_iter` round (`decrypt_q` to `block_out`) | −892 ps, port to port (`host_drbg_zeroize` to `drbg_dma_wr_data_valid`), 320 failing endpoints | same command, run before the change |
+| `arr_err`, after the floorplan repair | 4,881, no memory over 4,096 bits | +1,302 ps | +178 ps on an input (`sched_err_scrub_ready`), +694 ps on an output | `make synth UNIT=arr_err` |
 | `arr_dma` | not finished | | | `make synth UNIT=arr_dma` was stopped by a 40-minute time-out in the ABC mapping step, after 32 modules |
 
 The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. A port-to-port path cannot meet the 60% budgets at both ends, so in `arr_drbg` the zeroize input must be registered, or the outputs it reaches (`entropy_ready` among them) must come from flops. The internal figure is the real failure. The iterative AES core (`arr_aes_iter`, shared with the SA key engine) does a whole round in one cycle and misses by about 450 ps at the slow corner before any repair. The floorplan step's repair of the fixed `arr_drbg` was stopped before it finished, so no figure after repair is given.
@@ -242,7 +243,7 @@ Weaknesses found and left:
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
 - `arr_ram_1rw` has no macro tiling, because no instance is over 4,096 bits. A larger instance stops at elaboration. The fakeregfile models are our own, and the platform defines no read-enable or same-row behaviour for these macros, so the models' choices (read data held while `ren_in` is low, old word on a same-row read and write) are assumptions the wrapper relies on.
 - The whole block has not been synthesized at full size. The unit runs on this shared machine took longer than the session allowed (`arr_dma` alone did not finish its mapping in 40 minutes), so there was no time for it.
-- Of the units to be timed in this round, only `arr_drbg` has been run, and it has no memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_err`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
+- Of the units to be timed in this round, only `arr_drbg` and `arr_err` have been run, and neither has a memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
 - `arr_aes_iter` (the iterative AES core of the DRBG and the SA key engine) misses 480 MHz by about 450 ps at the slow corner on its round path, and in `arr_drbg` the zeroize input reaches `entropy_ready` combinationally (−774 ps against the port budgets). Neither is fixed.
 - `arr_aes_ghash` missed by 4 ps on an input path before its accumulator read muxes were steered by the registered index. The change passes `dv/unit/aes`, but the unit has not been synthesized again. The DMA's realigner and packer fail alone only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. These are to be judged in the `arr_dma` and `arr_hash` runs, which have not been done. The DRBG's 128-bit counter increment into the AES core's start state is an internal path of `arr_drbg`, so it is no worse than the internal figure in the synthesis table, which fails.
 - The top-level tests do not yet cover five SAs in one cache set, zeroize with jobs in flight, a descriptor-fetch bus error, SA write-back errors, double-bit errors in the SA tags, parameters and keys seen from the ports, a DRBG fault in the middle of a job or a write error on a `drbg` job. The unit testbenches cover these.
