@@ -1166,13 +1166,17 @@ a read. The bank of the last read is registered and steers a mux after the macro
 read data holds between reads as it does in the flop array. For example the SA key RAM
 (1,024 words of 1,152 bits with SECDED) is 8 banks of 18 columns, 144 macros per lane.
 
-Simulation runs the same tiling. Each macro has a simulation model of our own in
-``rtl/common/macros``, because the platform ships only black boxes and a register file
-model with a different port list. The models hold read data while ``ren_in`` is low and
-return the old word when one row is read and written in the same cycle, which the wrapper
-relies on. Synthesis leaves the models out and takes the macros from the platform
-libraries. ``arr_ram_1rw`` has no instance in this build and no macro tiling, and it stops
-at elaboration above 4,096 bits.
+The tiling is selected by ``SYNTHESIS``, which the flow defines. Simulation keeps the
+flop array in every wrapper, because the scheduler, SA and PKA testbenches inject errors
+and check key clearing through its ``memory`` array. The tiling itself is simulated in the
+common unit testbench, which drives ``arr_ram_1r1w_tiled`` directly in three shapes, one
+per macro. Each macro there has a simulation model of our own in ``rtl/common/macros``,
+because the platform ships only black boxes and a register file model with a different
+port list. The models hold read data while ``ren_in`` is low and return the old word when
+one row is read and written in the same cycle, which the wrapper relies on. Synthesis
+leaves the models out and takes the macros from the platform libraries. ``arr_ram_1rw``
+has no instance in this build and no macro tiling, and it stops at elaboration above
+4,096 bits.
 
 ================================  ================  ========================  ======  ============================
 Memory                            Owner             Entries                   SECDED  Built from

@@ -13,9 +13,15 @@ module arr_ram_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Arrays over 4,096 bits go to fakeregfile macros, the rest stay in flops
+  // In synthesis, arrays over 4,096 bits go to fakeregfile macros and the rest stay in
+  // flops. Simulation keeps the flop array, because the sched, SA and PKA testbenches
+  // inject errors and check clearing through memory. dv/unit/common runs the tiling.
+`ifdef SYNTHESIS
   localparam int unsigned MACRO_MIN_BITS = 4096;
   localparam bit USE_MACRO = (WIDTH * DEPTH) > MACRO_MIN_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
   if (USE_MACRO) begin : gen_macro
     arr_ram_1r1w_tiled #(

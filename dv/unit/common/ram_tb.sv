@@ -1,4 +1,4 @@
-// RAM wrapper testbench, three shapes that map to each fakeregfile macro
+// Tiled RAM testbench, three shapes that map to each fakeregfile macro
 module ram_tb (
     input logic clk
 );
@@ -11,7 +11,7 @@ module ram_tb (
   logic [ 8:0] deep_read_addr;
   logic [99:0] deep_read_data;
 
-  arr_ram_1r1w #(
+  arr_ram_1r1w_tiled #(
       .WIDTH(100),
       .DEPTH(300)
   ) deep_ram (
@@ -32,7 +32,7 @@ module ram_tb (
   logic [ 5:0] middle_read_addr;
   logic [69:0] middle_read_data;
 
-  arr_ram_1r1w #(
+  arr_ram_1r1w_tiled #(
       .WIDTH(70),
       .DEPTH(64)
   ) middle_ram (
@@ -53,7 +53,7 @@ module ram_tb (
   logic [  4:0] shallow_read_addr;
   logic [249:0] shallow_read_data;
 
-  arr_ram_1r1w #(
+  arr_ram_1r1w_tiled #(
       .WIDTH(250),
       .DEPTH(20)
   ) shallow_ram (

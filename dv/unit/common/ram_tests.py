@@ -1,4 +1,4 @@
-"""RAM wrapper on fakeregfile macros against a dictionary."""
+"""Tiled RAM on fakeregfile models against a dictionary."""
 
 import random
 

@@ -156,7 +156,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 ### RAM macros
 
-Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfile macros (`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` in `syn/config.mk`), tiled by depth and width inside the wrapper. The tiling and the macro chosen for each memory are given in the architecture document (Memories). The simulation models in `rtl/common/macros` are our own, and Verilator runs the same tiling that synthesis maps, so every unit and top-level test exercises it. `dv/unit/common` (`test_ram_wrapper`) checks three shapes, one per macro, against a dictionary, including reads of the row being written and read data held between reads. The flow no longer cuts large memories to one row, so RAM address decode and the bank read muxes are timed. Flop FIFOs (`arr_fifo`) hold their entries in a packed array, which the flow builds from flops at any size.
+Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfile macros (`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` in `syn/config.mk`), tiled by depth and width inside the wrapper. The tiling and the macro chosen for each memory are given in the architecture document (Memories). The tiling is selected by the `SYNTHESIS` define, which the flow sets. Simulation keeps the flop array, because the scheduler, SA and PKA testbenches inject errors and check clearing through the wrapper's `memory` array. So the unit and top-level tests do not run the macros. `dv/unit/common` (`test_ram_wrapper`) drives `arr_ram_1r1w_tiled` with our own macro models in `rtl/common/macros`, in three shapes (one per macro), against a dictionary, including reads of the row being written and read data held between reads. Before the define was added, `dv/tb/test_top.py -k "top_esp or top_drbg"` passed in both builds (24 cases) with every large memory on the macro models. The flow no longer cuts large memories to one row, so RAM address decode and the bank read muxes are timed. Flop FIFOs (`arr_fifo`) hold their entries in a packed array, which the flow builds from flops at any size.
 
 ### Results
 
@@ -241,6 +241,7 @@ Weaknesses found and left:
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane.
 - Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
+- Unit and top-level simulations keep the flop array in `arr_ram_1r1w`, so they do not exercise the macro tiling that synthesis maps. Only the common unit testbench runs it.
 - `arr_ram_1rw` has no macro tiling, because no instance is over 4,096 bits. A larger instance stops at elaboration. The fakeregfile models are our own, and the platform defines no read-enable or same-row behaviour for these macros, so the models' choices (read data held while `ren_in` is low, old word on a same-row read and write) are assumptions the wrapper relies on.
 - The whole block has not been synthesized at full size. The unit runs on this shared machine took longer than the session allowed (`arr_dma` alone did not finish its mapping in 40 minutes), so there was no time for it.
 - Of the units to be timed in this round, only `arr_drbg` and `arr_err` have been run, and neither has a memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
