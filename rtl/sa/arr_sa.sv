@@ -166,6 +166,17 @@ module arr_sa
   logic push_drop;
   logic [SA_IDX_W-1:0] match_sa;
   logic match_pending;
+  logic match_current;
+  logic [VICTIM_W-1:0] match_slot;
+  logic restore_hold;
+  logic restore_read;
+  logic restore_ready;
+  logic [VICTIM_W-1:0] restore_slot;
+  logic [2:0] restore_beat;
+  logic [AXI_DATA_W-1:0] restore_data;
+  logic restore_error;
+  logic eng_cmd_mark;
+  logic [SA_IDX_W-1:0] eng_cmd_sa;
   logic victim_empty;
   logic wb_done_valid;
   logic [SA_IDX_W-1:0] wb_done_sa;
@@ -322,11 +333,22 @@ module arr_sa
       .push_drop           (push_drop),
       .match_sa            (match_sa),
       .match_pending       (match_pending),
+      .match_current       (match_current),
+      .match_slot          (match_slot),
+      .restore_hold        (restore_hold),
+      .restore_read        (restore_read),
+      .restore_ready       (restore_ready),
+      .restore_slot        (restore_slot),
+      .restore_beat        (restore_beat),
+      .restore_data        (restore_data),
+      .restore_error       (restore_error),
       .victim_empty        (victim_empty),
       .wb_done_valid       (wb_done_valid),
       .wb_done_sa          (wb_done_sa),
       .wb_done_error       (wb_done_error),
       .eng_cmd_valid       (eng_cmd_valid),
+      .eng_cmd_mark        (eng_cmd_mark),
+      .eng_cmd_sa          (eng_cmd_sa),
       .eng_cmd_ready       (eng_cmd_ready),
       .eng_cmd             (eng_cmd),
       .eng_beat_valid      (eng_beat_valid),
@@ -439,6 +461,15 @@ module arr_sa
       .push_drop     (push_drop),
       .match_sa      (match_sa),
       .match_pending (match_pending),
+      .match_current (match_current),
+      .match_slot    (match_slot),
+      .restore_hold  (restore_hold),
+      .restore_read  (restore_read),
+      .restore_ready (restore_ready),
+      .restore_slot  (restore_slot),
+      .restore_beat  (restore_beat),
+      .restore_data  (restore_data),
+      .restore_error (restore_error),
       .empty         (victim_empty),
       .wb_done_valid (wb_done_valid),
       .wb_done_sa    (wb_done_sa),
@@ -446,6 +477,8 @@ module arr_sa
       .eng_cmd_valid (eng_cmd_valid),
       .eng_cmd_ready (eng_cmd_ready),
       .eng_cmd       (eng_cmd),
+      .eng_cmd_mark  (eng_cmd_mark),
+      .eng_cmd_sa    (eng_cmd_sa),
       .eng_beat_valid(eng_beat_valid),
       .eng_beat_ready(eng_beat_ready),
       .eng_beat      (eng_beat),

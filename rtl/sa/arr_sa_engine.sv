@@ -1,9 +1,10 @@
 // SA miss, fill and command engine
 //
 // The engine takes miss-table entries in allocation order and runs each to completion:
-// a fill evicts the reserved way to the victim buffer (arr_sa_evict), waits for any
-// write-back of its own SA, reads and checks the table record, opens the sealed keys,
-// marks the record open and installs the entry. SA commands drain their SA's pins first
+// a fill evicts the reserved way to the victim buffer (arr_sa_evict), reads and checks
+// the table record, takes the state from the victim buffer instead when a write-back of
+// its SA is still held there, opens the sealed keys, marks the record open and installs
+// the entry. SA commands drain their SA's pins first
 // and then add, delete or flush it. Flush-all, zeroize and error repair run here too, so
 // every change to tags, entries and the host table has one writer.
 module arr_sa_engine
@@ -77,11 +78,22 @@ module arr_sa_engine
     output logic                               push_drop,
     output logic           [     SA_IDX_W-1:0] match_sa,
     input  logic                               match_pending,
+    input  logic                               match_current,
+    input  logic           [     VICTIM_W-1:0] match_slot,
+    output logic                               restore_hold,
+    output logic                               restore_read,
+    input  logic                               restore_ready,
+    output logic           [     VICTIM_W-1:0] restore_slot,
+    output logic           [              2:0] restore_beat,
+    input  logic           [   AXI_DATA_W-1:0] restore_data,
+    input  logic                               restore_error,
     input  logic                               victim_empty,
     input  logic                               wb_done_valid,
     input  logic           [     SA_IDX_W-1:0] wb_done_sa,
     input  logic                               wb_done_error,
     output logic                               eng_cmd_valid,
+    output logic                               eng_cmd_mark,
+    output logic           [     SA_IDX_W-1:0] eng_cmd_sa,
     input  logic                               eng_cmd_ready,
     output dma_cmd_t                           eng_cmd,
     output logic                               eng_beat_valid,
@@ -139,6 +151,7 @@ module arr_sa_engine
     S_ZERO_PINS,
     S_ZERO_KEYS,
     S_REPAIR,
+    S_RESTORE,
     S_REPAIR_TAG
   } step_e;
 
@@ -168,6 +181,12 @@ module arr_sa_engine
   logic evict_poison;
   logic [SA_IDX_W-1:0] evict_poison_index;
   logic evict_state_read;
+  logic restore_q;
+  logic [VICTIM_W-1:0] restore_slot_q;
+  logic restore_failed;
+  logic restore_capture;
+  logic restore_window_valid;
+  logic [WINDOW_ADDR_W-1:0] restore_window_addr;
 
   // Record
   logic [3:0] beat_q;
@@ -234,9 +253,9 @@ module arr_sa_engine
 
   arr_sa_record record (
       .clk             (clk),
-      .capture_valid   (rd_data_valid && rd_data_ready),
-      .capture_beat    (beat_q),
-      .capture_data    (rd_data.data),
+      .capture_valid   ((rd_data_valid && rd_data_ready) || restore_capture),
+      .capture_beat    (restore_capture ? 4'd2 : beat_q),
+      .capture_data    (restore_capture ? restore_data : rd_data.data),
       .key_capture     ((step_q == S_KEY_WAIT) && key_result_valid),
       .key_blob        (key_result_blob),
       .key_keys        (key_result_keys),
@@ -268,54 +287,70 @@ module arr_sa_engine
   assign state_read_valid = evict_state_read;
   assign state_read_entry = evict_entry_q;
 
-  assign window_write_valid = (step_q == S_READ_DATA) && rd_data_valid && job_q.has_way &&
-                              (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
-                              (beat_q >= 4'd3) && (beat_q < 4'd7);
-  assign window_write_addr = {job_q.entry, 2'(beat_q - 4'd3)};
-  assign window_write_data = rd_data.data;
+  assign window_write_valid = restore_window_valid ||
+                              ((step_q == S_READ_DATA) && rd_data_valid && job_q.has_way &&
+                               (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
+                               (beat_q >= 4'd3) && (beat_q < 4'd7));
+  assign window_write_addr = restore_window_valid ? restore_window_addr : {job_q.entry, 2'(beat_q - 4'd3)};
+  assign window_write_data = restore_window_valid ? restore_data : rd_data.data;
+
+  assign restore_hold = (step_q == S_RESTORE);
+  assign restore_slot = restore_slot_q;
+  assign eng_cmd_mark = (write_kind_q == WRITE_MARK);
+  assign eng_cmd_sa = job_q.sa_index;
 
   arr_sa_evict evict (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .active             ((step_q == S_EVICT) || (step_q == S_REPAIR)),
-      .repair             (step_q == S_REPAIR),
-      .lookup_repair_valid(repair_valid),
-      .lookup_repair_entry(repair_entry),
-      .lookup_repair_done (repair_done),
-      .store_error_valid  (store_error_valid),
-      .store_error_entry  (store_error_entry),
-      .repair_pending     (repair_pending),
-      .repair_entry       (repair_pending_entry),
-      .repair_start       ((step_q == S_IDLE) && repair_pending),
-      .repair_finish      (step_q == S_REPAIR_TAG),
-      .entry              (evict_entry_q),
-      .sa_index           (evict_sa_q),
-      .sa_known           (evict_sa_known_q),
-      .only_dirty         (evict_only_dirty_q),
-      .done               (evict_done),
-      .error_raise        (evict_error),
-      .word               (evict_word),
-      .poison_valid       (evict_poison),
-      .poison_index       (evict_poison_index),
-      .poison_taken       (engine_poison_taken),
-      .state_read_valid   (evict_state_read),
-      .state_read_ready   (state_read_ready),
-      .state_result_valid (state_result_valid),
-      .state_result       (state_result),
-      .state_result_error (state_result_error),
-      .window_read_valid  (window_read_valid),
-      .window_read_ready  (window_read_ready),
-      .window_read_addr   (window_read_addr),
-      .window_result_valid(window_result_valid),
-      .window_result      (window_result),
-      .window_result_error(window_result_error),
-      .push_valid         (push_valid),
-      .push_ready         (push_ready),
-      .push_sa            (push_sa),
-      .push_data          (push_data),
-      .push_last          (push_last),
-      .push_drop          (push_drop),
-      .first_beat         (evict_beat0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .active              ((step_q == S_EVICT) || (step_q == S_REPAIR) || (step_q == S_RESTORE)),
+      .repair              (step_q == S_REPAIR),
+      .restore             (step_q == S_RESTORE),
+      .lookup_repair_valid (repair_valid),
+      .lookup_repair_entry (repair_entry),
+      .lookup_repair_done  (repair_done),
+      .store_error_valid   (store_error_valid),
+      .store_error_entry   (store_error_entry),
+      .repair_pending      (repair_pending),
+      .repair_entry        (repair_pending_entry),
+      .repair_start        ((step_q == S_IDLE) && repair_pending),
+      .repair_finish       (step_q == S_REPAIR_TAG),
+      .entry               (evict_entry_q),
+      .sa_index            (evict_sa_q),
+      .sa_known            (evict_sa_known_q),
+      .only_dirty          (evict_only_dirty_q),
+      .done                (evict_done),
+      .error_raise         (evict_error),
+      .word                (evict_word),
+      .poison_valid        (evict_poison),
+      .poison_index        (evict_poison_index),
+      .poison_taken        (engine_poison_taken),
+      .state_read_valid    (evict_state_read),
+      .state_read_ready    (state_read_ready),
+      .state_result_valid  (state_result_valid),
+      .state_result        (state_result),
+      .state_result_error  (state_result_error),
+      .window_read_valid   (window_read_valid),
+      .window_read_ready   (window_read_ready),
+      .window_read_addr    (window_read_addr),
+      .window_result_valid (window_result_valid),
+      .window_result       (window_result),
+      .window_result_error (window_result_error),
+      .push_valid          (push_valid),
+      .push_ready          (push_ready),
+      .push_sa             (push_sa),
+      .push_data           (push_data),
+      .push_last           (push_last),
+      .push_drop           (push_drop),
+      .first_beat          (evict_beat0),
+      .restore_read        (restore_read),
+      .restore_ready       (restore_ready),
+      .restore_beat        (restore_beat),
+      .restore_error       (restore_error),
+      .restore_failed      (restore_failed),
+      .restore_capture     (restore_capture),
+      .restore_window_valid(restore_window_valid),
+      .restore_window_ready(window_write_ready),
+      .restore_window_addr (restore_window_addr)
   );
 
   assign rd_cmd_valid = (step_q == S_READ_CMD);
@@ -520,6 +555,7 @@ module arr_sa_engine
           status_q <= ST_SUCCESS;
           send_done_q <= 1'b1;
           replay_q <= 1'b0;
+          restore_q <= 1'b0;
           wb_error_q <= 1'b0;
           read_error_q <= 1'b0;
           beat_q <= '0;
@@ -583,9 +619,16 @@ module arr_sa_engine
           end
         end
 
-        // A write-back of the same SA must land before its record is read or replaced
+        // A fill whose SA is still in the victim buffer reads the host record for its
+        // parameters and keys and restores the state from the newest held copy. Commands
+        // wait for the write-back to land before the record is replaced.
         S_VICTIM_WAIT: begin
-          if (!match_pending && !wb_done_valid) begin
+          if (job_q.has_way && (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
+              match_current && !wb_error_q && !wb_done_valid) begin
+            restore_q <= 1'b1;
+            restore_slot_q <= match_slot;
+            step_q <= S_READ_CMD;
+          end else if (!match_pending && !wb_done_valid) begin
             if (wb_error_q) begin
               status_q <= ST_UNCORRECTABLE;
               step_q   <= S_FINISH;
@@ -608,6 +651,17 @@ module arr_sa_engine
               read_error_q <= 1'b1;
             end
             if (rd_data.last) begin
+              step_q <= restore_q ? S_RESTORE : S_CHECK;
+            end
+          end
+        end
+
+        S_RESTORE: begin
+          if (evict_done) begin
+            if (restore_failed) begin
+              status_q <= ST_UNCORRECTABLE;
+              step_q   <= S_POISON;
+            end else begin
               step_q <= S_CHECK;
             end
           end

@@ -1,11 +1,12 @@
-// Eviction of one cache entry into the victim buffer, and repair of a damaged entry
+// Entry moves between the cache and the victim buffer, and repair of a damaged entry
 //
-// While the engine sits in its evict step we read the entry's state word, push it as the
-// first write-back beat and stream the four replay-window beats behind it. A state word
-// or window beat that cannot be corrected poisons the SA instead, named by the engine or
-// by the state word itself. A repair reads the state word only, to name and poison the
-// SA of an entry whose tag or contents were lost. The done strobe is combinational, so
-// the engine moves on in the cycle the last beat or poison update is taken.
+// An eviction reads the entry's state word, pushes it as the first write-back beat and
+// streams the four replay-window beats behind it. A state word or window beat that cannot
+// be corrected poisons the SA instead, named by the engine or by the state word itself.
+// A restore copies a held write-back back into the entry being filled, the state beat to
+// the record and the window beats to the window RAM. A repair reads the state word only,
+// to name and poison the SA of a damaged entry. The done strobe is combinational, so the
+// engine moves on in the cycle the last beat or poison update is taken.
 module arr_sa_evict
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -14,6 +15,7 @@ module arr_sa_evict
     input  logic                               rst_n,
     input  logic                               active,
     input  logic                               repair,
+    input  logic                               restore,
     input  logic                               lookup_repair_valid,
     input  logic           [   SA_ENTRY_W-1:0] lookup_repair_entry,
     output logic                               lookup_repair_done,
@@ -50,7 +52,16 @@ module arr_sa_evict
     output logic           [   AXI_DATA_W-1:0] push_data,
     output logic                               push_last,
     output logic                               push_drop,
-    input  logic           [   AXI_DATA_W-1:0] first_beat
+    input  logic           [   AXI_DATA_W-1:0] first_beat,
+    output logic                               restore_read,
+    input  logic                               restore_ready,
+    output logic           [              2:0] restore_beat,
+    input  logic                               restore_error,
+    output logic                               restore_failed,
+    output logic                               restore_capture,
+    output logic                               restore_window_valid,
+    input  logic                               restore_window_ready,
+    output logic           [WINDOW_ADDR_W-1:0] restore_window_addr
 );
 
   typedef enum logic [2:0] {
@@ -58,7 +69,8 @@ module arr_sa_evict
     EVICT_STATE_WAIT,
     EVICT_PUSH,
     EVICT_WINDOW,
-    EVICT_POISON
+    EVICT_POISON,
+    EVICT_RESTORE
   } evict_e;
 
   evict_e step_q;
@@ -72,6 +84,10 @@ module arr_sa_evict
   logic store_error_pending;
   logic [SA_ENTRY_W-1:0] store_error_head;
   logic repair_store_q;
+  logic [2:0] restore_beat_q;
+  logic restore_error_q;
+  logic restore_advance;
+  logic restore_last;
 
   // FIFO occupancy is not needed here
   /* verilator lint_off PINCONNECTEMPTY */
@@ -104,7 +120,7 @@ module arr_sa_evict
     end
   end
 
-  assign state_read_valid  = active && (step_q == EVICT_STATE);
+  assign state_read_valid  = active && !restore && (step_q == EVICT_STATE);
   assign window_read_valid = (step_q == EVICT_WINDOW) && (window_issued_q < 3'(WINDOW_BEATS));
   assign window_read_addr  = {entry, window_issued_q[1:0]};
 
@@ -126,6 +142,16 @@ module arr_sa_evict
   assign push_sa = word.sa_index;
 
   assign poison_valid = (step_q == EVICT_POISON);
+
+  // Restore: one read and one write per beat, because the RAM output holds until the next read
+  assign restore_read = active && restore && (step_q == EVICT_STATE);
+  assign restore_beat = restore_beat_q;
+  assign restore_capture = (step_q == EVICT_RESTORE) && (restore_beat_q == '0);
+  assign restore_window_valid = (step_q == EVICT_RESTORE) && (restore_beat_q != '0);
+  assign restore_window_addr = {entry, 2'(restore_beat_q - 3'd1)};
+  assign restore_advance = restore_capture || (restore_window_valid && restore_window_ready);
+  assign restore_last = (restore_beat_q == 3'(WRITEBACK_BEATS - 1));
+  assign restore_failed = restore_error_q || restore_error;
   assign poison_index = poison_index_q;
 
   // Exits
@@ -153,6 +179,10 @@ module arr_sa_evict
         end
       end
       EVICT_POISON: done = poison_taken;
+      EVICT_RESTORE: begin
+        done = restore_advance && restore_last;
+        error_raise = done && restore_failed;
+      end
       default: ;
     endcase
   end
@@ -163,11 +193,24 @@ module arr_sa_evict
       word_error_q <= 1'b0;
       window_issued_q <= '0;
       window_received_q <= '0;
+      restore_beat_q <= '0;
+      restore_error_q <= 1'b0;
     end else begin
       unique case (step_q)
         EVICT_STATE: begin
           if (state_read_valid && state_read_ready) begin
             step_q <= EVICT_STATE_WAIT;
+          end
+          if (restore_read && restore_ready) begin
+            step_q <= EVICT_RESTORE;
+          end
+        end
+
+        EVICT_RESTORE: begin
+          if (restore_advance) begin
+            step_q <= EVICT_STATE;
+            restore_beat_q <= restore_last ? '0 : restore_beat_q + 3'd1;
+            restore_error_q <= !restore_last && restore_failed;
           end
         end
 

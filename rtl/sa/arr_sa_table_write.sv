@@ -2,7 +2,9 @@
 //
 // The engine parks in its write step and names the kind of write. We issue the command,
 // send its beats (the sa_add copy streams the staging RAM one read ahead of the write
-// port) and wait for the response. The done strobe is combinational on the response.
+// port) and wait for the response. An open mark is done once its beat is sent, because
+// its response returns behind any held write-back on the same AXI ID. The victim buffer
+// reports a failed mark like a failed write-back, which poisons the SA.
 module arr_sa_table_write
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -48,8 +50,9 @@ module arr_sa_table_write
   logic table_beat_valid_q;
 
   assign table_beat = table_read_q;
-  assign done = (step_q == WRITE_RESP) && eng_resp_valid;
-  assign error = eng_resp_error;
+  assign done = ((step_q == WRITE_RESP) && eng_resp_valid) ||
+                ((step_q == WRITE_BEAT) && (kind == WRITE_MARK) && eng_beat_ready);
+  assign error = (step_q == WRITE_RESP) && eng_resp_error;
 
   // Command
   assign eng_cmd_valid = active && (step_q == WRITE_CMD);
@@ -110,7 +113,7 @@ module arr_sa_table_write
 
         WRITE_BEAT: begin
           if (eng_beat_ready) begin
-            step_q <= WRITE_RESP;
+            step_q <= (kind == WRITE_MARK) ? WRITE_CMD : WRITE_RESP;
           end
         end
 

@@ -1,9 +1,10 @@
 // Victim buffer, state write-back and the SA stream's write port
 //
 // Evicted and flushed state (record bytes 64-223) is pushed here as five beats and held
-// until the DMA acknowledges its write-back, so a later miss on the SA can wait for it
-// instead of reading a stale record. The engine's own writes share the write port, and
-// responses are routed back in command order. A write-back that fails poisons its SA.
+// until the DMA acknowledges its write-back. A later miss on the SA restores its state
+// from the newest copy here instead of the stale host record. The engine's own writes
+// share the write port, and responses are routed back in command order. A write-back or
+// open mark that fails poisons its SA.
 module arr_sa_victim
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -19,6 +20,15 @@ module arr_sa_victim
     input  logic                          push_drop,
     input  logic         [  SA_IDX_W-1:0] match_sa,
     output logic                          match_pending,
+    output logic                          match_current,
+    output logic         [  VICTIM_W-1:0] match_slot,
+    input  logic                          restore_hold,
+    input  logic                          restore_read,
+    output logic                          restore_ready,
+    input  logic         [  VICTIM_W-1:0] restore_slot,
+    input  logic         [           2:0] restore_beat,
+    output logic         [AXI_DATA_W-1:0] restore_data,
+    output logic                          restore_error,
     output logic                          empty,
     output logic                          wb_done_valid,
     output logic         [  SA_IDX_W-1:0] wb_done_sa,
@@ -26,6 +36,8 @@ module arr_sa_victim
     input  logic                          eng_cmd_valid,
     output logic                          eng_cmd_ready,
     input  dma_cmd_t                      eng_cmd,
+    input  logic                          eng_cmd_mark,
+    input  logic         [  SA_IDX_W-1:0] eng_cmd_sa,
     input  logic                          eng_beat_valid,
     output logic                          eng_beat_ready,
     input  dma_wr_beat_t                  eng_beat,
@@ -50,8 +62,11 @@ module arr_sa_victim
 
   localparam int unsigned SLOT_BEATS_W = 3;
 
+  // An open mark is not waited for by the engine, so its response reports like a write-back
   typedef struct packed {
     logic                engine;
+    logic                mark;
+    logic [SA_IDX_W-1:0] sa_index;
     logic [VICTIM_W-1:0] slot;
   } owner_t;
 
@@ -63,6 +78,8 @@ module arr_sa_victim
 
   logic [VICTIM_ENTRIES-1:0] slot_used_q;
   logic [VICTIM_ENTRIES-1:0] slot_error_q;
+  logic [VICTIM_ENTRIES-1:0] slot_current_q;
+  logic restore_take;
   logic [VICTIM_ENTRIES-1:0][SA_IDX_W-1:0] slot_sa_q;
   logic push_open_q;
   logic [VICTIM_W-1:0] push_slot_q;
@@ -105,14 +122,28 @@ module arr_sa_victim
   assign push_ready = push_open_q || free_found;
   assign push_slot  = push_open_q ? push_slot_q : free_slot;
 
+  // Several copies of one SA can be held when it is restored and evicted again, and only
+  // the newest one (current) may be restored
   always_comb begin
     match_pending = 1'b0;
+    match_current = 1'b0;
+    match_slot = '0;
     for (int slot = 0; slot < VICTIM_ENTRIES; slot++) begin
       if (slot_used_q[slot] && slot_sa_q[slot] == match_sa) begin
         match_pending = 1'b1;
+        if (slot_current_q[slot]) begin
+          match_current = 1'b1;
+          match_slot = VICTIM_W'(slot);
+        end
       end
     end
   end
+
+  // Restore reads share the RAM read port with write-backs and never interrupt one
+  assign restore_ready = (write_q != WRITE_VICTIM);
+  assign restore_take = restore_read && restore_ready;
+  assign restore_data = ram_read_data;
+  assign restore_error = ram_double;
 
   assign empty = (slot_used_q == '0);
 
@@ -124,8 +155,8 @@ module arr_sa_victim
       .write_enable(push_valid && push_ready),
       .write_addr  ({push_slot, push_beat_q}),
       .write_data  (push_data),
-      .read_enable (ram_read),
-      .read_addr   ({write_slot_q, read_beat_q}),
+      .read_enable (ram_read || restore_take),
+      .read_addr   (restore_take ? {restore_slot, restore_beat} : {write_slot_q, read_beat_q}),
       .read_data   (ram_read_data),
       .single_error(),
       .double_error(ram_double)
@@ -149,9 +180,14 @@ module arr_sa_victim
   // Write port: one command and its beats at a time
   assign eng_cmd_ready = (write_q == WRITE_IDLE) && wr_cmd_ready && owner_push_ready;
   assign queue_pop = (write_q == WRITE_IDLE) && !eng_cmd_valid && queue_valid && wr_cmd_ready &&
-                     owner_push_ready;
+                     owner_push_ready && !restore_hold;
   assign owner_push = (eng_cmd_valid && eng_cmd_ready) || queue_pop;
-  assign owner_next = '{engine: eng_cmd_valid, slot: queue_slot};
+  assign owner_next = '{
+          engine: eng_cmd_valid,
+          mark: eng_cmd_mark,
+          sa_index: eng_cmd_sa,
+          slot: queue_slot
+      };
 
   always_comb begin
     wr_cmd_valid = 1'b0;
@@ -159,7 +195,7 @@ module arr_sa_victim
     if (write_q == WRITE_IDLE && owner_push_ready) begin
       if (eng_cmd_valid) begin
         wr_cmd_valid = 1'b1;
-      end else if (queue_valid) begin
+      end else if (queue_valid && !restore_hold) begin
         wr_cmd_valid = 1'b1;
         wr_cmd = '{
             job: '0,
@@ -254,29 +290,41 @@ module arr_sa_victim
     if (!rst_n) begin
       slot_used_q <= '0;
       slot_error_q <= '0;
+      slot_current_q <= '0;
       push_open_q <= 1'b0;
       push_beat_q <= '0;
       eng_resp_valid <= 1'b0;
       wb_done_valid <= 1'b0;
     end else begin
-      eng_resp_valid <= wr_resp_valid && wr_resp_ready && owner.engine;
-      wb_done_valid  <= wr_resp_valid && wr_resp_ready && !owner.engine;
+      eng_resp_valid <= wr_resp_valid && wr_resp_ready && owner.engine && !owner.mark;
+      wb_done_valid  <= wr_resp_valid && wr_resp_ready && (!owner.engine || owner.mark);
       if (push_valid && push_ready) begin
         push_open_q <= !push_last;
         push_beat_q <= push_last ? '0 : push_beat_q + 1'b1;
         if (!push_open_q) begin
-          slot_used_q[free_slot]  <= 1'b1;
-          slot_error_q[free_slot] <= 1'b0;
+          for (int slot = 0; slot < VICTIM_ENTRIES; slot++) begin
+            if (slot_sa_q[slot] == push_sa) begin
+              slot_current_q[slot] <= 1'b0;
+            end
+          end
+          slot_used_q[free_slot]    <= 1'b1;
+          slot_error_q[free_slot]   <= 1'b0;
+          slot_current_q[free_slot] <= 1'b1;
         end
         if (push_last && push_drop) begin
           slot_used_q[push_slot] <= 1'b0;
+          slot_current_q[push_slot] <= 1'b0;
         end
+      end
+      if (restore_take) begin
+        slot_current_q[restore_slot] <= 1'b0;
       end
       if (read_pending_q && ram_double) begin
         slot_error_q[write_slot_q] <= 1'b1;
       end
       if (wr_resp_valid && wr_resp_ready && !owner.engine) begin
         slot_used_q[owner.slot] <= 1'b0;
+        slot_current_q[owner.slot] <= 1'b0;
       end
     end
   end
@@ -288,8 +336,8 @@ module arr_sa_victim
     end
     if (wr_resp_valid && wr_resp_ready) begin
       eng_resp_error <= wr_resp.error;
-      wb_done_sa <= slot_sa_q[owner.slot];
-      wb_done_error <= wr_resp.error || slot_error_q[owner.slot];
+      wb_done_sa <= owner.engine ? owner.sa_index : slot_sa_q[owner.slot];
+      wb_done_error <= wr_resp.error || (!owner.engine && slot_error_q[owner.slot]);
     end
   end
 

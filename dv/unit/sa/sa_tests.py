@@ -155,6 +155,10 @@ async def open_mark_poisons(dut):
     assert len(bench.memory.read_log) == reads_before, "a poisoned SA must not fill again"
 
 
+def held_responses(bench):
+    return [r for r in bench.memory.response_queue if bench.memory.held(r["addr"])]
+
+
 async def held_writeback(dut, opcode):
     bench = Bench(dut, seed=5)
     await bench.reset()
@@ -171,39 +175,152 @@ async def held_writeback(dut, opcode):
     others = [bench.sched.submit(opcode, index) for index in indices[1:4]]
     await bench.wait_quiet(others)
     await bench.drain_pins()
-    # The fifth SA evicts the target; write responses return in order, so everything
-    # on the SA stream behind the held write-back waits with it
+
+    # The fifth SA evicts the target, whose write-back response is then held
     evictor = bench.sched.submit(opcode, indices[4])
     await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
                                     for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
+    await bench.wait_quiet([evictor])
     again = bench.sched.submit(opcode, target)
-    await ClockCycles(dut.clk, 600)
+    await bench.wait_quiet([again])
+    assert held_responses(bench), "the write-back response was not held"
+    assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
     reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
-    assert len(reads) == 1, "record read again while its write-back was held"
-    assert again not in bench.esp.hit_jobs
-    bench.memory.hold.clear()
-    await bench.wait_quiet([evictor, again])
+    assert len(reads) == 2, "the re-miss reads the record for its parameters and keys"
+
+    # The restored entry's mark lands behind the held write-back and leaves the record open
     await bench.drain_pins()
+    bench.memory.hold.clear()
+    await ClockCycles(dut.clk, 200)
+    assert not bench.memory.response_queue
+    host = state_of(bench.memory.record(target))
+    assert host["flags"] & STATE_OPEN, "the held write-back closed the record after the new mark"
+    assert host["seq"] == bench.expect[target]["record"].seq + 1
     bench.check_clean()
-    assert again in bench.esp.hit_jobs
     assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + 2
+    flush = bench.sched.submit(OP_FLUSH, target)
+    await bench.wait_quiet([flush])
+    assert bench.sched.done.get(flush) == ST_SUCCESS
+    assert state_of(bench.memory.record(target))["seq"] == bench.expect[target]["record"].seq + 2
     return bench
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
-async def victim_wait_on_held_writeback(dut):
-    """DR-2: an evicted dirty SA that misses again while its write-back is held is not
-    refetched until the write-back lands, and then sees the written-back counters."""
+async def victim_restore_on_held_writeback(dut):
+    """DR-2: an evicted dirty SA that misses again while its write-back response is held
+    is served from the victim buffer, with the counters it had when it was evicted."""
     await held_writeback(dut, OP_ESP_OUT)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def inbound_window_after_held_writeback(dut):
     """DR-2, replay half: the replay window an inbound SA had when it was evicted comes
-    back on the refetch behind a held write-back, and every ESP state read returns the
-    window last written (checked by the ESP model on each read)."""
+    back from the victim buffer while its write-back is held, and every ESP state read
+    returns the window last written (checked by the ESP model on each read)."""
     bench = await held_writeback(dut, OP_ESP_IN)
     assert bench.esp.window_checks >= 6
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def twice_evicted_restores_newest(dut):
+    """An SA restored from the victim buffer and evicted again while its first write-back
+    is still held: a third miss restores the second, newer copy."""
+    bench = Bench(dut, seed=14)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(61, 5)
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    target = indices[0]
+    lo = TABLE_BASE + 512 * target
+    first = bench.sched.submit(OP_ESP_OUT, target)
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    bench.memory.hold.add((lo, lo + 512))
+
+    def writebacks():
+        return [cmd for _, cmd, _, _ in bench.memory.write_log if cmd["addr"] == lo and cmd["length"] == 160]
+
+    uses = 1
+    for count in (1, 2):
+        for _ in range(4):
+            if len(writebacks()) == count:
+                break
+            evictors = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:]]
+            await bench.wait_quiet(evictors)
+            await bench.drain_pins()
+        assert len(writebacks()) == count, f"target evicted {len(writebacks())} times"
+        again = bench.sched.submit(OP_ESP_OUT, target)
+        await bench.wait_quiet([again])
+        assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
+        uses += 1
+        await bench.drain_pins()
+    assert held_responses(bench)
+    bench.memory.hold.clear()
+    await ClockCycles(dut.clk, 200)
+    bench.check_clean()
+    assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + uses
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def open_mark_behind_held_writeback(dut):
+    """Fills of other SAs go on while a write-back response is held: their open marks are
+    sent and their entries installed without waiting for the responses queued behind it."""
+    bench = Bench(dut, seed=15)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(70, 5)
+    fresh = [index for set_index in (90, 91, 92) for index in same_set(set_index, 1)]
+    for index in indices + fresh:
+        bench.add_table_sa(SaRecord(index))
+    first = bench.sched.submit(OP_ESP_OUT, indices[0])
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    lo = TABLE_BASE + 512 * indices[0]
+    bench.memory.hold.add((lo, lo + 512))
+    evictors = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:]]
+    await bench.wait_quiet(evictors)
+    await wait_for(dut, lambda: held_responses(bench), 5000, "held write-back")
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in fresh]
+    await bench.wait_quiet(jobs)
+    assert held_responses(bench), "the write-back response was released early"
+    assert all(job in bench.esp.hit_jobs for job in jobs), [bench.sched.done.get(job) for job in jobs]
+    for index in fresh:
+        marks = [cmd for _, cmd, _, _ in bench.memory.write_log
+                 if cmd["addr"] == TABLE_BASE + 512 * index and cmd["offset"] == 64 and cmd["length"] == 32]
+        assert len(marks) == 1, f"SA {index} has {len(marks)} open marks"
+    await bench.drain_pins()
+    bench.memory.hold.clear()
+    await ClockCycles(dut.clk, 200)
+    bench.check_clean()
+    for index in fresh:
+        assert state_of(bench.memory.record(index))["flags"] & STATE_OPEN
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def open_mark_slverr_poisons(dut):
+    """An open mark that gets SLVERR after its entry was installed poisons the SA, so
+    later jobs on it fail, and the error is reported at the record's state address."""
+    bench = Bench(dut, seed=16)
+    await bench.reset()
+    await bench.load_key()
+    bad, good = SaRecord(80), SaRecord(81)
+    for record in (bad, good):
+        bench.add_table_sa(record)
+    lo = TABLE_BASE + 512 * bad.index + 64
+    bench.memory.write_error.add((lo, lo + 32))
+    first = [bench.sched.submit(OP_ESP_OUT, bad.index), bench.sched.submit(OP_ESP_OUT, good.index)]
+    await bench.wait_quiet(first)
+    await bench.drain_pins()
+    await ClockCycles(dut.clk, 100)
+    later = [bench.sched.submit(OP_ESP_OUT, bad.index), bench.sched.submit(OP_ESP_OUT, good.index)]
+    await bench.wait_quiet(later)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert bench.sched.done.get(later[0]) == ST_UNCORRECTABLE
+    assert later[1] in bench.esp.hit_jobs
+    events = [e for e in bench.errors.events if e["code"] == ST_BUS_ERROR]
+    assert events and events[0]["unit"] == UNIT_SA and events[0]["addr"] == lo
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
