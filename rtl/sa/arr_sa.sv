@@ -166,6 +166,8 @@ module arr_sa
   logic push_drop;
   logic [SA_IDX_W-1:0] match_sa;
   logic match_pending;
+  logic [SA_IDX_W-1:0] ahead_sa;
+  logic ahead_pending;
   logic match_current;
   logic [VICTIM_W-1:0] match_slot;
   logic restore_hold;
@@ -176,6 +178,7 @@ module arr_sa
   logic [AXI_DATA_W-1:0] restore_data;
   logic restore_error;
   logic eng_cmd_mark;
+  logic mark_done_valid;
   logic [SA_IDX_W-1:0] eng_cmd_sa;
   logic victim_empty;
   logic wb_done_valid;
@@ -333,6 +336,9 @@ module arr_sa
       .push_drop           (push_drop),
       .match_sa            (match_sa),
       .match_pending       (match_pending),
+      .mark_done_valid     (mark_done_valid),
+      .ahead_sa            (ahead_sa),
+      .ahead_pending       (ahead_pending),
       .match_current       (match_current),
       .match_slot          (match_slot),
       .restore_hold        (restore_hold),
@@ -450,49 +456,52 @@ module arr_sa
   );
 
   arr_sa_victim victim (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .table_base    (host_sa_table_base),
-      .push_valid    (push_valid),
-      .push_ready    (push_ready),
-      .push_sa       (push_sa),
-      .push_data     (push_data),
-      .push_last     (push_last),
-      .push_drop     (push_drop),
-      .match_sa      (match_sa),
-      .match_pending (match_pending),
-      .match_current (match_current),
-      .match_slot    (match_slot),
-      .restore_hold  (restore_hold),
-      .restore_read  (restore_read),
-      .restore_ready (restore_ready),
-      .restore_slot  (restore_slot),
-      .restore_beat  (restore_beat),
-      .restore_data  (restore_data),
-      .restore_error (restore_error),
-      .empty         (victim_empty),
-      .wb_done_valid (wb_done_valid),
-      .wb_done_sa    (wb_done_sa),
-      .wb_done_error (wb_done_error),
-      .eng_cmd_valid (eng_cmd_valid),
-      .eng_cmd_ready (eng_cmd_ready),
-      .eng_cmd       (eng_cmd),
-      .eng_cmd_mark  (eng_cmd_mark),
-      .eng_cmd_sa    (eng_cmd_sa),
-      .eng_beat_valid(eng_beat_valid),
-      .eng_beat_ready(eng_beat_ready),
-      .eng_beat      (eng_beat),
-      .eng_resp_valid(eng_resp_valid),
-      .eng_resp_error(eng_resp_error),
-      .wr_cmd_valid  (wr_cmd_valid),
-      .wr_cmd_ready  (wr_cmd_ready),
-      .wr_cmd        (wr_cmd),
-      .wr_data_valid (wr_data_valid),
-      .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_resp_valid (wr_resp_valid),
-      .wr_resp_ready (wr_resp_ready),
-      .wr_resp       (wr_resp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_base     (host_sa_table_base),
+      .push_valid     (push_valid),
+      .push_ready     (push_ready),
+      .push_sa        (push_sa),
+      .push_data      (push_data),
+      .push_last      (push_last),
+      .push_drop      (push_drop),
+      .match_sa       (match_sa),
+      .match_pending  (match_pending),
+      .ahead_sa       (ahead_sa),
+      .ahead_pending  (ahead_pending),
+      .match_current  (match_current),
+      .match_slot     (match_slot),
+      .restore_hold   (restore_hold),
+      .restore_read   (restore_read),
+      .restore_ready  (restore_ready),
+      .restore_slot   (restore_slot),
+      .restore_beat   (restore_beat),
+      .restore_data   (restore_data),
+      .restore_error  (restore_error),
+      .empty          (victim_empty),
+      .wb_done_valid  (wb_done_valid),
+      .wb_done_sa     (wb_done_sa),
+      .wb_done_error  (wb_done_error),
+      .eng_cmd_valid  (eng_cmd_valid),
+      .eng_cmd_ready  (eng_cmd_ready),
+      .eng_cmd        (eng_cmd),
+      .eng_cmd_mark   (eng_cmd_mark),
+      .eng_cmd_sa     (eng_cmd_sa),
+      .eng_beat_valid (eng_beat_valid),
+      .eng_beat_ready (eng_beat_ready),
+      .eng_beat       (eng_beat),
+      .eng_resp_valid (eng_resp_valid),
+      .eng_resp_error (eng_resp_error),
+      .mark_done_valid(mark_done_valid),
+      .wr_cmd_valid   (wr_cmd_valid),
+      .wr_cmd_ready   (wr_cmd_ready),
+      .wr_cmd         (wr_cmd),
+      .wr_data_valid  (wr_data_valid),
+      .wr_data_ready  (wr_data_ready),
+      .wr_data        (wr_data),
+      .wr_resp_valid  (wr_resp_valid),
+      .wr_resp_ready  (wr_resp_ready),
+      .wr_resp        (wr_resp)
   );
 
   assign sa_host_key_loaded = key_loaded;

@@ -1,12 +1,12 @@
 // SA miss, fill and command engine
 //
-// The engine takes miss-table entries in allocation order and runs each to completion:
-// a fill evicts the reserved way to the victim buffer (arr_sa_evict), reads and checks
-// the table record, takes the state from the victim buffer instead when a write-back of
-// its SA is still held there, opens the sealed keys, marks the record open and installs
-// the entry. SA commands drain their SA's pins first
-// and then add, delete or flush it. Flush-all, zeroize and error repair run here too, so
-// every change to tags, entries and the host table has one writer.
+// We take miss-table entries in allocation order, with their records read ahead by
+// arr_sa_fill_reads. A fill evicts the reserved way into the victim buffer, checks the
+// record (restoring the state from the victim buffer when a write-back of its SA is
+// still held there), opens the sealed keys, sends the open mark and installs the entry,
+// which arr_sa_mark_wait releases once the mark is acknowledged. SA commands, flush-all,
+// zeroize and error repair run here too, so tags, entries and the host table have one
+// writer.
 module arr_sa_engine
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -78,6 +78,9 @@ module arr_sa_engine
     output logic                               push_drop,
     output logic           [     SA_IDX_W-1:0] match_sa,
     input  logic                               match_pending,
+    input  logic                               mark_done_valid,
+    output logic           [     SA_IDX_W-1:0] ahead_sa,
+    input  logic                               ahead_pending,
     input  logic                               match_current,
     input  logic           [     VICTIM_W-1:0] match_slot,
     output logic                               restore_hold,
@@ -162,7 +165,10 @@ module arr_sa_engine
   logic write_error;
 
   // Current entry
+  // The staged record address is used by arr_sa_fill_reads only
+  /* verilator lint_off UNUSEDSIGNAL */
   sa_miss_t job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   status_e status_q;
   logic send_done_q;
   logic replay_q;
@@ -203,9 +209,10 @@ module arr_sa_engine
   logic stage_read;
   logic [3:0] table_beat;
 
-  logic miss_fifo_valid;
-  logic miss_fifo_pop;
-  sa_miss_t miss_head;
+  logic head_valid;
+  sa_miss_t head;
+  logic head_pop;
+  logic head_issued;
   logic repair_pending;
   logic [SA_ENTRY_W-1:0] repair_pending_entry;
 
@@ -219,6 +226,11 @@ module arr_sa_engine
   err_event_t engine_error_event_q;
 
   logic [ADDR_W-1:0] record_addr;
+  logic installing;
+  logic finish_taken;
+  logic mark_release_valid;
+  logic [MISS_W-1:0] mark_release_id;
+  logic [SA_ENTRY_W-1:0] clear_entry;
   logic [AXI_DATA_W-1:0] evict_beat0;
   logic [AXI_DATA_W-1:0] mark_beat;
   logic [AXI_DATA_W-1:0] delete_beat;
@@ -231,20 +243,23 @@ module arr_sa_engine
   logic record_open;
   logic staged_malformed;
 
-  // Queues into the engine
-  arr_fifo #(
-      .T    (sa_miss_t),
-      .DEPTH(MISS_ENTRIES)
-  ) miss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (miss_valid),
-      .in_ready (),
-      .in_data  (miss),
-      .out_valid(miss_fifo_valid),
-      .out_ready(miss_fifo_pop),
-      .out_data (miss_head),
-      .count    ()
+  arr_sa_fill_reads fill_reads (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .table_base   (table_base),
+      .miss_valid   (miss_valid),
+      .miss         (miss),
+      .head_valid   (head_valid),
+      .head         (head),
+      .head_pop     (head_pop),
+      .head_issued  (head_issued),
+      .head_read    (step_q == S_READ_CMD),
+      .ahead_enable (!zeroize_pending_q),
+      .ahead_sa     (ahead_sa),
+      .ahead_pending(ahead_pending),
+      .rd_cmd_valid (rd_cmd_valid),
+      .rd_cmd_ready (rd_cmd_ready),
+      .rd_cmd       (rd_cmd)
   );
 
   assign record_addr = table_base + ADDR_W'({job_q.sa_index, 9'h0});
@@ -283,7 +298,20 @@ module arr_sa_engine
   );
 
   // Port drives
-  assign miss_fifo_pop = (step_q == S_IDLE) && miss_fifo_valid && !repair_pending && !zeroize_pending_q;
+  assign finish_taken = (step_q == S_FINISH) && (!send_done_q || done_fifo_ready) && !poison_valid &&
+                        !lookup_poison_busy;
+  assign head_pop = finish_taken || (installing && install_ready);
+
+  arr_sa_mark_wait mark_wait (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .install_valid  (installing && install_ready),
+      .install_id     (job_q.id),
+      .mark_done_valid(mark_done_valid),
+      .hold           (finish_taken || poison_valid || lookup_poison_busy),
+      .release_valid  (mark_release_valid),
+      .release_id     (mark_release_id)
+  );
   assign state_read_valid = evict_state_read;
   assign state_read_entry = evict_entry_q;
 
@@ -353,23 +381,6 @@ module arr_sa_engine
       .restore_window_addr (restore_window_addr)
   );
 
-  assign rd_cmd_valid = (step_q == S_READ_CMD);
-  always_comb begin
-    rd_cmd = '{
-        job: job_q.job,
-        slot: '0,
-        sg_count: '0,
-        addr: record_addr,
-        offset: '0,
-        length: LEN_W'(FILL_READ_BYTES)
-    };
-    if (job_q.op == SA_OP_ADD) begin
-      rd_cmd.addr   = job_q.record_addr;
-      rd_cmd.length = LEN_W'(STAGED_READ_BYTES);
-    end else if (job_q.op == SA_OP_DELETE) begin
-      rd_cmd.length = LEN_W'(BEAT_BYTES);
-    end
-  end
   assign rd_data_ready = (step_q == S_READ_DATA) && (!window_write_valid || window_write_ready);
 
   arr_sa_table_write table_write (
@@ -399,52 +410,20 @@ module arr_sa_engine
   );
 
   assign key_request_valid = (step_q == S_KEY_REQUEST);
-  assign key_request_seal  = (job_q.op == SA_OP_ADD);
+  assign key_request_seal = (job_q.op == SA_OP_ADD);
   assign key_request_index = job_q.sa_index;
 
-  always_comb begin
-    install_valid  = 1'b0;
-    install_entry  = job_q.entry;
-    install_params = params_next;
-    install_keys   = keys_q;
-    install_word   = record_word;
-    if (step_q == S_INSTALL) begin
-      install_valid = 1'b1;
-    end else if (step_q == S_INIT) begin
-      install_valid  = 1'b1;
-      install_entry  = scan_entry_q;
-      install_params = '0;
-      install_keys   = '0;
-      install_word   = '0;
-    end else if (step_q == S_DROP) begin
-      install_valid  = 1'b1;
-      install_entry  = evict_entry_q;
-      install_params = '0;
-      install_keys   = '0;
-      install_word   = '0;
-    end
-  end
-
-  always_comb begin
-    tag_write_valid = 1'b0;
-    tag_write_entry = job_q.entry;
-    tag_write_tag   = '{valid: 1'b1, sa_index: job_q.sa_index};
-    if (step_q == S_INSTALL && install_ready) begin
-      tag_write_valid = 1'b1;
-    end else if (step_q == S_DROP && install_ready) begin
-      tag_write_valid = 1'b1;
-      tag_write_entry = evict_entry_q;
-      tag_write_tag   = '0;
-    end else if (step_q == S_INIT && install_ready) begin
-      tag_write_valid = 1'b1;
-      tag_write_entry = scan_entry_q;
-      tag_write_tag   = '0;
-    end else if (step_q == S_REPAIR_TAG) begin
-      tag_write_valid = 1'b1;
-      tag_write_entry = evict_entry_q;
-      tag_write_tag   = '0;
-    end
-  end
+  // Cache writes: install a fill, or clear an entry (power-up walk, dropped way, repair)
+  assign installing = (step_q == S_INSTALL);
+  assign clear_entry = (step_q == S_INIT) ? scan_entry_q : evict_entry_q;
+  assign install_valid = installing || (step_q == S_INIT) || (step_q == S_DROP);
+  assign install_entry = installing ? job_q.entry : clear_entry;
+  assign install_params = installing ? params_next : '0;
+  assign install_keys = installing ? keys_q : '0;
+  assign install_word = installing ? record_word : '0;
+  assign tag_write_valid = (install_valid && install_ready) || (step_q == S_REPAIR_TAG);
+  assign tag_write_entry = install_entry;
+  assign tag_write_tag = installing ? '{valid: 1'b1, sa_index: job_q.sa_index} : '0;
 
   // Poison updates: write-back failures first, the engine's own when the port is free
   assign engine_poison = (step_q == S_POISON) || (step_q == S_UNPOISON) || evict_poison;
@@ -504,7 +483,11 @@ module arr_sa_engine
       scan_zeroize_q <= 1'b0;
       wb_error_q <= 1'b0;
     end else begin
-      complete_valid <= 1'b0;
+      complete_valid <= mark_release_valid;
+      if (mark_release_valid) begin
+        complete_id <= mark_release_id;
+        complete_replay <= 1'b1;
+      end
       if (zeroize) begin
         zeroize_pending_q <= 1'b1;
       end
@@ -542,11 +525,11 @@ module arr_sa_engine
             evict_entry_q <= repair_pending_entry;
             step_q <= S_REPAIR;
           end else if (zeroize_pending_q) begin
-            if (lookup_idle && !miss_fifo_valid) begin
+            if (lookup_idle && !head_valid) begin
               step_q <= S_ZERO_PINS;
             end
-          end else if (miss_fifo_valid) begin
-            job_q  <= miss_head;
+          end else if (head_valid) begin
+            job_q  <= head;
             step_q <= S_DISPATCH;
           end
         end
@@ -639,7 +622,7 @@ module arr_sa_engine
         end
 
         S_READ_CMD: begin
-          if (rd_cmd_ready) begin
+          if (head_issued) begin
             beat_q <= '0;
             step_q <= S_READ_DATA;
           end
@@ -730,11 +713,10 @@ module arr_sa_engine
           end
         end
 
+        // The miss is released by arr_sa_mark_wait once the open mark is acknowledged
         S_INSTALL: begin
           if (install_ready) begin
-            send_done_q <= 1'b0;
-            replay_q <= 1'b1;
-            step_q <= S_FINISH;
+            step_q <= S_IDLE;
           end
         end
 
@@ -759,7 +741,7 @@ module arr_sa_engine
 
         // Poison updates land before the parked jobs replay
         S_FINISH: begin
-          if ((!send_done_q || done_fifo_ready) && !poison_valid && !lookup_poison_busy) begin
+          if (finish_taken) begin
             complete_valid <= 1'b1;
             complete_id <= job_q.id;
             complete_replay <= replay_q;

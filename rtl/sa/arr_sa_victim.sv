@@ -20,6 +20,8 @@ module arr_sa_victim
     input  logic                          push_drop,
     input  logic         [  SA_IDX_W-1:0] match_sa,
     output logic                          match_pending,
+    input  logic         [  SA_IDX_W-1:0] ahead_sa,
+    output logic                          ahead_pending,
     output logic                          match_current,
     output logic         [  VICTIM_W-1:0] match_slot,
     input  logic                          restore_hold,
@@ -43,6 +45,7 @@ module arr_sa_victim
     input  dma_wr_beat_t                  eng_beat,
     output logic                          eng_resp_valid,
     output logic                          eng_resp_error,
+    output logic                          mark_done_valid,
     output logic                          wr_cmd_valid,
     input  logic                          wr_cmd_ready,
     output dma_cmd_t                      wr_cmd,
@@ -80,6 +83,9 @@ module arr_sa_victim
   logic [VICTIM_ENTRIES-1:0] slot_error_q;
   logic [VICTIM_ENTRIES-1:0] slot_current_q;
   logic restore_take;
+  logic [VICTIM_ENTRIES-1:0] slot_queued_q;
+  logic mark_behind;
+  logic engine_go;
   logic [VICTIM_ENTRIES-1:0][SA_IDX_W-1:0] slot_sa_q;
   logic push_open_q;
   logic [VICTIM_W-1:0] push_slot_q;
@@ -139,6 +145,15 @@ module arr_sa_victim
     end
   end
 
+  always_comb begin
+    ahead_pending = 1'b0;
+    for (int slot = 0; slot < VICTIM_ENTRIES; slot++) begin
+      if (slot_used_q[slot] && slot_sa_q[slot] == ahead_sa) begin
+        ahead_pending = 1'b1;
+      end
+    end
+  end
+
   // Restore reads share the RAM read port with write-backs and never interrupt one
   assign restore_ready = (write_q != WRITE_VICTIM);
   assign restore_take = restore_read && restore_ready;
@@ -177,13 +192,26 @@ module arr_sa_victim
       .count    ()
   );
 
+  // Engine writes go ahead of queued write-backs, except that an open mark waits for a
+  // queued write-back of its own SA. That write-back clears open, so it must land first.
+  always_comb begin
+    mark_behind = 1'b0;
+    for (int slot = 0; slot < VICTIM_ENTRIES; slot++) begin
+      if (slot_queued_q[slot] && slot_sa_q[slot] == eng_cmd_sa) begin
+        mark_behind = 1'b1;
+      end
+    end
+  end
+
   // Write port: one command and its beats at a time
-  assign eng_cmd_ready = (write_q == WRITE_IDLE) && wr_cmd_ready && owner_push_ready;
-  assign queue_pop = (write_q == WRITE_IDLE) && !eng_cmd_valid && queue_valid && wr_cmd_ready &&
+  assign engine_go = eng_cmd_valid && !(eng_cmd_mark && mark_behind);
+  assign eng_cmd_ready = (write_q == WRITE_IDLE) && wr_cmd_ready && owner_push_ready &&
+                         !(eng_cmd_mark && mark_behind);
+  assign queue_pop = (write_q == WRITE_IDLE) && !engine_go && queue_valid && wr_cmd_ready &&
                      owner_push_ready && !restore_hold;
   assign owner_push = (eng_cmd_valid && eng_cmd_ready) || queue_pop;
   assign owner_next = '{
-          engine: eng_cmd_valid,
+          engine: engine_go,
           mark: eng_cmd_mark,
           sa_index: eng_cmd_sa,
           slot: queue_slot
@@ -193,7 +221,7 @@ module arr_sa_victim
     wr_cmd_valid = 1'b0;
     wr_cmd = eng_cmd;
     if (write_q == WRITE_IDLE && owner_push_ready) begin
-      if (eng_cmd_valid) begin
+      if (engine_go) begin
         wr_cmd_valid = 1'b1;
       end else if (queue_valid && !restore_hold) begin
         wr_cmd_valid = 1'b1;
@@ -291,13 +319,16 @@ module arr_sa_victim
       slot_used_q <= '0;
       slot_error_q <= '0;
       slot_current_q <= '0;
+      slot_queued_q <= '0;
       push_open_q <= 1'b0;
       push_beat_q <= '0;
       eng_resp_valid <= 1'b0;
+      mark_done_valid <= 1'b0;
       wb_done_valid <= 1'b0;
     end else begin
-      eng_resp_valid <= wr_resp_valid && wr_resp_ready && owner.engine && !owner.mark;
-      wb_done_valid  <= wr_resp_valid && wr_resp_ready && (!owner.engine || owner.mark);
+      eng_resp_valid  <= wr_resp_valid && wr_resp_ready && owner.engine && !owner.mark;
+      mark_done_valid <= wr_resp_valid && wr_resp_ready && owner.mark;
+      wb_done_valid   <= wr_resp_valid && wr_resp_ready && (!owner.engine || owner.mark);
       if (push_valid && push_ready) begin
         push_open_q <= !push_last;
         push_beat_q <= push_last ? '0 : push_beat_q + 1'b1;
@@ -318,6 +349,12 @@ module arr_sa_victim
       end
       if (restore_take) begin
         slot_current_q[restore_slot] <= 1'b0;
+      end
+      if (push_valid && push_ready && push_last && !push_drop) begin
+        slot_queued_q[push_slot] <= 1'b1;
+      end
+      if (queue_pop) begin
+        slot_queued_q[queue_slot] <= 1'b0;
       end
       if (read_pending_q && ram_double) begin
         slot_error_q[write_slot_q] <= 1'b1;

@@ -9,6 +9,8 @@ rtl/sa/arr_sa_record.sv
 rtl/sa/arr_sa_events.sv
 rtl/sa/arr_sa_evict.sv
 rtl/sa/arr_sa_table_write.sv
+rtl/sa/arr_sa_fill_reads.sv
+rtl/sa/arr_sa_mark_wait.sv
 rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv

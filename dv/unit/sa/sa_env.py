@@ -358,11 +358,14 @@ class Scheduler:
         self.sent = 0
         self.next_job = 0
         self.last_ready = 0
+        self.hit_jobs = {}
 
     def submit(self, op, sa_index, record_addr=0):
         job = self.next_job
         self.next_job = (self.next_job + 1) % 256
+        # Job numbers wrap, so an answer from an earlier use of the number is dropped
         self.done.pop(job, None)
+        self.hit_jobs.pop(job, None)
         self.queue.append({"job": job, "op": op, "sa_index": sa_index, "record_addr": record_addr})
         return job
 
@@ -586,6 +589,7 @@ class Bench:
         self.sched = Scheduler(dut, self.rng)
         self.expect = {}
         self.esp = Esp(dut, self.rng, self.expect, unpin_delay)
+        self.sched.hit_jobs = self.esp.hit_jobs
         self.errors = ErrorMonitor(dut)
 
     async def reset(self):

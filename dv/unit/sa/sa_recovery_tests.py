@@ -59,7 +59,8 @@ async def replace(bench, indices, seq):
         jobs.append(bench.sched.submit(OP_ADD, index, staged))
         bench.model(record)
     await bench.wait_quiet(jobs, limit=40000)
-    assert all(bench.sched.done.get(job) == ST_SUCCESS for job in jobs)
+    assert all(bench.sched.done.get(job) == ST_SUCCESS for job in jobs), \
+        [(index, bench.sched.done.get(job)) for index, job in zip(indices, jobs) if bench.sched.done.get(job) != ST_SUCCESS]
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")

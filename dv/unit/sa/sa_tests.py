@@ -180,21 +180,24 @@ async def held_writeback(dut, opcode):
     evictor = bench.sched.submit(opcode, indices[4])
     await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
                                     for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
-    await bench.wait_quiet([evictor])
-    again = bench.sched.submit(opcode, target)
-    await bench.wait_quiet([again])
-    assert held_responses(bench), "the write-back response was not held"
-    assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
-    reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
-    assert len(reads) == 2, "the re-miss reads the record for its parameters and keys"
 
-    # The restored entry's mark lands behind the held write-back and leaves the record open
-    await bench.drain_pins()
+    # The re-miss reads the record for its parameters and keys, restores the state from
+    # the victim buffer and sends its open mark, whose response waits behind the held one
+    again = bench.sched.submit(opcode, target)
+    await wait_for(dut, lambda: sum(cmd["addr"] == lo and cmd["offset"] == 64 and cmd["length"] == 32
+                                    for _, cmd, _, _ in bench.memory.write_log) == 2, 5000, "open mark of the re-miss")
+    reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
+    assert len(reads) == 2
+    await ClockCycles(dut.clk, 300)
+    assert held_responses(bench), "the write-back response was not held"
+    assert again not in bench.esp.hit_jobs, "state handed out before the open mark was acknowledged"
+
     bench.memory.hold.clear()
-    await ClockCycles(dut.clk, 200)
-    assert not bench.memory.response_queue
+    await bench.wait_quiet([again, evictor])
+    assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
+    await bench.drain_pins()
     host = state_of(bench.memory.record(target))
-    assert host["flags"] & STATE_OPEN, "the held write-back closed the record after the new mark"
+    assert host["flags"] & STATE_OPEN, "the write-back closed the record after the new mark"
     assert host["seq"] == bench.expect[target]["record"].seq + 1
     bench.check_clean()
     assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + 2
@@ -208,7 +211,8 @@ async def held_writeback(dut, opcode):
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def victim_restore_on_held_writeback(dut):
     """DR-2: an evicted dirty SA that misses again while its write-back response is held
-    is served from the victim buffer, with the counters it had when it was evicted."""
+    is restored from the victim buffer with the counters it had when it was evicted, and
+    its jobs go on once its own open mark is acknowledged."""
     await held_writeback(dut, OP_ESP_OUT)
 
 
@@ -222,55 +226,15 @@ async def inbound_window_after_held_writeback(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
-async def twice_evicted_restores_newest(dut):
-    """An SA restored from the victim buffer and evicted again while its first write-back
-    is still held: a third miss restores the second, newer copy."""
-    bench = Bench(dut, seed=14)
-    await bench.reset()
-    await bench.load_key()
-    indices = same_set(61, 5)
-    for index in indices:
-        bench.add_table_sa(SaRecord(index))
-    target = indices[0]
-    lo = TABLE_BASE + 512 * target
-    first = bench.sched.submit(OP_ESP_OUT, target)
-    await bench.wait_quiet([first])
-    await bench.drain_pins()
-    bench.memory.hold.add((lo, lo + 512))
-
-    def writebacks():
-        return [cmd for _, cmd, _, _ in bench.memory.write_log if cmd["addr"] == lo and cmd["length"] == 160]
-
-    uses = 1
-    for count in (1, 2):
-        for _ in range(4):
-            if len(writebacks()) == count:
-                break
-            evictors = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:]]
-            await bench.wait_quiet(evictors)
-            await bench.drain_pins()
-        assert len(writebacks()) == count, f"target evicted {len(writebacks())} times"
-        again = bench.sched.submit(OP_ESP_OUT, target)
-        await bench.wait_quiet([again])
-        assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
-        uses += 1
-        await bench.drain_pins()
-    assert held_responses(bench)
-    bench.memory.hold.clear()
-    await ClockCycles(dut.clk, 200)
-    bench.check_clean()
-    assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + uses
-
-
-@cocotb.test(timeout_time=400, timeout_unit="us")
 async def open_mark_behind_held_writeback(dut):
-    """Fills of other SAs go on while a write-back response is held: their open marks are
-    sent and their entries installed without waiting for the responses queued behind it."""
+    """Fills of other SAs go on while a write-back response is held: their records are
+    read, their keys opened and their open marks sent, and their jobs go on as soon as
+    the held response and the marks behind it return."""
     bench = Bench(dut, seed=15)
     await bench.reset()
     await bench.load_key()
     indices = same_set(70, 5)
-    fresh = [index for set_index in (90, 91, 92) for index in same_set(set_index, 1)]
+    fresh = [same_set(set_index, 1)[0] for set_index in (90, 91, 92, 93)]
     for index in indices + fresh:
         bench.add_table_sa(SaRecord(index))
     first = bench.sched.submit(OP_ESP_OUT, indices[0])
@@ -279,28 +243,32 @@ async def open_mark_behind_held_writeback(dut):
     lo = TABLE_BASE + 512 * indices[0]
     bench.memory.hold.add((lo, lo + 512))
     evictors = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:]]
-    await bench.wait_quiet(evictors)
     await wait_for(dut, lambda: held_responses(bench), 5000, "held write-back")
+
+    def marked(index):
+        return [cmd for _, cmd, _, _ in bench.memory.write_log
+                if cmd["addr"] == TABLE_BASE + 512 * index and cmd["offset"] == 64 and cmd["length"] == 32]
+
     jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in fresh]
-    await bench.wait_quiet(jobs)
+    await wait_for(dut, lambda: all(marked(index) for index in fresh), 5000, "open marks behind the held write-back")
     assert held_responses(bench), "the write-back response was released early"
-    assert all(job in bench.esp.hit_jobs for job in jobs), [bench.sched.done.get(job) for job in jobs]
-    for index in fresh:
-        marks = [cmd for _, cmd, _, _ in bench.memory.write_log
-                 if cmd["addr"] == TABLE_BASE + 512 * index and cmd["offset"] == 64 and cmd["length"] == 32]
-        assert len(marks) == 1, f"SA {index} has {len(marks)} open marks"
-    await bench.drain_pins()
+    assert not any(job in bench.esp.hit_jobs for job in jobs), "state handed out before its mark was acknowledged"
+
     bench.memory.hold.clear()
-    await ClockCycles(dut.clk, 200)
+    released = bench.memory.cycle
+    await bench.wait_quiet(jobs + evictors)
+    assert all(job in bench.esp.hit_jobs for job in jobs), [bench.sched.done.get(job) for job in jobs]
+    assert bench.memory.cycle - released < 200, "the fills did not wait ready behind the held response"
+    await bench.drain_pins()
     bench.check_clean()
     for index in fresh:
-        assert state_of(bench.memory.record(index))["flags"] & STATE_OPEN
+        assert len(marked(index)) == 1 and state_of(bench.memory.record(index))["flags"] & STATE_OPEN
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def open_mark_slverr_poisons(dut):
-    """An open mark that gets SLVERR after its entry was installed poisons the SA, so
-    later jobs on it fail, and the error is reported at the record's state address."""
+    """An open mark that gets SLVERR poisons the SA, so the job that missed and later jobs
+    on it fail, and the error is reported at the record's state address."""
     bench = Bench(dut, seed=16)
     await bench.reset()
     await bench.load_key()
@@ -317,6 +285,7 @@ async def open_mark_slverr_poisons(dut):
     await bench.wait_quiet(later)
     await bench.drain_pins()
     bench.check_clean()
+    assert bench.sched.done.get(first[0]) == ST_UNCORRECTABLE and first[1] in bench.esp.hit_jobs
     assert bench.sched.done.get(later[0]) == ST_UNCORRECTABLE
     assert later[1] in bench.esp.hit_jobs
     events = [e for e in bench.errors.events if e["code"] == ST_BUS_ERROR]
@@ -533,6 +502,27 @@ async def thrash_fill_rate(dut):
     rate = fills * 480e6 / cycles
     dut._log.info("thrash: %d fills in %d cycles, %.2f million fills per second at 480 MHz", fills, cycles, rate / 1e6)
     assert fills > 40
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def fill_reads_overlap(dut):
+    """Eight misses on SAs of different sets with a 200-cycle read latency: the record
+    reads of the queued fills all go out before the first record returns."""
+    bench = Bench(dut, seed=17, read_latency=(200, 200))
+    await bench.reset()
+    await bench.load_key()
+    indices = [same_set(set_index, 1)[0] for set_index in range(100, 108)]
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    start = len(bench.memory.read_log)
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in indices]
+    await bench.wait_quiet(jobs, limit=20000)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+    issued = [cycle for cycle, _ in bench.memory.read_log[start:]]
+    assert len(issued) == len(indices)
+    assert issued[-1] - issued[0] < 200, f"record reads issued at {issued}"
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
