@@ -382,8 +382,10 @@ Module                  Contents
 ``arr_sa``              port registers, wiring, error reports
 ``arr_sa_lookup``       tag and poison lookup, pin counts, miss table, parked requests
 ``arr_sa_engine``       sequencer for fills, SA commands, flush-all, zeroize, error repair
-``arr_sa_evict``        eviction into the victim buffer, repair reads of the state word
+``arr_sa_fill_reads``   miss queue, record reads issued ahead of the engine
+``arr_sa_evict``        eviction into the victim buffer, restore from it, repair reads
 ``arr_sa_table_write``  open mark, ``sa_delete`` and ``sa_add`` writes to the host table
+``arr_sa_mark_wait``    installed fills waiting for their open mark's response
 ``arr_sa_store``        parameters, state, keys and replay windows behind the ESP ports
 ``arr_sa_victim``       victim buffer, state write-back and the SA stream's write port
 ``arr_sa_keys``         device key, table key, key unwrap, sealing and derived keys
@@ -393,16 +395,37 @@ Module                  Contents
 
 The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
 table SA) in one cycle and decides in the next. One engine works the miss entries in
-allocation order. A fill evicts the reserved way into the victim buffer, waits for any
-write-back of the same SA, reads the first 344 bytes of the table record, checks it, opens
-the sealed keys, marks the record open in host memory and installs the entry. Because
-the engine is the only writer of tags, entries and the host table, SA commands, flush-all,
-zeroize and error repair run there as well.
+allocation order. A fill evicts the reserved way into the victim buffer, reads the first
+344 bytes of the table record, checks it, opens the sealed keys, sends the open mark for
+the record and installs the entry. Because the engine is the only writer of tags, entries
+and the host table, SA commands, flush-all, zeroize and error repair run there as well.
+
+Record reads run ahead of the engine. ``arr_sa_fill_reads`` holds the queued misses and
+issues their reads in queue order. A fill further back is read as soon as nothing in
+front of it can change its record, which means its SA has no write-back in the victim
+buffer and no miss in front of it evicts that SA. Records return in issue order on the
+SA stream, so the engine finds each record waiting when it reaches the miss. Commands are
+read only when they reach the head of the queue, and a command without a read stops the
+read-ahead until it is done.
 
 An evicted dirty entry stays in the 8-entry victim buffer until its write-back is
-acknowledged. AXI does not order a read behind a write, so a miss on that SA waits for
-the write-back instead of reading a stale record. A write-back that fails poisons its
-SA.
+acknowledged. AXI does not order a read behind a write, so a miss on that SA must not
+take its state from the host record. The fill still reads the record for the parameters,
+template and sealed keys, which a write-back never changes, and then copies the held
+state beat and the four window beats into the entry (the restore step of
+``arr_sa_evict``). Only the newest held copy of an SA is restored. A write-back that fails
+poisons its SA.
+
+The open mark must be in host memory before the SA's state first changes. The engine
+installs the entry as soon as the mark is sent and goes on with the next miss, and
+``arr_sa_mark_wait`` releases the miss entry to the lookup when the mark's response has
+returned. Until then the way counts as filling, so no job gets a hit on it. All SA writes
+share one AXI ID, so a mark's response comes back after the response of every earlier
+write-back. For example, an SA that is evicted and missed again while its write-back
+response is held is restored at once, but its jobs start only when the held response and
+then its own mark's response have returned. A mark never overtakes a queued write-back of
+its own SA, because that write-back clears ``open``. A mark that fails poisons the SA in
+the same way as a failed write-back.
 
 The ESP ports into ``arr_sa_store`` run the same three-stage pipe (input register, RAM
 read, SECDED decode into the output register), so they do not stall, and a state read

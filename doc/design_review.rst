@@ -38,13 +38,17 @@ Faults found in the plan
        tag error that hides which SA was dirty, has the same effect.
      - high
      - An 8-entry victim buffer holds each evicted entry until its write-back is
-       acknowledged, and misses on it are served from the buffer. A write-back error
-       poisons the entry. Every SA state word carries a copy of the SA index and the
-       valid and dirty bits. Inbound SAs whose window is lost are poisoned too.
-     - ``victim_wait_on_held_writeback``, ``writeback_slverr_poisons`` and
+       acknowledged. A miss on an SA held there reads the host record for its
+       parameters and keys and restores the state and window from the newest held copy.
+       The open mark of the refill never overtakes that write-back, and the SA's jobs
+       start once the mark is acknowledged. A write-back or mark error poisons the SA.
+       Every SA state word carries a copy of the SA index and the valid and dirty bits.
+       Inbound SAs whose window is lost are poisoned too.
+     - ``victim_restore_on_held_writeback``, ``open_mark_behind_held_writeback``,
+       ``open_mark_slverr_poisons``, ``writeback_slverr_poisons`` and
        ``ecc_tag_and_keys`` in ``dv/unit/sa``. The replay half is
        ``inbound_window_after_held_writeback`` in ``dv/unit/sa`` (the window written by
-       the ESP port comes back on the refetch behind a held write-back), and
+       the ESP port comes back from the victim buffer while the write-back is held), and
        ``top_replay.replay_after_eviction_with_held_writeback`` at the top level
    * - DR-3
      - ``sa_delete`` and ``sa_add`` for SA 4097 run in the SA command queue while an

@@ -492,8 +492,27 @@ async def thrash_fill_rate(dut):
     rng = bench.rng
     start_reads = len(bench.memory.read_log)
     start_cycle = bench.memory.cycle
+
+    # Key engine occupancy: cycles from each accepted request to its result
+    busy = 0
+    running = True
+
+    async def watch_keys():
+        nonlocal busy
+        open_request = False
+        while running:
+            await FallingEdge(dut.clk)
+            if int(dut.key_request_valid.value) and int(dut.key_request_ready.value):
+                open_request = True
+            if open_request:
+                busy += 1
+            if int(dut.key_result_valid.value):
+                open_request = False
+
+    cocotb.start_soon(watch_keys())
     jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(120)]
     await bench.wait_quiet(jobs, limit=200000)
+    running = False
     cycles = bench.memory.cycle - start_cycle
     fills = len(bench.memory.read_log) - start_reads
     await bench.drain_pins()
@@ -501,6 +520,8 @@ async def thrash_fill_rate(dut):
     assert all(job in bench.esp.hit_jobs for job in jobs)
     rate = fills * 480e6 / cycles
     dut._log.info("thrash: %d fills in %d cycles, %.2f million fills per second at 480 MHz", fills, cycles, rate / 1e6)
+    dut._log.info("thrash: key engine busy %d of %d cycles (%.1f%%), %.1f cycles per opening", busy, cycles,
+                  100.0 * busy / cycles, busy / fills)
     assert fills > 40
 
 
