@@ -178,6 +178,16 @@ module arr_sa
   logic [AXI_DATA_W-1:0] restore_data;
   logic restore_error;
   logic eng_cmd_mark;
+  logic engine_poison;
+  logic [SA_IDX_W-1:0] engine_poison_index;
+  logic engine_poison_value;
+  logic engine_poison_taken;
+  logic engine_error;
+  err_event_t engine_error_event;
+  logic engine_error_taken;
+  logic engine_done_push;
+  job_done_t engine_done_next;
+  logic engine_done_push_ready;
   logic mark_done_valid;
   logic [SA_IDX_W-1:0] eng_cmd_sa;
   logic victim_empty;
@@ -281,9 +291,16 @@ module arr_sa
       .tag_write_entry     (tag_write_entry),
       .tag_write_tag       (tag_write_tag),
       .poison_valid        (poison_valid),
-      .poison_ready        (poison_ready),
-      .poison_index        (poison_index),
-      .poison_value        (poison_value),
+      .engine_poison       (engine_poison),
+      .engine_poison_index (engine_poison_index),
+      .engine_poison_value (engine_poison_value),
+      .engine_poison_taken (engine_poison_taken),
+      .engine_error        (engine_error),
+      .engine_error_event  (engine_error_event),
+      .engine_error_taken  (engine_error_taken),
+      .done_push           (engine_done_push),
+      .done_next           (engine_done_next),
+      .done_push_ready     (engine_done_push_ready),
       .pin_query_entry     (pin_query_entry),
       .pin_query_zero      (pin_query_zero),
       .pins_all_zero       (pins_all_zero),
@@ -368,17 +385,40 @@ module arr_sa
       .rd_data_valid       (rd_data_valid),
       .rd_data_ready       (rd_data_ready),
       .rd_data             (rd_data),
-      .done_valid          (engine_done_valid),
-      .done_ready          (engine_done_ready),
-      .done                (engine_done),
       .zeroize             (host_sa_zeroize),
       .zeroize_busy        (sa_host_zeroize_busy),
-      .lookup_stop         (lookup_stop),
-      .lookup_error_valid  (lookup_error_valid),
-      .lookup_error_sa     (lookup_error_sa),
-      .error_valid         (error_valid),
-      .error_ready         (error_ready),
-      .error               (error)
+      .lookup_stop         (lookup_stop)
+  );
+
+  arr_sa_events events (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .table_base         (host_sa_table_base),
+      .wb_done_valid      (wb_done_valid),
+      .wb_done_sa         (wb_done_sa),
+      .wb_done_error      (wb_done_error),
+      .engine_poison      (engine_poison),
+      .engine_poison_index(engine_poison_index),
+      .engine_poison_value(engine_poison_value),
+      .engine_poison_taken(engine_poison_taken),
+      .poison_valid       (poison_valid),
+      .poison_ready       (poison_ready),
+      .poison_index       (poison_index),
+      .poison_value       (poison_value),
+      .lookup_error_valid (lookup_error_valid),
+      .lookup_error_sa    (lookup_error_sa),
+      .engine_error       (engine_error),
+      .engine_error_event (engine_error_event),
+      .engine_error_taken (engine_error_taken),
+      .error_valid        (error_valid),
+      .error_ready        (error_ready),
+      .error              (error),
+      .done_push          (engine_done_push),
+      .done_next          (engine_done_next),
+      .done_push_ready    (engine_done_push_ready),
+      .done_valid         (engine_done_valid),
+      .done_ready         (engine_done_ready),
+      .done               (engine_done)
   );
 
   arr_sa_store store (

@@ -22,10 +22,17 @@ module arr_sa_engine
     output logic                               tag_write_valid,
     output logic           [   SA_ENTRY_W-1:0] tag_write_entry,
     output sa_tag_t                            tag_write_tag,
-    output logic                               poison_valid,
-    input  logic                               poison_ready,
-    output logic           [     SA_IDX_W-1:0] poison_index,
-    output logic                               poison_value,
+    input  logic                               poison_valid,
+    output logic                               engine_poison,
+    output logic           [     SA_IDX_W-1:0] engine_poison_index,
+    output logic                               engine_poison_value,
+    input  logic                               engine_poison_taken,
+    output logic                               engine_error,
+    output err_event_t                         engine_error_event,
+    input  logic                               engine_error_taken,
+    output logic                               done_push,
+    output job_done_t                          done_next,
+    input  logic                               done_push_ready,
     output logic           [   SA_ENTRY_W-1:0] pin_query_entry,
     input  logic                               pin_query_zero,
     input  logic                               pins_all_zero,
@@ -113,17 +120,9 @@ module arr_sa_engine
     /* verilator lint_off UNUSEDSIGNAL */
     input  dma_rd_beat_t                       rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               done_valid,
-    input  logic                               done_ready,
-    output job_done_t                          done,
     input  logic                               zeroize,
     output logic                               zeroize_busy,
-    output logic                               lookup_stop,
-    input  logic                               lookup_error_valid,
-    input  logic           [     SA_IDX_W-1:0] lookup_error_sa,
-    output logic                               error_valid,
-    input  logic                               error_ready,
-    output err_event_t                         error
+    output logic                               lookup_stop
 );
 
   // FIFO occupancy and single-bit correction flags are not needed here
@@ -213,17 +212,11 @@ module arr_sa_engine
   sa_miss_t head;
   logic head_pop;
   logic head_issued;
+  logic head_offered;
+  logic drain_q;
   logic repair_pending;
   logic [SA_ENTRY_W-1:0] repair_pending_entry;
 
-  logic done_fifo_ready;
-  logic engine_poison_taken;
-  logic engine_error_taken;
-  logic engine_poison;
-  logic [SA_IDX_W-1:0] engine_poison_index;
-  logic engine_poison_value;
-  logic engine_error_q;
-  err_event_t engine_error_event_q;
 
   logic [ADDR_W-1:0] record_addr;
   logic installing;
@@ -253,6 +246,7 @@ module arr_sa_engine
       .head         (head),
       .head_pop     (head_pop),
       .head_issued  (head_issued),
+      .head_offered (head_offered),
       .head_read    (step_q == S_READ_CMD),
       .ahead_enable (!zeroize_pending_q),
       .ahead_sa     (ahead_sa),
@@ -298,7 +292,7 @@ module arr_sa_engine
   );
 
   // Port drives
-  assign finish_taken = (step_q == S_FINISH) && (!send_done_q || done_fifo_ready) && !poison_valid &&
+  assign finish_taken = (step_q == S_FINISH) && (!send_done_q || done_push_ready) && !poison_valid &&
                         !lookup_poison_busy;
   assign head_pop = finish_taken || (installing && install_ready);
 
@@ -430,42 +424,18 @@ module arr_sa_engine
   assign engine_poison_index = evict_poison ? evict_poison_index : job_q.sa_index;
   assign engine_poison_value = (step_q != S_UNPOISON);
 
-  arr_sa_events events (
-      .clk(clk),
-      .rst_n(rst_n),
-      .table_base(table_base),
-      .wb_done_valid(wb_done_valid),
-      .wb_done_sa(wb_done_sa),
-      .wb_done_error(wb_done_error),
-      .engine_poison(engine_poison),
-      .engine_poison_index(engine_poison_index),
-      .engine_poison_value(engine_poison_value),
-      .engine_poison_taken(engine_poison_taken),
-      .poison_valid(poison_valid),
-      .poison_ready(poison_ready),
-      .poison_index(poison_index),
-      .poison_value(poison_value),
-      .lookup_error_valid(lookup_error_valid),
-      .lookup_error_sa(lookup_error_sa),
-      .engine_error(engine_error_q),
-      .engine_error_event(engine_error_event_q),
-      .engine_error_taken(engine_error_taken),
-      .error_valid(error_valid),
-      .error_ready(error_ready),
-      .error(error),
-      .done_push((step_q == S_FINISH) && send_done_q && !poison_valid && !lookup_poison_busy),
-      .done_next(
-      '{job: job_q.job, status: status_q, soft_lifetime: 1'b0, out_len: '0, info: '0}
-      ),
-      .done_push_ready(done_fifo_ready),
-      .done_valid(done_valid),
-      .done_ready(done_ready),
-      .done(done)
-  );
+  assign done_push = (step_q == S_FINISH) && send_done_q && !poison_valid && !lookup_poison_busy;
+  assign done_next = '{
+          job: job_q.job,
+          status: status_q,
+          soft_lifetime: 1'b0,
+          out_len: '0,
+          info: '0
+      };
 
-  assign key_zeroize  = (step_q == S_ZERO_KEYS);
+  assign key_zeroize = (step_q == S_ZERO_KEYS);
   assign zeroize_busy = zeroize_pending_q;
-  assign lookup_stop  = zeroize_pending_q || (step_q == S_INIT);
+  assign lookup_stop = zeroize_pending_q || (step_q == S_INIT);
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -478,7 +448,7 @@ module arr_sa_engine
       complete_replay <= 1'b0;
       complete_id <= '0;
       zeroize_pending_q <= 1'b0;
-      engine_error_q <= 1'b0;
+      engine_error <= 1'b0;
       send_done_q <= 1'b0;
       scan_zeroize_q <= 1'b0;
       wb_error_q <= 1'b0;
@@ -492,11 +462,11 @@ module arr_sa_engine
         zeroize_pending_q <= 1'b1;
       end
       if (engine_error_taken) begin
-        engine_error_q <= 1'b0;
+        engine_error <= 1'b0;
       end
       if (evict_error) begin
-        engine_error_q <= 1'b1;
-        engine_error_event_q <= '{
+        engine_error <= 1'b1;
+        engine_error_event <= '{
             unit: UNIT_SA,
             code: ST_UNCORRECTABLE,
             ring: '0,
@@ -539,6 +509,7 @@ module arr_sa_engine
           send_done_q <= 1'b1;
           replay_q <= 1'b0;
           restore_q <= 1'b0;
+          drain_q <= 1'b0;
           wb_error_q <= 1'b0;
           read_error_q <= 1'b0;
           beat_q <= '0;
@@ -612,10 +583,12 @@ module arr_sa_engine
             restore_slot_q <= match_slot;
             step_q <= S_READ_CMD;
           end else if (!match_pending && !wb_done_valid) begin
-            if (wb_error_q) begin
+            // A record already read ahead is still taken, so the next miss gets its own
+            if (wb_error_q && !head_offered) begin
               status_q <= ST_UNCORRECTABLE;
-              step_q   <= S_FINISH;
-            end else begin
+              drain_q  <= head_issued;
+              step_q   <= head_issued ? S_READ_CMD : S_FINISH;
+            end else if (!wb_error_q) begin
               step_q <= S_READ_CMD;
             end
           end
@@ -634,7 +607,7 @@ module arr_sa_engine
               read_error_q <= 1'b1;
             end
             if (rd_data.last) begin
-              step_q <= restore_q ? S_RESTORE : S_CHECK;
+              step_q <= drain_q ? S_FINISH : (restore_q ? S_RESTORE : S_CHECK);
             end
           end
         end

@@ -1,9 +1,9 @@
 // Miss queue and record reads for the SA engine
 //
 // Misses wait here in allocation order, and the engine works the head until it finishes
-// it. Record reads are issued in the same order, and a fill further back is read ahead
-// of the engine when nothing in front of it can change its record: its SA has no
-// write-back in the victim buffer and no miss in front evicts it. Reads return in
+// it. Record reads are issued in the same order. A fill further back is read ahead of
+// the engine when nothing in front of it can change its record, which means its SA has
+// no write-back in the victim buffer and no miss in front evicts it. Reads return in
 // issue order on the SA stream, so the engine takes each record's beats as it reaches
 // the miss, and the memory latency of queued fills overlaps.
 module arr_sa_fill_reads
@@ -19,6 +19,7 @@ module arr_sa_fill_reads
     output sa_miss_t                head,
     input  logic                    head_pop,
     output logic                    head_issued,
+    output logic                    head_offered,
     input  logic                    head_read,
     input  logic                    ahead_enable,
     output logic     [SA_IDX_W-1:0] ahead_sa,
@@ -45,10 +46,12 @@ module arr_sa_fill_reads
   logic candidate_fill;
   logic candidate_conflict;
   logic issue;
+  logic offer_q;
 
   assign head_valid = (count_q != '0);
   assign head = entry_q[head_q];
   assign head_issued = (issued_q != '0);
+  assign head_offered = offer_q && (issued_q == '0);
 
   // The next entry to read is the first one not yet issued
   assign candidate_slot = head_q + MISS_W'(issued_q);
@@ -70,10 +73,12 @@ module arr_sa_fill_reads
     end
   end
 
-  // The head is read when the engine asks, a fill behind it when it is safe
+  // The head is read when the engine asks, a fill behind it when it is safe. An offered
+  // read stays valid until taken, and it stays safe because the misses in front of it
+  // do not change.
   assign issue = rd_cmd_valid && rd_cmd_ready;
   assign rd_cmd_valid = candidate_valid &&
-                        ((issued_q == '0 && head_read) ||
+                        (offer_q || (issued_q == '0 && head_read) ||
                          (candidate_fill && ahead_enable && !ahead_pending && !candidate_conflict));
 
   always_comb begin
@@ -99,7 +104,9 @@ module arr_sa_fill_reads
       tail_q   <= '0;
       count_q  <= '0;
       issued_q <= '0;
+      offer_q  <= 1'b0;
     end else begin
+      offer_q <= rd_cmd_valid && !rd_cmd_ready;
       if (miss_valid) begin
         tail_q <= tail_q + 1'b1;
       end

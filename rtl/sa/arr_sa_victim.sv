@@ -212,7 +212,7 @@ module arr_sa_victim
   assign owner_push = (eng_cmd_valid && eng_cmd_ready) || queue_pop;
   assign owner_next = '{
           engine: engine_go,
-          mark: eng_cmd_mark,
+          mark: engine_go && eng_cmd_mark,
           sa_index: eng_cmd_sa,
           slot: queue_slot
       };
@@ -327,7 +327,7 @@ module arr_sa_victim
       wb_done_valid <= 1'b0;
     end else begin
       eng_resp_valid  <= wr_resp_valid && wr_resp_ready && owner.engine && !owner.mark;
-      mark_done_valid <= wr_resp_valid && wr_resp_ready && owner.mark;
+      mark_done_valid <= wr_resp_valid && wr_resp_ready && owner.engine && owner.mark;
       wb_done_valid   <= wr_resp_valid && wr_resp_ready && (!owner.engine || owner.mark);
       if (push_valid && push_ready) begin
         push_open_q <= !push_last;

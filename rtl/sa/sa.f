@@ -15,3 +15,5 @@ rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv
 rtl/sa/arr_sa_lookup_checker.sv
+rtl/sa/arr_sa_fill_reads_checker.sv
+rtl/sa/arr_sa_mark_wait_checker.sv
