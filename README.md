@@ -116,7 +116,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Scheduler intake | 2.00 cycles per descriptor | `make test` (`dv/unit/sched`) |
 | Retirement, all jobs done, 64 rings x 4 jobs | 0.856 records per cycle | `make test` (`dv/unit/sched`) |
 | Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
-| SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 2.17 million fills per second at 480 MHz (55 fills in 12,149 cycles) | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
+| SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 2.18 million fills per second at 480 MHz (55 fills in 12,134 cycles, key engine busy 68.1%) | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | SA record reads of 8 queued misses, 200-cycle read latency | all 8 issued within 200 cycles of the first | `make test` (`dv/unit/sa`, `fill_reads_overlap`) |
 | `arr_aes_round` at the WC corner, 2,083 ps clock, 60% port budget, up to floorplan | 16,506 cells, worst setup slack +68 ps | `make synth UNIT=arr_aes_round` |
 | `arr_sched`, same conditions | 132,589 cells, worst slack +317 ps (register to register +810 ps) | `make synth UNIT=arr_sched` |
@@ -181,7 +181,7 @@ Weaknesses found and left:
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed. A fill's window beats wait whenever the ESP writes the window in the same cycle, and no bound on that wait has been shown.
 - Mutant row m40 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
-- SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.0% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.17 million SAs a second rather than the few million the plan assumes.
+- SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.1% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.18 million SAs a second rather than the few million the plan assumes.
 - The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
 - The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
