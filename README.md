@@ -184,7 +184,7 @@ Weaknesses found and left:
 - SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.1% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.18 million SAs a second rather than the few million the plan assumes.
 - The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
-- The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
+- The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed, so it has not been split either. Two runs of `make synth UNIT=arr_sa_lookup` on a shared machine each spent more than 45 minutes in ABC's technology mapping of the flattened lookup, whose 1,024 pin counters are flops, and neither reached timing. The new record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) is not timed either.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
