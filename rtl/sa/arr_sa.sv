@@ -186,6 +186,30 @@ module arr_sa
   logic push_drop;
   logic [SA_IDX_W-1:0] match_sa;
   logic match_pending;
+  logic [SA_IDX_W-1:0] ahead_sa;
+  logic ahead_pending;
+  logic match_current;
+  logic [VICTIM_W-1:0] match_slot;
+  logic restore_hold;
+  logic restore_read;
+  logic restore_ready;
+  logic [VICTIM_W-1:0] restore_slot;
+  logic [2:0] restore_beat;
+  logic [AXI_DATA_W-1:0] restore_data;
+  logic restore_error;
+  logic eng_cmd_mark;
+  logic engine_poison;
+  logic [SA_IDX_W-1:0] engine_poison_index;
+  logic engine_poison_value;
+  logic engine_poison_taken;
+  logic engine_error;
+  err_event_t engine_error_event;
+  logic engine_error_taken;
+  logic engine_done_push;
+  job_done_t engine_done_next;
+  logic engine_done_push_ready;
+  logic mark_done_valid;
+  logic [SA_IDX_W-1:0] eng_cmd_sa;
   logic victim_empty;
   logic wb_done_valid;
   logic [SA_IDX_W-1:0] wb_done_sa;
@@ -289,9 +313,16 @@ module arr_sa
       .tag_write_entry     (tag_write_entry),
       .tag_write_tag       (tag_write_tag),
       .poison_valid        (poison_valid),
-      .poison_ready        (poison_ready),
-      .poison_index        (poison_index),
-      .poison_value        (poison_value),
+      .engine_poison       (engine_poison),
+      .engine_poison_index (engine_poison_index),
+      .engine_poison_value (engine_poison_value),
+      .engine_poison_taken (engine_poison_taken),
+      .engine_error        (engine_error),
+      .engine_error_event  (engine_error_event),
+      .engine_error_taken  (engine_error_taken),
+      .done_push           (engine_done_push),
+      .done_next           (engine_done_next),
+      .done_push_ready     (engine_done_push_ready),
       .pin_query_entry     (pin_query_entry),
       .pin_query_zero      (pin_query_zero),
       .pins_all_zero       (pins_all_zero),
@@ -344,11 +375,25 @@ module arr_sa
       .push_drop           (push_drop),
       .match_sa            (match_sa),
       .match_pending       (match_pending),
+      .mark_done_valid     (mark_done_valid),
+      .ahead_sa            (ahead_sa),
+      .ahead_pending       (ahead_pending),
+      .match_current       (match_current),
+      .match_slot          (match_slot),
+      .restore_hold        (restore_hold),
+      .restore_read        (restore_read),
+      .restore_ready       (restore_ready),
+      .restore_slot        (restore_slot),
+      .restore_beat        (restore_beat),
+      .restore_data        (restore_data),
+      .restore_error       (restore_error),
       .victim_empty        (victim_empty),
       .wb_done_valid       (wb_done_valid),
       .wb_done_sa          (wb_done_sa),
       .wb_done_error       (wb_done_error),
       .eng_cmd_valid       (eng_cmd_valid),
+      .eng_cmd_mark        (eng_cmd_mark),
+      .eng_cmd_sa          (eng_cmd_sa),
       .eng_cmd_ready       (eng_cmd_ready),
       .eng_cmd             (eng_cmd),
       .eng_beat_valid      (eng_beat_valid),
@@ -362,17 +407,40 @@ module arr_sa
       .rd_data_valid       (rd_data_valid),
       .rd_data_ready       (rd_data_ready),
       .rd_data             (rd_data),
-      .done_valid          (engine_done_valid),
-      .done_ready          (engine_done_ready),
-      .done                (engine_done),
       .zeroize             (host_sa_zeroize),
       .zeroize_busy        (sa_host_zeroize_busy),
-      .lookup_stop         (lookup_stop),
-      .lookup_error_valid  (lookup_error_valid),
-      .lookup_error_sa     (lookup_error_sa),
-      .error_valid         (error_valid),
-      .error_ready         (error_ready),
-      .error               (error)
+      .lookup_stop         (lookup_stop)
+  );
+
+  arr_sa_events events (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .table_base         (host_sa_table_base),
+      .wb_done_valid      (wb_done_valid),
+      .wb_done_sa         (wb_done_sa),
+      .wb_done_error      (wb_done_error),
+      .engine_poison      (engine_poison),
+      .engine_poison_index(engine_poison_index),
+      .engine_poison_value(engine_poison_value),
+      .engine_poison_taken(engine_poison_taken),
+      .poison_valid       (poison_valid),
+      .poison_ready       (poison_ready),
+      .poison_index       (poison_index),
+      .poison_value       (poison_value),
+      .lookup_error_valid (lookup_error_valid),
+      .lookup_error_sa    (lookup_error_sa),
+      .engine_error       (engine_error),
+      .engine_error_event (engine_error_event),
+      .engine_error_taken (engine_error_taken),
+      .error_valid        (error_valid),
+      .error_ready        (error_ready),
+      .error              (error),
+      .done_push          (engine_done_push),
+      .done_next          (engine_done_next),
+      .done_push_ready    (engine_done_push_ready),
+      .done_valid         (engine_done_valid),
+      .done_ready         (engine_done_ready),
+      .done               (engine_done)
   );
 
   arr_sa_store store (
@@ -481,38 +549,52 @@ module arr_sa
   end
 
   arr_sa_victim victim (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .table_base    (host_sa_table_base),
-      .push_valid    (push_valid),
-      .push_ready    (push_ready),
-      .push_sa       (push_sa),
-      .push_data     (push_data),
-      .push_last     (push_last),
-      .push_drop     (push_drop),
-      .match_sa      (match_sa),
-      .match_pending (match_pending),
-      .empty         (victim_empty),
-      .wb_done_valid (wb_done_valid),
-      .wb_done_sa    (wb_done_sa),
-      .wb_done_error (wb_done_error),
-      .eng_cmd_valid (eng_cmd_valid),
-      .eng_cmd_ready (eng_cmd_ready),
-      .eng_cmd       (eng_cmd),
-      .eng_beat_valid(eng_beat_valid),
-      .eng_beat_ready(eng_beat_ready),
-      .eng_beat      (eng_beat),
-      .eng_resp_valid(eng_resp_valid),
-      .eng_resp_error(eng_resp_error),
-      .wr_cmd_valid  (wr_cmd_valid),
-      .wr_cmd_ready  (wr_cmd_ready),
-      .wr_cmd        (wr_cmd),
-      .wr_data_valid (wr_data_valid),
-      .wr_data_ready (wr_data_ready),
-      .wr_data       (wr_data),
-      .wr_resp_valid (wr_resp_valid),
-      .wr_resp_ready (wr_resp_ready),
-      .wr_resp       (wr_resp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_base     (host_sa_table_base),
+      .push_valid     (push_valid),
+      .push_ready     (push_ready),
+      .push_sa        (push_sa),
+      .push_data      (push_data),
+      .push_last      (push_last),
+      .push_drop      (push_drop),
+      .match_sa       (match_sa),
+      .match_pending  (match_pending),
+      .ahead_sa       (ahead_sa),
+      .ahead_pending  (ahead_pending),
+      .match_current  (match_current),
+      .match_slot     (match_slot),
+      .restore_hold   (restore_hold),
+      .restore_read   (restore_read),
+      .restore_ready  (restore_ready),
+      .restore_slot   (restore_slot),
+      .restore_beat   (restore_beat),
+      .restore_data   (restore_data),
+      .restore_error  (restore_error),
+      .empty          (victim_empty),
+      .wb_done_valid  (wb_done_valid),
+      .wb_done_sa     (wb_done_sa),
+      .wb_done_error  (wb_done_error),
+      .eng_cmd_valid  (eng_cmd_valid),
+      .eng_cmd_ready  (eng_cmd_ready),
+      .eng_cmd        (eng_cmd),
+      .eng_cmd_mark   (eng_cmd_mark),
+      .eng_cmd_sa     (eng_cmd_sa),
+      .eng_beat_valid (eng_beat_valid),
+      .eng_beat_ready (eng_beat_ready),
+      .eng_beat       (eng_beat),
+      .eng_resp_valid (eng_resp_valid),
+      .eng_resp_error (eng_resp_error),
+      .mark_done_valid(mark_done_valid),
+      .wr_cmd_valid   (wr_cmd_valid),
+      .wr_cmd_ready   (wr_cmd_ready),
+      .wr_cmd         (wr_cmd),
+      .wr_data_valid  (wr_data_valid),
+      .wr_data_ready  (wr_data_ready),
+      .wr_data        (wr_data),
+      .wr_resp_valid  (wr_resp_valid),
+      .wr_resp_ready  (wr_resp_ready),
+      .wr_resp        (wr_resp)
   );
 
   assign sa_host_key_loaded = key_loaded;

@@ -1,11 +1,12 @@
 // SA miss, fill and command engine
 //
-// The engine takes miss-table entries in allocation order and runs each to completion:
-// a fill evicts the reserved way to the victim buffer (arr_sa_evict), waits for any
-// write-back of its own SA, reads and checks the table record, opens the sealed keys,
-// marks the record open and installs the entry. SA commands drain their SA's pins first
-// and then add, delete or flush it. Flush-all, zeroize and error repair run here too, so
-// every change to tags, entries and the host table has one writer.
+// We take miss-table entries in allocation order, with their records read ahead by
+// arr_sa_fill_reads. A fill evicts the reserved way into the victim buffer, checks the
+// record (restoring the state from the victim buffer when a write-back of its SA is
+// still held there), opens the sealed keys, sends the open mark and installs the entry,
+// which arr_sa_mark_wait releases once the mark is acknowledged. SA commands, flush-all,
+// zeroize and error repair run here too, so tags, entries and the host table have one
+// writer.
 module arr_sa_engine
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -23,10 +24,17 @@ module arr_sa_engine
     output logic                               tag_write_valid,
     output logic           [   SA_ENTRY_W-1:0] tag_write_entry,
     output sa_tag_t                            tag_write_tag,
-    output logic                               poison_valid,
-    input  logic                               poison_ready,
-    output logic           [     SA_IDX_W-1:0] poison_index,
-    output logic                               poison_value,
+    input  logic                               poison_valid,
+    output logic                               engine_poison,
+    output logic           [     SA_IDX_W-1:0] engine_poison_index,
+    output logic                               engine_poison_value,
+    input  logic                               engine_poison_taken,
+    output logic                               engine_error,
+    output err_event_t                         engine_error_event,
+    input  logic                               engine_error_taken,
+    output logic                               done_push,
+    output job_done_t                          done_next,
+    input  logic                               done_push_ready,
     output logic           [   SA_ENTRY_W-1:0] pin_query_entry,
     input  logic                               pin_query_zero,
     input  logic                               pins_all_zero,
@@ -79,11 +87,25 @@ module arr_sa_engine
     output logic                               push_drop,
     output logic           [     SA_IDX_W-1:0] match_sa,
     input  logic                               match_pending,
+    input  logic                               mark_done_valid,
+    output logic           [     SA_IDX_W-1:0] ahead_sa,
+    input  logic                               ahead_pending,
+    input  logic                               match_current,
+    input  logic           [     VICTIM_W-1:0] match_slot,
+    output logic                               restore_hold,
+    output logic                               restore_read,
+    input  logic                               restore_ready,
+    output logic           [     VICTIM_W-1:0] restore_slot,
+    output logic           [              2:0] restore_beat,
+    input  logic           [   AXI_DATA_W-1:0] restore_data,
+    input  logic                               restore_error,
     input  logic                               victim_empty,
     input  logic                               wb_done_valid,
     input  logic           [     SA_IDX_W-1:0] wb_done_sa,
     input  logic                               wb_done_error,
     output logic                               eng_cmd_valid,
+    output logic                               eng_cmd_mark,
+    output logic           [     SA_IDX_W-1:0] eng_cmd_sa,
     input  logic                               eng_cmd_ready,
     output dma_cmd_t                           eng_cmd,
     output logic                               eng_beat_valid,
@@ -100,17 +122,9 @@ module arr_sa_engine
     /* verilator lint_off UNUSEDSIGNAL */
     input  dma_rd_beat_t                       rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               done_valid,
-    input  logic                               done_ready,
-    output job_done_t                          done,
     input  logic                               zeroize,
     output logic                               zeroize_busy,
-    output logic                               lookup_stop,
-    input  logic                               lookup_error_valid,
-    input  logic           [     SA_IDX_W-1:0] lookup_error_sa,
-    output logic                               error_valid,
-    input  logic                               error_ready,
-    output err_event_t                         error
+    output logic                               lookup_stop
 );
 
   // FIFO occupancy and single-bit correction flags are not needed here
@@ -141,6 +155,7 @@ module arr_sa_engine
     S_ZERO_PINS,
     S_ZERO_KEYS,
     S_REPAIR,
+    S_RESTORE,
     S_REPAIR_TAG
   } step_e;
 
@@ -151,7 +166,10 @@ module arr_sa_engine
   logic write_error;
 
   // Current entry
+  // The staged record address is used by arr_sa_fill_reads only
+  /* verilator lint_off UNUSEDSIGNAL */
   sa_miss_t job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   status_e status_q;
   logic send_done_q;
   logic replay_q;
@@ -170,6 +188,12 @@ module arr_sa_engine
   logic evict_poison;
   logic [SA_IDX_W-1:0] evict_poison_index;
   logic evict_state_read;
+  logic restore_q;
+  logic [VICTIM_W-1:0] restore_slot_q;
+  logic restore_failed;
+  logic restore_capture;
+  logic restore_window_valid;
+  logic [WINDOW_ADDR_W-1:0] restore_window_addr;
 
   // Record
   logic [3:0] beat_q;
@@ -186,22 +210,22 @@ module arr_sa_engine
   logic stage_read;
   logic [3:0] table_beat;
 
-  logic miss_fifo_valid;
-  logic miss_fifo_pop;
-  sa_miss_t miss_head;
+  logic head_valid;
+  sa_miss_t head;
+  logic head_pop;
+  logic head_issued;
+  logic head_offered;
+  logic drain_q;
   logic repair_pending;
   logic [SA_ENTRY_W-1:0] repair_pending_entry;
 
-  logic done_fifo_ready;
-  logic engine_poison_taken;
-  logic engine_error_taken;
-  logic engine_poison;
-  logic [SA_IDX_W-1:0] engine_poison_index;
-  logic engine_poison_value;
-  logic engine_error_q;
-  err_event_t engine_error_event_q;
 
   logic [ADDR_W-1:0] record_addr;
+  logic installing;
+  logic finish_taken;
+  logic mark_release_valid;
+  logic [MISS_W-1:0] mark_release_id;
+  logic [SA_ENTRY_W-1:0] clear_entry;
   logic [AXI_DATA_W-1:0] evict_beat0;
   logic [AXI_DATA_W-1:0] mark_beat;
   logic [AXI_DATA_W-1:0] delete_beat;
@@ -214,20 +238,24 @@ module arr_sa_engine
   logic record_open;
   logic staged_malformed;
 
-  // Queues into the engine
-  arr_fifo #(
-      .T    (sa_miss_t),
-      .DEPTH(MISS_ENTRIES)
-  ) miss_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (miss_valid),
-      .in_ready (),
-      .in_data  (miss),
-      .out_valid(miss_fifo_valid),
-      .out_ready(miss_fifo_pop),
-      .out_data (miss_head),
-      .count    ()
+  arr_sa_fill_reads fill_reads (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .table_base   (table_base),
+      .miss_valid   (miss_valid),
+      .miss         (miss),
+      .head_valid   (head_valid),
+      .head         (head),
+      .head_pop     (head_pop),
+      .head_issued  (head_issued),
+      .head_offered (head_offered),
+      .head_read    (step_q == S_READ_CMD),
+      .ahead_enable (!zeroize_pending_q),
+      .ahead_sa     (ahead_sa),
+      .ahead_pending(ahead_pending),
+      .rd_cmd_valid (rd_cmd_valid),
+      .rd_cmd_ready (rd_cmd_ready),
+      .rd_cmd       (rd_cmd)
   );
 
   assign record_addr = table_base + ADDR_W'({job_q.sa_index, 9'h0});
@@ -238,9 +266,9 @@ module arr_sa_engine
       .CHACHA_EN(CHACHA_EN)
   ) record (
       .clk             (clk),
-      .capture_valid   (rd_data_valid && rd_data_ready),
-      .capture_beat    (beat_q),
-      .capture_data    (rd_data.data),
+      .capture_valid   ((rd_data_valid && rd_data_ready) || restore_capture),
+      .capture_beat    (restore_capture ? 4'd2 : beat_q),
+      .capture_data    (restore_capture ? restore_data : rd_data.data),
       .key_capture     ((step_q == S_KEY_WAIT) && key_result_valid),
       .key_blob        (key_result_blob),
       .key_keys        (key_result_keys),
@@ -268,77 +296,89 @@ module arr_sa_engine
   );
 
   // Port drives
-  assign miss_fifo_pop = (step_q == S_IDLE) && miss_fifo_valid && !repair_pending && !zeroize_pending_q;
+  assign finish_taken = (step_q == S_FINISH) && (!send_done_q || done_push_ready) && !poison_valid &&
+                        !lookup_poison_busy;
+  assign head_pop = finish_taken || (installing && install_ready);
+
+  arr_sa_mark_wait mark_wait (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .install_valid  (installing && install_ready),
+      .install_id     (job_q.id),
+      .mark_done_valid(mark_done_valid),
+      .hold           (finish_taken || poison_valid || lookup_poison_busy),
+      .release_valid  (mark_release_valid),
+      .release_id     (mark_release_id)
+  );
   assign state_read_valid = evict_state_read;
   assign state_read_entry = evict_entry_q;
 
-  assign window_write_valid = (step_q == S_READ_DATA) && rd_data_valid && job_q.has_way &&
-                              (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
-                              (beat_q >= 4'd3) && (beat_q < 4'd7);
-  assign window_write_addr = {job_q.entry, 2'(beat_q - 4'd3)};
-  assign window_write_data = rd_data.data;
+  assign window_write_valid = restore_window_valid ||
+                              ((step_q == S_READ_DATA) && rd_data_valid && job_q.has_way &&
+                               (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
+                               (beat_q >= 4'd3) && (beat_q < 4'd7));
+  assign window_write_addr = restore_window_valid ? restore_window_addr : {job_q.entry, 2'(beat_q - 4'd3)};
+  assign window_write_data = restore_window_valid ? restore_data : rd_data.data;
+
+  assign restore_hold = (step_q == S_RESTORE);
+  assign restore_slot = restore_slot_q;
+  assign eng_cmd_mark = (write_kind_q == WRITE_MARK);
+  assign eng_cmd_sa = job_q.sa_index;
 
   arr_sa_evict evict (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .active             ((step_q == S_EVICT) || (step_q == S_REPAIR)),
-      .repair             (step_q == S_REPAIR),
-      .lookup_repair_valid(repair_valid),
-      .lookup_repair_entry(repair_entry),
-      .lookup_repair_done (repair_done),
-      .store_error_valid  (store_error_valid),
-      .store_error_entry  (store_error_entry),
-      .repair_pending     (repair_pending),
-      .repair_entry       (repair_pending_entry),
-      .repair_start       ((step_q == S_IDLE) && repair_pending),
-      .repair_finish      (step_q == S_REPAIR_TAG),
-      .entry              (evict_entry_q),
-      .sa_index           (evict_sa_q),
-      .sa_known           (evict_sa_known_q),
-      .only_dirty         (evict_only_dirty_q),
-      .done               (evict_done),
-      .error_raise        (evict_error),
-      .word               (evict_word),
-      .poison_valid       (evict_poison),
-      .poison_index       (evict_poison_index),
-      .poison_taken       (engine_poison_taken),
-      .state_read_valid   (evict_state_read),
-      .state_read_ready   (state_read_ready),
-      .state_result_valid (state_result_valid),
-      .state_result       (state_result),
-      .state_result_error (state_result_error),
-      .window_read_valid  (window_read_valid),
-      .window_read_ready  (window_read_ready),
-      .window_read_addr   (window_read_addr),
-      .window_result_valid(window_result_valid),
-      .window_result      (window_result),
-      .window_result_error(window_result_error),
-      .push_valid         (push_valid),
-      .push_ready         (push_ready),
-      .push_sa            (push_sa),
-      .push_data          (push_data),
-      .push_last          (push_last),
-      .push_drop          (push_drop),
-      .first_beat         (evict_beat0)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .active              ((step_q == S_EVICT) || (step_q == S_REPAIR) || (step_q == S_RESTORE)),
+      .repair              (step_q == S_REPAIR),
+      .restore             (step_q == S_RESTORE),
+      .lookup_repair_valid (repair_valid),
+      .lookup_repair_entry (repair_entry),
+      .lookup_repair_done  (repair_done),
+      .store_error_valid   (store_error_valid),
+      .store_error_entry   (store_error_entry),
+      .repair_pending      (repair_pending),
+      .repair_entry        (repair_pending_entry),
+      .repair_start        ((step_q == S_IDLE) && repair_pending),
+      .repair_finish       (step_q == S_REPAIR_TAG),
+      .entry               (evict_entry_q),
+      .sa_index            (evict_sa_q),
+      .sa_known            (evict_sa_known_q),
+      .only_dirty          (evict_only_dirty_q),
+      .done                (evict_done),
+      .error_raise         (evict_error),
+      .word                (evict_word),
+      .poison_valid        (evict_poison),
+      .poison_index        (evict_poison_index),
+      .poison_taken        (engine_poison_taken),
+      .state_read_valid    (evict_state_read),
+      .state_read_ready    (state_read_ready),
+      .state_result_valid  (state_result_valid),
+      .state_result        (state_result),
+      .state_result_error  (state_result_error),
+      .window_read_valid   (window_read_valid),
+      .window_read_ready   (window_read_ready),
+      .window_read_addr    (window_read_addr),
+      .window_result_valid (window_result_valid),
+      .window_result       (window_result),
+      .window_result_error (window_result_error),
+      .push_valid          (push_valid),
+      .push_ready          (push_ready),
+      .push_sa             (push_sa),
+      .push_data           (push_data),
+      .push_last           (push_last),
+      .push_drop           (push_drop),
+      .first_beat          (evict_beat0),
+      .restore_read        (restore_read),
+      .restore_ready       (restore_ready),
+      .restore_beat        (restore_beat),
+      .restore_error       (restore_error),
+      .restore_failed      (restore_failed),
+      .restore_capture     (restore_capture),
+      .restore_window_valid(restore_window_valid),
+      .restore_window_ready(window_write_ready),
+      .restore_window_addr (restore_window_addr)
   );
 
-  assign rd_cmd_valid = (step_q == S_READ_CMD);
-  always_comb begin
-    rd_cmd = '{
-        job: job_q.job,
-        slot: '0,
-        sg_count: '0,
-        addr: record_addr,
-        offset: '0,
-        length: LEN_W'(FILL_READ_BYTES)
-    };
-    if (job_q.op == SA_OP_ADD) begin
-      rd_cmd.addr   = job_q.record_addr;
-      rd_cmd.length = LEN_W'(STAGED_READ_BYTES);
-    end else if (job_q.op == SA_OP_DELETE) begin
-      rd_cmd.length = LEN_W'(BEAT_BYTES);
-    end
-  end
   assign rd_data_ready = (step_q == S_READ_DATA) && (!window_write_valid || window_write_ready);
 
   arr_sa_table_write table_write (
@@ -368,94 +408,38 @@ module arr_sa_engine
   );
 
   assign key_request_valid = (step_q == S_KEY_REQUEST);
-  assign key_request_seal  = (job_q.op == SA_OP_ADD);
+  assign key_request_seal = (job_q.op == SA_OP_ADD);
   assign key_request_index = job_q.sa_index;
 
-  always_comb begin
-    install_valid  = 1'b0;
-    install_entry  = job_q.entry;
-    install_params = params_next;
-    install_keys   = keys_q;
-    install_word   = record_word;
-    if (step_q == S_INSTALL) begin
-      install_valid = 1'b1;
-    end else if (step_q == S_INIT) begin
-      install_valid  = 1'b1;
-      install_entry  = scan_entry_q;
-      install_params = '0;
-      install_keys   = '0;
-      install_word   = '0;
-    end else if (step_q == S_DROP) begin
-      install_valid  = 1'b1;
-      install_entry  = evict_entry_q;
-      install_params = '0;
-      install_keys   = '0;
-      install_word   = '0;
-    end
-  end
-
-  always_comb begin
-    tag_write_valid = 1'b0;
-    tag_write_entry = job_q.entry;
-    tag_write_tag   = '{valid: 1'b1, sa_index: job_q.sa_index};
-    if (step_q == S_INSTALL && install_ready) begin
-      tag_write_valid = 1'b1;
-    end else if (step_q == S_DROP && install_ready) begin
-      tag_write_valid = 1'b1;
-      tag_write_entry = evict_entry_q;
-      tag_write_tag   = '0;
-    end else if (step_q == S_INIT && install_ready) begin
-      tag_write_valid = 1'b1;
-      tag_write_entry = scan_entry_q;
-      tag_write_tag   = '0;
-    end else if (step_q == S_REPAIR_TAG) begin
-      tag_write_valid = 1'b1;
-      tag_write_entry = evict_entry_q;
-      tag_write_tag   = '0;
-    end
-  end
+  // Cache writes: install a fill, or clear an entry (power-up walk, dropped way, repair)
+  assign installing = (step_q == S_INSTALL);
+  assign clear_entry = (step_q == S_INIT) ? scan_entry_q : evict_entry_q;
+  assign install_valid = installing || (step_q == S_INIT) || (step_q == S_DROP);
+  assign install_entry = installing ? job_q.entry : clear_entry;
+  assign install_params = installing ? params_next : '0;
+  assign install_keys = installing ? keys_q : '0;
+  assign install_word = installing ? record_word : '0;
+  assign tag_write_valid = (install_valid && install_ready) || (step_q == S_REPAIR_TAG);
+  assign tag_write_entry = install_entry;
+  assign tag_write_tag = installing ? '{valid: 1'b1, sa_index: job_q.sa_index} : '0;
 
   // Poison updates: write-back failures first, the engine's own when the port is free
   assign engine_poison = (step_q == S_POISON) || (step_q == S_UNPOISON) || evict_poison;
   assign engine_poison_index = evict_poison ? evict_poison_index : job_q.sa_index;
   assign engine_poison_value = (step_q != S_UNPOISON);
 
-  arr_sa_events events (
-      .clk(clk),
-      .rst_n(rst_n),
-      .table_base(table_base),
-      .wb_done_valid(wb_done_valid),
-      .wb_done_sa(wb_done_sa),
-      .wb_done_error(wb_done_error),
-      .engine_poison(engine_poison),
-      .engine_poison_index(engine_poison_index),
-      .engine_poison_value(engine_poison_value),
-      .engine_poison_taken(engine_poison_taken),
-      .poison_valid(poison_valid),
-      .poison_ready(poison_ready),
-      .poison_index(poison_index),
-      .poison_value(poison_value),
-      .lookup_error_valid(lookup_error_valid),
-      .lookup_error_sa(lookup_error_sa),
-      .engine_error(engine_error_q),
-      .engine_error_event(engine_error_event_q),
-      .engine_error_taken(engine_error_taken),
-      .error_valid(error_valid),
-      .error_ready(error_ready),
-      .error(error),
-      .done_push((step_q == S_FINISH) && send_done_q && !poison_valid && !lookup_poison_busy),
-      .done_next(
-      '{job: job_q.job, status: status_q, soft_lifetime: 1'b0, out_len: '0, info: '0}
-      ),
-      .done_push_ready(done_fifo_ready),
-      .done_valid(done_valid),
-      .done_ready(done_ready),
-      .done(done)
-  );
+  assign done_push = (step_q == S_FINISH) && send_done_q && !poison_valid && !lookup_poison_busy;
+  assign done_next = '{
+          job: job_q.job,
+          status: status_q,
+          soft_lifetime: 1'b0,
+          out_len: '0,
+          info: '0
+      };
 
-  assign key_zeroize  = (step_q == S_ZERO_KEYS);
+  assign key_zeroize = (step_q == S_ZERO_KEYS);
   assign zeroize_busy = zeroize_pending_q;
-  assign lookup_stop  = zeroize_pending_q || (step_q == S_INIT);
+  assign lookup_stop = zeroize_pending_q || (step_q == S_INIT);
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -468,21 +452,25 @@ module arr_sa_engine
       complete_replay <= 1'b0;
       complete_id <= '0;
       zeroize_pending_q <= 1'b0;
-      engine_error_q <= 1'b0;
+      engine_error <= 1'b0;
       send_done_q <= 1'b0;
       scan_zeroize_q <= 1'b0;
       wb_error_q <= 1'b0;
     end else begin
-      complete_valid <= 1'b0;
+      complete_valid <= mark_release_valid;
+      if (mark_release_valid) begin
+        complete_id <= mark_release_id;
+        complete_replay <= 1'b1;
+      end
       if (zeroize) begin
         zeroize_pending_q <= 1'b1;
       end
       if (engine_error_taken) begin
-        engine_error_q <= 1'b0;
+        engine_error <= 1'b0;
       end
       if (evict_error) begin
-        engine_error_q <= 1'b1;
-        engine_error_event_q <= '{
+        engine_error <= 1'b1;
+        engine_error_event <= '{
             unit: UNIT_SA,
             code: ST_UNCORRECTABLE,
             ring: '0,
@@ -511,11 +499,11 @@ module arr_sa_engine
             evict_entry_q <= repair_pending_entry;
             step_q <= S_REPAIR;
           end else if (zeroize_pending_q) begin
-            if (lookup_idle && !miss_fifo_valid) begin
+            if (lookup_idle && !head_valid) begin
               step_q <= S_ZERO_PINS;
             end
-          end else if (miss_fifo_valid) begin
-            job_q  <= miss_head;
+          end else if (head_valid) begin
+            job_q  <= head;
             step_q <= S_DISPATCH;
           end
         end
@@ -524,6 +512,8 @@ module arr_sa_engine
           status_q <= ST_SUCCESS;
           send_done_q <= 1'b1;
           replay_q <= 1'b0;
+          restore_q <= 1'b0;
+          drain_q <= 1'b0;
           wb_error_q <= 1'b0;
           read_error_q <= 1'b0;
           beat_q <= '0;
@@ -587,20 +577,29 @@ module arr_sa_engine
           end
         end
 
-        // A write-back of the same SA must land before its record is read or replaced
+        // A fill whose SA is still in the victim buffer reads the host record for its
+        // parameters and keys and restores the state from the newest held copy. Commands
+        // wait for the write-back to land before the record is replaced.
         S_VICTIM_WAIT: begin
-          if (!match_pending && !wb_done_valid) begin
-            if (wb_error_q) begin
+          if (job_q.has_way && (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN) &&
+              match_current && !wb_error_q && !wb_done_valid) begin
+            restore_q <= 1'b1;
+            restore_slot_q <= match_slot;
+            step_q <= S_READ_CMD;
+          end else if (!match_pending && !wb_done_valid) begin
+            // A record already read ahead is still taken, so the next miss gets its own
+            if (wb_error_q && !head_offered) begin
               status_q <= ST_UNCORRECTABLE;
-              step_q   <= S_FINISH;
-            end else begin
+              drain_q  <= head_issued;
+              step_q   <= head_issued ? S_READ_CMD : S_FINISH;
+            end else if (!wb_error_q) begin
               step_q <= S_READ_CMD;
             end
           end
         end
 
         S_READ_CMD: begin
-          if (rd_cmd_ready) begin
+          if (head_issued) begin
             beat_q <= '0;
             step_q <= S_READ_DATA;
           end
@@ -612,6 +611,17 @@ module arr_sa_engine
               read_error_q <= 1'b1;
             end
             if (rd_data.last) begin
+              step_q <= drain_q ? S_FINISH : (restore_q ? S_RESTORE : S_CHECK);
+            end
+          end
+        end
+
+        S_RESTORE: begin
+          if (evict_done) begin
+            if (restore_failed) begin
+              status_q <= ST_UNCORRECTABLE;
+              step_q   <= S_POISON;
+            end else begin
               step_q <= S_CHECK;
             end
           end
@@ -680,11 +690,10 @@ module arr_sa_engine
           end
         end
 
+        // The miss is released by arr_sa_mark_wait once the open mark is acknowledged
         S_INSTALL: begin
           if (install_ready) begin
-            send_done_q <= 1'b0;
-            replay_q <= 1'b1;
-            step_q <= S_FINISH;
+            step_q <= S_IDLE;
           end
         end
 
@@ -709,7 +718,7 @@ module arr_sa_engine
 
         // Poison updates land before the parked jobs replay
         S_FINISH: begin
-          if ((!send_done_q || done_fifo_ready) && !poison_valid && !lookup_poison_busy) begin
+          if (finish_taken) begin
             complete_valid <= 1'b1;
             complete_id <= job_q.id;
             complete_replay <= replay_q;

@@ -155,6 +155,10 @@ async def open_mark_poisons(dut):
     assert len(bench.memory.read_log) == reads_before, "a poisoned SA must not fill again"
 
 
+def held_responses(bench):
+    return [r for r in bench.memory.response_queue if bench.memory.held(r["addr"])]
+
+
 async def held_writeback(dut, opcode):
     bench = Bench(dut, seed=5)
     await bench.reset()
@@ -171,39 +175,121 @@ async def held_writeback(dut, opcode):
     others = [bench.sched.submit(opcode, index) for index in indices[1:4]]
     await bench.wait_quiet(others)
     await bench.drain_pins()
-    # The fifth SA evicts the target; write responses return in order, so everything
-    # on the SA stream behind the held write-back waits with it
+
+    # The fifth SA evicts the target, whose write-back response is then held
     evictor = bench.sched.submit(opcode, indices[4])
     await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
                                     for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
+
+    # The re-miss reads the record for its parameters and keys, restores the state from
+    # the victim buffer and sends its open mark, whose response waits behind the held one
     again = bench.sched.submit(opcode, target)
-    await ClockCycles(dut.clk, 600)
+    await wait_for(dut, lambda: sum(cmd["addr"] == lo and cmd["offset"] == 64 and cmd["length"] == 32
+                                    for _, cmd, _, _ in bench.memory.write_log) == 2, 5000, "open mark of the re-miss")
     reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
-    assert len(reads) == 1, "record read again while its write-back was held"
-    assert again not in bench.esp.hit_jobs
+    assert len(reads) == 2
+    await ClockCycles(dut.clk, 300)
+    assert held_responses(bench), "the write-back response was not held"
+    assert again not in bench.esp.hit_jobs, "state handed out before the open mark was acknowledged"
+
     bench.memory.hold.clear()
-    await bench.wait_quiet([evictor, again])
+    await bench.wait_quiet([again, evictor])
+    assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
     await bench.drain_pins()
+    host = state_of(bench.memory.record(target))
+    assert host["flags"] & STATE_OPEN, "the write-back closed the record after the new mark"
+    assert host["seq"] == bench.expect[target]["record"].seq + 1
     bench.check_clean()
-    assert again in bench.esp.hit_jobs
     assert bench.expect[target]["state"]["seq"] == bench.expect[target]["record"].seq + 2
+    flush = bench.sched.submit(OP_FLUSH, target)
+    await bench.wait_quiet([flush])
+    assert bench.sched.done.get(flush) == ST_SUCCESS
+    assert state_of(bench.memory.record(target))["seq"] == bench.expect[target]["record"].seq + 2
     return bench
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
-async def victim_wait_on_held_writeback(dut):
-    """DR-2: an evicted dirty SA that misses again while its write-back is held is not
-    refetched until the write-back lands, and then sees the written-back counters."""
+async def victim_restore_on_held_writeback(dut):
+    """DR-2: an evicted dirty SA that misses again while its write-back response is held
+    is restored from the victim buffer with the counters it had when it was evicted, and
+    its jobs go on once its own open mark is acknowledged."""
     await held_writeback(dut, OP_ESP_OUT)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def inbound_window_after_held_writeback(dut):
     """DR-2, replay half: the replay window an inbound SA had when it was evicted comes
-    back on the refetch behind a held write-back, and every ESP state read returns the
-    window last written (checked by the ESP model on each read)."""
+    back from the victim buffer while its write-back is held, and every ESP state read
+    returns the window last written (checked by the ESP model on each read)."""
     bench = await held_writeback(dut, OP_ESP_IN)
     assert bench.esp.window_checks >= 6
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def open_mark_behind_held_writeback(dut):
+    """Fills of other SAs go on while a write-back response is held: their records are
+    read, their keys opened and their open marks sent, and their jobs go on as soon as
+    the held response and the marks behind it return."""
+    bench = Bench(dut, seed=15)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(70, 5)
+    fresh = [same_set(set_index, 1)[0] for set_index in (90, 91, 92, 93)]
+    for index in indices + fresh:
+        bench.add_table_sa(SaRecord(index))
+    first = bench.sched.submit(OP_ESP_OUT, indices[0])
+    await bench.wait_quiet([first])
+    await bench.drain_pins()
+    lo = TABLE_BASE + 512 * indices[0]
+    bench.memory.hold.add((lo, lo + 512))
+    evictors = [bench.sched.submit(OP_ESP_OUT, index) for index in indices[1:]]
+    await wait_for(dut, lambda: held_responses(bench), 5000, "held write-back")
+
+    def marked(index):
+        return [cmd for _, cmd, _, _ in bench.memory.write_log
+                if cmd["addr"] == TABLE_BASE + 512 * index and cmd["offset"] == 64 and cmd["length"] == 32]
+
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in fresh]
+    await wait_for(dut, lambda: all(marked(index) for index in fresh), 5000, "open marks behind the held write-back")
+    assert held_responses(bench), "the write-back response was released early"
+    assert not any(job in bench.esp.hit_jobs for job in jobs), "state handed out before its mark was acknowledged"
+
+    bench.memory.hold.clear()
+    released = bench.memory.cycle
+    await bench.wait_quiet(jobs + evictors)
+    assert all(job in bench.esp.hit_jobs for job in jobs), [bench.sched.done.get(job) for job in jobs]
+    assert bench.memory.cycle - released < 200, "the fills did not wait ready behind the held response"
+    await bench.drain_pins()
+    bench.check_clean()
+    for index in fresh:
+        assert len(marked(index)) == 1 and state_of(bench.memory.record(index))["flags"] & STATE_OPEN
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def open_mark_slverr_poisons(dut):
+    """An open mark that gets SLVERR poisons the SA, so the job that missed and later jobs
+    on it fail, and the error is reported at the record's state address."""
+    bench = Bench(dut, seed=16)
+    await bench.reset()
+    await bench.load_key()
+    bad, good = SaRecord(80), SaRecord(81)
+    for record in (bad, good):
+        bench.add_table_sa(record)
+    lo = TABLE_BASE + 512 * bad.index + 64
+    bench.memory.write_error.add((lo, lo + 32))
+    first = [bench.sched.submit(OP_ESP_OUT, bad.index), bench.sched.submit(OP_ESP_OUT, good.index)]
+    await bench.wait_quiet(first)
+    await bench.drain_pins()
+    await ClockCycles(dut.clk, 100)
+    later = [bench.sched.submit(OP_ESP_OUT, bad.index), bench.sched.submit(OP_ESP_OUT, good.index)]
+    await bench.wait_quiet(later)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert bench.sched.done.get(first[0]) == ST_UNCORRECTABLE and first[1] in bench.esp.hit_jobs
+    assert bench.sched.done.get(later[0]) == ST_UNCORRECTABLE
+    assert later[1] in bench.esp.hit_jobs
+    events = [e for e in bench.errors.events if e["code"] == ST_BUS_ERROR]
+    assert events and events[0]["unit"] == UNIT_SA and events[0]["addr"] == lo
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -437,8 +523,27 @@ async def thrash_fill_rate(dut):
     rng = bench.rng
     start_reads = len(bench.memory.read_log)
     start_cycle = bench.memory.cycle
+
+    # Key engine occupancy: cycles from each accepted request to its result
+    busy = 0
+    running = True
+
+    async def watch_keys():
+        nonlocal busy
+        open_request = False
+        while running:
+            await FallingEdge(dut.clk)
+            if int(dut.key_request_valid.value) and int(dut.key_request_ready.value):
+                open_request = True
+            if open_request:
+                busy += 1
+            if int(dut.key_result_valid.value):
+                open_request = False
+
+    cocotb.start_soon(watch_keys())
     jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(120)]
     await bench.wait_quiet(jobs, limit=200000)
+    running = False
     cycles = bench.memory.cycle - start_cycle
     fills = len(bench.memory.read_log) - start_reads
     await bench.drain_pins()
@@ -446,7 +551,30 @@ async def thrash_fill_rate(dut):
     assert all(job in bench.esp.hit_jobs for job in jobs)
     rate = fills * 480e6 / cycles
     dut._log.info("thrash: %d fills in %d cycles, %.2f million fills per second at 480 MHz", fills, cycles, rate / 1e6)
+    dut._log.info("thrash: key engine busy %d of %d cycles (%.1f%%), %.1f cycles per opening", busy, cycles,
+                  100.0 * busy / cycles, busy / fills)
     assert fills > 40
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def fill_reads_overlap(dut):
+    """Eight misses on SAs of different sets with a 200-cycle read latency: the record
+    reads of the queued fills all go out before the first record returns."""
+    bench = Bench(dut, seed=17, read_latency=(200, 200))
+    await bench.reset()
+    await bench.load_key()
+    indices = [same_set(set_index, 1)[0] for set_index in range(100, 108)]
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    start = len(bench.memory.read_log)
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in indices]
+    await bench.wait_quiet(jobs, limit=20000)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+    issued = [cycle for cycle, _ in bench.memory.read_log[start:]]
+    assert len(issued) == len(indices)
+    assert issued[-1] - issued[0] < 200, f"record reads issued at {issued}"
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")

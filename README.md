@@ -137,7 +137,8 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Scheduler intake | 2.00 cycles per descriptor | `make test` (`dv/unit/sched`) |
 | Retirement, all jobs done, 64 rings x 4 jobs | 0.856 records per cycle | `make test` (`dv/unit/sched`) |
 | Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
-| SA fills, 24 SAs thrashing 4 sets | 1.14 million fills per second at 480 MHz | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
+| SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 2.18 million fills per second at 480 MHz (55 fills in 12,134 cycles, key engine busy 68.1%) | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
+| SA record reads of 8 queued misses, 200-cycle read latency | all 8 issued within 200 cycles of the first | `make test` (`dv/unit/sa`, `fill_reads_overlap`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
@@ -203,6 +204,7 @@ The runs below came before the macro mapping, with memories over 4,096 bits cut 
 | `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path | `make synth UNIT=arr_chacha_poly_mul UNIT_F=rtl/chacha/chacha_syn.f` |
 | `arr_pka_mul64`, same conditions | 28,601 cells, worst slack +464 ps | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
 | `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst slack +54 ps on the operand read address leaving the lane (its accumulator RAM is cut to one row, as the flow does for large memories) | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
+| `arr_sa_lookup`, same conditions (synthesized after the macro mapping, no memory over 4,096 bits in it) | 117,626 cells, worst slack −1,006.6 ps on the port-to-port pin query path (see Known issues) | `make synth UNIT=arr_sa_lookup` |
 
 ### What makes arr_host and arr_esp large
 
@@ -252,8 +254,6 @@ Weaknesses found and left:
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed. A fill's window beats wait whenever the ESP writes the window in the same cycle, and no bound on that wait has been shown.
 - Mutant row m40 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
-- SA fills run one at a time, so the cache refills about 1.1 million SAs a second rather than the few million the plan assumes.
-- A miss on an SA whose write-back is still waiting for its response waits for that response instead of being served from the victim buffer, and a held write-back delays the open-mark writes of later fills.
 - Several jobs in a row on an SA whose table record is not valid do not all complete: the first completes with malformed descriptor and the ones behind it never do, which stalls the ring. It was found by a top-level case that runs jobs on refused ChaCha20-Poly1305 SAs, and it happens the same way with AES-GCM indices on the tree before the ChaCha20-Poly1305 work, so the cause is in the SA cache's handling of jobs parked behind a failed fill. It is not fixed.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
@@ -262,7 +262,10 @@ Weaknesses found and left:
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
 - `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
 - Each P-256 ECC job test simulates 1.3 to 2.7 million cycles (2.5 to 4 minutes each with eight workers on this shared machine), and they run as separate pytest cases so that they spread over the workers.
-- The SA lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) has not been timed.
+- SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.1% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.18 million SAs a second rather than the few million the plan assumes.
+- The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
+- A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
+- `arr_sa_lookup` misses timing up to floorplan by 1,006.6 ps (TNS −1,647 ps). The worst path is the engine's pin query, which runs combinationally from `pin_query_entry` through the 1,024-entry pin-count mux to `pin_query_zero`, so with 60% of the cycle given to each port it cannot close. It must be registered on one side. The report lists only that path, so the slack of the register-to-register lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) was not read out, and the decision has not been split. Synthesis took about 70 minutes on a shared machine, most of it in ABC, and the tag and poison RAMs are cut to one row as the flow does. The new record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
