@@ -204,7 +204,7 @@ The runs below came before the macro mapping, with memories over 4,096 bits cut 
 | `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path | `make synth UNIT=arr_chacha_poly_mul UNIT_F=rtl/chacha/chacha_syn.f` |
 | `arr_pka_mul64`, same conditions | 28,601 cells, worst slack +464 ps | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
 | `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst slack +54 ps on the operand read address leaving the lane (its accumulator RAM is cut to one row, as the flow does for large memories) | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
-| `arr_sa_lookup`, same conditions (synthesized after the macro mapping, no memory over 4,096 bits in it) | 117,626 cells, worst slack −1,006.6 ps on the port-to-port pin query path (see Known issues) | `make synth UNIT=arr_sa_lookup` |
+| `arr_sa_lookup`, same conditions | 117,626 cells, worst slack −1,006.6 ps on the port-to-port pin query path (see Known issues) | `make synth UNIT=arr_sa_lookup` |
 
 ### What makes arr_host and arr_esp large
 
