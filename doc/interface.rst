@@ -736,8 +736,8 @@ least significant word first, as for RSA:
 =======  ======================================================================
 Record   Layout
 =======  ======================================================================
-private  d (h words), wrapped with AES Key Wrap (RFC 3394) under the device key:
-         h + 1 words (40 bytes for P-256, 56 for P-384)
+private  d (h words), wrapped with AES Key Wrap with Padding (RFC 5649)
+         under the device key: h + 1 words (40 bytes for P-256, 56 for P-384)
 public   Qx, Qy (h words each): 2h words in the clear (64 or 96 bytes)
 =======  ======================================================================
 

@@ -6,7 +6,7 @@ from cryptography.exceptions import InvalidSignature
 from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import ec
 from cryptography.hazmat.primitives.asymmetric.utils import Prehashed, decode_dss_signature, encode_dss_signature
-from cryptography.hazmat.primitives.keywrap import aes_key_wrap
+from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
 
 OP_ECDSA_SIGN = 0x40
 OP_ECDSA_VERIFY = 0x41
@@ -89,7 +89,7 @@ def le_words(value, count):
 
 
 def private_record(device_key, curve, d):
-    return aes_key_wrap(device_key, le_words(d, curve.words))
+    return aes_key_wrap_with_padding(device_key, le_words(d, curve.words))
 
 
 def public_record(curve, x, y):

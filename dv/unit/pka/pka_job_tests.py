@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 from cryptography.hazmat.primitives.asymmetric import rsa
-from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap, aes_key_wrap
+from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap_with_padding, aes_key_wrap_with_padding
 from pka_env import wait_cycles
 
 ST_SUCCESS, ST_KEY_UNWRAP_FAIL, ST_BUS_ERROR, ST_MALFORMED, ST_FAULT_CHECK = 0, 6, 7, 8, 11
@@ -172,7 +172,7 @@ class PkaUnit:
             blob = b"".join(self.unwrap_blob)
             self.unwrap_blob = []
             try:
-                plain, fail = aes_key_unwrap(DEVICE_KEY, blob), 0
+                plain, fail = aes_key_unwrap_with_padding(DEVICE_KEY, blob), 0
             except InvalidUnwrap:
                 plain, fail = bytes(len(blob) - 8), 1
             words = [plain[i:i + 8] for i in range(0, len(plain), 8)]
@@ -214,7 +214,7 @@ class PkaUnit:
 
 async def private_job(unit, key, message, record=None, dp=None):
     size = key.key_size
-    unit.place(KEY_ADDR, aes_key_wrap(DEVICE_KEY, record or private_record(key, dp)))
+    unit.place(KEY_ADDR, aes_key_wrap_with_padding(DEVICE_KEY, record or private_record(key, dp)))
     unit.place(SRC_ADDR, message.to_bytes(size // 8, "big"))
     unit.writes.clear()
     return await unit.run_job(5, OP_RSA_PRIVATE, size)
@@ -255,7 +255,7 @@ async def rsa_job_failures(dut):
     numbers = key.private_numbers()
     n = numbers.public_numbers.n
 
-    blob = bytearray(aes_key_wrap(DEVICE_KEY, private_record(key)))
+    blob = bytearray(aes_key_wrap_with_padding(DEVICE_KEY, private_record(key)))
     blob[40] ^= 1
     unit.place(KEY_ADDR, bytes(blob))
     unit.place(SRC_ADDR, (7).to_bytes(128, "big"))
