@@ -187,7 +187,7 @@ async def ecdh_shared_held_random(dut):
     assert unit.writes == {DST_ADDR: ecc.shared_secret(P256, d, px, py)}
     dut._log.info("P-256 ECDH shared secret job: %d cycles with 5,000 held", cycles)
     for bank in range(8):
-        memory = dut.core.memory.g_bank[bank].ram.memory
+        memory = dut.core.memory.g_bank[bank].ram.gen_flops.memory
         for offset in range(0, 1024, 5):
             assert int(memory[offset].value) == 0, f"bank {bank} word {offset} not cleared"
 

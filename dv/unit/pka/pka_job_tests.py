@@ -300,6 +300,6 @@ async def key_material_cleared(dut):
     status, _, _ = await private_job(unit, key, 1234)
     assert status == ST_SUCCESS
     for bank in range(8):
-        memory = dut.core.memory.g_bank[bank].ram.memory
+        memory = dut.core.memory.g_bank[bank].ram.gen_flops.memory
         for offset in range(0, 1024, 7):
             assert int(memory[offset].value) == 0, f"bank {bank} word {offset} not cleared"

@@ -207,7 +207,7 @@ async def state_double_error(dut):
     await bench.wait_quiet(first)
     await bench.drain_pins()
     entry = bench.esp.hit_jobs[first[0]]["entry"]
-    word = dut.store.state_ram.ram.memory[entry]
+    word = dut.store.state_ram.ram.gen_flops.memory[entry]
     word.value = int(word.value) ^ 0b101
     bench.expect.pop(123)
     hit = bench.sched.submit(OP_ESP_OUT, 123)
@@ -332,7 +332,7 @@ async def repaired_way_refills(dut):
     # Double-bit error in the state word of one SA
     broken = group[0]
     entry = bench.esp.hit_jobs[first[broken]]["entry"]
-    word = dut.store.state_ram.ram.memory[entry]
+    word = dut.store.state_ram.ram.gen_flops.memory[entry]
     word.value = int(word.value) ^ 0b101
     bench.expect.pop(broken)
     hit = bench.sched.submit(OP_ESP_OUT, broken)
@@ -382,7 +382,7 @@ async def window_error_on_evict(dut):
 
     # Flip two bits of window word 0, then push the entry out
     entry = bench.esp.hit_jobs[first]["entry"]
-    word = dut.store.g_window[0].window_ram.ram.memory[entry]
+    word = dut.store.g_window[0].window_ram.ram.gen_flops.memory[entry]
     word.value = int(word.value) ^ 0b101
     bench.expect.pop(target)
     await use_all(bench, others, rounds=2)

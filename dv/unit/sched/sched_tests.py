@@ -808,8 +808,8 @@ async def job_table_errors(dut):
     env = Env(dut, seed=606, fault_rate=0.0, sa_ready=1.0, done_delay=(0, 0), rings=1)
     env.rings[0].cq_entries = 1024
     await env.start()
-    info_ram = dut.job_table.info_ram.ram.memory
-    result_ram = dut.job_table.result_ram.ram.memory
+    info_ram = dut.job_table.info_ram.ram.gen_flops.memory
+    result_ram = dut.job_table.result_ram.ram.gen_flops.memory
 
     async def one_case(corrupt, flips, seed):
         rng = random.Random(seed)
