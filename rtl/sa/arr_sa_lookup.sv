@@ -83,6 +83,7 @@ module arr_sa_lookup
   logic [MISS_W-1:0] replay_id;
   logic replay_candidate;
   logic replay_end;
+  logic replay_pop;
   logic b_yield;
   logic b_stay;
   logic hold_valid_q;
@@ -145,6 +146,8 @@ module arr_sa_lookup
   logic do_done;
   logic do_hit;
   logic do_allocate;
+  logic rearm;
+  logic [MISS_W-1:0] allocate_id;
   logic allocate_has_way;
   logic [WAY_W-1:0] allocate_way;
   logic [MISS_ENTRIES-1:0] park_push;
@@ -168,7 +171,8 @@ module arr_sa_lookup
 
 
   // Stage A: replays of a completed entry go ahead of new requests
-  assign replay_candidate = replay_valid && (entry_self_q[replay_id] || park_out_valid[replay_id]);
+  assign replay_candidate = replay_valid && (entry_self_q[replay_id] || park_out_valid[replay_id]) &&
+                            !(rearm && replay_id == b_q.replay_id);
 
   always_comb begin
     a_req   = '{is_replay: 1'b0, replay_id: '0, req: req};
@@ -434,6 +438,11 @@ module arr_sa_lookup
     end
   end
 
+  // A replay that misses again takes back its own entry, with the requests behind it
+  // still parked there. A new entry could be unavailable when every entry waits in the
+  // replay queue, and its own way is always a victim candidate once unpinned.
+  assign allocate_id = b_q.is_replay ? b_q.replay_id : free_id;
+
   always_comb begin
     free_found = 1'b0;
     free_id = '0;
@@ -460,11 +469,11 @@ module arr_sa_lookup
     allocate_way = victim_way;
     if (b_valid_q && b_fresh_q && (tag_error == '0)) begin
       if (is_flush_all) begin
-        do_allocate = free_found;
+        do_allocate = free_found || b_q.is_replay;
       end else if (locked) begin
         do_park = park_in_ready[lock_id];
       end else if (is_command) begin
-        do_allocate = free_found;
+        do_allocate = free_found || b_q.is_replay;
         allocate_has_way = hit_any;
         allocate_way = hit_way;
       end else if (poisoned) begin
@@ -472,11 +481,13 @@ module arr_sa_lookup
       end else if (hit_any) begin
         do_hit = hit_fifo_ready;
       end else begin
-        do_allocate = free_found && victim_found;
+        do_allocate = (free_found || b_q.is_replay) && victim_found;
         allocate_has_way = 1'b1;
       end
     end
   end
+
+  assign rearm = do_allocate && b_q.is_replay;
 
   assign b_complete = do_park || do_done || do_hit || do_allocate;
 
@@ -551,13 +562,17 @@ module arr_sa_lookup
       .in_ready (),
       .in_data  (complete_id),
       .out_valid(replay_valid),
-      .out_ready(replay_end),
+      .out_ready(replay_pop),
       .out_data (replay_id),
       .count    ()
   );
 
   assign replay_end = replay_valid && !entry_self_q[replay_id] && !park_out_valid[replay_id] &&
                       !park_push[replay_id];
+
+  // A re-armed entry leaves the queue and comes back when its new fill completes. If the
+  // entry already ended, the queue head is another entry and stays.
+  assign replay_pop = replay_end || (rearm && replay_valid && replay_id == b_q.replay_id);
 
   // Miss table updates
   always_ff @(posedge clk or negedge rst_n) begin
@@ -588,10 +603,10 @@ module arr_sa_lookup
             entry_youngest_q[m] <= 1'b0;
           end
         end
-        entry_active_q[free_id]   <= 1'b1;
-        entry_filling_q[free_id]  <= 1'b1;
-        entry_youngest_q[free_id] <= !is_flush_all;
-        entry_has_way_q[free_id]  <= allocate_has_way;
+        entry_active_q[allocate_id]   <= 1'b1;
+        entry_filling_q[allocate_id]  <= 1'b1;
+        entry_youngest_q[allocate_id] <= !is_flush_all;
+        entry_has_way_q[allocate_id]  <= allocate_has_way;
         if (allocate_has_way && !is_command) begin
           victim_pointer_q <= victim_pointer_q + 1'b1;
         end
@@ -601,10 +616,10 @@ module arr_sa_lookup
 
   always_ff @(posedge clk) begin
     if (do_allocate) begin
-      entry_req_q[free_id] <= b_q.req;
-      entry_way_q[free_id] <= {b_set, allocate_way};
+      entry_req_q[allocate_id] <= b_q.req;
+      entry_way_q[allocate_id] <= {b_set, allocate_way};
       miss <= '{
-          id: free_id,
+          id: allocate_id,
           op: b_q.req.op,
           job: b_q.req.job,
           sa_index: b_q.req.sa_index,

@@ -10,6 +10,9 @@ module arr_sa_lookup_checker
     input logic                    do_hit,
     input logic                    do_allocate,
     input logic                    free_found,
+    input logic                    rearm,
+    input logic                    rearm_entry_active,
+    input logic                    rearm_at_head,
     input logic                    unpin_valid,
     input logic                    unpin_pinned,
     input logic                    hit_reserved_filling,
@@ -24,7 +27,12 @@ module arr_sa_lookup_checker
   ));
 
   assert_allocate_free :
-  assert property (@(posedge clk) disable iff (!rst_n) do_allocate |-> free_found);
+  assert property (@(posedge clk) disable iff (!rst_n) do_allocate && !rearm |-> free_found);
+
+  // A replay takes back only its own entry, which is either still the replay queue head
+  // or has already ended
+  assert_rearm_own_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rearm |-> rearm_at_head || !rearm_entry_active);
 
   assert_unpin_pinned :
   assert property (@(posedge clk) disable iff (!rst_n) unpin_valid |-> unpin_pinned);
@@ -49,6 +57,9 @@ bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
     .do_hit              (do_hit),
     .do_allocate         (do_allocate),
     .free_found          (free_found),
+    .rearm               (rearm),
+    .rearm_entry_active  (entry_active_q[b_q.replay_id]),
+    .rearm_at_head       (replay_valid && replay_id == b_q.replay_id),
     .unpin_valid         (unpin_valid_q),
     .unpin_pinned        (pins_q[unpin_entry_q] != '0),
     .hit_reserved_filling(way_filling[hit_way]),

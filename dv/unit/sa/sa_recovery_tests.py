@@ -4,8 +4,9 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from sa_env import (
-    OP_ADD, OP_DELETE, OP_ESP_OUT, OP_FLUSH_ALL, STAGE_BASE, ST_BUS_ERROR, ST_MALFORMED, ST_SUCCESS,
-    ST_UNCORRECTABLE, STATE_OPEN, STATE_POISONED, TABLE_BASE, UNIT_SA, Bench, SaRecord,
+    OP_ADD, OP_DELETE, OP_ESP_OUT, OP_FLUSH_ALL, RECORD_BYTES, STAGE_BASE, ST_BUS_ERROR, ST_KEY_UNWRAP_FAIL,
+    ST_MALFORMED, ST_SUCCESS, ST_UNCORRECTABLE, STATE_OPEN, STATE_POISONED, TABLE_BASE, UNIT_SA, Bench,
+    SaRecord,
 )
 from sa_tests import same_set, state_of, wait_for
 
@@ -394,3 +395,66 @@ async def window_error_on_evict(dut):
     await bench.wait_quiet([later])
     assert bench.sched.done.get(later) == ST_UNCORRECTABLE
     assert later not in bench.esp.hit_jobs
+
+
+async def runs_of_three(bench, indices, status):
+    """Three jobs on each SA in a row. Every job must finish with the given status, and
+    the jobs of one SA in the order they were sent."""
+    start = len(bench.sched.done_order)
+    jobs = {index: [bench.sched.submit(OP_ESP_OUT, index) for _ in range(3)] for index in indices}
+    sent = [job for index in indices for job in jobs[index]]
+    await bench.wait_quiet(sent, limit=60000)
+    statuses = {job: bench.sched.done.get(job) for job in sent}
+    assert all(value == status for value in statuses.values()), statuses
+    order = [done["job"] for done in bench.sched.done_order[start:]]
+    for index in indices:
+        assert [job for job in order if job in jobs[index]] == jobs[index], (index, order)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def failing_fills_in_runs(dut):
+    """Ten SAs whose fills fail, each used by three jobs in a row, with more SAs than miss
+    entries. Every parked job must replay, miss again and fail on its own fill, for each
+    way a fill can fail."""
+    bench = Bench(dut, seed=31, read_latency=(150, 250))
+    await bench.reset()
+    await bench.load_key()
+
+    # Records never written
+    await runs_of_three(bench, list(range(5001, 5011)), ST_MALFORMED)
+
+    # Read errors on the records
+    read_failing = list(range(6001, 6011))
+    for index in read_failing:
+        bench.add_table_sa(SaRecord(index))
+        lo = TABLE_BASE + RECORD_BYTES * index
+        bench.memory.read_error.add((lo, lo + RECORD_BYTES))
+    await runs_of_three(bench, read_failing, ST_BUS_ERROR)
+
+    # Keys wrapped under another device key
+    foreign_key = bytes(byte ^ 0x5A for byte in bench.device_key)
+    wrong_key = list(range(7001, 7011))
+    for index in wrong_key:
+        bench.memory.put_record(index, SaRecord(index).table_record(foreign_key))
+    await runs_of_three(bench, wrong_key, ST_KEY_UNWRAP_FAIL)
+
+    # All in one set, so the ways run short as well as the miss entries
+    one_set = same_set(33, 10)
+    await runs_of_three(bench, one_set, ST_MALFORMED)
+
+    # Failing and good SAs side by side
+    good = list(range(8001, 8006))
+    for index in good:
+        bench.add_table_sa(SaRecord(index))
+    start = len(bench.esp.hits)
+    mixed = [index for pair in zip(good, range(9001, 9006)) for index in pair]
+    jobs = {index: [bench.sched.submit(OP_ESP_OUT, index) for _ in range(3)] for index in mixed}
+    await bench.wait_quiet([job for runs in jobs.values() for job in runs], limit=60000)
+    await bench.drain_pins()
+    bench.check_clean()
+    hits = [hit["job"] for hit in bench.esp.hits[start:]]
+    for index in good:
+        assert [job for job in hits if job in jobs[index]] == jobs[index], (index, hits)
+    for index in range(9001, 9006):
+        assert all(bench.sched.done.get(job) == ST_MALFORMED for job in jobs[index])
+    assert int(dut.lookup.idle.value), "miss entries left active"
