@@ -376,6 +376,13 @@ and replayed through the pipeline ahead of new requests when the entry completes
 SA keeps request order while other SAs pass. Requests that fail complete straight to the
 scheduler.
 
+A replayed request that misses again (because the entry's fill failed and installed
+nothing) does not take a new miss entry. It re-arms the entry it was parked on, the
+requests still parked there wait for that entry's next completion, and the entry goes to
+the back of the replay order. We do it this way because all 8 entries can belong to SAs
+waiting for their replay turn, and a replay that needed a free entry would then wait
+forever. The re-armed entry's own way is always a victim candidate once its pins drain.
+
 ======================  ==================================================================
 Module                  Contents
 ======================  ==================================================================
