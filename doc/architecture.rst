@@ -382,6 +382,9 @@ requests still parked there wait for that entry's next completion, and the entry
 the back of the replay order. We do it this way because all 8 entries can belong to SAs
 waiting for their replay turn, and a replay that needed a free entry would then wait
 forever. The re-armed entry's own way is always a victim candidate once its pins drain.
+For the same reason a command on an SA that is not cached reserves a victim way of its
+set, which the engine never touches, so the jobs parked behind the command have a way to
+fill into when they replay.
 
 ======================  ==================================================================
 Module                  Contents

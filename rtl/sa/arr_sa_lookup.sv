@@ -66,6 +66,7 @@ module arr_sa_lookup
   logic [MISS_ENTRIES-1:0] entry_youngest_q;
   logic [MISS_ENTRIES-1:0] entry_self_q;
   logic [MISS_ENTRIES-1:0] entry_has_way_q;
+  logic [MISS_ENTRIES-1:0] entry_reserved_q;
   sa_req_t [MISS_ENTRIES-1:0] entry_req_q;
   logic [MISS_ENTRIES-1:0][SA_ENTRY_W-1:0] entry_way_q;
 
@@ -150,6 +151,7 @@ module arr_sa_lookup
   logic [MISS_W-1:0] allocate_id;
   logic allocate_has_way;
   logic [WAY_W-1:0] allocate_way;
+  logic [WAY_W-1:0] reserve_way;
   logic [MISS_ENTRIES-1:0] park_push;
   logic [MISS_ENTRIES-1:0] park_pop;
   logic [MISS_ENTRIES-1:0] park_in_ready;
@@ -393,8 +395,8 @@ module arr_sa_lookup
       way_filling[way] = 1'b0;
       way_reserved_other[way] = 1'b0;
       for (int m = 0; m < MISS_ENTRIES; m++) begin
-        if (entry_active_q[m] && entry_has_way_q[m] && entry_way_q[m] == {b_set, WAY_W'(way)}) begin
-          way_filling[way] = way_filling[way] || entry_filling_q[m];
+        if (entry_active_q[m] && entry_reserved_q[m] && entry_way_q[m] == {b_set, WAY_W'(way)}) begin
+          way_filling[way] = way_filling[way] || (entry_filling_q[m] && entry_has_way_q[m]);
           if (!(b_q.is_replay && b_q.replay_id == MISS_W'(m))) begin
             way_reserved_other[way] = 1'b1;
           end
@@ -473,7 +475,7 @@ module arr_sa_lookup
       end else if (locked) begin
         do_park = park_in_ready[lock_id];
       end else if (is_command) begin
-        do_allocate = free_found || b_q.is_replay;
+        do_allocate = (free_found || b_q.is_replay) && (hit_any || victim_found);
         allocate_has_way = hit_any;
         allocate_way = hit_way;
       end else if (poisoned) begin
@@ -488,6 +490,11 @@ module arr_sa_lookup
   end
 
   assign rearm = do_allocate && b_q.is_replay;
+
+  // A command on an SA that is not cached still reserves a victim way, which the engine
+  // never sees. Jobs parked behind it replay into that way, because every other way of
+  // the set can be held by entries waiting behind it in the replay queue.
+  assign reserve_way = (is_command && !hit_any) ? victim_way : allocate_way;
 
   assign b_complete = do_park || do_done || do_hit || do_allocate;
 
@@ -582,6 +589,7 @@ module arr_sa_lookup
       entry_youngest_q <= '0;
       entry_self_q <= '0;
       entry_has_way_q <= '0;
+      entry_reserved_q <= '0;
       victim_pointer_q <= '0;
       miss_valid <= 1'b0;
     end else begin
@@ -607,6 +615,7 @@ module arr_sa_lookup
         entry_filling_q[allocate_id]  <= 1'b1;
         entry_youngest_q[allocate_id] <= !is_flush_all;
         entry_has_way_q[allocate_id]  <= allocate_has_way;
+        entry_reserved_q[allocate_id] <= !is_flush_all;
         if (allocate_has_way && !is_command) begin
           victim_pointer_q <= victim_pointer_q + 1'b1;
         end
@@ -617,7 +626,7 @@ module arr_sa_lookup
   always_ff @(posedge clk) begin
     if (do_allocate) begin
       entry_req_q[allocate_id] <= b_q.req;
-      entry_way_q[allocate_id] <= {b_set, allocate_way};
+      entry_way_q[allocate_id] <= {b_set, reserve_way};
       miss <= '{
           id: allocate_id,
           op: b_q.req.op,

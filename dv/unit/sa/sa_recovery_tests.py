@@ -458,3 +458,26 @@ async def failing_fills_in_runs(dut):
     for index in range(9001, 9006):
         assert all(bench.sched.done.get(job) == ST_MALFORMED for job in jobs[index])
     assert int(dut.lookup.idle.value), "miss entries left active"
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def add_then_jobs_with_set_full(dut):
+    """sa_add of an SA that is not cached, a job on it parked behind the add, and four
+    misses in the same set reserving every way before the add completes."""
+    bench = Bench(dut, seed=32, read_latency=(150, 250))
+    await bench.reset()
+    await bench.load_key()
+    added, *others = same_set(40, 5)
+    for index in others:
+        bench.add_table_sa(SaRecord(index))
+    fresh = SaRecord(added)
+    bench.memory.write(STAGE_BASE, fresh.staged_record(bench.device_key))
+    add = bench.sched.submit(OP_ADD, added, STAGE_BASE)
+    behind = bench.sched.submit(OP_ESP_OUT, added)
+    jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in others]
+    bench.model(fresh)
+    await bench.wait_quiet([add, behind] + jobs, limit=20000)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert bench.sched.done.get(add) == ST_SUCCESS
+    assert all(job in bench.esp.hit_jobs for job in [behind] + jobs)
