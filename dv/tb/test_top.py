@@ -87,9 +87,6 @@ TOP_TESTS = {
         "bus_errors",
         "corrupted_wrapped_key",
         "unaligned_buffers",
-        "ecdsa_p256",
-        "ecdh_p256",
-        "ecc_rules_and_errors",
         "soft_reset_mid_rsa",
         "pka_beside_esp",
         "pk_opcodes_without_pka",
@@ -127,9 +124,18 @@ TOP_TESTS = {
 if os.environ.get("ARR_LONG") == "1":
     TOP_TESTS["top_pka"].append("rsa_long_sizes")
 
-# RSA-2048 and P-384 take minutes each, so they join only the long stage
+# RSA-2048 takes minutes, and every ECC job about 1.3 to 5 million cycles, which the top-level
+# model runs at roughly 1,600 cycles a second, so these join only the long stage. The P-256
+# jobs run in make test on the PKA's own testbench.
 if os.environ.get("ARR_LONG") == "1":
-    TOP_TESTS["top_spec_pka"] += ["private_by_crt_2048", "ecdsa_p384", "ecdh_p384"]
+    TOP_TESTS["top_spec_pka"] += [
+        "private_by_crt_2048",
+        "ecdsa_p256",
+        "ecdh_p256",
+        "ecc_rules_and_errors",
+        "ecdsa_p384",
+        "ecdh_p384",
+    ]
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the
@@ -160,17 +166,8 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
-ECC_MISSING = "ECC jobs complete with malformed descriptor until arr_pka runs ECDSA and ECDH"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
-    ("top", "top_spec_pka.ecdsa_p256"): ECC_MISSING,
-    ("top", "top_spec_pka.ecdh_p256"): ECC_MISSING,
-    ("top", "top_spec_pka.ecc_rules_and_errors"): ECC_MISSING,
-    ("top", "top_spec_pka.ecdsa_p384"): ECC_MISSING,
-    ("top", "top_spec_pka.ecdh_p384"): ECC_MISSING,
-    ("top_reduced", "top_spec_chacha.refused_sas_in_runs"): (
-        "jobs on ten SAs with invalid table records, three in a row each, stop after the first record"
-    ),
 }
 
 

@@ -17,6 +17,9 @@ from top_esp import add_sas, bring_up
 RSA_BITS = 1024
 PK_RING = 60
 LONG_STALL = 400_000
+# The specification sets no ECC figure, so ECC runs allow the unit's longest job (a P-384
+# verify, about 5.1 million cycles) between records
+ECC_STALL = 6_000_000
 
 
 def pka_built():
@@ -91,10 +94,10 @@ def result(env, job):
     return env.memory.read(job.dst_addr, job.dst_length)
 
 
-async def run(env, rings=(PK_RING,)):
+async def run(env, rings=(PK_RING,), stall_cycles=LONG_STALL):
     for number in rings:
         await env.doorbell(number)
-    await env.wait_done(timeout_cycles=3_000_000, stall_cycles=LONG_STALL)
+    await env.wait_done(timeout_cycles=max(3_000_000, 8 * stall_cycles), stall_cycles=stall_cycles)
 
 
 async def instantiate_drbg(env):
@@ -320,7 +323,7 @@ async def ecdsa_jobs(dut, curve, seed):
     ]
     assert_statuses(signs, [H.ST_SUCCESS] * 2)
     assert_statuses(verifies, [H.ST_SUCCESS] + [H.ST_ICV_MISMATCH] * 3 + [H.ST_MALFORMED])
-    await run(env)
+    await run(env, stall_cycles=ECC_STALL)
     env.finish()
 
     for job, e in zip(signs, hashes):
@@ -346,7 +349,7 @@ async def ecdh_jobs(dut, curve, seed):
     assert_statuses(jobs, [H.ST_SUCCESS] * 2 + [H.ST_MALFORMED] * 4)
     assert jobs[0].output == pk.be(qx, curve) + pk.be(qy, curve)
     assert jobs[1].output == pk.package_shared(curve, peer, qx, qy)
-    await run(env)
+    await run(env, stall_cycles=ECC_STALL)
     env.finish()
 
 
@@ -386,7 +389,7 @@ async def ecc_rules_and_errors(dut):
         ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s]),
     ]
     assert_statuses(early, [H.ST_FAULT_CHECK, H.ST_FAULT_CHECK, H.ST_SUCCESS])
-    await run(env)
+    await run(env, stall_cycles=ECC_STALL)
     await instantiate_drbg(env)
 
     refused = {
