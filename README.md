@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa`, `pk_ecdsa` and `pk_ecdh` jobs from descriptor to completion record. The hash cluster is built and tested as a unit but is not yet connected in `arr_top` (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. The hash cluster is built and tested as a unit but is not yet connected in `arr_top` (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -32,7 +32,7 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      |     arr_esp      |<-------------------------->|                 |
      +--+-------+-----+-+                            +-----------------+
         |       |     |
-  +-----v----+ +v---------+ +v------------+    units built alone, not yet in arr_top:
+  +-----v----+ +v---------+ +v------------+    not yet in arr_top: arr_hash
   |aes_lane 0| |aes_lane 1| | chacha_lane |
   +----------+ +----------+ +-------------+
 ```
@@ -89,6 +89,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
+- ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
 - as a unit with its own testbench: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port) with the SA engine's HMAC state requester
 
@@ -98,9 +99,9 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.1 Gb/s (54,997 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same with IPv6 outer headers | 99.0 Gb/s (55,605 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same IPv4 packets on one ring fed alone | 101.0 Gb/s (54,505 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 99.89 Gb/s (55,109 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same with IPv6 outer headers | 99.04 Gb/s (55,585 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same IPv4 packets on one ring fed alone | 101.21 Gb/s (54,391 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
 | Target 1 run, W-ready cycles that carry a beat (including the pipeline fill at the start) | 97.7% | `ARR_PROBE=1 make perf` |
 | Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.5 Gb/s of inner payload (107.6 Gb/s counting ESP packets), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
 | ESP engine with lane model, 1,400-byte outbound tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
@@ -142,13 +143,13 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
-The target 1 figures were printed by `make perf` on the final tree. The target 4 figure was printed on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it, and `make test` on the final tree checks the same threshold.
+The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` and `make perf` run) on the final tree. The target 4 figure was printed on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it, and `make test` on the final tree checks the same threshold.
 
 ## Requirement targets
 
 | Target | Requirement | Status |
 |---|---|---|
-| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met: 100.1 Gb/s with IPv4 outer headers, 99.0 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`) |
+| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed by 0.11%: 99.89 Gb/s with IPv4 outer headers (55,109 cycles for 1,024 packets), 99.04 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`, whose `target1_rate` check is a strict expected failure). It was met at 100.05 Gb/s on the tree before the SA read-ahead and open-mark changes, see Known issues |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster, the HMAC state computation for `sa_add` and the lanes' CBC slots are built and tested as units, but the ESP engine has no HMAC class and `sa_add` refuses HMAC SAs |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,187 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,461 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
@@ -247,14 +248,13 @@ Features not built or not connected:
 
 Weaknesses found and left:
 
-- Target 1 is met with only 0.1% to spare, and the IPv6 figure (99.0 Gb/s) is below 100 Gb/s. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. Coalescing completion records across rings would save about 1.9% of W.
+- Target 1 is missed by 0.11%. The IPv4 run takes 55,109 cycles for 1,024 packets (99.89 Gb/s), 88 cycles more than on the merge before the SA read-ahead, victim restore and open-mark wait joined (55,021 cycles, 100.05 Gb/s, found by running `dv/tb/test_perf.py` on each merge of this build). The SA working set is warm before the measured window, so the cause is a shift in the hit path's timing rather than fills, and it has not been found. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. Coalescing completion records across rings would save about 1.9% of W.
 - A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
 - The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed. A fill's window beats wait whenever the ESP writes the window in the same cycle, and no bound on that wait has been shown.
 - Mutant row m40 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
-- Several jobs in a row on an SA whose table record is not valid do not all complete: the first completes with malformed descriptor and the ones behind it never do, which stalls the ring. It was found by a top-level case that runs jobs on refused ChaCha20-Poly1305 SAs, and it happens the same way with AES-GCM indices on the tree before the ChaCha20-Poly1305 work, so the cause is in the SA cache's handling of jobs parked behind a failed fill. It is not fixed.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
 - The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
@@ -282,7 +282,6 @@ Weaknesses found and left:
 - Of the units to be timed in this round, only `arr_drbg` and `arr_err` have been run, and neither has a memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
 - `arr_aes_iter` (the iterative AES core of the DRBG and the SA key engine) misses 480 MHz by about 450 ps at the slow corner on its round path, and in `arr_drbg` the zeroize input reaches `entropy_ready` combinationally (−774 ps against the port budgets). Neither is fixed.
 - `arr_aes_ghash` missed by 4 ps on an input path before its accumulator read muxes were steered by the registered index. The change passes `dv/unit/aes`, but the unit has not been synthesized again. The DMA's realigner and packer fail alone only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. These are to be judged in the `arr_dma` and `arr_hash` runs, which have not been done. The DRBG's 128-bit counter increment into the AES core's start state is an internal path of `arr_drbg`, so it is no worse than the internal figure in the synthesis table, which fails.
-- ESP jobs on SAs whose table record is not valid can stall. With ten such SAs, each used by three jobs in a row on one ring, one or two records arrive and then none (`top_spec_chacha.refused_sas_in_runs` in the reduced build, a strict expected failure). The same jobs complete when each SA appears once.
-- The ECC cases of `top_spec_pka` stay strict expected failures in the default build until `arr_pka` runs ECDSA and ECDH at the top level, and the `top_spec_hmac` cases while the hash cluster is not in `rtl/top/top.f`.
+- ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
 - The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - `.ci/run` took 17 min 39 s on a fresh clone with an empty HOME on 8 cores (6,924 CPU-seconds). The 2-core time was not measured. From the CPU-seconds it should be about an hour, inside the 90-minute bound, but that is an estimate.
