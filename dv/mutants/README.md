@@ -59,7 +59,9 @@ inbound commit and replay window of the ESP engine, the error manager (over `arr
 rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only. The DMA's response
 watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`, and the PKA's
 ECC loads (`arr_pka_ecc_load`) four with `draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run
-by the P-256 sign job, which takes four random words.
+by the P-256 sign job, which takes four random words. Two rows left the table when their lines
+were rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch
+classes replaced, and a hash dispatch row on the HMAC role choice.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -68,9 +70,9 @@ by the P-256 sign job, which takes four random words.
 | sched | 2 | 2 |
 | dma | 2 + 2 | 3 + 2 |
 | aes | 1 + 2 | 1 + 2 |
-| esp | 3 + 2 | 2 + 2 |
+| esp | 3 + 2 | 1 + 2 |
 | sa | 4 + 1 | 5 |
-| hash | 2 + 1 | 2 + 1 |
+| hash | 1 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
 | pka | 2 + 2 | 2 + 2 |
