@@ -72,7 +72,7 @@ classes replaced, and a hash dispatch row on the HMAC role choice.
 | aes | 1 + 2 | 1 + 2 |
 | esp | 3 + 2 | 1 + 2 |
 | sa | 4 + 1 | 5 |
-| hash | 1 + 1 | 2 + 1 |
+| hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
 | pka | 2 + 2 | 2 + 2 |
