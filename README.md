@@ -285,4 +285,4 @@ Weaknesses found and left:
 - ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
 - The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - `ARR_LONG=1` `dv/unit/esp` `test_esp_with_lanes` (the ESP engine with real lanes) fails before it starts, because `esp_lane_tb.sv` ties `sa_esp_state_error` off inside while `esp_tests.py` drives it as a port. It is outside `make test` and has not been repaired.
-- `.ci/run` took 17 min 39 s on a fresh clone with an empty HOME on 8 cores (6,924 CPU-seconds). The 2-core time was not measured. From the CPU-seconds it should be about an hour, inside the 90-minute bound, but that is an estimate.
+- `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests.
