@@ -394,10 +394,9 @@ MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
 ======  ==  ===========  ===========  ============  =============================
 
-LANE2 is tied off in ``arr_top``, and so is PKA when ``PKA_EN`` is 0. Only HDR and the
-lane streams accept SG commands. The PKA front end sets ``sg_count`` to 1 on its commands,
-which the DMA would take for a one-entry SG list, so ``arr_top`` forces it to 0 on the
-PKA stream.
+The PKA stream is tied off in ``arr_top`` when ``PKA_EN`` is 0, and LANE2 stays idle when
+``CHACHA_EN`` is 0. Only HDR and the lane streams accept SG commands, and the PKA front end
+names flat buffers (``sg_count`` 0).
 
 SA cache and key store
 ----------------------

@@ -469,7 +469,7 @@ module arr_pka_job
   always_comb begin
     rd_cmd = '0;
     rd_cmd.job = job_id;
-    rd_cmd.sg_count = SG_COUNT_W'(1);
+    rd_cmd.sg_count = '0;
     rd_cmd_valid = (state == STATE_KEY_CMD) || (state == STATE_INPUT_CMD);
     if (state == STATE_KEY_CMD) begin
       rd_cmd.addr   = key_addr;
@@ -734,7 +734,7 @@ module arr_pka_job
   always_comb begin
     wr_cmd = '0;
     wr_cmd.job = job_id;
-    wr_cmd.sg_count = SG_COUNT_W'(1);
+    wr_cmd.sg_count = '0;
     wr_cmd.addr = dst_addr;
     wr_cmd.length = LEN_W'({output_words, 3'b000});
   end

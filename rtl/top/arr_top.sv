@@ -804,13 +804,8 @@ module arr_top
         .keys_pka_unwrap_rsp      (unwrap_rsp)
     );
 
-    // The PKA stream has no SG walker, so its commands always name a flat buffer
-    always_comb begin
-      rd_cmd[STREAM_PKA] = pka_rd_cmd;
-      rd_cmd[STREAM_PKA].sg_count = '0;
-      wr_cmd[STREAM_PKA] = pka_wr_cmd;
-      wr_cmd[STREAM_PKA].sg_count = '0;
-    end
+    assign rd_cmd[STREAM_PKA] = pka_rd_cmd;
+    assign wr_cmd[STREAM_PKA] = pka_wr_cmd;
 
     assign pka_sa_unwrap_req.data = unwrap_req.data;
     assign pka_sa_unwrap_req.last = unwrap_req.last;

@@ -274,7 +274,6 @@ Weaknesses found and left:
 - Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear, and a reset during a key unwrap leaves the partly unwrapped record in the unwrap server's RAM until a later unwrap overwrites it.
 - The key unwrap runs one AES block at a time on the key store's core, so an RSA-2048 private job spends about 18,000 cycles in it, and SA fills take about twice as long while it runs. Only blobs of 3 to 512 words are taken (the RFC 5649 single-block case is refused).
-- The PKA front end asks the DMA for a one-entry SG list (`sg_count` 1) on a stream without SG, and `arr_top` forces the field to 0 on the PKA stream until the front end is changed.
 - The random-word buffers withdraw a buffered word without a handshake when the DRBG fails or becomes usable again, so a consumer must not assume a word stays offered until it takes it. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
 - Unit and top-level simulations keep the flop array in `arr_ram_1r1w`, so they do not exercise the macro tiling that synthesis maps. Only the common unit testbench runs it.
 - `arr_ram_1rw` has no macro tiling, because no instance is over 4,096 bits. A larger instance stops at elaboration. The fakeregfile models are our own, and the platform defines no read-enable or same-row behaviour for these macros, so the models' choices (read data held while `ren_in` is low, old word on a same-row read and write) are assumptions the wrapper relies on.
