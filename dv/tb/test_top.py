@@ -120,14 +120,11 @@ TOP_TESTS = {
     ],
 }
 
-# RSA-2048 beyond the target 3 case and RSA-4096 run in the long stage
+# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job (about 1.3 to 5 million cycles,
+# which the top-level model runs at roughly 1,600 cycles a second) join only the long stage. The
+# P-256 jobs run in make test on the PKA's own testbench.
 if os.environ.get("ARR_LONG") == "1":
     TOP_TESTS["top_pka"].append("rsa_long_sizes")
-
-# RSA-2048 takes minutes, and every ECC job about 1.3 to 5 million cycles, which the top-level
-# model runs at roughly 1,600 cycles a second, so these join only the long stage. The P-256
-# jobs run in make test on the PKA's own testbench.
-if os.environ.get("ARR_LONG") == "1":
     TOP_TESTS["top_spec_pka"] += [
         "private_by_crt_2048",
         "ecdsa_p256",
