@@ -133,7 +133,7 @@ Offset         Name                       Access  Contents
 0x0100 + 4c    ``STATUS_COUNT[c]``        RW      jobs completed with status code ``c`` (0 to 11),
                                                   saturating at 2^32 − 1; any write clears it
 0x0140         ``ECC_INJECT``             RW      bits 10:0 first code bit, bits 22:12 second code
-                                                  bit, bit 24 second bit enable, bits 30:28
+                                                  bit, bit 24 second bit enable, bits 30:27
                                                   memory, bit 31 ``ARM``
 0x0144         ``SCRUB_CFG``              RW      bit 0 enable (reset 1), bits 31:16 interval in
                                                   cycles (reset 256)
@@ -175,6 +175,9 @@ Memory  Name                 Next write
 2       SA state word        the next ESP state update, cache fill or ``sa_add``
 3       SA parameters        the next cache fill or ``sa_add``
 4       SA keys (lane 0)     the next cache fill or ``sa_add``
+5 - 10  reserved             numbered for the SA tags, poison bitmap, replay windows, reorder
+                             memory, victim buffer and HMAC states, which this build does not
+                             reach, so an injection armed for them stays armed
 ======  ===================  =================================================================
 
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each

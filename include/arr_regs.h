@@ -76,8 +76,8 @@
 #define ARR_ECC_INJECT_SECOND_SHIFT    12
 #define ARR_ECC_INJECT_SECOND_MASK     0x007FF000u
 #define ARR_ECC_INJECT_SECOND_EN       (1u << 24)
-#define ARR_ECC_INJECT_MEMORY_SHIFT    28
-#define ARR_ECC_INJECT_MEMORY_MASK     0x70000000u
+#define ARR_ECC_INJECT_MEMORY_SHIFT    27
+#define ARR_ECC_INJECT_MEMORY_MASK     0x78000000u
 #define ARR_ECC_INJECT_ARM             (1u << 31)
 
 /* ECC memories, for ARR_REG_ECC_INJECT */
@@ -86,6 +86,12 @@
 #define ARR_MEM_SA_STATE               2
 #define ARR_MEM_SA_PARAMS              3
 #define ARR_MEM_SA_KEYS                4
+#define ARR_MEM_SA_TAGS                5
+#define ARR_MEM_SA_POISON              6
+#define ARR_MEM_SA_WINDOW              7
+#define ARR_MEM_REORDER                8
+#define ARR_MEM_VICTIM                 9
+#define ARR_MEM_SA_AUTH                10
 
 /* ARR_REG_SCRUB_CFG fields */
 #define ARR_SCRUB_CFG_ENABLE           (1u << 0)

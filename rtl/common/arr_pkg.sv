@@ -360,6 +360,15 @@ package arr_pkg;
     logic [127:0] hash_h4;
   } sa_keys_t;
 
+  // HMAC chaining values after the key block XOR ipad and XOR opad, in digest byte order and
+  // left-aligned (SHA-1 and SHA-256 states fill the top 160 or 256 bits)
+  localparam int unsigned AUTH_STATE_W = 512;
+
+  typedef struct packed {
+    logic [AUTH_STATE_W-1:0] inner_state;
+    logic [AUTH_STATE_W-1:0] outer_state;
+  } sa_auth_t;
+
   // Unit events
   typedef enum logic [3:0] {
     UNIT_HOST  = 4'd0,
@@ -643,12 +652,20 @@ package arr_pkg;
   localparam int unsigned ECC_BIT_W = 11;
   localparam int unsigned SCRUB_ADDR_W = 16;
 
-  typedef enum logic [2:0] {
-    MEM_JOB_INFO   = 3'd0,
-    MEM_JOB_RESULT = 3'd1,
-    MEM_SA_STATE   = 3'd2,
-    MEM_SA_PARAMS  = 3'd3,
-    MEM_SA_KEYS    = 3'd4
+  localparam int unsigned ECC_MEMORY_W = 4;
+
+  typedef enum logic [ECC_MEMORY_W-1:0] {
+    MEM_JOB_INFO   = 4'd0,
+    MEM_JOB_RESULT = 4'd1,
+    MEM_SA_STATE   = 4'd2,
+    MEM_SA_PARAMS  = 4'd3,
+    MEM_SA_KEYS    = 4'd4,
+    MEM_SA_TAGS    = 4'd5,
+    MEM_SA_POISON  = 4'd6,
+    MEM_SA_WINDOW  = 4'd7,
+    MEM_REORDER    = 4'd8,
+    MEM_VICTIM     = 4'd9,
+    MEM_SA_AUTH    = 4'd10
   } ecc_memory_e;
 
   // Code bits to flip on the next write, counted from bit 0 of the stored word

@@ -66,7 +66,7 @@ module arr_err
   localparam int unsigned INJECT_FIRST_LSB = 0;
   localparam int unsigned INJECT_SECOND_LSB = 12;
   localparam int unsigned INJECT_SECOND_EN = 24;
-  localparam int unsigned INJECT_MEMORY_LSB = 28;
+  localparam int unsigned INJECT_MEMORY_LSB = 27;
   localparam int unsigned INJECT_ARM = 31;
 
   // Status counters
@@ -212,7 +212,7 @@ module arr_err
       err_sa_inject_valid <= 1'b0;
     end else begin
       if (write_inject && !inject_armed_q) begin
-        inject_memory_q <= ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:3]);
+        inject_memory_q <= ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]);
         inject_flip_q <= '{
             first: host_err_reg_write_data[INJECT_FIRST_LSB+:ECC_BIT_W],
             second_valid: host_err_reg_write_data[INJECT_SECOND_EN],
@@ -227,12 +227,12 @@ module arr_err
       end
 
       err_sched_inject_info_valid <= inject_start &&
-          ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:3]) == MEM_JOB_INFO;
+          ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_INFO;
       err_sched_inject_result_valid <= inject_start &&
-          ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:3]) == MEM_JOB_RESULT;
+          ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_RESULT;
       err_sa_inject_valid <= inject_start &&
-          host_err_reg_write_data[INJECT_MEMORY_LSB+:3] >= 3'(MEM_SA_STATE) &&
-          host_err_reg_write_data[INJECT_MEMORY_LSB+:3] <= 3'(MEM_SA_KEYS);
+          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] >= ECC_MEMORY_W'(MEM_SA_STATE) &&
+          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] <= ECC_MEMORY_W'(MEM_SA_KEYS);
     end
   end
 
@@ -378,7 +378,7 @@ module arr_err
       read_data[INJECT_FIRST_LSB+:ECC_BIT_W] = inject_flip_q.first;
       read_data[INJECT_SECOND_LSB+:ECC_BIT_W] = inject_flip_q.second;
       read_data[INJECT_SECOND_EN] = inject_flip_q.second_valid;
-      read_data[INJECT_MEMORY_LSB+:3] = inject_memory_q;
+      read_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] = inject_memory_q;
       read_data[INJECT_ARM] = inject_armed_q;
     end else if (at(host_err_reg_req_addr, REG_SCRUB_CFG)) begin
       read_data[0] = scrub_enable_q;

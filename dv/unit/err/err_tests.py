@@ -34,7 +34,7 @@ WDOG_TICK_CYCLES = 64
 
 
 def inject_word(memory, first, second=None):
-    word = (1 << 31) | (memory << 28) | first
+    word = (1 << 31) | (memory << 27) | first
     if second is not None:
         word |= (1 << 24) | (second << 12)
     return word
@@ -206,7 +206,7 @@ async def injection_arm_and_apply(dut):
             assert int(dut.err_sa_inject_memory.value) == memory
         readback = await env.read(REG_ECC_INJECT)
         assert readback >> 31 == 1, f"not armed: {readback:#x}"
-        assert (readback >> 28) & 7 == memory
+        assert (readback >> 27) & 0xF == memory
 
         # A second write while armed changes nothing
         await env.write(REG_ECC_INJECT, inject_word((memory + 1) % 5, 1))
