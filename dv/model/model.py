@@ -9,6 +9,7 @@ from .header import H
 SA_TABLE_ENTRIES = 65536
 MAX_SRC_LEN = 65535
 MAX_SG = 16
+SG_LIST_ALIGN = 16
 SEQ_LIMIT_NO_ESN = 2**32 - 1
 SEQ_LIMIT_ESN = 2**64 - 1
 
@@ -361,7 +362,8 @@ class Model:
         destination = (dst_addr, dst_sg, dst_len)
         lists = [(src_addr, layouts.SG_BYTES * src_sg)] if src_sg else []
         lists += [(dst_addr, layouts.SG_BYTES * dst_sg)] if dst_sg else []
-        if self._hits_bus_error(lists):
+        misaligned = (src_sg and src_addr % SG_LIST_ALIGN) or (dst_sg and dst_addr % SG_LIST_ALIGN)
+        if misaligned or self._hits_bus_error(lists):
             expected.status = H.ST_BUS_ERROR
             sa.inexact = not choices.BUS_ERROR_SEQUENCE_KNOWN
             return expected
