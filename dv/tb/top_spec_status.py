@@ -1,0 +1,379 @@
+"""Every completion status of the interface specification, each from a directed case."""
+
+import struct
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from axi_mem import DECERR, SLVERR
+from driver import inner_packet, sa_fields
+from model import crypto, hmac_spec, layouts
+from model.aead import outer_header
+from model.header import H
+from model.model import Expected
+from top_corners import post_raw
+from top_ecc import arm, capture
+from top_esp import add_sas, bring_up
+from top_replay import bad_padding, forged, genuine, inbound_sa, pad_too_long
+from top_spec_hmac import add_hmac_sas, esp_job, hmac_env, hmac_sa, peer
+from top_watchdog import LIMIT_TICKS, wait_timeouts
+
+STATUS_NAMES = {
+    H.ST_SUCCESS: "success",
+    H.ST_ICV_MISMATCH: "ICV mismatch",
+    H.ST_REPLAY_REJECT: "replay reject",
+    H.ST_BAD_PADDING: "bad padding",
+    H.ST_SEQ_EXHAUSTED: "sequence exhausted",
+    H.ST_LIFETIME_EXPIRED: "lifetime expired",
+    H.ST_KEY_UNWRAP_FAIL: "key unwrap failure",
+    H.ST_BUS_ERROR: "bus error",
+    H.ST_MALFORMED: "malformed descriptor",
+    H.ST_TIMEOUT: "timeout",
+    H.ST_UNCORRECTABLE: "uncorrectable memory error",
+    H.ST_FAULT_CHECK: "fault-check failure",
+}
+SCRUB_OFF = 1 << H.SCRUB_CFG_INTERVAL_SHIFT
+INIT_CYCLES = 3000
+
+
+class Plan:
+    """Jobs posted with the status each must end in, checked against the model as they are posted."""
+
+    def __init__(self):
+        self.jobs = []
+
+    def expect(self, job, status, note):
+        assert job.status == status or any(candidate.status == status for candidate in job.candidates or []), (
+            f"{note}: model expects {STATUS_NAMES.get(job.status, job.status)}, the case wants {STATUS_NAMES[status]}")
+        job.note = note
+        self.jobs.append((job, status, note))
+        return job
+
+
+async def clear_counts(env):
+    for code in range(len(STATUS_NAMES)):
+        await env.regs.write(H.REG_STATUS_COUNT_BASE + 4 * code, 0)
+    return env.scoreboard.statuses.copy()
+
+
+async def check_counts(env, before, recounted=()):
+    """Each STATUS_COUNT register against the records delivered since it was cleared.
+
+    recounted holds (record status, engine status) of jobs whose result word failed its check
+    after the engine reported, which stay counted under the engine's status."""
+    wrong = []
+    for code, name in STATUS_NAMES.items():
+        count = await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * code)
+        records = env.scoreboard.statuses[code] - before[code]
+        records += sum(engine == code for _, engine in recounted) - sum(record == code for record, _ in recounted)
+        if count != records:
+            wrong.append(f"{name}: STATUS_COUNT {count}, records {records}")
+    assert not wrong, "; ".join(wrong)
+
+
+def seen_statuses(env, plan):
+    """Every planned status appears in a delivered record."""
+    seen = {record.status for _, record in env.scoreboard.delivered}
+    missing = sorted({STATUS_NAMES[status] for _, status, _ in plan.jobs} - {STATUS_NAMES[code] for code in seen})
+    assert not missing, f"statuses never delivered: {missing}"
+
+
+def truncated(fields, rng):
+    """An ESP packet cut off inside its ESP header, with the outer lengths made to agree."""
+    packet = bytearray(genuine(rng, fields, 40, size=200)[:26])
+    packet[2:4] = len(packet).to_bytes(2, "big")
+    packet[10:12] = b"\0\0"
+    packet[10:12] = crypto.ipv4_checksum(packet[:20]).to_bytes(2, "big")
+    return bytes(packet)
+
+
+def sg_job(env, ring, sa_index, packet, table_offset, entries):
+    """An outbound job whose source SG list is placed table_offset bytes past 16-byte alignment."""
+    pieces = []
+    start = 0
+    for length in entries:
+        address = env.buffers.take(length + 64, offset=env.rng.randrange(32))
+        env.memory.write(address, packet[start : start + length])
+        pieces.append(layouts.sg_entry(address, length))
+        start += length
+    table = env.buffers.take(16 * len(entries) + 32, align=16) + table_offset
+    env.memory.write(table, b"".join(pieces))
+    dst, _ = env.reserve(len(packet) + 128)
+    desc = layouts.esp_descriptor(H.OP_ESP_OUT, env.next_cookie(), sa_index, len(packet), table, dst, len(packet) + 128,
+                                  len(entries), 0)
+    return env.post(ring, desc)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def esp_statuses(dut):
+    env = await bring_up(dut, seed=1201, rings=(0, 1, 2))
+    rng = env.rng
+    plan = Plan()
+    limited = sa_fields(rng, 7001, soft_packets=2, hard_packets=3)
+    by_bytes = sa_fields(rng, 7002, hard_bytes=1000)
+    last_plain = sa_fields(rng, 7003, seq=2**32 - 2)
+    last_esn = sa_fields(rng, 7004, esn=True, seq=2**64 - 2)
+    inbound = inbound_sa(rng, 7005)
+    inbound_limited = inbound_sa(rng, 7006, hard_packets=2)
+    faulty = sa_fields(rng, 7010)
+    other = inbound_sa(rng, 7011)
+    await add_sas(env, 0, [limited, by_bytes, last_plain, last_esn, inbound, inbound_limited, faulty, other])
+    tampered = sa_fields(rng, 7008)
+    env.install_sa(tampered, tamper=True)
+
+    # SA commands
+    plan.expect(env.sa_add(0, sa_fields(rng, 7007), wrap_key=bytes(32)), H.ST_KEY_UNWRAP_FAIL, "sa_add wrapped under another key")
+    invalid = sa_fields(rng, 7009)
+    invalid.valid = False
+    plan.expect(env.sa_add(0, invalid), H.ST_MALFORMED, "sa_add of a record with valid clear")
+
+    # outbound limits, in per-SA order
+    for position in range(4):
+        plan.expect(env.esp_out(1, limited.index, inner_packet(rng, 300)), H.ST_SUCCESS if position < 3 else H.ST_LIFETIME_EXPIRED,
+                    f"packet {position + 1} against a hard limit of 3 packets")
+    for position in range(3):
+        plan.expect(env.esp_out(1, by_bytes.index, inner_packet(rng, 400)), H.ST_SUCCESS if position < 2 else H.ST_LIFETIME_EXPIRED,
+                    f"400-byte packet {position + 1} against a hard limit of 1,000 bytes")
+    for fields, name in ((last_plain, "2^32 - 1 without ESN"), (last_esn, "2^64 - 1 with ESN")):
+        plan.expect(env.esp_out(1, fields.index, inner_packet(rng, 200)), H.ST_SUCCESS, f"last number {name}")
+        plan.expect(env.esp_out(1, fields.index, inner_packet(rng, 200)), H.ST_SEQ_EXHAUSTED, f"number past {name}")
+
+    # outbound failures that name no limit
+    plan.expect(env.esp_out(1, tampered.index, inner_packet(rng, 200)), H.ST_KEY_UNWRAP_FAIL, "fill of a tampered sealed blob")
+    plan.expect(env.esp_out(1, 7007, inner_packet(rng, 200)), H.ST_MALFORMED, "SA whose sa_add failed")
+    plan.expect(env.esp_out(1, 7012, inner_packet(rng, 200)), H.ST_MALFORMED, "SA never added")
+    plan.expect(env.esp_out(1, faulty.index, inner_packet(rng, 1000), dst_len=600), H.ST_MALFORMED, "output larger than dst_len")
+    unknown = layouts.esp_descriptor(0x05, env.next_cookie(), faulty.index, 100, 0, 0, 100)
+    plan.expect(env.post(1, unknown), H.ST_MALFORMED, "unknown opcode")
+    plan.expect(env.esp_out(1, faulty.index, inner_packet(rng, 900), read_error=SLVERR), H.ST_BUS_ERROR, "SLVERR on the payload read")
+    plan.expect(env.esp_out(1, faulty.index, inner_packet(rng, 900), write_error=DECERR), H.ST_BUS_ERROR, "DECERR on the output write")
+    packet = inner_packet(rng, 500)
+    plan.expect(sg_job(env, 1, faulty.index, packet, 0, [200, 100]), H.ST_BUS_ERROR, "SG list 200 bytes short")
+    plan.expect(sg_job(env, 1, faulty.index, packet, 8, [250, 250]), H.ST_BUS_ERROR, "SG list not 16-byte aligned")
+    plan.expect(env.esp_out(1, faulty.index, inner_packet(rng, 700)), H.ST_SUCCESS, "job after the failures")
+
+    # inbound, judged one at a time in dispatch order
+    steps = [
+        (genuine(rng, inbound, 1), H.ST_SUCCESS, "number 1"),
+        (genuine(rng, inbound, 1), H.ST_REPLAY_REJECT, "number 1 again"),
+        (forged(rng, inbound, 2), H.ST_ICV_MISMATCH, "number 2 with a bad ICV"),
+        (genuine(rng, inbound, 2), H.ST_SUCCESS, "number 2 after its forgery"),
+        (bad_padding(rng, inbound, 3), H.ST_BAD_PADDING, "pad bytes out of sequence"),
+        (pad_too_long(rng, inbound, 4), H.ST_BAD_PADDING, "pad length past the payload"),
+        (genuine(rng, inbound, 1500), H.ST_SUCCESS, "number 1500"),
+        (genuine(rng, inbound, 5), H.ST_REPLAY_REJECT, "number 5, more than 1,023 below the top"),
+        (genuine(rng, other, 6), H.ST_MALFORMED, "SPI of another SA"),
+        (truncated(inbound, rng), H.ST_MALFORMED, "packet cut inside its ESP header"),
+        (genuine(rng, inbound, 1501), H.ST_SUCCESS, "number 1501"),
+    ]
+    for packet, status, note in steps:
+        plan.expect(env.esp_in(2, inbound.index, packet), status, note)
+    plan.expect(env.esp_in(2, inbound.index, genuine(rng, inbound, 1502), read_error=DECERR), H.ST_BUS_ERROR, "DECERR on the packet read")
+    for number in (1, 2, 3):
+        plan.expect(env.esp_in(2, inbound_limited.index, genuine(rng, inbound_limited, number)),
+                    H.ST_SUCCESS if number < 3 else H.ST_LIFETIME_EXPIRED, f"inbound packet {number} against a hard limit of 2")
+
+    before = await clear_counts(env)
+    for number in (0, 1, 2):
+        await env.doorbell(number)
+    await env.wait_done()
+    seen_statuses(env, plan)
+    await check_counts(env, before)
+    env.finish()
+
+
+@cocotb.test(timeout_time=14, timeout_unit="ms")
+async def error_manager_statuses(dut):
+    env = await bring_up(dut, seed=1202, rings=(0, 1, 2))
+    rng = env.rng
+    plan = Plan()
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    steady = sa_fields(rng, 7101)
+    held = sa_fields(rng, 7102)
+    await add_sas(env, 0, [steady, held])
+    before = await clear_counts(env)
+
+    # fault-check failure: a drbg job while the DRBG is not instantiated
+    target, _ = env.reserve(64, tag="drbg")
+    plan.expect(env.post(1, layouts.drbg_descriptor(H.OP_DRBG, env.next_cookie(), 64, target)), H.ST_FAULT_CHECK,
+                "drbg job before any instantiate")
+    await env.doorbell(1)
+    await env.wait_done()
+    assert env.memory.read(target, 64) == bytes(64), "a refused drbg job wrote its destination"
+
+    # bus error on a descriptor read: the record still comes, with cookie 0
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    cookie = env.next_cookie()
+    lost = Expected(ring=1, index=0, cookie=0, status=H.ST_BUS_ERROR, info=None, note="descriptor read error")
+    address = post_raw(env, 1, layouts.esp_descriptor(H.OP_ESP_OUT, cookie, steady.index, 100, 0, 0, 200), lost)
+    env.memory.inject_error(address, address + layouts.DESC_BYTES, SLVERR, "read", count=1)
+    plan.jobs.append((lost, H.ST_BUS_ERROR, lost.note))
+    plan.expect(env.esp_out(1, steady.index, inner_packet(rng, 300)), H.ST_SUCCESS, "job behind the lost descriptor")
+    await env.doorbell(1)
+    await env.wait_done()
+    valid, unit, code, info, captured = await capture(env)
+    assert valid and unit == H.UNIT_DMA and code == H.ST_BUS_ERROR, f"capture unit {unit} code {code}"
+    assert captured == address and (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT == 1, f"ERR_ADDR 0x{captured:x} ERR_INFO 0x{info:x}"
+
+    # timeout: a payload read held past the DMA watchdog limit, the late data dropped
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    await env.regs.write(H.REG_WDOG_DMA, LIMIT_TICKS)
+    packet = inner_packet(rng, 1400)
+    job = env.esp_out(2, held.index, packet)
+    source = struct.unpack(layouts.ESP_FORMAT, job.desc)[6]
+    hold = env.memory.hold_r(source + 256, source + 288, count=1)
+    job.status, job.out_len = H.ST_TIMEOUT, 0
+    env.model.sa_inexact(held.index)
+    plan.jobs.append((job, H.ST_TIMEOUT, "payload read held past the watchdog limit"))
+    plan.expect(env.esp_out(2, held.index, inner_packet(rng, 600)), H.ST_SUCCESS, "job behind the timed-out one")
+    await env.doorbell(2)
+    await wait_timeouts(env, 1)
+    hold.release()
+    await env.wait_done()
+    valid, unit, code, _, captured = await capture(env)
+    assert valid and unit == H.UNIT_DMA and code == H.ST_TIMEOUT and captured == 0, f"capture unit {unit} code {code} address 0x{captured:x}"
+    assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL, "a timeout capture does not set STATUS.FATAL"
+    await env.regs.write(H.REG_WDOG_DMA, H.WDOG_DMA_DEFAULT)
+
+    # uncorrectable memory error in a job's result word
+    await arm(env, H.MEM_JOB_RESULT, 3, 40)
+    job = env.esp_out(1, steady.index, inner_packet(rng, 300))
+    job.status, job.out_len = H.ST_UNCORRECTABLE, 0
+    plan.jobs.append((job, H.ST_UNCORRECTABLE, "double-bit error in the job's result word"))
+    await env.doorbell(1)
+    await env.wait_done()
+
+    # uncorrectable memory error in the SA parameters written by a fill: the job that reads
+    # them fails at dispatch, and the entry's state word is still good, so the SA is poisoned
+    # until the next sa_add
+    damaged = sa_fields(rng, 7103)
+    env.install_sa(damaged)
+    await arm(env, H.MEM_SA_PARAMS, 5, 9)
+    for position in range(2):
+        job = env.esp_out(1, damaged.index, inner_packet(rng, 300))
+        job.status, job.out_len = H.ST_UNCORRECTABLE, 0
+        plan.jobs.append((job, H.ST_UNCORRECTABLE, f"job {position + 1} on SA parameters with a double-bit error"))
+        env.model.sas[damaged.index].poisoned = True
+    await env.doorbell(1)
+    await env.wait_done()
+    assert not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "the fill did not take the injection"
+    await add_sas(env, 0, [sa_fields(rng, 7103)])
+    plan.expect(env.esp_out(1, damaged.index, inner_packet(rng, 300)), H.ST_SUCCESS, "job after sa_add replaced the SA")
+    await env.doorbell(1)
+    await env.wait_done()
+
+    # key unwrap failure after zeroize, until the device key is loaded again
+    await env.regs.write(H.REG_KEY_CMD, H.KEY_CMD_ZEROIZE)
+    for _ in range(2000):
+        if not await env.regs.read(H.REG_KEY_STATUS) & (H.KEY_STATUS_ZEROIZE_BUSY | H.KEY_STATUS_LOADED):
+            break
+        await ClockCycles(dut.clk, 16)
+    else:
+        raise AssertionError("zeroize never finished")
+    env.model.zeroize()
+    plan.expect(env.esp_out(1, steady.index, inner_packet(rng, 300)), H.ST_KEY_UNWRAP_FAIL, "fill after zeroize")
+    plan.expect(env.sa_add(0, sa_fields(rng, 7104)), H.ST_KEY_UNWRAP_FAIL, "sa_add without a device key")
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+    await env.load_device_key()
+    plan.expect(env.esp_out(1, steady.index, inner_packet(rng, 300)), H.ST_SUCCESS, "job after the key is loaded again")
+    await env.doorbell(1)
+    await env.wait_done()
+
+    seen_statuses(env, plan)
+    await check_counts(env, before, recounted=[(H.ST_UNCORRECTABLE, H.ST_SUCCESS)])
+    env.finish()
+
+
+async def uncorrectable_sa_entry(dut, seed, memory, through_sa_add):
+    """A double-bit error armed for one SA memory, written by sa_add or by a fill. Every job of
+    the SA then fails with uncorrectable memory error until sa_add replaces it."""
+    env = await bring_up(dut, seed=seed, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    damaged = sa_fields(rng, 7150 + memory)
+    # The SA cache fills its memories after reset, and an injection armed before it is done
+    # may land there
+    await ClockCycles(dut.clk, INIT_CYCLES)
+    await arm(env, memory, 5, 9)
+    if through_sa_add:
+        await add_sas(env, 0, [damaged])
+        assert not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "sa_add did not take the injection"
+    else:
+        env.install_sa(damaged)
+    for position in range(3):
+        job = env.esp_out(1, damaged.index, inner_packet(rng, 300))
+        refused = Expected(**{**job.__dict__, "status": H.ST_UNCORRECTABLE, "out_len": 0, "candidates": None})
+        # Keys are read by the lane that runs the job, and the error sits in lane 0's copy,
+        # so a job on lane 1 may still succeed, but only with the right bytes
+        job.candidates = [refused, job] if memory == H.MEM_SA_KEYS else [refused]
+    await env.doorbell(1)
+    await env.wait_done()
+    assert not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "no write took the injection"
+    await add_sas(env, 0, [sa_fields(rng, damaged.index)])
+    env.esp_out(1, damaged.index, inner_packet(rng, 300))
+    await env.doorbell(1)
+    await env.wait_done()
+    env.finish()
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def parameters_error_at_sa_add(dut):
+    await uncorrectable_sa_entry(dut, 1204, H.MEM_SA_PARAMS, through_sa_add=True)
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def key_error_at_fill(dut):
+    await uncorrectable_sa_entry(dut, 1205, H.MEM_SA_KEYS, through_sa_add=False)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def cbc_hmac_statuses(dut):
+    env = await hmac_env(dut, seed=1203, rings=(0, 1, 2))
+    rng = env.rng
+    plan = Plan()
+    outbound = hmac_sa(rng, 7201, hmac_spec.CIPHER_CBC, H.AUTH_SHA256_128, hard_packets=2)
+    last = hmac_sa(rng, 7202, hmac_spec.CIPHER_CBC, H.AUTH_SHA256_128, seq=2**32 - 1)
+    inbound = hmac_sa(rng, 7203, hmac_spec.CIPHER_CBC, H.AUTH_SHA256_128, inbound=True, replay=True)
+    added = await add_hmac_sas(env, 0, [outbound, last, inbound])
+    # Stop here when the block refuses the SAs, rather than run every job against them
+    env.scoreboard.assert_clean()
+    assert all(job.status == H.ST_SUCCESS for job in added)
+
+    for position in range(3):
+        plan.expect(esp_job(env, 1, H.OP_ESP_OUT, outbound.index, inner_packet(rng, 1400), iv=rng.randbytes(16)),
+                    H.ST_SUCCESS if position < 2 else H.ST_LIFETIME_EXPIRED, f"CBC packet {position + 1} against a hard limit of 2")
+    plan.expect(esp_job(env, 1, H.OP_ESP_OUT, last.index, inner_packet(rng, 200), iv=rng.randbytes(16)), H.ST_SEQ_EXHAUSTED,
+                "CBC packet past 2^32 - 1")
+
+    def cbc_packet(number, plaintext=None):
+        """A peer's CBC packet, or one around plaintext that already holds its own trailer."""
+        iv = rng.randbytes(16)
+        if plaintext is None:
+            return peer(inbound, inner_packet(rng, 600), number, iv)
+        sa = inbound.as_dict()
+        encryptor = hmac_spec.keystream_cipher(sa, iv).encryptor()
+        covered = struct.pack("!II", sa["spi"], number) + iv + encryptor.update(plaintext) + encryptor.finalize()
+        esp = covered + hmac_spec.integrity(sa, covered, number)
+        return outer_header(inbound.template[:20], len(esp)) + esp
+
+    forged_packet = bytearray(cbc_packet(2))
+    forged_packet[-3] ^= 0x40
+    # Pad bytes 9, 9 where 1, 2 belong, behind a 92-byte packet, fill the last block with a
+    # good ICV over them
+    body = inner_packet(rng, 92)
+    steps = [
+        (cbc_packet(1), H.ST_SUCCESS, "CBC number 1"),
+        (cbc_packet(1), H.ST_REPLAY_REJECT, "CBC number 1 again"),
+        (bytes(forged_packet), H.ST_ICV_MISMATCH, "CBC number 2 with a bad ICV"),
+        (cbc_packet(3, body + bytes([9, 9, 2, crypto.PROTO_IPV4])), H.ST_BAD_PADDING, "CBC pad bytes out of sequence"),
+        (cbc_packet(4), H.ST_SUCCESS, "CBC number 4"),
+    ]
+    for packet, status, note in steps:
+        plan.expect(esp_job(env, 2, H.OP_ESP_IN, inbound.index, packet), status, note)
+    for number in (1, 2):
+        await env.doorbell(number)
+    await env.wait_done(timeout_cycles=600_000)
+    seen_statuses(env, plan)
+    env.finish()
