@@ -3,6 +3,8 @@
 import os
 from pathlib import Path
 
+import pytest
+
 from common import sim
 
 HERE = Path(__file__).parent
@@ -23,6 +25,22 @@ def test_perf_target1():
         file_lists=["rtl/top/top.f"],
         extra_sources=[HERE / "arr_top_probe.sv"] if PROBE else [],
         test_module="top_perf",
+        build_name=BUILD_NAME,
+        test_dir=HERE,
+        seed=3,
+        ports_only=True,
+    )
+
+
+# Target 2 on the same model. AES-CBC with HMAC is not built yet, so the block refuses the
+# run's sa_add and the case ends within a few thousand cycles.
+@pytest.mark.xfail(strict=True, reason="target 2: AES-CBC with HMAC is not built, sa_add refuses the HMAC pairs")
+def test_perf_target2():
+    sim.run(
+        toplevel="arr_top",
+        file_lists=["rtl/top/top.f"],
+        extra_sources=[HERE / "arr_top_probe.sv"] if PROBE else [],
+        test_module="top_spec_target2",
         build_name=BUILD_NAME,
         test_dir=HERE,
         seed=3,
