@@ -109,6 +109,19 @@ TOP_TESTS = {
         "chacha_mixed_with_gcm",
         "chacha_outbound_rate",
     ],
+    "top_spec_reset": [
+        "rst_n_mid_traffic_rings",
+        "soft_reset_mid_traffic_rings",
+        "ring_stop_and_reset_mid_traffic",
+        "entropy_port_first_cycle",
+    ],
+    "top_spec_status": [
+        "esp_statuses",
+        "error_manager_statuses",
+        "parameters_error_at_sa_add",
+        "key_error_at_fill",
+        "cbc_hmac_statuses",
+    ],
     "top_corners": [
         "five_sas_one_set",
         "fifth_sa_beside_busy_set",
@@ -143,6 +156,12 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
     "top_pka.target3_rsa2048",
     "top_chacha.chacha_outbound_rate",
+    "top_spec_reset.ring_stop_and_reset_mid_traffic",
+    "top_spec_reset.entropy_port_first_cycle",
+    "top_spec_status.error_manager_statuses",
+    "top_spec_status.parameters_error_at_sa_add",
+    "top_spec_status.key_error_at_fill",
+    "top_spec_status.cbc_hmac_statuses",
 }
 
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
@@ -165,6 +184,9 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
+    ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: sa_add refuses the HMAC pairs",
+    ("top", "top_spec_status.parameters_error_at_sa_add"): "found by the specification tests, see known issues",
+    ("top", "top_spec_status.key_error_at_fill"): "found by the specification tests, see known issues",
 }
 
 
@@ -196,6 +218,40 @@ def test_top(build_name, module, testcase):
         build_name=build_name,
         test_dir=HERE,
         seed=7,
+        parameters=sim.TOP_BUILDS[build_name],
+        extra_env={"ARR_TOP_BUILD": build_name},
+        ports_only=True,
+    )
+
+
+# rst_n from power-up over several random initial states, where every case above starts from
+# seed 7. The failing seeds stop at time zero or on the first edge on a checker assertion.
+POWER_UP_SEEDS = (1, 2, 5, 9, 10)
+POWER_UP_FAILURES = {
+    ("top", 1), ("top", 5), ("top", 9), ("top", 10),
+    ("top_reduced", 5), ("top_reduced", 9), ("top_reduced", 10),
+}
+
+
+@pytest.mark.parametrize(
+    "build_name,seed",
+    [
+        pytest.param(build_name, seed, id=f"{build_name}-seed{seed}", marks=(
+            pytest.mark.xfail(strict=True, reason="found by the specification tests, see known issues"),
+        ) if (build_name, seed) in POWER_UP_FAILURES else ())
+        for build_name in sim.TOP_BUILDS
+        for seed in POWER_UP_SEEDS
+    ],
+)
+def test_top_power_up(build_name, seed):
+    sim.run(
+        toplevel="arr_top",
+        file_lists=["rtl/top/top.f"],
+        test_module="top_spec_reset",
+        testcase="rst_n_from_power_up",
+        build_name=build_name,
+        test_dir=HERE,
+        seed=seed,
         parameters=sim.TOP_BUILDS[build_name],
         extra_env={"ARR_TOP_BUILD": build_name},
         ports_only=True,
