@@ -216,6 +216,35 @@ Module                             Tests
                                    ``CHACHA_EN=0`` the same cases expect every ChaCha ``sa_add`` to
                                    fail with malformed descriptor and no ChaCha job to succeed, while
                                    the GCM jobs beside them still do
+``top_spec_reset``                 each reset alone in mid-traffic on six rings: ``rst_n`` and the
+                                   soft reset with a register read and a doorbell held from the
+                                   first cycle after, every output low in ``rst_n`` and no new
+                                   memory request in the soft reset, which must wait for a held
+                                   read and a held write response. Afterwards the SAs used before
+                                   are found open in the table and refused until ``sa_add``, and
+                                   an unused one carries on. Ring stop and ring reset with packets
+                                   in the pipeline: the fetched jobs complete once and in order,
+                                   the rest write nothing, nothing of the ring lands after the
+                                   reset is done (also with a record write held), sequence numbers
+                                   and the inbound window carry on from the jobs that ran, and the
+                                   other rings keep going. The entropy port takes no sample in
+                                   either reset, and an instantiate written in the first access
+                                   after each uses the held sample first. ``rst_n`` from power-up
+                                   runs from five random initial states (``test_top_power_up``)
+``top_spec_status``                every completion status from directed jobs against the model:
+                                   lifetimes and sequence limits, each inbound rule in commit
+                                   order, key unwrap failure from a wrong wrap, a tampered blob and
+                                   zeroize, bus errors on reads, writes, a short and a misaligned
+                                   SG list and a descriptor read, malformed descriptors and
+                                   packets, a DMA timeout, double-bit errors in a result word, the
+                                   SA parameters and the keys, and a ``drbg`` job before
+                                   instantiate, with ``STATUS_COUNT`` checked against the records.
+                                   The CBC with HMAC statuses are a strict expected failure until
+                                   the HMAC pairs are accepted
+``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
+                                   AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings, outbound
+                                   against 25 Gb/s, a strict expected failure until the HMAC pairs
+                                   are accepted
 ``top_corners``                    five SAs of one cache set used in turn (four outbound, one
                                    inbound) and a fifth SA beside four kept busy, zeroize with
                                    jobs in flight and jobs rung in while it runs, SLVERR on two
