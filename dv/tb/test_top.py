@@ -113,6 +113,7 @@ TOP_TESTS = {
         "rst_n_mid_traffic_rings",
         "soft_reset_mid_traffic_rings",
         "ring_stop_and_reset_mid_traffic",
+        "ring_reset_clears_queue_state",
         "entropy_port_first_cycle",
     ],
     "top_spec_status": [
@@ -157,6 +158,7 @@ DEFAULT_ONLY = {
     "top_pka.target3_rsa2048",
     "top_chacha.chacha_outbound_rate",
     "top_spec_reset.ring_stop_and_reset_mid_traffic",
+    "top_spec_reset.ring_reset_clears_queue_state",
     "top_spec_reset.entropy_port_first_cycle",
     "top_spec_status.error_manager_statuses",
     "top_spec_status.parameters_error_at_sa_add",

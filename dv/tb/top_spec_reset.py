@@ -11,6 +11,7 @@ from model import layouts, replay
 from model.drbg import CtrDrbg
 from model.header import H
 from top_drbg import Entropy, check_outputs, drbg_command, drbg_idle, healthy_stream, post_drbg
+from top_ecc import arm
 from top_esp import add_sas, bring_up
 from regs import ring_reg
 from top_regs import RESET_OUTPUTS, reset_values
@@ -151,6 +152,23 @@ async def block_reset_values(env, doorbell_ring=None, doorbell_tail=0):
     return problems
 
 
+async def leave_state_behind(env, sa_index):
+    """Registers away from their reset values, a fatal error captured and an injection armed."""
+    await add_sas(env, 0, [sa_fields(env.rng, sa_index)])
+    for offset, value in ((H.REG_SCRATCH, 0x5EED_1234), (H.REG_SCRUB_CFG, 1000 << H.SCRUB_CFG_INTERVAL_SHIFT | H.SCRUB_CFG_ENABLE),
+                          (H.REG_WDOG_DMA, 5000), (H.REG_DRBG_RCT_CUTOFF, 40), (H.REG_DRBG_APT_CUTOFF, 400),
+                          (H.REG_DRBG_RESEED_INTERVAL, 77)):
+        await env.regs.write(offset, value)
+    await arm(env, H.MEM_JOB_RESULT, 3, 40)
+    job = env.esp_out(0, sa_index, inner_packet(env.rng, 200))
+    job.status, job.out_len = H.ST_UNCORRECTABLE, 0
+    await env.doorbell(0)
+    await env.wait_done([0])
+    assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL, "no fatal error captured before the reset"
+    # Memory 5 is not reached by this build, so the injection is still armed at the reset
+    await arm(env, H.MEM_SA_TAGS, 1)
+
+
 async def restart_after_block_reset(env, traffic, watch):
     """Bring the rings back with descriptors behind the early doorbell, then run new traffic.
 
@@ -209,6 +227,7 @@ async def rst_n_mid_traffic_rings(dut):
     watch = RequestWatch(env)
     traffic = Traffic(env, 1100)
     await add_sas(env, 0, traffic.every_sa())
+    await leave_state_behind(env, traffic.spare.index + 1)
     await traffic.post(JOBS_PER_RING)
     await wait_records(env, OUTBOUND_RINGS + (INBOUND_RING,), 2)
 
@@ -238,6 +257,7 @@ async def soft_reset_mid_traffic_rings(dut):
     watch = RequestWatch(env)
     traffic = Traffic(env, 1200)
     await add_sas(env, 0, traffic.every_sa())
+    await leave_state_behind(env, traffic.spare.index + 1)
 
     # A data write whose B is held and a payload read whose R is held, both still owed when
     # the soft reset starts
@@ -603,4 +623,54 @@ async def rst_n_from_power_up(dut):
     ring.doorbell_tail = ring.tail
     await env.setup_ring(DOORBELL_RING)
     await env.wait_done()
+    env.finish()
+
+
+# completion queue state across a ring reset
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def ring_reset_clears_queue_state(dut):
+    target = 3
+    threshold = 4
+    timer = 3000
+    env = await bring_up(dut, seed=1106, rings=(0, 1))
+    rng = env.rng
+    ring = await env.setup_ring(target, size_log2=4, cq_log2=2, irq_threshold=threshold)
+    fields = sa_fields(rng, 1500)
+    await add_sas(env, 0, [fields])
+
+    async def jobs(count):
+        for _ in range(count):
+            env.esp_out(target, fields.index, inner_packet(rng, 200))
+            await env.doorbell(target)
+        await env.wait_done()
+        await ClockCycles(dut.clk, 300)
+
+    async def reset_ring():
+        await env.ring_reset(target)
+        irq = await env.regs.read_ring(target, H.RING_IRQ_CFG), await env.regs.read_ring(target, H.RING_IRQ_TIMER)
+        await env.ring_command(target, H.RING_CMD_START)
+        return irq
+
+    # Six records wrap the four-entry queue, so the phase is 0 and two records are counted
+    # towards the next interrupt when the ring is reset. After it the phase starts at 1 again
+    # and the count at 0.
+    await jobs(6)
+    assert len(ring.interrupts) == 1, f"{len(ring.interrupts)} interrupts for 6 records at a threshold of {threshold}"
+    irq = await reset_ring()
+    assert irq == (H.RING_IRQ_CFG_ENABLE | threshold, 0), f"IRQ_CFG and IRQ_TIMER 0x{irq[0]:x} 0x{irq[1]:x} after reset"
+    await jobs(threshold - 1)
+    assert len(ring.interrupts) == 1, "the record count before the ring reset was kept"
+    await jobs(1)
+    assert len(ring.interrupts) == 2, "no interrupt at the threshold after the ring reset"
+
+    # A record whose timer is running when the ring is reset raises nothing
+    await env.regs.write_ring(target, H.RING_IRQ_CFG, H.RING_IRQ_CFG_ENABLE | 32)
+    await env.regs.write_ring(target, H.RING_IRQ_TIMER, timer)
+    await jobs(1)
+    await reset_ring()
+    await ClockCycles(dut.clk, timer + 500)
+    assert len(ring.interrupts) == 2, "the interrupt timer ran on across the ring reset"
+    await jobs(1)
+    await ClockCycles(dut.clk, timer + 500)
+    assert len(ring.interrupts) == 3, "no timer interrupt after the ring reset"
     env.finish()
