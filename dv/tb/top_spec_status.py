@@ -78,6 +78,23 @@ def seen_statuses(env, plan):
     assert not missing, f"statuses never delivered: {missing}"
 
 
+def check_refusals(env, plan):
+    """Outbound jobs refused before dispatch write nothing, and those with a number limit or an
+    oversized output report info 0."""
+    records = {id(expected): record for expected, record in env.scoreboard.delivered}
+    quiet = (H.ST_SEQ_EXHAUSTED, H.ST_LIFETIME_EXPIRED, H.ST_MALFORMED)
+    problems = []
+    for job, status, note in plan.jobs:
+        if job.opcode != H.OP_ESP_OUT or status not in quiet + (H.ST_KEY_UNWRAP_FAIL,):
+            continue
+        fields = struct.unpack(layouts.ESP_FORMAT, job.desc)
+        if fields[10] == 0 and env.memory.read(fields[7], fields[8]) != bytes(fields[8]):
+            problems.append(f"{note}: output buffer written")
+        if status in quiet and job.sa_index is not None and records[id(job)].info != 0:
+            problems.append(f"{note}: info 0x{records[id(job)].info:x}")
+    assert not problems, "; ".join(problems)
+
+
 def truncated(fields, rng):
     """An ESP packet cut off inside its ESP header, with the outer lengths made to agree."""
     packet = bytearray(genuine(rng, fields, 40, size=200)[:26])
@@ -177,8 +194,12 @@ async def esp_statuses(dut):
     for number in (0, 1, 2):
         await env.doorbell(number)
     await env.wait_done()
+    await ClockCycles(dut.clk, 200)
     seen_statuses(env, plan)
+    check_refusals(env, plan)
     await check_counts(env, before)
+    interrupts = sorted(int.from_bytes(data, "little") for _, data in env.sa_interrupts)
+    assert interrupts == [0x5A00_0000 | limited.index], f"SA interrupts {[hex(value) for value in interrupts]}"
     env.finish()
 
 
