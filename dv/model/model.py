@@ -547,7 +547,8 @@ class Model:
         for expected, record in results:
             job = getattr(expected, "replay_job", None)
             if job is not None:
-                job.observed = record.status
+                # A timeout is a bus error to the commit, so the replay model judges it as one
+                job.observed = H.ST_BUS_ERROR if record.status == H.ST_TIMEOUT else record.status
         problems = []
         for generations in self.history.values():
             for sa in generations:

@@ -119,6 +119,7 @@ TOP_TESTS = {
     "top_spec_status": [
         "esp_statuses",
         "error_manager_statuses",
+        "inbound_timeouts_keep_the_window",
         "parameters_error_at_sa_add",
         "key_error_at_fill",
         "cbc_hmac_statuses",
@@ -161,6 +162,7 @@ DEFAULT_ONLY = {
     "top_spec_reset.ring_reset_clears_queue_state",
     "top_spec_reset.entropy_port_first_cycle",
     "top_spec_status.error_manager_statuses",
+    "top_spec_status.inbound_timeouts_keep_the_window",
     "top_spec_status.parameters_error_at_sa_add",
     "top_spec_status.key_error_at_fill",
     "top_spec_status.cbc_hmac_statuses",

@@ -307,6 +307,54 @@ async def error_manager_statuses(dut):
     env.finish()
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def inbound_timeouts_keep_the_window(dut):
+    """An inbound job timed out on its output write or its payload read passes the commit
+    without touching the window, so its number is still new for a copy of the packet."""
+    env = await bring_up(dut, seed=1206, rings=(0, 1))
+    rng = env.rng
+    fields = inbound_sa(rng, 7301, esn=True)
+    await add_sas(env, 0, [fields])
+    await env.regs.write(H.REG_WDOG_DMA, LIMIT_TICKS)
+    before = await clear_counts(env)
+    plan = Plan()
+    plan.expect(env.esp_in(1, fields.index, genuine(rng, fields, 9)), H.ST_SUCCESS, "number 9")
+    await env.doorbell(1)
+    await env.wait_done()
+
+    for number, kind in ((10, "write"), (11, "read")):
+        packet = genuine(rng, fields, number, size=1200)
+        source, _ = env.place(packet)
+        output, _ = env.reserve(len(packet) + 64, tag=f"dst{env.epoch}")
+        if kind == "write":
+            hold = env.memory.hold_b(output, output + len(packet), count=1)
+            env.model.add_bus_error(output, output + len(packet))
+        else:
+            hold = env.memory.hold_r(source + 256, source + 288, count=1)
+            env.model.add_bus_error(source + 256, source + len(packet))
+        desc = layouts.esp_descriptor(H.OP_ESP_IN, env.next_cookie(), fields.index, len(packet), source, output, len(packet) + 64)
+        job = env.post(1, desc)
+        env.model.clear_bus_errors()
+        for candidate in [job] + (job.candidates or []):
+            candidate.status, candidate.out_len = H.ST_TIMEOUT, 0
+        plan.jobs.append((job, H.ST_TIMEOUT, f"number {number}, {kind} held past the watchdog limit"))
+        await env.doorbell(1)
+        await wait_timeouts(env, 1 if kind == "write" else 2)
+        hold.release()
+        await env.wait_done()
+        plan.expect(env.esp_in(1, fields.index, packet), H.ST_SUCCESS, f"number {number} again after its timeout")
+        await env.doorbell(1)
+        await env.wait_done()
+
+    plan.expect(env.esp_in(1, fields.index, genuine(rng, fields, 10)), H.ST_REPLAY_REJECT, "number 10 a third time")
+    await env.doorbell(1)
+    await env.wait_done()
+    seen_statuses(env, plan)
+    await check_counts(env, before)
+    assert await env.regs.read(H.REG_WDOG_TIMEOUTS) == 2
+    env.finish()
+
+
 async def uncorrectable_sa_entry(dut, seed, memory, through_sa_add):
     """A double-bit error armed for one SA memory, written by sa_add or by a fill. Every job of
     the SA then fails with uncorrectable memory error until sa_add replaces it."""
