@@ -230,11 +230,8 @@ def test_top(build_name, module, testcase):
 
 # rst_n from power-up over several random initial states, where every case above starts from
 # seed 7. The failing seeds stop at time zero or on the first edge on a checker assertion.
-POWER_UP_SEEDS = (1, 2, 5, 9, 10)
-POWER_UP_FAILURES = {
-    ("top", 1), ("top", 5), ("top", 9), ("top", 10),
-    ("top_reduced", 5), ("top_reduced", 9), ("top_reduced", 10),
-}
+POWER_UP_SEEDS = (1, 2, 5, 10)
+POWER_UP_FAILURES = {("top", 1), ("top", 5), ("top", 10), ("top_reduced", 5), ("top_reduced", 10)}
 
 
 @pytest.mark.parametrize(

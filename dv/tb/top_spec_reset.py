@@ -10,10 +10,10 @@ from driver import CLOCK_NS, Env, Ring, inbound_packet, inner_packet, sa_fields
 from model import layouts, replay
 from model.drbg import CtrDrbg
 from model.header import H
+from regs import ring_reg
 from top_drbg import Entropy, check_outputs, drbg_command, drbg_idle, healthy_stream, post_drbg
 from top_ecc import arm
 from top_esp import add_sas, bring_up
-from regs import ring_reg
 from top_regs import RESET_OUTPUTS, reset_values
 
 RINGS = (0, 1, 2, 3, 4, 5)
@@ -366,6 +366,14 @@ async def ring_stop_and_reset_mid_traffic(dut):
     busy = cocotb.start_soon(keep_busy(env, others, 12))
     await ClockCycles(dut.clk, 900)
     await env.ring_command(target, H.RING_CMD_STOP)
+
+    # The ring is stopped with jobs in flight, so its queue geometry ignores writes
+    assert in_flight(await env.regs.read_ring(target, H.RING_STATUS)), "the test needs jobs in flight at the stop"
+    await env.regs.write_ring(target, H.RING_SIZE, 5)
+    await env.regs.write_ring(target, H.RING_CQ_BASE_LO, 0x40)
+    geometry = await env.regs.read_ring(target, H.RING_SIZE), await env.regs.read_ring(target, H.RING_CQ_BASE_LO)
+    assert geometry == (ring.size_log2, ring.cq_base & 0xFFFFFFFF), f"SIZE and CQ_BASE_LO written with jobs in flight: {geometry}"
+
     for _ in range(100_000 // 32):
         status = await env.regs.read_ring(target, H.RING_STATUS)
         if not in_flight(status):
