@@ -111,6 +111,7 @@ TOP_TESTS = {
     ],
     "top_spec_reset": [
         "rst_n_mid_traffic_rings",
+        "rst_n_one_edge_mid_traffic",
         "soft_reset_mid_traffic_rings",
         "ring_stop_and_reset_mid_traffic",
         "ring_reset_clears_queue_state",
@@ -158,6 +159,7 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
     "top_pka.target3_rsa2048",
     "top_chacha.chacha_outbound_rate",
+    "top_spec_reset.rst_n_one_edge_mid_traffic",
     "top_spec_reset.ring_stop_and_reset_mid_traffic",
     "top_spec_reset.ring_reset_clears_queue_state",
     "top_spec_reset.entropy_port_first_cycle",

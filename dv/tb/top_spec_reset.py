@@ -4,7 +4,7 @@ import struct
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer, with_timeout
 
 from driver import CLOCK_NS, Env, Ring, inbound_packet, inner_packet, sa_fields
 from model import layouts, replay
@@ -221,11 +221,14 @@ async def restart_after_block_reset(env, traffic, watch):
 
 
 # rst_n
-@cocotb.test(timeout_time=12, timeout_unit="ms")
-async def rst_n_mid_traffic_rings(dut):
-    env = await bring_up(dut, seed=1101, rings=RINGS)
+async def rst_n_mid_traffic(dut, seed, first_index, short):
+    """rst_n over traffic on six rings, for eight clock edges or for one edge only.
+
+    The short pulse falls between two edges, and the outputs must already be low before the
+    next edge, because the reset is asynchronous."""
+    env = await bring_up(dut, seed=seed, rings=RINGS)
     watch = RequestWatch(env)
-    traffic = Traffic(env, 1100)
+    traffic = Traffic(env, first_index)
     await add_sas(env, 0, traffic.every_sa())
     await leave_state_behind(env, traffic.spare.index + 1)
     await traffic.post(JOBS_PER_RING)
@@ -235,9 +238,17 @@ async def rst_n_mid_traffic_rings(dut):
                  for number in RINGS]
     assert sum(in_flight) > 4, f"too few jobs in flight for a mid-traffic reset: {in_flight}"
 
+    await RisingEdge(dut.clk)
+    await Timer(CLOCK_NS / 4, unit="ns")
     dut.rst_n.value = 0
     env.memory.hold_reset(True)
-    await idle_in_reset(dut, 8)
+    if short:
+        await Timer(CLOCK_NS / 4, unit="ns")
+        await ReadOnly()
+        busy = [name for name in RESET_OUTPUTS + ["entropy_ready"] if str(getattr(dut, name).value) != "0"]
+        assert not busy, f"outputs still high between the fall of rst_n and the next edge: {busy}"
+    else:
+        await idle_in_reset(dut, 8)
     env.memory.hold_reset(False)
     dropped = env.after_block_reset()
     assert dropped > 0
@@ -248,6 +259,16 @@ async def rst_n_mid_traffic_rings(dut):
     await restart_after_block_reset(env, traffic, watch)
     env.finish()
     assert not problems, "\n".join(problems)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def rst_n_mid_traffic_rings(dut):
+    await rst_n_mid_traffic(dut, 1101, 1100, short=False)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def rst_n_one_edge_mid_traffic(dut):
+    await rst_n_mid_traffic(dut, 1107, 1600, short=True)
 
 
 # soft reset
@@ -644,6 +665,13 @@ async def ring_reset_clears_queue_state(dut):
     rng = env.rng
     ring = await env.setup_ring(target, size_log2=4, cq_log2=2, irq_threshold=threshold)
     fields = sa_fields(rng, 1500)
+
+    # A ring that was never set up has nothing to wait for
+    await env.ring_command(9, H.RING_CMD_RESET)
+    await ClockCycles(dut.clk, 100)
+    status = await env.regs.read_ring(9, H.RING_STATUS)
+    assert status == 0, f"STATUS 0x{status:x} 100 cycles after the reset of an idle ring"
+
     await add_sas(env, 0, [fields])
 
     async def jobs(count):
