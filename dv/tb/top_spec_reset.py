@@ -300,6 +300,7 @@ async def soft_reset_mid_traffic_rings(dut):
     for _ in range(HOLD_CYCLES // 64):
         status = await env.regs.read(H.REG_STATUS)
         assert status & H.STATUS_SOFT_RESET_BUSY, f"soft reset done with a read and a write response owed (STATUS 0x{status:x})"
+        assert await env.regs.read(H.REG_CTRL) & H.CTRL_SOFT_RESET, "CTRL.SOFT_RESET reads 0 while the reset is busy"
         await ClockCycles(dut.clk, 64)
     assert held_b.sent_cycle is None and held_r.sent_cycle is None
     held_b.release()

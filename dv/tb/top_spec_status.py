@@ -224,6 +224,7 @@ async def error_manager_statuses(dut):
 
     # bus error on a descriptor read: the record still comes, with cookie 0
     await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    interrupts = len(env.error_interrupts)
     cookie = env.next_cookie()
     lost = Expected(ring=1, index=0, cookie=0, status=H.ST_BUS_ERROR, info=None, note="descriptor read error")
     address = post_raw(env, 1, layouts.esp_descriptor(H.OP_ESP_OUT, cookie, steady.index, 100, 0, 0, 200), lost)
@@ -235,9 +236,11 @@ async def error_manager_statuses(dut):
     valid, unit, code, info, captured = await capture(env)
     assert valid and unit == H.UNIT_DMA and code == H.ST_BUS_ERROR, f"capture unit {unit} code {code}"
     assert captured == address and (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT == 1, f"ERR_ADDR 0x{captured:x} ERR_INFO 0x{info:x}"
+    assert len(env.error_interrupts) == interrupts + 1, "no error interrupt for the capture"
 
     # timeout: a payload read held past the DMA watchdog limit, the late data dropped
     await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    interrupts = len(env.error_interrupts)
     await env.regs.write(H.REG_WDOG_DMA, LIMIT_TICKS)
     packet = inner_packet(rng, 1400)
     job = env.esp_out(2, held.index, packet)
@@ -254,6 +257,9 @@ async def error_manager_statuses(dut):
     valid, unit, code, _, captured = await capture(env)
     assert valid and unit == H.UNIT_DMA and code == H.ST_TIMEOUT and captured == 0, f"capture unit {unit} code {code} address 0x{captured:x}"
     assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL, "a timeout capture does not set STATUS.FATAL"
+    assert len(env.error_interrupts) == interrupts + 1, "no error interrupt for the timeout capture"
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+    assert not await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL, "STATUS.FATAL stays set after the capture is cleared"
     await env.regs.write(H.REG_WDOG_DMA, H.WDOG_DMA_DEFAULT)
 
     # uncorrectable memory error in a job's result word
