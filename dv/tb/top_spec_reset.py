@@ -332,6 +332,61 @@ async def soft_reset_mid_traffic_rings(dut):
     assert not problems, "\n".join(problems)
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def soft_reset_with_read_past_watchdog_limit(dut):
+    """The soft reset clears the DMA watchdog, so a read held past the limit it had is still
+    waited for, and nothing answers it in place of the memory."""
+    env = await bring_up(dut, seed=1108, rings=(0, 1, 2))
+    watch = RequestWatch(env)
+    rng = env.rng
+    used = sa_fields(rng, 1700)
+    fresh = sa_fields(rng, 1701)
+    await add_sas(env, 0, [used, fresh])
+    jobs = [env.esp_out(1 + position % 2, used.index, inner_packet(rng, PACKET_BYTES)) for position in range(12)]
+    source = struct.unpack(layouts.ESP_FORMAT, jobs[6].desc)[6]
+    held = env.memory.hold_r(source + 256, source + 288, count=1)
+    await env.doorbell(1)
+    await env.doorbell(2)
+    start = env.memory.cycle
+    while held.first_hit_cycle is None:
+        assert env.memory.cycle - start < 50_000, "the held read was never issued"
+        await ClockCycles(dut.clk, 8)
+
+    limit_ticks = 32
+    await env.regs.write(H.REG_WDOG_DMA, limit_ticks)
+    await env.regs.write(H.REG_CTRL, H.CTRL_SOFT_RESET)
+    issued = env.memory.cycle
+    while env.memory.cycle < held.first_hit_cycle + limit_ticks * H.WDOG_TICK_CYCLES + HOLD_CYCLES // 2:
+        status = await env.regs.read(H.REG_STATUS)
+        assert status & H.STATUS_SOFT_RESET_BUSY, "soft reset done with a read owed, past the old watchdog limit"
+        await ClockCycles(dut.clk, 64)
+    assert held.sent_cycle is None
+    held.release()
+    for _ in range(20_000 // 8):
+        if not await env.regs.read(H.REG_STATUS) & H.STATUS_SOFT_RESET_BUSY:
+            break
+        await ClockCycles(dut.clk, 8)
+    else:
+        raise AssertionError("STATUS.SOFT_RESET_BUSY never cleared after the read was answered")
+    cleared = env.memory.cycle
+    env.after_block_reset()
+    late = watch.requests_between(issued + SOFT_RESET_GRACE, cleared)
+    assert not late, f"new memory requests during the soft reset: {late[:4]}"
+    assert env.memory.reads_in_flight == 0 and env.memory.writes_in_flight == 0
+    problems = await reset_values(env, rings=(0, 1, 2))
+    assert not problems, "\n".join(problems)
+
+    await env.configure()
+    for number in (0, 1, 2):
+        await env.setup_ring(number)
+    for position in range(6):
+        env.esp_out(1 + position % 2, fresh.index, inner_packet(rng, 700))
+    await env.doorbell(1)
+    await env.doorbell(2)
+    await env.wait_done()
+    env.finish()
+
+
 # ring stop and ring reset
 def in_flight(status):
     return (status & H.RING_STATUS_INFLIGHT_MASK) >> H.RING_STATUS_INFLIGHT_SHIFT
