@@ -216,29 +216,35 @@ Module                             Tests
                                    ``CHACHA_EN=0`` the same cases expect every ChaCha ``sa_add`` to
                                    fail with malformed descriptor and no ChaCha job to succeed, while
                                    the GCM jobs beside them still do
-``top_spec_reset``                 each reset alone in mid-traffic on six rings: ``rst_n`` and the
-                                   soft reset with a register read and a doorbell held from the
-                                   first cycle after, every output low in ``rst_n`` and no new
-                                   memory request in the soft reset, which must wait for a held
-                                   read and a held write response. Afterwards the SAs used before
-                                   are found open in the table and refused until ``sa_add``, and
-                                   an unused one carries on. Ring stop and ring reset with packets
-                                   in the pipeline: the fetched jobs complete once and in order,
-                                   the rest write nothing, nothing of the ring lands after the
-                                   reset is done (also with a record write held), sequence numbers
-                                   and the inbound window carry on from the jobs that ran, and the
-                                   other rings keep going. The entropy port takes no sample in
-                                   either reset, and an instantiate written in the first access
-                                   after each uses the held sample first. ``rst_n`` from power-up
-                                   runs from five random initial states (``test_top_power_up``)
+``top_spec_reset``                 each reset alone in mid-traffic on six rings: ``rst_n`` for eight
+                                   edges and for one (outputs low before that edge), and the soft
+                                   reset, each with a register read and a doorbell held from the
+                                   first cycle after. Every output is low in ``rst_n``, no new
+                                   memory request starts in the soft reset, which waits for a held
+                                   read and a held write response (also past the watchdog limit it
+                                   clears), and registers, captured errors and armed injections
+                                   are back at reset. Afterwards the SAs used before are found
+                                   open in the table and refused until ``sa_add``, and an unused
+                                   one carries on. Ring stop and ring reset with packets in the
+                                   pipeline: the fetched jobs complete once and in order, the rest
+                                   write nothing, nothing of the ring lands after the reset is
+                                   done (also with a record write held), sequence numbers and the
+                                   inbound window carry on from the jobs that ran, queue geometry
+                                   ignores writes while jobs are in flight, the phase, interrupt
+                                   count and timer start again, and the other rings keep going.
+                                   The entropy port takes no sample in either reset, and an
+                                   instantiate written in the first access after each uses the
+                                   held sample first. ``rst_n`` from power-up runs from four random
+                                   initial states per build (``test_top_power_up``)
 ``top_spec_status``                every completion status from directed jobs against the model:
                                    lifetimes and sequence limits, each inbound rule in commit
                                    order, key unwrap failure from a wrong wrap, a tampered blob and
                                    zeroize, bus errors on reads, writes, a short and a misaligned
                                    SG list and a descriptor read, malformed descriptors and
-                                   packets, a DMA timeout, double-bit errors in a result word, the
-                                   SA parameters and the keys, and a ``drbg`` job before
-                                   instantiate, with ``STATUS_COUNT`` checked against the records.
+                                   packets, DMA timeouts (inbound ones leave the window), double-bit
+                                   errors in a result word, the SA parameters and the keys, and a
+                                   ``drbg`` job before instantiate, with ``STATUS_COUNT``, the
+                                   first-error capture and its interrupt checked.
                                    The CBC with HMAC statuses are a strict expected failure until
                                    the HMAC pairs are accepted
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
