@@ -307,7 +307,7 @@ class Model:
             expected.status = H.ST_KEY_UNWRAP_FAIL
             return expected
         material = crypto.unwrap_key(self.device_key, staged[296 : 296 + blob_length])
-        if material is None:
+        if material is None or len(material) != crypto.KEY_MATERIAL_BYTES:
             expected.status = H.ST_KEY_UNWRAP_FAIL
             return expected
 

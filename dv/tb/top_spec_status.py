@@ -104,20 +104,28 @@ def truncated(fields, rng):
     return bytes(packet)
 
 
-def sg_job(env, ring, sa_index, packet, table_offset, entries):
-    """An outbound job whose source SG list is placed table_offset bytes past 16-byte alignment."""
+def sg_job(env, ring, sa_index, packet, table_offset, entries, side="src"):
+    """An outbound job with an SG list on one side, placed table_offset bytes past 16-byte
+    alignment, whose entries have the given lengths."""
     pieces = []
     start = 0
     for length in entries:
         address = env.buffers.take(length + 64, offset=env.rng.randrange(32))
-        env.memory.write(address, packet[start : start + length])
+        if side == "src":
+            env.memory.write(address, packet[start : start + length])
+        else:
+            env.memory.allow_writes(address, length, f"dst{env.epoch}")
         pieces.append(layouts.sg_entry(address, length))
         start += length
     table = env.buffers.take(16 * len(entries) + 32, align=16) + table_offset
     env.memory.write(table, b"".join(pieces))
-    dst, _ = env.reserve(len(packet) + 128)
-    desc = layouts.esp_descriptor(H.OP_ESP_OUT, env.next_cookie(), sa_index, len(packet), table, dst, len(packet) + 128,
-                                  len(entries), 0)
+    capacity = len(packet) + 128
+    if side == "src":
+        dst, _ = env.reserve(capacity)
+        desc = layouts.esp_descriptor(H.OP_ESP_OUT, env.next_cookie(), sa_index, len(packet), table, dst, capacity, len(entries), 0)
+    else:
+        src, _ = env.place(packet)
+        desc = layouts.esp_descriptor(H.OP_ESP_OUT, env.next_cookie(), sa_index, len(packet), src, table, capacity, 0, len(entries))
     return env.post(ring, desc)
 
 
@@ -140,6 +148,9 @@ async def esp_statuses(dut):
 
     # SA commands
     plan.expect(env.sa_add(0, sa_fields(rng, 7007), wrap_key=bytes(32)), H.ST_KEY_UNWRAP_FAIL, "sa_add wrapped under another key")
+    short = sa_fields(rng, 7013)
+    short.blob = crypto.aes_key_wrap_with_padding(env.device_key, short.key[:28])
+    plan.expect(env.sa_add(0, short), H.ST_KEY_UNWRAP_FAIL, "sa_add of 28 bytes of material wrapped to 40")
     invalid = sa_fields(rng, 7009)
     invalid.valid = False
     plan.expect(env.sa_add(0, invalid), H.ST_MALFORMED, "sa_add of a record with valid clear")
@@ -167,6 +178,8 @@ async def esp_statuses(dut):
     packet = inner_packet(rng, 500)
     plan.expect(sg_job(env, 1, faulty.index, packet, 0, [200, 100]), H.ST_BUS_ERROR, "SG list 200 bytes short")
     plan.expect(sg_job(env, 1, faulty.index, packet, 8, [250, 250]), H.ST_BUS_ERROR, "SG list not 16-byte aligned")
+    plan.expect(sg_job(env, 1, faulty.index, packet, 0, [300, 200], side="dst"), H.ST_BUS_ERROR, "output SG list short of the packet")
+    plan.expect(sg_job(env, 1, faulty.index, packet, 4, [400, 300], side="dst"), H.ST_BUS_ERROR, "output SG list not 16-byte aligned")
     plan.expect(env.esp_out(1, faulty.index, inner_packet(rng, 700)), H.ST_SUCCESS, "job after the failures")
 
     # inbound, judged one at a time in dispatch order
