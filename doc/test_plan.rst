@@ -219,10 +219,12 @@ Module                             Tests
 ``top_spec_reset``                 each reset alone in mid-traffic on six rings: ``rst_n`` for eight
                                    edges and for one (outputs low before that edge), and the soft
                                    reset, each with a register read and a doorbell held from the
-                                   first cycle after. Every output is low in ``rst_n``, no new
-                                   memory request starts in the soft reset, which waits for a held
-                                   read and a held write response (also past the watchdog limit it
-                                   clears), and registers, captured errors and armed injections
+                                   first cycle after. Every output is low in ``rst_n``. In the
+                                   soft reset no read starts, a write that starts stores no byte,
+                                   write bursts lacking beats under 90% W drops end with their
+                                   ``wlast``, the reset waits for a held read and a held write
+                                   response (also past the watchdog limit it clears), and
+                                   registers, captured errors and armed injections
                                    are back at reset. Afterwards the SAs used before are found
                                    open in the table and refused until ``sa_add``, and an unused
                                    one carries on. Ring stop and ring reset with packets in the

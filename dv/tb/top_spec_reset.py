@@ -40,6 +40,7 @@ class RequestWatch:
     def __init__(self, env):
         self.env = env
         self.starts = {"ar": [], "aw": []}
+        self.addresses = {"ar": [], "aw": []}
         self.entropy_ready = []
         cocotb.start_soon(self._run())
 
@@ -56,12 +57,28 @@ class RequestWatch:
                 was_valid, was_taken = previous[channel]
                 if valid and (not was_valid or was_taken):
                     self.starts[channel].append(cycle)
+                    self.addresses[channel].append(int(getattr(dut, f"m_axi_{channel}addr").value))
                 previous[channel] = (valid, valid and ready)
             if str(dut.entropy_ready.value) == "1":
                 self.entropy_ready.append(cycle)
 
     def requests_between(self, first, last):
         return [(channel, cycle) for channel, cycles in self.starts.items() for cycle in cycles if first <= cycle <= last]
+
+    def writes_started_between(self, first, last):
+        return [address for cycle, address in zip(self.starts["aw"], self.addresses["aw"]) if first <= cycle <= last]
+
+
+def soft_reset_requests(env, watch, issued, cleared):
+    """Requests that start once the soft reset holds the units. No read may start, and a write
+    may start only if it stores no byte (a burst the front end completes with strobes low)."""
+    first = issued + SOFT_RESET_GRACE
+    reads = [cycle for channel, cycle in watch.requests_between(first, cleared) if channel == "ar"]
+    bases = {address - address % 32 for address in watch.writes_started_between(first, cleared)}
+    stored = [(cycle, hex(base), written) for cycle, base, written in env.memory.burst_log if cycle >= first and base in bases and written]
+    assert not reads, f"reads started during the soft reset at cycles {reads[:4]}"
+    assert not stored, f"write bursts started during the soft reset stored data: {stored[:4]}"
+    return len(bases)
 
 
 # traffic
@@ -295,8 +312,14 @@ async def soft_reset_mid_traffic_rings(dut):
         assert env.memory.cycle - start < 100_000, "the held bursts were never issued"
         await ClockCycles(dut.clk, 32)
 
+    # W ready is dropped on most cycles around the reset, so that accepted write bursts still
+    # lack beats when it starts. The front end must finish each one with wlast in place.
+    env.memory.set_ready_drop(0.9)
+    await ClockCycles(dut.clk, 100)
     await env.regs.write(H.REG_CTRL, H.CTRL_SOFT_RESET)
     issued = env.memory.cycle
+    await ClockCycles(dut.clk, 400)
+    env.memory.set_ready_drop(0.10)
     for _ in range(HOLD_CYCLES // 64):
         status = await env.regs.read(H.REG_STATUS)
         assert status & H.STATUS_SOFT_RESET_BUSY, f"soft reset done with a read and a write response owed (STATUS 0x{status:x})"
@@ -319,8 +342,8 @@ async def soft_reset_mid_traffic_rings(dut):
     cleared = env.memory.cycle
     env.after_block_reset()
 
-    late = watch.requests_between(issued + SOFT_RESET_GRACE, cleared)
-    assert not late, f"new memory requests during the soft reset: {late[:4]}"
+    empty = soft_reset_requests(env, watch, issued, cleared)
+    dut._log.info("%d write bursts with all strobes low started during the soft reset", empty)
     assert not [cycle for cycle in watch.entropy_ready if cycle > issued + SOFT_RESET_GRACE], "entropy_ready high in soft reset"
     assert env.memory.reads_in_flight == 0 and env.memory.writes_in_flight == 0, "responses still owed after the soft reset"
     settled = len(env.memory.write_log)
@@ -370,8 +393,7 @@ async def soft_reset_with_read_past_watchdog_limit(dut):
         raise AssertionError("STATUS.SOFT_RESET_BUSY never cleared after the read was answered")
     cleared = env.memory.cycle
     env.after_block_reset()
-    late = watch.requests_between(issued + SOFT_RESET_GRACE, cleared)
-    assert not late, f"new memory requests during the soft reset: {late[:4]}"
+    soft_reset_requests(env, watch, issued, cleared)
     assert env.memory.reads_in_flight == 0 and env.memory.writes_in_flight == 0
     problems = await reset_values(env, rings=(0, 1, 2))
     assert not problems, "\n".join(problems)
