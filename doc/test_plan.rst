@@ -224,20 +224,21 @@ Module                             Tests
                                    write bursts lacking beats under 90% W drops end with their
                                    ``wlast``, the reset waits for a held read and a held write
                                    response (also past the watchdog limit it clears), and
-                                   registers, captured errors and armed injections
-                                   are back at reset. Afterwards the SAs used before are found
-                                   open in the table and refused until ``sa_add``, and an unused
-                                   one carries on. Ring stop and ring reset with packets in the
-                                   pipeline: the fetched jobs complete once and in order, the rest
-                                   write nothing, nothing of the ring lands after the reset is
-                                   done (also with a record write held), sequence numbers and the
-                                   inbound window carry on from the jobs that ran, queue geometry
-                                   ignores writes while jobs are in flight, the phase, interrupt
-                                   count and timer start again, and the other rings keep going.
-                                   The entropy port takes no sample in either reset, and an
-                                   instantiate written in the first access after each uses the
-                                   held sample first. ``rst_n`` from power-up runs from four random
-                                   initial states per build (``test_top_power_up``)
+                                   registers, captured errors and armed injections are back at
+                                   reset. Afterwards the SAs used before are found open in the
+                                   table and refused until ``sa_add``, and an unused one carries
+                                   on. Ring stop and ring reset with packets in the pipeline: the
+                                   fetched jobs complete once and in order, the rest write
+                                   nothing, nothing of the ring lands after the reset is done
+                                   (also with a record write or an SA fill held), sequence
+                                   numbers and the inbound window carry on from the jobs that
+                                   ran, queue geometry ignores writes while jobs are in flight,
+                                   the phase, interrupt count and timer start again, and the
+                                   other rings keep going. The entropy port takes no sample in
+                                   either reset, and an instantiate written in the first access
+                                   after each uses the held sample first. ``rst_n`` from
+                                   power-up runs from four random initial states per build
+                                   (``test_top_power_up``)
 ``top_spec_status``                every completion status from directed jobs against the model:
                                    lifetimes and sequence limits, each inbound rule in commit
                                    order, key unwrap failure from a wrong wrap, a tampered blob and

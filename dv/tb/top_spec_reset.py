@@ -788,3 +788,55 @@ async def ring_reset_clears_queue_state(dut):
     await ClockCycles(dut.clk, timer + 500)
     assert len(ring.interrupts) == 3, "no timer interrupt after the ring reset"
     env.finish()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def ring_reset_behind_a_held_fill(dut):
+    """Ring reset while the ring's jobs wait for an SA fill whose record read is held. The reset
+    waits for them, and a ring on a cached SA goes on meanwhile."""
+    target = 3
+    env = await bring_up(dut, seed=1109, rings=(0, 1, target))
+    rng = env.rng
+    cached = sa_fields(rng, 1800)
+    missing = sa_fields(rng, 1801)
+    await add_sas(env, 0, [cached])
+    env.install_sa(missing)
+    env.esp_out(1, cached.index, inner_packet(rng, 200))
+    await env.doorbell(1)
+    await env.wait_done()
+
+    record = env.model.sa_base + layouts.SA_BYTES * missing.index
+    held = env.memory.hold_r(record, record + layouts.SA_BYTES, count=1)
+    waiting = [env.esp_out(target, missing.index, inner_packet(rng, 500)) for _ in range(4)]
+    await env.doorbell(target)
+    start = env.memory.cycle
+    while held.first_hit_cycle is None:
+        assert env.memory.cycle - start < 20_000, "the fill's record read was never issued"
+        await ClockCycles(dut.clk, 16)
+    ring = env.rings[target]
+    ring.consume = False
+    await env.ring_command(target, H.RING_CMD_RESET)
+    busy = cocotb.start_soon(keep_busy(env, {1: cached}, 6))
+    for _ in range(HOLD_CYCLES // 64):
+        status = await env.regs.read_ring(target, H.RING_STATUS)
+        assert status & H.RING_STATUS_RESET_BUSY, "ring reset done while its jobs wait for a fill"
+        await ClockCycles(dut.clk, 64)
+    await busy
+    await env.wait_done([1])
+    held.release()
+    for _ in range(50_000 // 16):
+        if not await env.regs.read_ring(target, H.RING_STATUS) & H.RING_STATUS_RESET_BUSY:
+            break
+        await ClockCycles(dut.clk, 16)
+    else:
+        raise AssertionError("ring reset never finished after the fill went on")
+    await env.drain(ring, acknowledge=False)
+    assert env.scoreboard.completed[target] == len(waiting), "fetched jobs without a record before the reset was done"
+    ring.clear_counters()
+    env.memory.zero(ring.cq_base, ring.cq_entries * layouts.RECORD_BYTES)
+    ring.consume = True
+    await env.ring_command(target, H.RING_CMD_START)
+    env.esp_out(target, missing.index, inner_packet(rng, 500))
+    await env.doorbell(target)
+    await env.wait_done()
+    env.finish()
