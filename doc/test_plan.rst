@@ -234,7 +234,9 @@ Module                             Tests
                                    numbers and the inbound window carry on from the jobs that
                                    ran, queue geometry ignores writes while jobs are in flight,
                                    the phase, interrupt count and timer start again, and the
-                                   other rings keep going. The entropy port takes no sample in
+                                   other rings keep going. A record write held past the watchdog
+                                   limit halts its ring with the first undelivered index, as a
+                                   bus error does, until the ring is reset. The entropy port takes no sample in
                                    either reset, and an instantiate written in the first access
                                    after each uses the held sample first. ``rst_n`` from
                                    power-up runs from four random initial states per build

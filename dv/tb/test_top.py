@@ -117,6 +117,7 @@ TOP_TESTS = {
         "ring_stop_and_reset_mid_traffic",
         "ring_reset_clears_queue_state",
         "ring_reset_behind_a_held_fill",
+        "ring_reset_after_record_write_timeout",
         "entropy_port_first_cycle",
     ],
     "top_spec_status": [
@@ -166,6 +167,7 @@ DEFAULT_ONLY = {
     "top_spec_reset.ring_stop_and_reset_mid_traffic",
     "top_spec_reset.ring_reset_clears_queue_state",
     "top_spec_reset.ring_reset_behind_a_held_fill",
+    "top_spec_reset.ring_reset_after_record_write_timeout",
     "top_spec_reset.entropy_port_first_cycle",
     "top_spec_status.error_manager_statuses",
     "top_spec_status.inbound_timeouts_keep_the_window",

@@ -840,3 +840,74 @@ async def ring_reset_behind_a_held_fill(dut):
     await env.doorbell(target)
     await env.wait_done()
     env.finish()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def ring_reset_after_record_write_timeout(dut):
+    """A record write whose response is held past the DMA watchdog limit halts its ring like a
+    bus error. The ring keeps the first undelivered index, its reset drops the rest, and the
+    other ring's records all arrive."""
+    target = 2
+    limit_ticks = 32
+    env = await bring_up(dut, seed=1110, rings=(0, 1, target))
+    rng = env.rng
+    fields = {number: sa_fields(rng, 1900 + number) for number in (1, target)}
+    await add_sas(env, 0, list(fields.values()))
+    for number in (1, target):
+        env.esp_out(number, fields[number].index, inner_packet(rng, 300))
+        await env.doorbell(number)
+    await env.wait_done()
+    await env.regs.write(H.REG_WDOG_DMA, limit_ticks)
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+
+    ring = env.rings[target]
+    delivered = env.scoreboard.completed[target]
+    hold = env.memory.hold_b(ring.cq_base, ring.cq_base + ring.cq_entries * layouts.RECORD_BYTES, count=1)
+    jobs = [env.esp_out(target, fields[target].index, inner_packet(rng, 400)) for _ in range(6)]
+    await env.doorbell(target)
+    busy = cocotb.start_soon(keep_busy(env, {1: fields[1]}, 10))
+    for _ in range(40_000 // 64):
+        if await env.regs.read_ring(target, H.RING_STATUS) & H.RING_STATUS_HALTED:
+            break
+        await ClockCycles(dut.clk, 64)
+    else:
+        raise AssertionError("the ring did not halt on its timed-out record write")
+    halted_at = env.memory.cycle
+    assert hold.first_hit_cycle is not None and halted_at - hold.first_hit_cycle >= (limit_ticks - 1) * H.WDOG_TICK_CYCLES, (
+        f"ring halted {halted_at - hold.first_hit_cycle} cycles after its record write, limit {limit_ticks * H.WDOG_TICK_CYCLES}")
+    hold.release()
+    await busy
+    await env.wait_done([1])
+    await ClockCycles(dut.clk, 2000)
+
+    # The records of the held write were written to memory, so the ring's own count of
+    # delivered records is the one to compare
+    error = await env.regs.read_ring(target, H.RING_ERROR)
+    tail = await env.regs.read_ring(target, H.RING_CQ_TAIL)
+    first_lost = error >> H.RING_ERROR_INDEX_SHIFT
+    assert error & H.RING_ERROR_VALID, f"ERROR 0x{error:x} on the halted ring"
+    assert first_lost == tail == delivered, f"ERROR index {first_lost}, CQ_TAIL {tail}, records before the hold {delivered}"
+    status = await env.regs.read(H.REG_ERR_STATUS)
+    unit = (status & H.ERR_STATUS_UNIT_MASK) >> H.ERR_STATUS_UNIT_SHIFT
+    code = (status & H.ERR_STATUS_CODE_MASK) >> H.ERR_STATUS_CODE_SHIFT
+    assert status & H.ERR_STATUS_VALID and unit == H.UNIT_SCHED and code == H.ST_BUS_ERROR, f"ERR_STATUS 0x{status:x}"
+    address = await env.regs.read(H.REG_ERR_ADDR_HI) << 32 | await env.regs.read(H.REG_ERR_ADDR_LO)
+    assert address == ring.cq_base + layouts.RECORD_BYTES * (delivered % ring.cq_entries), f"ERR_ADDR 0x{address:x}"
+
+    ring.consume = False
+    await env.ring_reset(target)
+    env.scoreboard.forget(target)
+    env.model.sa_inexact(fields[target].index)
+    untouched_after = env.memory.cycle
+    assert await env.regs.read_ring(target, H.RING_ERROR) == 0
+    assert not await env.regs.read_ring(target, H.RING_STATUS) & H.RING_STATUS_HALTED
+    ring.consume = True
+    await env.ring_command(target, H.RING_CMD_START)
+    for _ in range(4):
+        env.esp_out(target, fields[target].index, inner_packet(rng, 400))
+    await env.doorbell(target)
+    await env.wait_done()
+    late = [entry for entry in env.memory.write_log if entry[0] > untouched_after
+            and any(address <= entry[1] < address + length for job in jobs for address, length in destination(job))]
+    assert not late, f"writes of the dropped jobs after the ring reset: {late[:2]}"
+    env.finish()
