@@ -247,7 +247,8 @@ Module                             Tests
                                    zeroize, bus errors on reads, writes, a short and a misaligned
                                    SG list and a descriptor read, malformed descriptors and
                                    packets, DMA timeouts (inbound ones leave the window), double-bit
-                                   errors in a result word, the SA parameters and the keys, and a
+                                   errors in a result word, the SA parameters and the keys, one in
+                                   a descriptor word that halts its ring until a ring reset, and a
                                    ``drbg`` job before instantiate, with ``STATUS_COUNT``, the
                                    first-error capture and its interrupt checked.
                                    The CBC with HMAC statuses are a strict expected failure until

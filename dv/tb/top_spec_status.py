@@ -374,6 +374,64 @@ async def inbound_timeouts_keep_the_window(dut):
     env.finish()
 
 
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def descriptor_word_error_halts_ring(dut):
+    """A double-bit error in a job's descriptor word leaves no trustworthy queue address, so the
+    job writes no record and its ring halts as for a failed record write. The other ring runs
+    on, and a ring reset brings the halted ring back."""
+    target = 2
+    env = await bring_up(dut, seed=1207, rings=(0, 1, target))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    fields = {number: sa_fields(rng, 7400 + number) for number in (1, target)}
+    await add_sas(env, 0, list(fields.values()))
+    for number in (1, target):
+        env.esp_out(number, fields[number].index, inner_packet(rng, 300))
+        await env.doorbell(number)
+    await env.wait_done()
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+
+    ring = env.rings[target]
+    delivered = env.scoreboard.completed[target]
+    await arm(env, H.MEM_JOB_INFO, 3, 40)
+    victim = env.esp_out(target, fields[target].index, inner_packet(rng, 500))
+    await env.doorbell(target)
+    for _ in range(10_000 // 32):
+        if not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM:
+            break
+        await ClockCycles(dut.clk, 32)
+    else:
+        raise AssertionError("the descriptor never took the injection")
+    behind = [env.esp_out(target, fields[target].index, inner_packet(rng, 500)) for _ in range(3)]
+    await env.doorbell(target)
+    for _ in range(6):
+        env.esp_out(1, fields[1].index, inner_packet(rng, 700))
+    await env.doorbell(1)
+    await env.wait_done([1])
+    await ClockCycles(dut.clk, 3000)
+
+    status = await env.regs.read_ring(target, H.RING_STATUS)
+    error = await env.regs.read_ring(target, H.RING_ERROR)
+    tail = await env.regs.read_ring(target, H.RING_CQ_TAIL)
+    assert status & H.RING_STATUS_HALTED, f"STATUS 0x{status:x}: the ring did not halt"
+    assert error & H.RING_ERROR_VALID and error >> H.RING_ERROR_INDEX_SHIFT == victim.index, f"ERROR 0x{error:x}, job at {victim.index}"
+    assert tail == delivered and env.scoreboard.completed[target] == delivered, "a record was written for the job or those behind it"
+    captured = await env.regs.read(H.REG_ERR_STATUS)
+    assert captured & H.ERR_STATUS_VALID and await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL, f"ERR_STATUS 0x{captured:x}"
+
+    ring.consume = False
+    await env.ring_reset(target)
+    assert env.scoreboard.forget(target) == 1 + len(behind)
+    env.model.sa_inexact(fields[target].index)
+    ring.consume = True
+    await env.ring_command(target, H.RING_CMD_START)
+    for _ in range(3):
+        env.esp_out(target, fields[target].index, inner_packet(rng, 500))
+    await env.doorbell(target)
+    await env.wait_done()
+    env.finish()
+
+
 async def uncorrectable_sa_entry(dut, seed, memory, through_sa_add):
     """A double-bit error armed for one SA memory, written by sa_add or by a fill. Every job of
     the SA then fails with uncorrectable memory error until sa_add replaces it."""
