@@ -248,7 +248,9 @@ Module                             Tests
                                    SG list and a descriptor read, malformed descriptors and
                                    packets, DMA timeouts (inbound ones leave the window), double-bit
                                    errors in a result word, the SA parameters and the keys, one in
-                                   a descriptor word that halts its ring until a ring reset, and a
+                                   a descriptor word that halts its ring until a ring reset, the
+                                   injection rules (armed writes ignored, bits past the word, two
+                                   chunks counted as two corrections), and a
                                    ``drbg`` job before instantiate, with ``STATUS_COUNT``, the
                                    first-error capture and its interrupt checked.
                                    The CBC with HMAC statuses are a strict expected failure until

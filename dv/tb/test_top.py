@@ -125,6 +125,7 @@ TOP_TESTS = {
         "error_manager_statuses",
         "inbound_timeouts_keep_the_window",
         "descriptor_word_error_halts_ring",
+        "injection_rules",
         "parameters_error_at_sa_add",
         "key_error_at_fill",
         "cbc_hmac_statuses",
@@ -173,6 +174,7 @@ DEFAULT_ONLY = {
     "top_spec_status.error_manager_statuses",
     "top_spec_status.inbound_timeouts_keep_the_window",
     "top_spec_status.descriptor_word_error_halts_ring",
+    "top_spec_status.injection_rules",
     "top_spec_status.parameters_error_at_sa_add",
     "top_spec_status.key_error_at_fill",
     "top_spec_status.cbc_hmac_statuses",
@@ -201,6 +203,7 @@ KNOWN_FAILURES = {
     ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: sa_add refuses the HMAC pairs",
     ("top", "top_spec_status.parameters_error_at_sa_add"): "found by the specification tests, see known issues",
     ("top", "top_spec_status.key_error_at_fill"): "found by the specification tests, see known issues",
+    ("top", "top_spec_status.injection_rules"): "found by the specification tests, see known issues",
 }
 
 

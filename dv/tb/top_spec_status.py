@@ -12,7 +12,7 @@ from model.aead import outer_header
 from model.header import H
 from model.model import Expected
 from top_corners import post_raw
-from top_ecc import arm, capture
+from top_ecc import SCRUB_FAST, arm, capture, wait_passes
 from top_esp import add_sas, bring_up
 from top_replay import bad_padding, forged, genuine, inbound_sa, pad_too_long
 from top_spec_hmac import add_hmac_sas, esp_job, hmac_env, hmac_sa, peer
@@ -430,6 +430,46 @@ async def descriptor_word_error_halts_ring(dut):
     await env.doorbell(target)
     await env.wait_done()
     env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def injection_rules(dut):
+    """Error injection as the specification gives it: a write to ECC_INJECT while armed is
+    ignored, a code bit past the end of the word flips nothing, and two bits in different
+    64-bit chunks of an SA word make two corrected errors and no failed job."""
+    env = await bring_up(dut, seed=1208, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    fields = sa_fields(rng, 7500)
+    await add_sas(env, 0, [fields])
+    await ClockCycles(dut.clk, INIT_CYCLES)
+
+    # armed injections ignore writes, and one past the 81-bit result word flips nothing
+    await arm(env, H.MEM_JOB_RESULT, 100)
+    armed = await env.regs.read(H.REG_ECC_INJECT)
+    await env.regs.write(H.REG_ECC_INJECT, H.ECC_INJECT_ARM | H.MEM_SA_STATE << H.ECC_INJECT_MEMORY_SHIFT | 7)
+    assert await env.regs.read(H.REG_ECC_INJECT) == armed, "a write to ECC_INJECT while armed was taken"
+    env.esp_out(1, fields.index, inner_packet(rng, 300))
+    await env.doorbell(1)
+    await env.wait_done()
+    assert not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "the job's result word did not take the injection"
+
+    # two chunks of the SA state word, written by the next state update
+    await arm(env, H.MEM_SA_STATE, 5, 72 + 5)
+    env.esp_out(1, fields.index, inner_packet(rng, 300))
+    await env.doorbell(1)
+    await env.wait_done()
+    assert not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "the state update did not take the injection"
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    await wait_passes(env, 2)
+    await wait_passes(env, 2, sa=True)
+    counts = await env.regs.read(H.REG_ECC_CORRECTED), await env.regs.read(H.REG_ECC_UNCORRECTABLE)
+    for _ in range(2):
+        env.esp_out(1, fields.index, inner_packet(rng, 300))
+    await env.doorbell(1)
+    await env.wait_done()
+    env.finish()
+    assert counts == (2, 0), f"ECC_CORRECTED and ECC_UNCORRECTABLE {counts}, expected two corrections in the SA word and none past the result word"
 
 
 async def uncorrectable_sa_entry(dut, seed, memory, through_sa_add):
