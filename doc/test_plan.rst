@@ -239,7 +239,7 @@ Module                             Tests
                                    bus error does, until the ring is reset. The entropy port takes no sample in
                                    either reset, and an instantiate written in the first access
                                    after each uses the held sample first. ``rst_n`` from
-                                   power-up runs from four random initial states per build
+                                   power-up runs from six random initial states per build
                                    (``test_top_power_up``)
 ``top_spec_status``                every completion status from directed jobs against the model:
                                    lifetimes and sequence limits, each inbound rule in commit
