@@ -2,16 +2,13 @@
 
 BUILD ?= build
 TOP_F := rtl/top/top.f
-HASH_F := rtl/hash/hash.f
-# The SA engine's HMAC state requester, linted with the cluster until arr_sa instantiates it
-HASH_SA_SOURCES := rtl/sa/arr_sa_hmac.sv rtl/sa/arr_sa_hmac_checker.sv dv/unit/hash/arr_hash_sa_tb.sv
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced lint-units test models elab model synth flops perf mutants clean
+.PHONY: lint lint-default lint-reduced test models elab model synth flops perf mutants clean
 
-# The two shipped builds and the units not yet in arr_top lint side by side under make -j
-lint: lint-default lint-reduced lint-units
+# The two shipped builds lint side by side under make -j
+lint: lint-default lint-reduced
 
 lint-default:
 	$(VERILATOR_LINT) -f $(TOP_F)
@@ -20,13 +17,6 @@ lint-default:
 lint-reduced:
 	$(VERILATOR_LINT) -f $(TOP_F) -GPKA_EN=0 -GCHACHA_EN=0
 	slang --top arr_top -f $(TOP_F) -G PKA_EN=0 -G CHACHA_EN=0
-
-# Units built and tested on their own until arr_top instantiates them
-lint-units:
-	verilator --lint-only -Wall --top-module arr_hash rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F)
-	slang --top arr_hash -f rtl/common/common.f -f $(HASH_F)
-	verilator --lint-only -Wall --top-module arr_hash_sa_tb rtl/lint_waivers.vlt -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
-	slang --top arr_hash_sa_tb -f rtl/common/common.f -f $(HASH_F) $(HASH_SA_SOURCES)
 
 # Both shipped top-level models, each built once and reused until its sources change
 models:

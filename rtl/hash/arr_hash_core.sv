@@ -44,10 +44,10 @@ module arr_hash_core
   // Datapath helpers
   function automatic carry_save_t csa(input logic [63:0] x, input logic [63:0] y,
                                       input logic [63:0] z);
-    carry_save_t result;
-    result.sum   = x ^ y ^ z;
-    result.carry = ((x & y) | (x & z) | (y & z)) << 1;
-    return result;
+    carry_save_t sum_carry;
+    sum_carry.sum   = x ^ y ^ z;
+    sum_carry.carry = ((x & y) | (x & z) | (y & z)) << 1;
+    return sum_carry;
   endfunction
 
   // The upper half is computed for both carries and picked by the lower half's carry, so the

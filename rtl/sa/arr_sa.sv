@@ -87,7 +87,17 @@ module arr_sa
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                             sa_pka_unwrap_req_ready,
     output logic                                             sa_pka_unwrap_rsp_valid,
-    output unwrap_out_t                                      sa_pka_unwrap_rsp
+    output unwrap_out_t                                      sa_pka_unwrap_rsp,
+    output logic                                             sa_hash_open_valid,
+    input  logic                                             hash_sa_open_ready,
+    input  logic          [arr_hash_pkg::CONTEXT_W-1:0]      hash_sa_open_context,
+    output arr_hash_pkg::hash_alg_e                          sa_hash_open_alg,
+    output logic                                             sa_hash_chunk_valid,
+    input  logic                                             hash_sa_chunk_ready,
+    output arr_hash_pkg::hash_chunk_t                        sa_hash_chunk,
+    input  logic                                             hash_sa_result_valid,
+    output logic                                             sa_hash_result_ready,
+    input  arr_hash_pkg::hash_result_t                       hash_sa_result
 );
 
   // Request slice
@@ -547,6 +557,44 @@ module arr_sa
     assign unwrap_block_valid = 1'b0;
     assign unwrap_block = '0;
   end
+
+  // HMAC states for sa_add on the hash cluster
+  logic hmac_request_valid;
+  auth_e hmac_request_auth;
+  logic [AUTH_STATE_W-1:0] hmac_request_key;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hmac_request_ready;
+  logic hmac_result_valid;
+  logic [AUTH_STATE_W-1:0] hmac_result_inner;
+  logic [AUTH_STATE_W-1:0] hmac_result_outer;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hmac_request_valid = 1'b0;
+  assign hmac_request_auth = AUTH_NONE;
+  assign hmac_request_key = '0;
+
+  arr_sa_hmac hmac (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .engine_hmac_request_valid(hmac_request_valid),
+      .hmac_engine_request_ready(hmac_request_ready),
+      .engine_hmac_request_auth (hmac_request_auth),
+      .engine_hmac_request_key  (hmac_request_key),
+      .hmac_engine_result_valid (hmac_result_valid),
+      .engine_hmac_result_ready (1'b1),
+      .hmac_engine_result_inner (hmac_result_inner),
+      .hmac_engine_result_outer (hmac_result_outer),
+      .sa_hash_open_valid       (sa_hash_open_valid),
+      .hash_sa_open_ready       (hash_sa_open_ready),
+      .hash_sa_open_context     (hash_sa_open_context),
+      .sa_hash_open_alg         (sa_hash_open_alg),
+      .sa_hash_chunk_valid      (sa_hash_chunk_valid),
+      .hash_sa_chunk_ready      (hash_sa_chunk_ready),
+      .sa_hash_chunk            (sa_hash_chunk),
+      .hash_sa_result_valid     (hash_sa_result_valid),
+      .sa_hash_result_ready     (sa_hash_result_ready),
+      .hash_sa_result           (hash_sa_result)
+  );
 
   arr_sa_victim victim (
       .clk            (clk),

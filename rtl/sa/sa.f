@@ -12,6 +12,7 @@ rtl/sa/arr_sa_evict.sv
 rtl/sa/arr_sa_table_write.sv
 rtl/sa/arr_sa_fill_reads.sv
 rtl/sa/arr_sa_mark_wait.sv
+rtl/sa/arr_sa_hmac.sv
 rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv
@@ -19,3 +20,4 @@ rtl/sa/arr_sa_lookup_checker.sv
 rtl/sa/arr_sa_unwrap_checker.sv
 rtl/sa/arr_sa_fill_reads_checker.sv
 rtl/sa/arr_sa_mark_wait_checker.sv
+rtl/sa/arr_sa_hmac_checker.sv

@@ -262,6 +262,38 @@ module arr_top
   assign esp_lane_cbc_read_slot = '0;
   assign esp_lane_cbc_data_ready = '1;
 
+  // Hash cluster. The ESP side stays idle until the ESP engine has an HMAC class.
+  logic esp_hash_open_valid;
+  arr_hash_pkg::hash_open_t esp_hash_open;
+  logic lane_hash_chunk_valid;
+  arr_hash_pkg::hash_chunk_t lane_hash_chunk;
+  logic esp_hash_result_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hash_esp_open_ready;
+  logic [arr_hash_pkg::CONTEXT_W-1:0] hash_esp_open_context;
+  logic hash_lane_chunk_ready;
+  logic [arr_hash_pkg::NUM_CONTEXTS-1:0] hash_lane_room;
+  logic hash_esp_result_valid;
+  arr_hash_pkg::hash_result_t hash_esp_result;
+  logic [arr_hash_pkg::NUM_CORES-1:0] hash_core_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic sa_hash_open_valid;
+  logic hash_sa_open_ready;
+  logic [arr_hash_pkg::CONTEXT_W-1:0] hash_sa_open_context;
+  arr_hash_pkg::hash_alg_e sa_hash_open_alg;
+  logic sa_hash_chunk_valid;
+  logic hash_sa_chunk_ready;
+  arr_hash_pkg::hash_chunk_t sa_hash_chunk;
+  logic hash_sa_result_valid;
+  logic sa_hash_result_ready;
+  arr_hash_pkg::hash_result_t hash_sa_result;
+
+  assign esp_hash_open_valid = 1'b0;
+  assign esp_hash_open = '0;
+  assign lane_hash_chunk_valid = 1'b0;
+  assign lane_hash_chunk = '0;
+  assign esp_hash_result_ready = 1'b1;
+
   logic esp_chacha_valid;
   logic chacha_esp_ready;
   arr_chacha_pkg::chacha_lane_in_t esp_chacha_block;
@@ -574,7 +606,45 @@ module arr_top
       .pka_sa_unwrap_req      (pka_sa_unwrap_req),
       .sa_pka_unwrap_rsp_valid(sa_pka_unwrap_rsp_valid),
       .pka_sa_unwrap_rsp_ready(pka_sa_unwrap_rsp_ready),
-      .sa_pka_unwrap_rsp      (sa_pka_unwrap_rsp)
+      .sa_pka_unwrap_rsp      (sa_pka_unwrap_rsp),
+      .sa_hash_open_valid     (sa_hash_open_valid),
+      .hash_sa_open_ready     (hash_sa_open_ready),
+      .hash_sa_open_context   (hash_sa_open_context),
+      .sa_hash_open_alg       (sa_hash_open_alg),
+      .sa_hash_chunk_valid    (sa_hash_chunk_valid),
+      .hash_sa_chunk_ready    (hash_sa_chunk_ready),
+      .sa_hash_chunk          (sa_hash_chunk),
+      .hash_sa_result_valid   (hash_sa_result_valid),
+      .sa_hash_result_ready   (sa_hash_result_ready),
+      .hash_sa_result         (hash_sa_result)
+  );
+
+  // Hash cluster
+  arr_hash hash (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .esp_hash_open_valid  (esp_hash_open_valid),
+      .hash_esp_open_ready  (hash_esp_open_ready),
+      .hash_esp_open_context(hash_esp_open_context),
+      .esp_hash_open        (esp_hash_open),
+      .lane_hash_chunk_valid(lane_hash_chunk_valid),
+      .hash_lane_chunk_ready(hash_lane_chunk_ready),
+      .lane_hash_chunk      (lane_hash_chunk),
+      .hash_lane_room       (hash_lane_room),
+      .hash_esp_result_valid(hash_esp_result_valid),
+      .esp_hash_result_ready(esp_hash_result_ready),
+      .hash_esp_result      (hash_esp_result),
+      .sa_hash_open_valid   (sa_hash_open_valid),
+      .hash_sa_open_ready   (hash_sa_open_ready),
+      .hash_sa_open_context (hash_sa_open_context),
+      .sa_hash_open_alg     (sa_hash_open_alg),
+      .sa_hash_chunk_valid  (sa_hash_chunk_valid),
+      .hash_sa_chunk_ready  (hash_sa_chunk_ready),
+      .sa_hash_chunk        (sa_hash_chunk),
+      .hash_sa_result_valid (hash_sa_result_valid),
+      .sa_hash_result_ready (sa_hash_result_ready),
+      .hash_sa_result       (hash_sa_result),
+      .hash_core_busy       (hash_core_busy)
   );
 
   // ESP engine

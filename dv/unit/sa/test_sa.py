@@ -19,7 +19,7 @@ def test_aes_iter():
 def test_sa():
     sim.run(
         toplevel="arr_sa",
-        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        file_lists=["rtl/common/common.f", "rtl/hash/hash.f", "rtl/sa/sa.f"],
         test_module="sa_tests",
         build_name="unit_sa/sa",
         test_dir=HERE,
@@ -30,7 +30,7 @@ def test_sa():
 def test_sa_recovery():
     sim.run(
         toplevel="arr_sa",
-        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        file_lists=["rtl/common/common.f", "rtl/hash/hash.f", "rtl/sa/sa.f"],
         test_module="sa_recovery_tests",
         build_name="unit_sa/sa",
         test_dir=HERE,
@@ -41,7 +41,7 @@ def test_sa_recovery():
 def test_sa_unwrap():
     sim.run(
         toplevel="arr_sa",
-        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        file_lists=["rtl/common/common.f", "rtl/hash/hash.f", "rtl/sa/sa.f"],
         test_module="unwrap_tests",
         build_name="unit_sa/sa",
         test_dir=HERE,
