@@ -231,8 +231,9 @@ module arr_err
       err_sched_inject_result_valid <= inject_start &&
           ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_RESULT;
       err_sa_inject_valid <= inject_start &&
-          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] >= ECC_MEMORY_W'(MEM_SA_STATE) &&
-          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] <= ECC_MEMORY_W'(MEM_SA_KEYS);
+          ((host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] >= ECC_MEMORY_W'(MEM_SA_STATE) &&
+            host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] <= ECC_MEMORY_W'(MEM_SA_KEYS)) ||
+           host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] == ECC_MEMORY_W'(MEM_SA_AUTH));
     end
   end
 

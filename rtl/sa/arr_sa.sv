@@ -7,6 +7,7 @@
 module arr_sa
   import arr_pkg::*;
   import arr_sa_pkg::*;
+  import arr_hash_pkg::*;
 #(
     parameter bit PKA_EN = 1'b1,
     parameter bit CHACHA_EN = 1'b1
@@ -40,6 +41,11 @@ module arr_sa
     input  logic          [   NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     output logic          [   NUM_LANES-1:0]                 sa_esp_key_valid,
     output sa_keys_t      [   NUM_LANES-1:0]                 sa_esp_keys,
+    input  logic                                             esp_sa_auth_rd_valid,
+    input  logic          [  SA_ENTRY_W-1:0]                 esp_sa_auth_rd_entry,
+    output logic                                             sa_esp_auth_valid,
+    output sa_auth_t                                         sa_esp_auth,
+    output logic                                             sa_esp_auth_error,
     input  logic                                             esp_sa_unpin_valid,
     input  logic          [  SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
     input  logic          [      ADDR_W-1:0]                 host_sa_table_base,
@@ -90,14 +96,14 @@ module arr_sa
     output unwrap_out_t                                      sa_pka_unwrap_rsp,
     output logic                                             sa_hash_open_valid,
     input  logic                                             hash_sa_open_ready,
-    input  logic          [arr_hash_pkg::CONTEXT_W-1:0]      hash_sa_open_context,
-    output arr_hash_pkg::hash_alg_e                          sa_hash_open_alg,
+    input  logic          [   CONTEXT_W-1:0]                 hash_sa_open_context,
+    output hash_alg_e                                        sa_hash_open_alg,
     output logic                                             sa_hash_chunk_valid,
     input  logic                                             hash_sa_chunk_ready,
-    output arr_hash_pkg::hash_chunk_t                        sa_hash_chunk,
+    output hash_chunk_t                                      sa_hash_chunk,
     input  logic                                             hash_sa_result_valid,
     output logic                                             sa_hash_result_ready,
-    input  arr_hash_pkg::hash_result_t                       hash_sa_result
+    input  hash_result_t                                     hash_sa_result
 );
 
   // Request slice
@@ -146,6 +152,7 @@ module arr_sa
   sa_params_t install_params;
   sa_state_word_t install_word;
   sa_keys_t install_keys;
+  sa_auth_t install_auth;
   logic state_read_valid;
   logic state_read_ready;
   logic [SA_ENTRY_W-1:0] state_read_entry;
@@ -181,11 +188,22 @@ module arr_sa
   logic key_request_seal;
   logic [SA_IDX_W-1:0] key_request_index;
   key_size_e key_request_key_size;
-  logic [383:0] key_request_blob;
+  auth_e key_request_auth;
+  logic [KEY_BLOB_W-1:0] key_request_blob;
   logic key_result_valid;
   logic key_result_ok;
-  logic [383:0] key_result_blob;
+  logic [KEY_BLOB_W-1:0] key_result_blob;
   sa_keys_t key_result_keys;
+  sa_auth_t key_result_auth;
+
+  // HMAC states for sa_add on the hash cluster
+  logic hmac_request_valid;
+  logic hmac_request_ready;
+  auth_e hmac_request_auth;
+  logic [AUTH_STATE_W-1:0] hmac_request_key;
+  logic hmac_result_valid;
+  logic [AUTH_STATE_W-1:0] hmac_result_inner;
+  logic [AUTH_STATE_W-1:0] hmac_result_outer;
 
   // Victim buffer and write port
   logic push_valid;
@@ -347,6 +365,7 @@ module arr_sa
       .install_params      (install_params),
       .install_word        (install_word),
       .install_keys        (install_keys),
+      .install_auth        (install_auth),
       .state_read_valid    (state_read_valid),
       .state_read_ready    (state_read_ready),
       .state_read_entry    (state_read_entry),
@@ -371,11 +390,13 @@ module arr_sa
       .key_request_seal    (key_request_seal),
       .key_request_index   (key_request_index),
       .key_request_key_size(key_request_key_size),
+      .key_request_auth    (key_request_auth),
       .key_request_blob    (key_request_blob),
       .key_result_valid    (key_result_valid),
       .key_result_ok       (key_result_ok),
       .key_result_blob     (key_result_blob),
       .key_result_keys     (key_result_keys),
+      .key_result_auth     (key_result_auth),
       .key_zeroize         (key_zeroize),
       .push_valid          (push_valid),
       .push_ready          (push_ready),
@@ -471,12 +492,18 @@ module arr_sa
       .esp_sa_key_rd_entry   (esp_sa_key_rd_entry),
       .sa_esp_key_valid      (sa_esp_key_valid),
       .sa_esp_keys           (sa_esp_keys),
+      .esp_sa_auth_rd_valid  (esp_sa_auth_rd_valid),
+      .esp_sa_auth_rd_entry  (esp_sa_auth_rd_entry),
+      .sa_esp_auth_valid     (sa_esp_auth_valid),
+      .sa_esp_auth           (sa_esp_auth),
+      .sa_esp_auth_error     (sa_esp_auth_error),
       .install_valid         (install_valid),
       .install_ready         (install_ready),
       .install_entry         (install_entry),
       .install_params        (install_params),
       .install_word          (install_word),
       .install_keys          (install_keys),
+      .install_auth          (install_auth),
       .state_read_valid      (state_read_valid),
       .state_read_ready      (state_read_ready),
       .state_read_entry      (state_read_entry),
@@ -520,11 +547,20 @@ module arr_sa
       .request_seal      (key_request_seal),
       .request_index     (key_request_index),
       .request_key_size  (key_request_key_size),
+      .request_auth      (key_request_auth),
       .request_blob      (key_request_blob),
       .result_valid      (key_result_valid),
       .result_ok         (key_result_ok),
       .result_blob       (key_result_blob),
       .result_keys       (key_result_keys),
+      .result_auth       (key_result_auth),
+      .hmac_request_valid(hmac_request_valid),
+      .hmac_request_ready(hmac_request_ready),
+      .hmac_request_auth (hmac_request_auth),
+      .hmac_request_key  (hmac_request_key),
+      .hmac_result_valid (hmac_result_valid),
+      .hmac_result_inner (hmac_result_inner),
+      .hmac_result_outer (hmac_result_outer),
       .unwrap_block_valid(unwrap_block_valid),
       .unwrap_block_ready(unwrap_block_ready),
       .unwrap_block      (unwrap_block),
@@ -558,21 +594,8 @@ module arr_sa
     assign unwrap_block = '0;
   end
 
-  // HMAC states for sa_add on the hash cluster
-  logic hmac_request_valid;
-  auth_e hmac_request_auth;
-  logic [AUTH_STATE_W-1:0] hmac_request_key;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic hmac_request_ready;
-  logic hmac_result_valid;
-  logic [AUTH_STATE_W-1:0] hmac_result_inner;
-  logic [AUTH_STATE_W-1:0] hmac_result_outer;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign hmac_request_valid = 1'b0;
-  assign hmac_request_auth = AUTH_NONE;
-  assign hmac_request_key = '0;
-
+  // A result is taken at once. One left over by a zeroize is dropped, and a new request can
+  // only start once the requester is idle again.
   arr_sa_hmac hmac (
       .clk                      (clk),
       .rst_n                    (rst_n),

@@ -49,6 +49,7 @@ module arr_sa_engine
     output sa_params_t                         install_params,
     output sa_state_word_t                     install_word,
     output sa_keys_t                           install_keys,
+    output sa_auth_t                           install_auth,
     output logic                               state_read_valid,
     input  logic                               state_read_ready,
     output logic           [   SA_ENTRY_W-1:0] state_read_entry,
@@ -73,11 +74,13 @@ module arr_sa_engine
     output logic                               key_request_seal,
     output logic           [     SA_IDX_W-1:0] key_request_index,
     output key_size_e                          key_request_key_size,
-    output logic           [            383:0] key_request_blob,
+    output auth_e                              key_request_auth,
+    output logic           [   KEY_BLOB_W-1:0] key_request_blob,
     input  logic                               key_result_valid,
     input  logic                               key_result_ok,
-    input  logic           [            383:0] key_result_blob,
+    input  logic           [   KEY_BLOB_W-1:0] key_result_blob,
     input  sa_keys_t                           key_result_keys,
+    input  sa_auth_t                           key_result_auth,
     output logic                               key_zeroize,
     output logic                               push_valid,
     input  logic                               push_ready,
@@ -237,6 +240,7 @@ module arr_sa_engine
   logic record_malformed;
   logic record_open;
   logic staged_malformed;
+  logic table_long;
 
   arr_sa_fill_reads fill_reads (
       .clk          (clk),
@@ -287,6 +291,8 @@ module arr_sa_engine
       .install_word    (record_word),
       .keys            (keys_q),
       .key_size        (key_request_key_size),
+      .auth            (key_request_auth),
+      .table_long      (table_long),
       .key_request_blob(key_request_blob),
       .evict_beat      (evict_beat0),
       .mark_beat       (mark_beat),
@@ -386,6 +392,7 @@ module arr_sa_engine
       .rst_n           (rst_n),
       .active          (step_q == S_WRITE),
       .kind            (write_kind_q),
+      .long_record     (table_long),
       .job             (job_q.job),
       .record_addr     (record_addr),
       .done            (write_done),
@@ -418,6 +425,8 @@ module arr_sa_engine
   assign install_entry = installing ? job_q.entry : clear_entry;
   assign install_params = installing ? params_next : '0;
   assign install_keys = installing ? keys_q : '0;
+  // The key engine holds its result until the next request, which comes after the install
+  assign install_auth = installing ? key_result_auth : '0;
   assign install_word = installing ? record_word : '0;
   assign tag_write_valid = (install_valid && install_ready) || (step_q == S_REPAIR_TAG);
   assign tag_write_entry = install_entry;

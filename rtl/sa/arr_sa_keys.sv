@@ -3,34 +3,44 @@
 // One iterative AES core and one GF(2^128) multiplier run a fixed sequence per request.
 // Loading the device key derives the AES-SIV table key and its CMAC constants. An open
 // request checks and decrypts a sealed blob; a seal request unwraps an RFC 5649 blob
-// under the device key and seals it. Both end by deriving H to H^4 and the AES
-// decryption key from the recovered key material. The PKA's unwrap server borrows the
-// AES core one block at a time, taking turns with this sequencer.
+// under the device key, has the HMAC states of an HMAC SA computed from its key, and
+// seals the AES field and the states. Both end by deriving the AES decryption key, and
+// for AES-GCM H to H^4. The PKA's unwrap server borrows the AES core one block at a time,
+// taking turns with this sequencer.
 module arr_sa_keys
   import arr_pkg::*;
   import arr_sa_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              load,
-    input  logic      [255:0] device_key,
-    input  logic              zeroize,
-    output logic              key_loaded,
-    input  logic              request_valid,
-    output logic              request_ready,
-    input  logic              request_seal,
-    input  logic      [ 15:0] request_index,
-    input  key_size_e         request_key_size,
-    input  logic      [383:0] request_blob,
-    output logic              result_valid,
-    output logic              result_ok,
-    output logic      [383:0] result_blob,
-    output sa_keys_t          result_keys,
-    input  logic              unwrap_block_valid,
-    output logic              unwrap_block_ready,
-    input  logic      [127:0] unwrap_block,
-    output logic              unwrap_block_done,
-    output logic      [127:0] unwrap_block_out
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         load,
+    input  logic      [           255:0] device_key,
+    input  logic                         zeroize,
+    output logic                         key_loaded,
+    input  logic                         request_valid,
+    output logic                         request_ready,
+    input  logic                         request_seal,
+    input  logic      [            15:0] request_index,
+    input  key_size_e                    request_key_size,
+    input  auth_e                        request_auth,
+    input  logic      [  KEY_BLOB_W-1:0] request_blob,
+    output logic                         result_valid,
+    output logic                         result_ok,
+    output logic      [  KEY_BLOB_W-1:0] result_blob,
+    output sa_keys_t                     result_keys,
+    output sa_auth_t                     result_auth,
+    output logic                         hmac_request_valid,
+    input  logic                         hmac_request_ready,
+    output auth_e                        hmac_request_auth,
+    output logic      [AUTH_STATE_W-1:0] hmac_request_key,
+    input  logic                         hmac_result_valid,
+    input  logic      [AUTH_STATE_W-1:0] hmac_result_inner,
+    input  logic      [AUTH_STATE_W-1:0] hmac_result_outer,
+    input  logic                         unwrap_block_valid,
+    output logic                         unwrap_block_ready,
+    input  logic      [           127:0] unwrap_block,
+    output logic                         unwrap_block_done,
+    output logic      [           127:0] unwrap_block_out
 );
 
   typedef enum logic [4:0] {
@@ -43,15 +53,13 @@ module arr_sa_keys
     STEP_CMAC_ZERO,
     STEP_UNWRAP,
     STEP_UNWRAP_CHECK,
+    STEP_HMAC_REQUEST,
+    STEP_HMAC_WAIT,
     STEP_SIV_AD,
-    STEP_SEAL_T1,
-    STEP_SEAL_T2,
-    STEP_SEAL_CTR0,
-    STEP_SEAL_CTR1,
-    STEP_OPEN_CTR0,
-    STEP_OPEN_CTR1,
-    STEP_OPEN_T1,
-    STEP_OPEN_T2,
+    STEP_SEAL_MAC,
+    STEP_SEAL_CTR,
+    STEP_OPEN_CTR,
+    STEP_OPEN_MAC,
     STEP_HASH_KEY,
     STEP_POWER_2,
     STEP_POWER_3,
@@ -73,14 +81,19 @@ module arr_sa_keys
   logic [127:0] cmac_k2_q;
   logic [127:0] s2v_zero_q;
 
-  // Request context
+  // Request context. The key material is held in AES byte order, byte 0 in the top bits.
   logic seal_q;
   logic [15:0] index_q;
   key_size_e key_size_q;
+  auth_e auth_q;
+  logic [3:0] blocks_q;
+  logic [3:0] semiblocks_q;
   logic [127:0] siv_q;
-  logic [255:0] text_q;
+  logic [KEY_TEXT_W-1:0] text_q;
   logic [63:0] unwrap_a_q;
-  logic [4:0] unwrap_step_q;
+  logic [6:0] unwrap_step_q;
+  logic [3:0] semiblock_q;
+  logic [3:0] block_q;
   logic [127:0] s2v_d_q;
   logic [127:0] s2v_x_q;
   logic ok_q;
@@ -116,9 +129,15 @@ module arr_sa_keys
   logic unwrap_grant;
   logic unwrap_owner_q;
   logic unwrap_last_q;
-  logic [1:0] unwrap_semiblock;
+  logic [63:0] text_semiblock;
+  logic [127:0] text_block;
+  logic last_block;
+  logic unwrap_good;
+  logic wide_auth;
   logic [127:0] siv_counter;
   logic [255:0] key_mask;
+  logic [AUTH_STATE_W-1:0] hmac_key_mask;
+  logic [KEY_BLOB_W-1:0] blob_mask;
 
   function automatic logic [127:0] dbl(logic [127:0] value);
     return {value[126:0], 1'b0} ^ (value[127] ? 128'h87 : 128'h0);
@@ -128,15 +147,35 @@ module arr_sa_keys
                             (step_q == STEP_POWER_4);
   assign step_done = step_is_multiply ? gf_done : keys_aes_done;
 
-  // Wrapped blob semiblock for this unwrap step (t counts 24 down to 1)
-  assign unwrap_semiblock = unwrap_step_q[1:0] - 2'd1;
+  // Material under the step counters
+  assign text_semiblock = text_q[KEY_TEXT_W-1-64*semiblock_q-:64];
+  assign text_block = text_q[KEY_TEXT_W-1-128*block_q-:128];
+  assign last_block = (block_q == blocks_q - 4'd1);
   assign siv_counter = siv_q & ~{64'h0, 32'h8000_0000, 32'h8000_0000};
+  assign wide_auth = (auth_q == AUTH_SHA384_192) || (auth_q == AUTH_SHA512_256);
+
+  // RFC 5649 check: the length in the integrity value, and zero padding behind the
+  // 52 bytes of an HMAC-SHA1-96 SA
+  assign unwrap_good = (unwrap_a_q == {KWP_ICV, 25'h0, staged_bytes(
+      auth_q
+  )}) && ((auth_q != AUTH_SHA1_96) || (text_q[KEY_TEXT_W-1-8*52-:32] == '0));
 
   always_comb begin
     unique case (key_size_q)
       KEY_128: key_mask = {{128{1'b1}}, 128'h0};
       KEY_192: key_mask = {{192{1'b1}}, 64'h0};
       default: key_mask = '1;
+    endcase
+    unique case (auth_q)
+      AUTH_SHA1_96:    hmac_key_mask = {{160{1'b1}}, 352'h0};
+      AUTH_SHA256_128: hmac_key_mask = {{256{1'b1}}, 256'h0};
+      AUTH_SHA384_192: hmac_key_mask = {{384{1'b1}}, 128'h0};
+      default:         hmac_key_mask = '1;
+    endcase
+    unique case (blocks_q)
+      4'd6:    blob_mask = {{896{1'b1}}, 512'h0};
+      4'd10:   blob_mask = '1;
+      default: blob_mask = {{384{1'b1}}, 1024'h0};
     endcase
   end
 
@@ -187,18 +226,15 @@ module arr_sa_keys
       STEP_UNWRAP: begin
         aes_key = device_decrypt_key_q;
         aes_decrypt = 1'b1;
-        aes_block = {unwrap_a_q ^ {59'h0, unwrap_step_q}, text_q[255-64*unwrap_semiblock-:64]};
+        aes_block = {unwrap_a_q ^ {57'h0, unwrap_step_q}, text_semiblock};
       end
       STEP_SIV_AD: aes_block = {index_q[7:0], index_q[15:8], 16'h0, 8'h80, 88'h0} ^ cmac_k2_q;
-      STEP_SEAL_T1, STEP_OPEN_T1: aes_block = text_q[255:128];
-      STEP_SEAL_T2, STEP_OPEN_T2: aes_block = s2v_x_q ^ text_q[127:0] ^ s2v_d_q ^ cmac_k1_q;
-      STEP_SEAL_CTR0, STEP_OPEN_CTR0: begin
-        aes_key   = ctr_key_q;
-        aes_block = siv_counter;
+      STEP_SEAL_MAC, STEP_OPEN_MAC: begin
+        aes_block = s2v_x_q ^ text_block ^ (last_block ? (s2v_d_q ^ cmac_k1_q) : 128'h0);
       end
-      STEP_SEAL_CTR1, STEP_OPEN_CTR1: begin
+      STEP_SEAL_CTR, STEP_OPEN_CTR: begin
         aes_key   = ctr_key_q;
-        aes_block = {siv_counter[127:32], siv_counter[31:0] + 32'd1};
+        aes_block = {siv_counter[127:32], siv_counter[31:0] + 32'(block_q)};
       end
       STEP_HASH_KEY: begin
         aes_key = cipher_key_q;
@@ -244,6 +280,11 @@ module arr_sa_keys
       .product  (gf_product)
   );
 
+  // HMAC key of an HMAC SA, the bytes behind the 32-byte AES field
+  assign hmac_request_valid = (step_q == STEP_HMAC_REQUEST);
+  assign hmac_request_auth = auth_q;
+  assign hmac_request_key = text_q[KEY_TEXT_W-257-:AUTH_STATE_W] & hmac_key_mask;
+
   // A zeroize can leave the core finishing an abandoned block, so wait for it. A block of
   // the unwrap server does not hold up a request.
   assign request_ready = (step_q == STEP_IDLE) && !load_pending_q && !load && !zeroize &&
@@ -259,6 +300,8 @@ module arr_sa_keys
       result_valid_q <= 1'b0;
       ok_q <= 1'b0;
       unwrap_step_q <= '0;
+      semiblock_q <= '0;
+      block_q <= '0;
     end else begin
       issue_q <= keys_aes_request && !keys_aes_grant;
       result_valid_q <= 1'b0;
@@ -275,11 +318,13 @@ module arr_sa_keys
             issue_q <= 1'b1;
           end else if (request_valid && request_ready) begin
             ok_q <= loaded_q;
+            block_q <= '0;
             if (!loaded_q) begin
               step_q <= STEP_FINISH;
             end else if (request_seal) begin
               step_q <= STEP_UNWRAP;
-              unwrap_step_q <= 5'd24;
+              unwrap_step_q <= 7'(6 * staged_semiblocks(request_auth));
+              semiblock_q <= staged_semiblocks(request_auth) - 4'd1;
               issue_q <= 1'b1;
             end else begin
               step_q  <= STEP_SIV_AD;
@@ -288,9 +333,26 @@ module arr_sa_keys
           end
         end
         STEP_UNWRAP_CHECK: begin
-          ok_q <= (unwrap_a_q == KWP_CHECK);
-          step_q <= (unwrap_a_q == KWP_CHECK) ? STEP_SIV_AD : STEP_FINISH;
-          issue_q <= (unwrap_a_q == KWP_CHECK);
+          ok_q <= unwrap_good;
+          if (!unwrap_good) begin
+            step_q <= STEP_FINISH;
+          end else if (auth_q != AUTH_NONE) begin
+            step_q <= STEP_HMAC_REQUEST;
+          end else begin
+            step_q  <= STEP_SIV_AD;
+            issue_q <= 1'b1;
+          end
+        end
+        STEP_HMAC_REQUEST: begin
+          if (hmac_request_ready) begin
+            step_q <= STEP_HMAC_WAIT;
+          end
+        end
+        STEP_HMAC_WAIT: begin
+          if (hmac_result_valid) begin
+            step_q  <= STEP_SIV_AD;
+            issue_q <= 1'b1;
+          end
         end
         STEP_FINISH: begin
           result_valid_q <= 1'b1;
@@ -304,37 +366,50 @@ module arr_sa_keys
               STEP_TABLE_2: step_q <= STEP_TABLE_3;
               STEP_TABLE_3: step_q <= STEP_TABLE_4;
               STEP_TABLE_4: step_q <= STEP_CMAC_L;
-              STEP_CMAC_L: step_q <= STEP_CMAC_ZERO;
+              STEP_CMAC_L:  step_q <= STEP_CMAC_ZERO;
               STEP_CMAC_ZERO: begin
                 step_q   <= STEP_IDLE;
                 issue_q  <= 1'b0;
                 loaded_q <= !load_pending_q;
               end
               STEP_UNWRAP: begin
-                unwrap_step_q <= unwrap_step_q - 5'd1;
-                if (unwrap_step_q == 5'd1) begin
+                unwrap_step_q <= unwrap_step_q - 7'd1;
+                semiblock_q   <= (semiblock_q == '0) ? semiblocks_q - 4'd1 : semiblock_q - 4'd1;
+                if (unwrap_step_q == 7'd1) begin
                   step_q  <= STEP_UNWRAP_CHECK;
                   issue_q <= 1'b0;
                 end
               end
-              STEP_SIV_AD: step_q <= seal_q ? STEP_SEAL_T1 : STEP_OPEN_CTR0;
-              STEP_SEAL_T1: step_q <= STEP_SEAL_T2;
-              STEP_SEAL_T2: step_q <= STEP_SEAL_CTR0;
-              STEP_SEAL_CTR0: step_q <= STEP_SEAL_CTR1;
-              STEP_SEAL_CTR1: step_q <= STEP_HASH_KEY;
-              STEP_OPEN_CTR0: step_q <= STEP_OPEN_CTR1;
-              STEP_OPEN_CTR1: step_q <= STEP_OPEN_T1;
-              STEP_OPEN_T1: step_q <= STEP_OPEN_T2;
-              STEP_OPEN_T2: begin
-                if (aes_out == siv_q) begin
+              STEP_SIV_AD:  step_q <= seal_q ? STEP_SEAL_MAC : STEP_OPEN_CTR;
+              STEP_SEAL_MAC, STEP_SEAL_CTR, STEP_OPEN_CTR: begin
+                block_q <= last_block ? '0 : block_q + 4'd1;
+                if (last_block) begin
+                  unique case (step_q)
+                    STEP_SEAL_MAC: step_q <= STEP_SEAL_CTR;
+                    STEP_SEAL_CTR: step_q <= STEP_HASH_KEY;
+                    default: step_q <= STEP_OPEN_MAC;
+                  endcase
+                end
+              end
+              STEP_OPEN_MAC: begin
+                block_q <= block_q + 4'd1;
+                if (last_block && aes_out == siv_q) begin
                   step_q <= STEP_HASH_KEY;
-                end else begin
+                end else if (last_block) begin
                   step_q <= STEP_FINISH;
                   issue_q <= 1'b0;
                   ok_q <= 1'b0;
                 end
               end
-              STEP_HASH_KEY: step_q <= STEP_POWER_2;
+              // HMAC SAs use no H powers
+              STEP_HASH_KEY: begin
+                if (auth_q == AUTH_NONE) begin
+                  step_q <= STEP_POWER_2;
+                end else begin
+                  step_q  <= STEP_FINISH;
+                  issue_q <= 1'b0;
+                end
+              end
               STEP_POWER_2: step_q <= STEP_POWER_3;
               STEP_POWER_3: step_q <= STEP_POWER_4;
               default: begin
@@ -410,33 +485,58 @@ module arr_sa_keys
       seal_q <= request_seal;
       index_q <= request_index;
       key_size_q <= request_key_size;
-      siv_q <= request_blob[383:256];
-      text_q <= request_blob[255:0];
-      unwrap_a_q <= request_blob[383:320];
+      auth_q <= request_auth;
+      blocks_q <= sealed_blocks(request_auth);
+      semiblocks_q <= staged_semiblocks(request_auth);
+      siv_q <= request_blob[KEY_BLOB_W-1-:128];
+      text_q <= request_blob[KEY_TEXT_W-1:0];
+      unwrap_a_q <= request_blob[KEY_BLOB_W-1-:64];
       if (request_seal) begin
-        text_q <= request_blob[319:64];
+        text_q <= request_blob[KEY_BLOB_W-65-:KEY_TEXT_W];
       end
     end
+
+    // The states overwrite the HMAC key behind the AES field
+    if ((step_q == STEP_HMAC_WAIT) && hmac_result_valid) begin
+      if (wide_auth) begin
+        text_q[KEY_TEXT_W-257-:1024] <= {hmac_result_inner, hmac_result_outer};
+      end else begin
+        text_q[KEY_TEXT_W-257-:512] <= {hmac_result_inner[511:256], hmac_result_outer[511:256]};
+      end
+    end
+
     if (keys_aes_done) begin
       unique case (step_q)
         STEP_UNWRAP: begin
           unwrap_a_q <= aes_out[127:64];
-          text_q[255-64*unwrap_semiblock-:64] <= aes_out[63:0];
+          text_q[KEY_TEXT_W-1-64*semiblock_q-:64] <= aes_out[63:0];
         end
-        STEP_SIV_AD: s2v_d_q <= s2v_zero_q ^ aes_out;
-        STEP_SEAL_T1, STEP_OPEN_T1: s2v_x_q <= aes_out;
-        STEP_SEAL_T2: siv_q <= aes_out;
-        STEP_SEAL_CTR0: begin
-          text_q[255:128] <= text_q[255:128] ^ aes_out;
-          cipher_key_q[255:128] <= text_q[255:128];
+        STEP_SIV_AD: begin
+          s2v_d_q <= s2v_zero_q ^ aes_out;
+          s2v_x_q <= '0;
         end
-        STEP_SEAL_CTR1: begin
-          text_q[127:0] <= text_q[127:0] ^ aes_out;
-          cipher_key_q[127:0] <= text_q[127:0];
+        STEP_SEAL_MAC: begin
+          s2v_x_q <= aes_out;
+          if (last_block) begin
+            siv_q <= aes_out;
+          end
         end
-        STEP_OPEN_CTR0: text_q[255:128] <= text_q[255:128] ^ aes_out;
-        STEP_OPEN_CTR1: text_q[127:0] <= text_q[127:0] ^ aes_out;
-        STEP_OPEN_T2: cipher_key_q <= text_q;
+        STEP_OPEN_MAC: begin
+          s2v_x_q <= aes_out;
+          if (last_block) begin
+            cipher_key_q <= text_q[KEY_TEXT_W-1-:256];
+          end
+        end
+        STEP_SEAL_CTR: begin
+          text_q[KEY_TEXT_W-1-128*block_q-:128] <= text_block ^ aes_out;
+          if (block_q == 4'd0) begin
+            cipher_key_q[255:128] <= text_block;
+          end
+          if (block_q == 4'd1) begin
+            cipher_key_q[127:0] <= text_block;
+          end
+        end
+        STEP_OPEN_CTR: text_q[KEY_TEXT_W-1-128*block_q-:128] <= text_block ^ aes_out;
         STEP_HASH_KEY: begin
           hash_h1_q <= aes_out;
           decrypt_key_q <= aes_key_last;
@@ -451,12 +551,18 @@ module arr_sa_keys
         default: hash_h4_q <= gf_product;
       endcase
     end
+
+    // Zeroize leaves no key material behind in the request registers
+    if (zeroize) begin
+      text_q <= '0;
+      cipher_key_q <= '0;
+    end
   end
 
   assign key_loaded = loaded_q;
   assign result_valid = result_valid_q;
   assign result_ok = ok_q;
-  assign result_blob = seal_q ? {siv_q, text_q} : '0;
+  assign result_blob = seal_q ? ({siv_q, text_q} & blob_mask) : '0;
   assign result_keys = '{
           cipher_key: cipher_key_q & key_mask,
           decrypt_key: decrypt_key_q,
@@ -465,5 +571,18 @@ module arr_sa_keys
           hash_h3: hash_h3_q,
           hash_h4: hash_h4_q
       };
+
+  // The states of an opened HMAC SA, left-aligned as the ESP engine uses them
+  always_comb begin
+    result_auth = '0;
+    if (wide_auth) begin
+      result_auth = '{inner_state: text_q[KEY_TEXT_W-257-:512], outer_state: text_q[511:0]};
+    end else if (auth_q != AUTH_NONE) begin
+      result_auth = '{
+          inner_state: {text_q[KEY_TEXT_W-257-:256], 256'h0},
+          outer_state: {text_q[KEY_TEXT_W-513-:256], 256'h0}
+      };
+    end
+  end
 
 endmodule

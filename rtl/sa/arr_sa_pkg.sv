@@ -14,12 +14,52 @@ package arr_sa_pkg;
   localparam int unsigned POISON_WORDS = 1024;
   localparam int unsigned POISON_WORD_W = 64;
 
-  // Bytes read by a fill (up to the end of the sealed blob) and by sa_add
-  localparam int unsigned FILL_READ_BYTES = 344;
-  localparam int unsigned STAGED_READ_BYTES = 336;
+  // Bytes read by a fill and by sa_add, up to the end of the longest sealed or wrapped blob.
+  // A fill cannot know its SA's algorithms before the record arrives, so every fill reads
+  // the HMAC length.
+  localparam int unsigned FILL_READ_BYTES = 472;
+  localparam int unsigned STAGED_READ_BYTES = 400;
 
-  // Key unwrap integrity value for 32 bytes of key material (RFC 5649)
-  localparam logic [63:0] KWP_CHECK = 64'ha659_59a6_0000_0020;
+  // Table record bytes written by sa_add, up to the end of the sealed blob
+  localparam int unsigned TABLE_BYTES_AEAD = 344;
+  localparam int unsigned TABLE_BYTES_HMAC = 472;
+
+  // Key material in the key engine: up to ten AES blocks behind the 16-byte synthetic IV
+  localparam int unsigned KEY_TEXT_BLOCKS = 10;
+  localparam int unsigned KEY_TEXT_W = 128 * KEY_TEXT_BLOCKS;
+  localparam int unsigned KEY_BLOB_W = 128 + KEY_TEXT_W;
+
+  // Key material lengths per auth algorithm (interface specification, SA records)
+  function automatic logic [6:0] staged_bytes(input auth_e auth);
+    unique case (auth)
+      AUTH_SHA1_96:    return 7'd52;
+      AUTH_SHA256_128: return 7'd64;
+      AUTH_SHA384_192: return 7'd80;
+      AUTH_SHA512_256: return 7'd96;
+      default:         return 7'd32;
+    endcase
+  endfunction
+
+  // 64-bit semiblocks of the padded staged material
+  function automatic logic [3:0] staged_semiblocks(input auth_e auth);
+    return 4'((staged_bytes(auth) + 7'd7) >> 3);
+  endfunction
+
+  function automatic logic [3:0] sealed_blocks(input auth_e auth);
+    unique case (auth)
+      AUTH_SHA1_96, AUTH_SHA256_128: return 4'd6;
+      AUTH_SHA384_192, AUTH_SHA512_256: return 4'd10;
+      default: return 4'd2;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] wrapped_blob_bytes(input auth_e auth);
+    return 16'(8 * staged_semiblocks(auth)) + 16'd8;
+  endfunction
+
+  function automatic logic [15:0] sealed_blob_bytes(input auth_e auth);
+    return 16'(16 * sealed_blocks(auth)) + 16'd16;
+  endfunction
 
   // PKA key unwrap: wrapped words in, plaintext words out, byte 0 of each word in bits 7:0
   localparam int unsigned UNWRAP_WORD_W = 64;

@@ -15,7 +15,7 @@ module arr_sa_record
     input  logic           [             3:0] capture_beat,
     input  logic           [  AXI_DATA_W-1:0] capture_data,
     input  logic                              key_capture,
-    input  logic           [           383:0] key_blob,
+    input  logic           [  KEY_BLOB_W-1:0] key_blob,
     input  sa_keys_t                          key_keys,
     input  logic           [    SA_IDX_W-1:0] sa_index,
     input  sa_op_e                            op,
@@ -35,7 +35,9 @@ module arr_sa_record
     output sa_state_word_t                    install_word,
     output sa_keys_t                          keys,
     output key_size_e                         key_size,
-    output logic           [           383:0] key_request_blob,
+    output auth_e                             auth,
+    output logic                              table_long,
+    output logic           [  KEY_BLOB_W-1:0] key_request_blob,
     output logic           [  AXI_DATA_W-1:0] evict_beat,
     output logic           [  AXI_DATA_W-1:0] mark_beat,
     output logic           [  AXI_DATA_W-1:0] delete_beat,
@@ -54,24 +56,19 @@ module arr_sa_record
   logic [511:0] template_q;
   sa_rec_blob_head_t blob_head_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [191:0] blob_tail_q;
-  logic [383:0] sealed_q;
-  logic [383:0] blob_le;
+  // Blob bytes 24 to 175 from beats 10 to 14. The sealed result of sa_add replaces the
+  // staged blob here, because the wrapped one is not needed once the key engine has it.
+  logic [KEY_BLOB_W-1:0] blob_q;
   logic stage_write;
   logic [AXI_DATA_W-1:0] stage_data;
 
-  function automatic logic [383:0] reverse48(logic [383:0] value);
-    logic [383:0] result;
-    for (int i = 0; i < 48; i++) begin
-      result[8*i+:8] = value[383-8*i-:8];
-    end
-    return result;
-  endfunction
+  localparam int unsigned BLOB_BYTES = KEY_BLOB_W / 8;
+  localparam int unsigned HEAD_BYTES = 24;
 
-  function automatic logic [319:0] reverse40(logic [319:0] value);
-    logic [319:0] result;
-    for (int i = 0; i < 40; i++) begin
-      result[8*i+:8] = value[319-8*i-:8];
+  function automatic logic [KEY_BLOB_W-1:0] reverse_bytes(logic [KEY_BLOB_W-1:0] value);
+    logic [KEY_BLOB_W-1:0] result;
+    for (int i = 0; i < BLOB_BYTES; i++) begin
+      result[8*i+:8] = value[KEY_BLOB_W-1-8*i-:8];
     end
     return result;
   endfunction
@@ -85,33 +82,53 @@ module arr_sa_record
         4'd2: record_state_q <= capture_data;
         4'd7: template_q[255:0] <= capture_data;
         4'd8: template_q[511:256] <= capture_data;
-        4'd9: blob_head_q <= capture_data;
-        4'd10: blob_tail_q <= capture_data[191:0];
+        4'd9: begin
+          blob_head_q <= capture_data;
+          blob_q[0+:8*HEAD_BYTES] <= capture_data[255-:8*HEAD_BYTES];
+        end
+        4'd10: blob_q[8*HEAD_BYTES+:256] <= capture_data;
+        4'd11: blob_q[8*HEAD_BYTES+256+:256] <= capture_data;
+        4'd12: blob_q[8*HEAD_BYTES+512+:256] <= capture_data;
+        4'd13: blob_q[8*HEAD_BYTES+768+:256] <= capture_data;
+        4'd14: blob_q[KEY_BLOB_W-1-:8*HEAD_BYTES] <= capture_data[8*HEAD_BYTES-1:0];
         default: ;
       endcase
     end
     if (key_capture) begin
-      keys <= key_keys;
-      sealed_q <= reverse48(key_blob);
+      keys   <= key_keys;
+      blob_q <= reverse_bytes(key_blob);
     end
   end
 
-  // Checks. ChaCha20-Poly1305 takes a 256-bit key only.
-  logic cipher_bad;
+  // Checks. ChaCha20-Poly1305 takes a 256-bit key only, and NULL encryption key size 0.
+  logic pair_bad;
+  logic hmac_auth;
+  logic [15:0] sealed_length;
+  logic [15:0] wrapped_length;
 
-  assign cipher_bad = !(((control_q.cipher == 8'(CIPHER_AES_GCM)) && (control_q.key_size <= 8'd2)) ||
-                        (CHACHA_EN && (control_q.cipher == 8'(CIPHER_CHACHA)) &&
-                         (control_q.key_size == 8'(KEY_256))));
+  assign auth = auth_e'(control_q.auth);
+  assign hmac_auth = (control_q.auth >= 8'(AUTH_SHA1_96)) && (control_q.auth <= 8'(AUTH_SHA512_256));
+  assign table_long = hmac_auth;
+  assign sealed_length = sealed_blob_bytes(auth);
+  assign wrapped_length = wrapped_blob_bytes(auth);
+  assign pair_bad = !(((control_q.cipher == 8'(CIPHER_AES_GCM)) && (control_q.auth == 8'(AUTH_NONE)) &&
+                       (control_q.key_size <= 8'd2)) ||
+                      (CHACHA_EN && (control_q.cipher == 8'(CIPHER_CHACHA)) &&
+                       (control_q.auth == 8'(AUTH_NONE)) && (control_q.key_size == 8'(KEY_256))) ||
+                      (((control_q.cipher == 8'(CIPHER_AES_CBC)) ||
+                        (control_q.cipher == 8'(CIPHER_AES_CTR))) && hmac_auth &&
+                       (control_q.key_size <= 8'd2)) ||
+                      ((control_q.cipher == 8'(CIPHER_NULL)) && hmac_auth &&
+                       (control_q.key_size == 8'(KEY_128))));
   assign record_valid = control_q.flags[SA_FLAG_VALID];
   assign record_malformed = (control_q.sa_index != 32'(sa_index)) ||
                             (record_state_q.sa_index != 32'(sa_index)) ||
                             (blob_head_q.format != BLOB_SEALED) ||
-                            (blob_head_q.length != 16'(SEALED_BLOB_BYTES)) || cipher_bad;
+                            (blob_head_q.length != sealed_length) || pair_bad;
   assign record_open = record_state_q.state_flags[SA_STATE_OPEN] ||
                        record_state_q.state_flags[SA_STATE_POISONED];
   assign staged_malformed = !record_valid || (blob_head_q.format != BLOB_WRAPPED) ||
-                            (blob_head_q.length != 16'(WRAPPED_BLOB_BYTES)) || cipher_bad ||
-                            (control_q.auth != 8'(AUTH_NONE));
+                            (blob_head_q.length != wrapped_length) || pair_bad;
 
   // Entry contents
   always_comb begin
@@ -145,14 +162,9 @@ module arr_sa_record
     };
   end
 
-  // Key engine request
-  assign blob_le = {blob_tail_q, blob_head_q.data_head};
+  // Key engine request, blob byte 0 in the top bits
   assign key_size = key_size_e'(control_q.key_size[1:0]);
-  assign key_request_blob = (op == SA_OP_ADD) ? {reverse40(
-      blob_le[319:0]
-  ), 64'h0} : reverse48(
-      blob_le
-  );
+  assign key_request_blob = reverse_bytes(blob_q);
 
   // Record bytes 64-95 of an evicted or flushed entry
   always_comb begin
@@ -199,23 +211,31 @@ module arr_sa_record
     sa_rec_blob_head_t head_beat;
     table_beat_bytes = BEAT_COUNT_W'(32);
     head_beat = '{
-        data_head: sealed_q[191:0],
+        data_head: blob_q[0+:8*HEAD_BYTES],
         reserved_292: '0,
         format: BLOB_SEALED,
-        length: 16'(SEALED_BLOB_BYTES)
+        length: sealed_length
     };
     state_beat = stage_data;
     state_beat.state_flags = '0;
     state_beat.sa_index = 32'(sa_index);
-    if (table_beat == 4'd9) begin
-      table_beat_data = head_beat;
-    end else if (table_beat == 4'd10) begin
-      table_beat_data  = {64'h0, sealed_q[383:192]};
+    unique case (table_beat)
+      4'd2: table_beat_data = state_beat;
+      4'd9: table_beat_data = head_beat;
+      4'd10: table_beat_data = blob_q[8*HEAD_BYTES+:256];
+      4'd11: table_beat_data = blob_q[8*HEAD_BYTES+256+:256];
+      4'd12: table_beat_data = blob_q[8*HEAD_BYTES+512+:256];
+      4'd13: table_beat_data = blob_q[8*HEAD_BYTES+768+:256];
+      4'd14: table_beat_data = {64'h0, blob_q[KEY_BLOB_W-1-:8*HEAD_BYTES]};
+      default: table_beat_data = stage_data;
+    endcase
+
+    // The last beat carries 24 bytes, so the record ends with its sealed blob
+    if ((table_beat == 4'd10) && !table_long) begin
+      table_beat_data  = {64'h0, blob_q[8*HEAD_BYTES+:192]};
       table_beat_bytes = BEAT_COUNT_W'(24);
-    end else if (table_beat == 4'd2) begin
-      table_beat_data = state_beat;
-    end else begin
-      table_beat_data = stage_data;
+    end else if (table_beat == 4'd14) begin
+      table_beat_bytes = BEAT_COUNT_W'(24);
     end
   end
 

@@ -1,4 +1,4 @@
-// SA entry storage: parameters, state, keys and replay windows behind the ESP ports
+// SA entry storage: parameters, state, keys, HMAC states and replay windows behind the ESP ports
 //
 // Every ESP port runs the same three-stage pipe (input register, RAM read, SECDED decode
 // into the output register), so reads never stall and a state read issued after a
@@ -25,12 +25,18 @@ module arr_sa_store
     input  logic           [    NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     output logic           [    NUM_LANES-1:0]                 sa_esp_key_valid,
     output sa_keys_t       [    NUM_LANES-1:0]                 sa_esp_keys,
+    input  logic                                               esp_sa_auth_rd_valid,
+    input  logic           [   SA_ENTRY_W-1:0]                 esp_sa_auth_rd_entry,
+    output logic                                               sa_esp_auth_valid,
+    output sa_auth_t                                           sa_esp_auth,
+    output logic                                               sa_esp_auth_error,
     input  logic                                               install_valid,
     output logic                                               install_ready,
     input  logic           [   SA_ENTRY_W-1:0]                 install_entry,
     input  sa_params_t                                         install_params,
     input  sa_state_word_t                                     install_word,
     input  sa_keys_t                                           install_keys,
+    input  sa_auth_t                                           install_auth,
     input  logic                                               state_read_valid,
     output logic                                               state_read_ready,
     input  logic           [   SA_ENTRY_W-1:0]                 state_read_entry,
@@ -65,6 +71,7 @@ module arr_sa_store
   localparam int unsigned WORD_W = $bits(sa_state_word_t);
   localparam int unsigned PARAMS_W = $bits(sa_params_t);
   localparam int unsigned KEYS_W = $bits(sa_keys_t);
+  localparam int unsigned AUTH_W = $bits(sa_auth_t);
 
   // Input stage
   logic rd_valid_s1;
@@ -76,6 +83,8 @@ module arr_sa_store
   sa_window_t window_wr_s1;
   logic [NUM_LANES-1:0] key_valid_s1;
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s1;
+  logic auth_valid_s1;
+  logic [SA_ENTRY_W-1:0] auth_entry_s1;
 
   // RAM stage
   logic rd_valid_s2;
@@ -83,6 +92,8 @@ module arr_sa_store
   logic engine_read_s2;
   logic [NUM_LANES-1:0] key_valid_s2;
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s2;
+  logic auth_valid_s2;
+  logic [SA_ENTRY_W-1:0] auth_entry_s2;
   logic window_read_s2;
   logic [1:0] window_bank_s2;
 
@@ -99,6 +110,8 @@ module arr_sa_store
   logic index_double;
   logic [NUM_LANES-1:0][KEYS_W-1:0] keys_read;
   logic [NUM_LANES-1:0] keys_double;
+  sa_auth_t auth_read;
+  logic auth_double;
   logic [WINDOW_BEATS-1:0] window_double;
 
   // Single-bit errors are corrected on the way out; counting them is left to the scrubber
@@ -107,6 +120,7 @@ module arr_sa_store
   logic params_single;
   logic index_single;
   logic [NUM_LANES-1:0] keys_single;
+  logic auth_single;
   logic [WINDOW_BEATS-1:0] window_single;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WINDOW_BEATS-1:0][AXI_DATA_W-1:0] window_read;
@@ -121,6 +135,9 @@ module arr_sa_store
   logic state_scrub_ready;
   logic params_scrub_ready;
   logic [NUM_LANES-1:0] keys_scrub_ready;
+  logic auth_scrub_ready;
+  logic auth_scrub_single;
+  logic auth_scrub_double;
   logic state_scrub_valid;
   logic state_scrub_single;
   logic state_scrub_double;
@@ -132,10 +149,12 @@ module arr_sa_store
   /* verilator lint_off UNUSEDSIGNAL */
   logic params_scrub_valid;
   logic [NUM_LANES-1:0] keys_scrub_valid;
+  logic auth_scrub_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic state_inject_applied;
   logic params_inject_applied;
   logic [NUM_LANES-1:0] keys_inject_applied;
+  logic auth_inject_applied;
 
   assign state_read_ready = !rd_valid_s1;
   assign install_ready = !wr_valid_s1;
@@ -148,18 +167,22 @@ module arr_sa_store
       wr_valid_s1 <= 1'b0;
       window_wr_valid_s1 <= 1'b0;
       key_valid_s1 <= '0;
+      auth_valid_s1 <= 1'b0;
       rd_valid_s2 <= 1'b0;
       engine_read_s2 <= 1'b0;
       key_valid_s2 <= '0;
+      auth_valid_s2 <= 1'b0;
       window_read_s2 <= 1'b0;
     end else begin
       rd_valid_s1 <= esp_sa_state_rd_valid;
       wr_valid_s1 <= esp_sa_state_wr_valid;
       window_wr_valid_s1 <= esp_sa_state_wr_valid && esp_sa_window_wr_valid;
       key_valid_s1 <= esp_sa_key_rd_valid;
+      auth_valid_s1 <= esp_sa_auth_rd_valid;
       rd_valid_s2 <= rd_valid_s1;
       engine_read_s2 <= state_read_valid && state_read_ready;
       key_valid_s2 <= key_valid_s1;
+      auth_valid_s2 <= auth_valid_s1;
       window_read_s2 <= window_read_valid && window_read_ready;
     end
   end
@@ -188,6 +211,12 @@ module arr_sa_store
     end
     if (rd_valid_s1) begin
       rd_entry_s2 <= rd_entry_s1;
+    end
+    if (esp_sa_auth_rd_valid) begin
+      auth_entry_s1 <= esp_sa_auth_rd_entry;
+    end
+    if (auth_valid_s1) begin
+      auth_entry_s2 <= auth_entry_s1;
     end
   end
 
@@ -299,6 +328,32 @@ module arr_sa_store
     );
   end
 
+  // HMAC states, written by fills and cleared with the rest of the entry
+  arr_ecc_ram_1r1w #(
+      .DATA_W(AUTH_W),
+      .DEPTH (SA_ENTRIES)
+  ) auth_ram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (install_valid && install_ready),
+      .write_addr         (install_entry),
+      .write_data         (install_auth),
+      .read_enable        (auth_valid_s1),
+      .read_addr          (auth_entry_s1),
+      .read_data          (auth_read),
+      .single_error       (auth_single),
+      .double_error       (auth_double),
+      .scrub_ready        (auth_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (scrub_entry_q),
+      .scrub_result_valid (auth_scrub_valid),
+      .scrub_result_single(auth_scrub_single),
+      .scrub_result_double(auth_scrub_double),
+      .inject_valid       (inject_valid && inject_memory == MEM_SA_AUTH),
+      .inject             (inject),
+      .inject_applied     (auth_inject_applied)
+  );
+
   // Window banks, one per record beat, so the ESP reads and writes the whole window at once.
   // The ESP comes first on both ports and the engine waits on the ready outputs.
   for (genvar bank = 0; bank < WINDOW_BEATS; bank++) begin : g_window
@@ -342,17 +397,20 @@ module arr_sa_store
     if (!rst_n) begin
       sa_esp_state_rd_valid <= 1'b0;
       sa_esp_key_valid <= '0;
+      sa_esp_auth_valid <= 1'b0;
       state_result_valid <= 1'b0;
       window_result_valid <= 1'b0;
       store_error_valid <= 1'b0;
     end else begin
       sa_esp_state_rd_valid <= rd_valid_s2;
       sa_esp_key_valid <= key_valid_s2;
+      sa_esp_auth_valid <= auth_valid_s2;
       state_result_valid <= engine_read_s2;
       window_result_valid <= window_read_s2;
       store_error_valid <= (rd_valid_s2 && (state_double || params_double || |window_double)) ||
                            (key_valid_s2[0] && keys_double[0]) ||
                            (key_valid_s2[1] && keys_double[1]) ||
+                           (auth_valid_s2 && auth_double) ||
                            (wr_valid_s1 && index_double) ||
                            scrub_double_q;
     end
@@ -370,6 +428,10 @@ module arr_sa_store
         sa_esp_keys[lane] <= keys_read[lane];
       end
     end
+    if (auth_valid_s2) begin
+      sa_esp_auth <= auth_read;
+      sa_esp_auth_error <= auth_double;
+    end
     if (engine_read_s2) begin
       state_result <= state_read_word;
       state_result_error <= state_double;
@@ -384,6 +446,8 @@ module arr_sa_store
       store_error_entry <= key_entry_s2[0];
     end else if (key_valid_s2[1] && keys_double[1]) begin
       store_error_entry <= key_entry_s2[1];
+    end else if (auth_valid_s2 && auth_double) begin
+      store_error_entry <= auth_entry_s2;
     end else if (scrub_double_q) begin
       store_error_entry <= scrub_result.addr[SA_ENTRY_W-1:0];
     end else begin
@@ -394,9 +458,10 @@ module arr_sa_store
   // Scrub requests wait for a cycle in which no ESP, engine or key read uses the RAMs.
   // A scrubbed uncorrectable entry goes to the engine's repair like one found by a read.
   assign scrub_ready = !scrub_held_q;
-  assign scrub_ports_free = !rd_valid_s1 && !state_read_valid && (key_valid_s1 == '0);
+  assign scrub_ports_free = !rd_valid_s1 && !state_read_valid && (key_valid_s1 == '0) &&
+                            !auth_valid_s1;
   assign scrub_issue = scrub_held_q && scrub_enable && scrub_ports_free && state_scrub_ready &&
-                       params_scrub_ready && (&keys_scrub_ready);
+                       params_scrub_ready && (&keys_scrub_ready) && auth_scrub_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,8 +477,10 @@ module arr_sa_store
       end
       scrub_result_valid <= state_scrub_valid;
       scrub_double_q <= state_scrub_valid &&
-                        (state_scrub_double || params_scrub_double || (|keys_scrub_double));
-      inject_applied <= state_inject_applied || params_inject_applied || (|keys_inject_applied);
+                        (state_scrub_double || params_scrub_double || (|keys_scrub_double) ||
+                         auth_scrub_double);
+      inject_applied <= state_inject_applied || params_inject_applied || (|keys_inject_applied) ||
+                        auth_inject_applied;
     end
   end
 
@@ -426,8 +493,10 @@ module arr_sa_store
     end
     if (state_scrub_valid) begin
       scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_entry_q);
-      scrub_result.corrected <= state_scrub_single || params_scrub_single || (|keys_scrub_single);
-      scrub_result.uncorrectable <= state_scrub_double || params_scrub_double || (|keys_scrub_double);
+      scrub_result.corrected <= state_scrub_single || params_scrub_single ||
+                                (|keys_scrub_single) || auth_scrub_single;
+      scrub_result.uncorrectable <= state_scrub_double || params_scrub_double ||
+                                    (|keys_scrub_double) || auth_scrub_double;
     end
   end
 

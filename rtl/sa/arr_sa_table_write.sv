@@ -13,6 +13,7 @@ module arr_sa_table_write
     input  logic                            rst_n,
     input  logic                            active,
     input  table_write_e                    kind,
+    input  logic                            long_record,
     input  logic         [       JOB_W-1:0] job,
     input  logic         [      ADDR_W-1:0] record_addr,
     output logic                            done,
@@ -42,12 +43,15 @@ module arr_sa_table_write
     WRITE_RESP
   } write_step_e;
 
-  localparam logic [3:0] TABLE_LAST_BEAT = 4'd10;
   localparam logic [3:0] STAGE_LAST_READ = 4'd8;
 
   write_step_e step_q;
   logic [3:0] table_read_q;
   logic table_beat_valid_q;
+  logic [3:0] table_last_beat;
+
+  // The sealed blob of an HMAC SA ends in beat 14, that of an AEAD SA in beat 10
+  assign table_last_beat = long_record ? 4'd14 : 4'd10;
 
   assign table_beat = table_read_q;
   assign done = ((step_q == WRITE_RESP) && eng_resp_valid) ||
@@ -67,7 +71,7 @@ module arr_sa_table_write
     };
     if (kind == WRITE_TABLE) begin
       eng_cmd.offset = '0;
-      eng_cmd.length = LEN_W'(FILL_READ_BYTES);
+      eng_cmd.length = long_record ? LEN_W'(TABLE_BYTES_HMAC) : LEN_W'(TABLE_BYTES_AEAD);
     end else if (kind == WRITE_DELETE) begin
       eng_cmd.offset = '0;
       eng_cmd.length = LEN_W'(2);
@@ -86,7 +90,7 @@ module arr_sa_table_write
       end
     end else if (step_q == WRITE_TABLE_BEAT) begin
       eng_beat_valid = table_beat_valid_q || (table_read_q > STAGE_LAST_READ);
-      eng_beat.last  = (table_read_q == TABLE_LAST_BEAT);
+      eng_beat.last  = (table_read_q == table_last_beat);
       eng_beat.data  = table_beat_data;
       eng_beat.bytes = table_beat_bytes;
     end

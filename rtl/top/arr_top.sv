@@ -219,6 +219,18 @@ module arr_top
   logic [NUM_LANES-1:0] sa_esp_key_valid;
   sa_keys_t [NUM_LANES-1:0] sa_esp_keys;
 
+  // HMAC states of cached SAs, not read until the ESP engine has an HMAC class
+  logic esp_sa_auth_rd_valid;
+  logic [SA_ENTRY_W-1:0] esp_sa_auth_rd_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sa_esp_auth_valid;
+  sa_auth_t sa_esp_auth;
+  logic sa_esp_auth_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign esp_sa_auth_rd_valid = 1'b0;
+  assign esp_sa_auth_rd_entry = '0;
+
   logic esp_sa_unpin_valid;
   logic [SA_ENTRY_W-1:0] esp_sa_unpin_entry;
 
@@ -565,6 +577,11 @@ module arr_top
       .esp_sa_key_rd_entry    (esp_sa_key_rd_entry),
       .sa_esp_key_valid       (sa_esp_key_valid),
       .sa_esp_keys            (sa_esp_keys),
+      .esp_sa_auth_rd_valid   (esp_sa_auth_rd_valid),
+      .esp_sa_auth_rd_entry   (esp_sa_auth_rd_entry),
+      .sa_esp_auth_valid      (sa_esp_auth_valid),
+      .sa_esp_auth            (sa_esp_auth),
+      .sa_esp_auth_error      (sa_esp_auth_error),
       .esp_sa_unpin_valid     (esp_sa_unpin_valid),
       .esp_sa_unpin_entry     (esp_sa_unpin_entry),
       .host_sa_table_base     (host_sa_table_base),

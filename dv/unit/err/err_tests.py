@@ -24,6 +24,7 @@ REG_WDOG_DMA = 0x0160
 REG_WDOG_TIMEOUTS = 0x0164
 
 MEM_JOB_INFO, MEM_JOB_RESULT, MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS = range(5)
+MEM_SA_AUTH = 10
 UNIT_DMA = 2
 UNIT_ERR = 10
 ST_TIMEOUT = 9
@@ -188,6 +189,7 @@ async def injection_arm_and_apply(dut):
         MEM_SA_STATE: "err_sa_inject_valid",
         MEM_SA_PARAMS: "err_sa_inject_valid",
         MEM_SA_KEYS: "err_sa_inject_valid",
+        MEM_SA_AUTH: "err_sa_inject_valid",
     }
     rng = random.Random(5)
     for memory, port in targets.items():

@@ -10,6 +10,7 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESSIV
 from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
 
+from model import sha
 from sa_model import expand_key, gf128_mul
 
 TABLE_BASE = 0x4000_0000
@@ -25,6 +26,11 @@ ST_UNCORRECTABLE = 10
 UNIT_SA = 3
 
 FLAG_VALID, FLAG_INBOUND, FLAG_TUNNEL, FLAG_ESN = 1, 2, 4, 8
+CIPHER_NULL, CIPHER_GCM, CIPHER_CBC, CIPHER_CTR, CIPHER_CHACHA = range(5)
+AUTH_NONE = 0
+# Auth code to (hash algorithm, HMAC key bytes, state field bytes)
+HMAC_AUTHS = {1: (sha.SHA1, 20, 32), 2: (sha.SHA256, 32, 32), 3: (sha.SHA384, 48, 64), 4: (sha.SHA512, 64, 64)}
+MEM_SA_AUTH = 10
 STATE_OPEN, STATE_POISONED, STATE_SOFT = 1, 2, 4
 
 
@@ -62,6 +68,10 @@ PARAMS = [
 ]
 KEYS = [("cipher_key", 256), ("decrypt_key", 256), ("hash_h1", 128), ("hash_h2", 128),
         ("hash_h3", 128), ("hash_h4", 128)]
+AUTH_STATES = [("inner_state", 512), ("outer_state", 512)]
+OPEN_ALG = 2
+CHUNK = [("context_id", 5), ("kind", 2), ("last", 1), ("bytes", 5), ("icv_half", 1), ("data", 128)]
+HASH_RESULT = [("context_id", 5), ("icv_match", 1), ("digest", 512)]
 ERR = [("unit", 4), ("code", 8), ("ring", 6), ("job", 8), ("addr", 64)]
 
 
@@ -82,15 +92,19 @@ def seal(device_key, index, material):
     return AESSIV(table_key(device_key)).encrypt(material, [index.to_bytes(4, "little")])
 
 
-def expected_keys(key):
-    """sa_keys_t fields for an AES key, from the cryptography package and FIPS-197."""
+def expected_keys(key, auth=AUTH_NONE):
+    """sa_keys_t fields for an AES key, from the cryptography package and FIPS-197. The H
+    fields of an HMAC SA are not used, so they are left out, and so is the decryption key of
+    NULL encryption."""
+    if not key:
+        return {"cipher_key": 0}
     nk = len(key) // 4
     schedule = expand_key(key)
     h1 = int.from_bytes(aes_ecb(key, bytes(16)), "big")
     h2 = gf128_mul(h1, h1)
     h3 = gf128_mul(h2, h1)
     h4 = gf128_mul(h3, h1)
-    return {
+    keys = {
         "cipher_key": int.from_bytes(key.ljust(32, b"\0"), "big"),
         "decrypt_key": int.from_bytes(b"".join(schedule[-nk:]).ljust(32, b"\0"), "big"),
         "hash_h1": h1,
@@ -98,18 +112,35 @@ def expected_keys(key):
         "hash_h3": h3,
         "hash_h4": h4,
     }
+    if auth != AUTH_NONE:
+        keys = {name: keys[name] for name in ("cipher_key", "decrypt_key")}
+    return keys
+
+
+def expected_auth(record):
+    """sa_auth_t of an HMAC SA from the model's compression function, or None."""
+    if record.auth == AUTH_NONE:
+        return None
+    inner, outer = sha.hmac_states(HMAC_AUTHS[record.auth][0], record.hmac_key)
+    return {"inner_state": int.from_bytes(inner, "big"), "outer_state": int.from_bytes(outer, "big")}
 
 
 class SaRecord:
     """One SA as software sees it."""
 
-    def __init__(self, index, key=None, inbound=False, spi=None, seq=0, rng=None):
+    def __init__(self, index, key=None, inbound=False, spi=None, seq=0, rng=None, cipher=CIPHER_GCM,
+                 auth=AUTH_NONE, hmac_key=None):
         rng = rng or random.Random(index)
         self.index = index
         self.key = key if key is not None else rng.randbytes(rng.choice([16, 24, 32]))
+        if cipher == CIPHER_NULL:
+            self.key = b""
         self.flags = FLAG_VALID | (FLAG_INBOUND if inbound else 0) | FLAG_TUNNEL | FLAG_ESN
-        self.cipher = 1
-        self.auth = 0
+        self.cipher = cipher
+        self.auth = auth
+        self.hmac_key = b""
+        if auth != AUTH_NONE:
+            self.hmac_key = hmac_key if hmac_key is not None else rng.randbytes(HMAC_AUTHS[auth][1])
         self.spi = spi if spi is not None else rng.getrandbits(32)
         self.salt = rng.randbytes(4)
         self.lifetimes = [rng.getrandbits(40) for _ in range(4)]
@@ -122,10 +153,19 @@ class SaRecord:
 
     @property
     def key_size(self):
-        return {16: 0, 24: 1, 32: 2}[len(self.key)]
+        return {0: 0, 16: 0, 24: 1, 32: 2}[len(self.key)]
 
     def material(self):
-        return self.key.ljust(32, b"\0")
+        """Staged key material: the AES field, then the HMAC key of an HMAC SA."""
+        return self.key.ljust(32, b"\0") + self.hmac_key
+
+    def sealed_material(self):
+        """The AES field, then the inner and outer state fields in place of the HMAC key."""
+        if self.auth == AUTH_NONE:
+            return self.key.ljust(32, b"\0")
+        alg, _, field = HMAC_AUTHS[self.auth]
+        inner, outer = sha.hmac_states(alg, self.hmac_key)
+        return self.key.ljust(32, b"\0") + inner[:field] + outer[:field]
 
     def head(self):
         head = bytearray(288)
@@ -150,10 +190,10 @@ class SaRecord:
     def table_record(self, device_key):
         record = bytearray(RECORD_BYTES)
         record[0:288] = self.head()
-        blob = seal(device_key, self.index, self.material())
-        record[288:290] = (48).to_bytes(2, "little")
+        blob = seal(device_key, self.index, self.sealed_material())
+        record[288:290] = len(blob).to_bytes(2, "little")
         record[290:292] = (2).to_bytes(2, "little")
-        record[296:344] = blob
+        record[296:296 + len(blob)] = blob
         return record
 
     def staged_record(self, device_key, wrapped=None):
@@ -161,9 +201,9 @@ class SaRecord:
         record[0:288] = self.head()
         record[88:96] = bytes(8)
         blob = wrapped if wrapped is not None else aes_key_wrap_with_padding(device_key, self.material())
-        record[288:290] = (40).to_bytes(2, "little")
+        record[288:290] = len(blob).to_bytes(2, "little")
         record[290:292] = (1).to_bytes(2, "little")
-        record[296:336] = blob
+        record[296:296 + len(blob)] = blob
         return record
 
     def params(self):
@@ -411,8 +451,91 @@ class Scheduler:
                 self.done_order.append(done)
 
 
+class HashPort:
+    """The hash cluster's SA port: state contexts that compress one block each with the
+    model's compression function and answer after a random delay, in any order."""
+
+    def __init__(self, dut, rng, delay=(5, 120)):
+        self.dut = dut
+        self.rng = rng
+        self.delay = delay
+        self.contexts = {}
+        self.results = []
+        self.opens = []
+        self.errors = []
+        self.cycle = 0
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    def idle(self):
+        return not self.contexts and not self.results
+
+    async def _run(self):
+        dut = self.dut
+        for name in ("hash_sa_open_ready", "hash_sa_open_context", "hash_sa_chunk_ready",
+                     "hash_sa_result_valid", "hash_sa_result"):
+            getattr(dut, name).value = 0
+        offered = None
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                self.contexts.clear()
+                self.results.clear()
+                offered = None
+                for name in ("hash_sa_open_ready", "hash_sa_chunk_ready", "hash_sa_result_valid"):
+                    getattr(dut, name).value = 0
+                continue
+
+            # Result held until taken
+            if offered is not None and int(dut.sa_hash_result_ready.value):
+                self.results.remove(offered)
+                del self.contexts[offered["context"]]
+                offered = None
+            if offered is None:
+                due = [r for r in self.results if r["at"] <= self.cycle]
+                offered = self.rng.choice(due) if due else None
+            dut.hash_sa_result_valid.value = int(offered is not None)
+            if offered is not None:
+                dut.hash_sa_result.value = pack(HASH_RESULT, {"context_id": offered["context"],
+                                                              "digest": offered["digest"]})
+
+            # Open into a free context
+            free = [c for c in range(32) if c not in self.contexts]
+            ready = int(bool(free) and self.rng.random() < 0.7)
+            context = self.rng.choice(free) if free else 0
+            dut.hash_sa_open_ready.value = ready
+            dut.hash_sa_open_context.value = context
+            if ready and int(dut.sa_hash_open_valid.value):
+                alg = int(dut.sa_hash_open_alg.value)
+                self.contexts[context] = {"alg": alg, "data": b"", "closed": False}
+                self.opens.append((self.cycle, context, alg))
+
+            # Key block chunks
+            ready = int(self.rng.random() < 0.7)
+            dut.hash_sa_chunk_ready.value = ready
+            if ready and int(dut.sa_hash_chunk_valid.value):
+                chunk = unpack(CHUNK, int(dut.sa_hash_chunk.value))
+                state = self.contexts.get(chunk["context_id"])
+                if state is None or state["closed"] or chunk["kind"] != 0 or chunk["bytes"] != 16:
+                    self.errors.append(f"unexpected chunk {chunk}")
+                    continue
+                state["data"] += chunk["data"].to_bytes(16, "big")
+                if chunk["last"]:
+                    state["closed"] = True
+                    alg = state["alg"]
+                    if len(state["data"]) != sha.BLOCK[alg]:
+                        self.errors.append(f"context {chunk['context_id']}: {len(state['data'])} bytes")
+                        continue
+                    digest = sha.serialize(alg, sha.compress(alg, list(sha.IV[alg]), state["data"]))
+                    self.results.append({"context": chunk["context_id"], "at": self.cycle + self.rng.randint(*self.delay),
+                                         "digest": int.from_bytes(digest, "big")})
+
+
 class Esp:
-    """Takes hits, checks the entry through the state and key ports, writes state and unpins."""
+    """Takes hits, checks the entry through the state, key and HMAC state ports, writes state
+    and unpins."""
 
     def __init__(self, dut, rng, expect, unpin_delay=(5, 40), hold_pins=False):
         self.dut = dut
@@ -430,6 +553,7 @@ class Esp:
         self.state_reads = 0
         self.window_checks = 0
         self.key_reads = 0
+        self.auth_reads = 0
 
     def start(self):
         cocotb.start_soon(self._run())
@@ -449,6 +573,8 @@ class Esp:
         dut.esp_sa_window_wr.value = 0
         dut.esp_sa_key_rd_valid.value = 0
         dut.esp_sa_key_rd_entry.value = 0
+        dut.esp_sa_auth_rd_valid.value = 0
+        dut.esp_sa_auth_rd_entry.value = 0
         dut.esp_sa_unpin_valid.value = 0
         dut.esp_sa_unpin_entry.value = 0
         work = deque()
@@ -461,7 +587,7 @@ class Esp:
                 self.pinned.clear()
                 self.checks.clear()
                 for name in ("esp_sa_hit_ready", "esp_sa_state_rd_valid", "esp_sa_state_wr_valid",
-                             "esp_sa_key_rd_valid", "esp_sa_unpin_valid"):
+                             "esp_sa_key_rd_valid", "esp_sa_auth_rd_valid", "esp_sa_unpin_valid"):
                     getattr(dut, name).value = 0
                 continue
             # Port results due this cycle
@@ -469,6 +595,8 @@ class Esp:
                 self._check_state()
             if int(dut.sa_esp_key_valid.value) & 1:
                 self._check_keys()
+            if int(dut.sa_esp_auth_valid.value):
+                self._check_auth()
             while self.checks and self.checks[0]["due"] < self.cycle:
                 self.errors.append(f"missing port result {self.checks.popleft()}")
 
@@ -482,6 +610,7 @@ class Esp:
 
             dut.esp_sa_state_rd_valid.value = 0
             dut.esp_sa_key_rd_valid.value = 0
+            dut.esp_sa_auth_rd_valid.value = 0
             dut.esp_sa_state_wr_valid.value = 0
             dut.esp_sa_window_wr_valid.value = 0
             dut.esp_sa_unpin_valid.value = 0
@@ -500,6 +629,12 @@ class Esp:
                     dut.esp_sa_key_rd_valid.value = 1
                     dut.esp_sa_key_rd_entry.value = hit["entry"]
                     self.checks.append({"due": self.cycle + 3, "kind": "keys", "hit": hit, "model": model})
+                    item["step"] = 2 if model is None or model.get("auth") is None else 3
+                elif item["step"] == 3:
+                    dut.esp_sa_auth_rd_valid.value = 1
+                    dut.esp_sa_auth_rd_entry.value = hit["entry"]
+                    self.checks.append({"due": self.cycle + 3, "kind": "auth", "hit": hit, "model": model,
+                                        "error": model.get("auth_error", False)})
                     item["step"] = 2
                 else:
                     if model is not None and self.bump and hit["inbound"] == 0:
@@ -568,6 +703,25 @@ class Esp:
                 self.errors.append(f"SA {check['hit']['sa_index']} {name} {keys[name]:#x} != {value:#x}")
 
 
+    def _check_auth(self):
+        check = self.checks.popleft()
+        if check["kind"] != "auth" or check["due"] != self.cycle:
+            self.errors.append(f"HMAC state result out of step: {check}")
+            return
+        self.auth_reads += 1
+        error = int(self.dut.sa_esp_auth_error.value)
+        sa = check["hit"]["sa_index"]
+        if error != int(check["error"]):
+            self.errors.append(f"SA {sa} HMAC state error flag {error}")
+            return
+        if error:
+            return
+        auth = unpack(AUTH_STATES, int(self.dut.sa_esp_auth.value))
+        for name, value in check["model"]["auth"].items():
+            if auth[name] != value:
+                self.errors.append(f"SA {sa} {name} {auth[name]:#x} != {value:#x}")
+
+
 class ErrorMonitor:
     def __init__(self, dut):
         self.dut = dut
@@ -592,6 +746,7 @@ class Bench:
         self.sched = Scheduler(dut, self.rng)
         self.expect = {}
         self.esp = Esp(dut, self.rng, self.expect, unpin_delay)
+        self.hash = HashPort(dut, self.rng)
         self.sched.hit_jobs = self.esp.hit_jobs
         self.errors = ErrorMonitor(dut)
 
@@ -611,14 +766,19 @@ class Bench:
         dut.err_sa_inject_valid.value = 0
         dut.err_sa_inject_memory.value = 0
         dut.err_sa_inject.value = 0
+        for name in ("hash_sa_open_ready", "hash_sa_chunk_ready", "hash_sa_result_valid",
+                     "esp_sa_auth_rd_valid"):
+            getattr(dut, name).value = 0
         await ClockCycles(dut.clk, 3)
         for name in ("sa_sched_req_ready", "sa_esp_hit_valid", "sa_sched_done_valid", "sa_dma_rd_cmd_valid",
-                     "sa_dma_wr_cmd_valid", "sa_dma_wr_data_valid", "sa_host_err_valid"):
+                     "sa_dma_wr_cmd_valid", "sa_dma_wr_data_valid", "sa_host_err_valid",
+                     "sa_hash_open_valid", "sa_hash_chunk_valid", "sa_esp_auth_valid"):
             assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
         dut.rst_n.value = 1
         self.memory.start()
         self.sched.start()
         self.esp.start()
+        self.hash.start()
         self.errors.start()
         await ClockCycles(dut.clk, 2)
 
@@ -655,7 +815,8 @@ class Bench:
         self.expect[record.index] = {
             "record": record,
             "params": record.params(),
-            "keys": expected_keys(record.key),
+            "keys": expected_keys(record.key, record.auth),
+            "auth": expected_auth(record),
             "state": {"seq": record.seq, "bytes": record.bytes, "packets": record.packets,
                       "soft_fired": int(bool(record.state_flags & STATE_SOFT))},
             "dirty": False,
@@ -701,3 +862,4 @@ class Bench:
 
     def check_clean(self):
         assert not self.esp.errors, self.esp.errors[:5]
+        assert not self.hash.errors, self.hash.errors[:5]

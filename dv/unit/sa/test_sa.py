@@ -38,6 +38,17 @@ def test_sa_recovery():
     )
 
 
+def test_sa_hmac():
+    sim.run(
+        toplevel="arr_sa",
+        file_lists=["rtl/common/common.f", "rtl/hash/hash.f", "rtl/sa/sa.f"],
+        test_module="hmac_tests",
+        build_name="unit_sa/sa",
+        test_dir=HERE,
+        testcase=os.environ.get("ARR_SA_TEST"),
+    )
+
+
 def test_sa_unwrap():
     sim.run(
         toplevel="arr_sa",
