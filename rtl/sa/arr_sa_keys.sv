@@ -392,7 +392,7 @@ module arr_sa_keys
                 end
               end
               STEP_OPEN_MAC: begin
-                block_q <= block_q + 4'd1;
+                block_q <= last_block ? '0 : block_q + 4'd1;
                 if (last_block && aes_out == siv_q) begin
                   step_q <= STEP_HASH_KEY;
                 end else if (last_block) begin
