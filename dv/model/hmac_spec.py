@@ -9,7 +9,7 @@ from scapy.layers.inet import IP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.ipsec import ESP, SecurityAssociation
 
-from . import crypto, layouts
+from . import crypto, layouts, sha
 from .header import H
 from .model import SEQ_LIMIT_ESN, SEQ_LIMIT_NO_ESN, Model, Sa, gather
 
@@ -251,7 +251,8 @@ class HmacModel(Model):
         self.history.setdefault(sa_index, []).append(self.sas[sa_index])
         expected.status = H.ST_SUCCESS
         expected.generation = generation
-        expected.table_check = lambda raw: check_table_record(raw, staged, sa_index)
+        device_key = self.device_key
+        expected.table_check = lambda raw: check_table_record(raw, staged, sa_index, material, device_key)
         return expected
 
     def _outbound(self, expected, sa, src_pieces, destination, src_len):
@@ -302,7 +303,15 @@ class HmacModel(Model):
         return expected
 
 
-def check_table_record(raw, staged, sa_index):
+def sealed_material(auth, material):
+    """The AES field and the HMAC inner and outer state fields that replace the HMAC key."""
+    state_bytes = 32 if auth in (1, 2) else 64
+    alg = {1: sha.SHA1, 2: sha.SHA256, 3: sha.SHA384, 4: sha.SHA512}[auth]
+    inner, outer = sha.hmac_states(alg, material[KEY_FIELD_BYTES:])
+    return material[:KEY_FIELD_BYTES] + inner[:state_bytes] + outer[:state_bytes]
+
+
+def check_table_record(raw, staged, sa_index, material, device_key):
     problems = []
     if raw[0:64] != staged[0:64]:
         problems.append("bytes 0-63 differ from the staged record")
@@ -315,4 +324,7 @@ def check_table_record(raw, staged, sa_index):
     blob_length, blob_format = struct.unpack_from("<HH", raw, 288)
     if (blob_length, blob_format) != (16 + KEY_FIELD_BYTES + 2 * state_bytes, H.BLOB_SEALED):
         problems.append(f"blob length {blob_length} format {blob_format}")
+    expected_blob = crypto.seal_key(device_key, sa_index, sealed_material(auth, material))
+    if raw[296 : 296 + len(expected_blob)] != expected_blob:
+        problems.append("sealed blob differs from AES-SIV of the AES field and the HMAC states")
     return "; ".join(problems) or None

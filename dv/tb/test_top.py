@@ -167,6 +167,16 @@ KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
 }
 
+# The SA cache accepts HMAC SAs, but the ESP engine has no HMAC class yet, so dispatch refuses
+# every job on them with malformed descriptor
+NO_HMAC_CLASS = "the ESP engine has no HMAC class, so jobs on HMAC SAs complete with malformed descriptor"
+KNOWN_FAILURES |= {
+    (build_name, f"top_spec_hmac.{testcase}"): NO_HMAC_CLASS
+    for build_name in sim.TOP_BUILDS
+    for testcase in ("outbound_every_pair", "inbound_every_pair", "cbc_lengths_and_scatter_gather",
+                     "icv_error_in_each_byte", "hmac_beside_gcm")
+}
+
 
 def case_marks(build_name, module, testcase):
     folder = ENGINE_SOURCES.get(module)

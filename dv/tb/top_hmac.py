@@ -1,10 +1,12 @@
 """SA records for the HMAC algorithm pairs at the top level."""
 
+import struct
+
 import cocotb
 from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
 
 from driver import inner_packet, sa_fields
-from model import crypto
+from model import crypto, hmac_spec, layouts
 from model.header import H
 from top_esp import bring_up
 
@@ -16,14 +18,28 @@ AUTHS = {
 }
 
 
+class NoHmacClassModel(hmac_spec.HmacModel):
+    """The HMAC model for sa_add and the table record, with ESP jobs on HMAC SAs refused as
+    malformed before they change any state, because the ESP engine has no HMAC class yet."""
+
+    def _esp(self, expected, desc, sa_base):
+        sa_index = struct.unpack(layouts.ESP_FORMAT, desc)[4]
+        sa = self.sas.get(sa_index)
+        if sa is not None and sa.valid and hmac_spec.is_hmac_pair(sa.fields.cipher, sa.fields.auth):
+            expected.sa_index = sa_index
+            expected.note = "no HMAC class in the ESP engine"
+            return expected
+        return super()._esp(expected, desc, sa_base)
+
+
 def hmac_material(rng, aes_key, auth):
     """Staged key material: the AES field, then an HMAC key of the length RFC 4868 fixes."""
     hmac_key = bytes(rng.getrandbits(8) for _ in range(getattr(H, "HMAC_KEY_BYTES_" + AUTHS[auth])))
     return aes_key.ljust(H.AES_FIELD_BYTES, b"\0") + hmac_key
 
 
-def staged(env, index, cipher, auth, key_bytes, material=None):
-    fields = sa_fields(env.rng, index, key_bytes=key_bytes)
+def staged(env, index, cipher, auth, key_bytes, material=None, **options):
+    fields = sa_fields(env.rng, index, key_bytes=key_bytes, **options)
     fields.cipher, fields.auth = cipher, auth
     if cipher == H.CIPHER_NULL:
         fields.key_size = H.KEY_128
@@ -33,12 +49,20 @@ def staged(env, index, cipher, auth, key_bytes, material=None):
     return fields
 
 
-@cocotb.test(timeout_time=6, timeout_unit="ms")
+@cocotb.test(timeout_time=8, timeout_unit="ms")
 async def sa_add_algorithm_pairs(dut):
-    """Every HMAC pair of the interface specification, staged with its own key material, is
-    refused in this build, and so is every pair outside the table. A GCM SA added behind them
-    still carries packets, and none of the refused SAs reaches the table."""
+    """Every HMAC pair of the interface specification is added with its own key material, and
+    its table record holds the sealed AES field and HMAC states of the model. Every pair outside
+    the table is refused. ESP jobs on the HMAC SAs are refused as malformed while the ESP engine
+    has no HMAC class, and a GCM SA added behind them still carries packets."""
     env = await bring_up(dut, seed=131)
+    model = NoHmacClassModel(env.memory.read)
+    model.sa_base = env.model.sa_base
+    model.chacha_enabled = env.model.chacha_enabled
+    model.load_device_key(env.model.device_key)
+    env.model = model
+    env.scoreboard.model = model
+    added = []
     refused = []
     index = 9000
 
@@ -46,13 +70,13 @@ async def sa_add_algorithm_pairs(dut):
     for cipher in (H.CIPHER_AES_CBC, H.CIPHER_AES_CTR, H.CIPHER_NULL):
         for auth, name in AUTHS.items():
             for key_bytes in ((16,) if cipher == H.CIPHER_NULL else (16, 24, 32)):
-                fields = staged(env, index, cipher, auth, key_bytes)
+                fields = staged(env, index, cipher, auth, key_bytes, inbound=index % 2 == 1)
                 wrapped = getattr(H, "WRAPPED_BLOB_BYTES_" + name)
                 assert len(fields.blob) == wrapped, (
                     f"auth {name}: {len(fields.blob)} wrapped bytes, the header says {wrapped}")
                 expected = env.sa_add(0, fields)
-                assert expected.status == H.ST_MALFORMED, f"cipher {cipher} auth {name}"
-                refused.append(index)
+                assert expected.status == H.ST_SUCCESS, f"cipher {cipher} auth {name}: {expected.status}"
+                added.append(fields)
                 index += 1
 
     # Pairs outside the table
@@ -73,6 +97,18 @@ async def sa_add_algorithm_pairs(dut):
         assert expected.status == H.ST_MALFORMED, f"cipher {cipher} auth {auth} accepted"
         refused.append(index)
         index += 1
+    await env.doorbell(0)
+    await env.wait_done()
+
+    # One job on each HMAC SA fills its entry and is refused at dispatch
+    jobs = []
+    for fields in added:
+        packet = inner_packet(env.rng, env.rng.randrange(40, 400))
+        if fields.inbound:
+            jobs.append(env.esp_in(0, fields.index, packet, slack=128))
+        else:
+            jobs.append(env.esp_out(0, fields.index, packet, slack=128))
+    assert all(job.status == H.ST_MALFORMED for job in jobs)
 
     good = sa_fields(env.rng, index)
     env.sa_add(0, good)

@@ -746,7 +746,8 @@ class Bench:
         self.sched = Scheduler(dut, self.rng)
         self.expect = {}
         self.esp = Esp(dut, self.rng, self.expect, unpin_delay)
-        self.hash = HashPort(dut, self.rng)
+        # The port model draws from its own stream, so the other models' draws stay as they were
+        self.hash = HashPort(dut, random.Random(f"hash port {seed}"))
         self.sched.hit_jobs = self.esp.hit_jobs
         self.errors = ErrorMonitor(dut)
 
