@@ -429,9 +429,11 @@ Module                  Contents
 ``arr_sa_evict``        eviction into the victim buffer, restore from it, repair reads
 ``arr_sa_table_write``  open mark, ``sa_delete`` and ``sa_add`` writes to the host table
 ``arr_sa_mark_wait``    installed fills waiting for their open mark's response
-``arr_sa_store``        parameters, state, keys and replay windows behind the ESP ports
+``arr_sa_store``        parameters, state, keys, HMAC states and replay windows behind the
+                        ESP ports
 ``arr_sa_victim``       victim buffer, state write-back and the SA stream's write port
 ``arr_sa_keys``         device key, table key, key unwrap, sealing and derived keys
+``arr_sa_hmac``         HMAC states of an ``sa_add`` on the hash cluster's SA port
 ``arr_sa_unwrap``       key unwrap server for the PKA, on the key engine's AES core
 ``arr_sa_ecc_ram``      1R1W RAM with SECDED on each 64-bit chunk
 ``arr_sa_gf_mul``       GF(2^128) multiplier, 8 bits of one operand per cycle
@@ -440,8 +442,10 @@ Module                  Contents
 The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
 table SA) in one cycle and decides in the next. One engine works the miss entries in
 allocation order. A fill evicts the reserved way into the victim buffer, reads the first
-344 bytes of the table record, checks it, opens the sealed keys, sends the open mark for
-the record and installs the entry. Because the engine is the only writer of tags, entries
+472 bytes of the table record, checks it, opens the sealed keys, sends the open mark for
+the record and installs the entry. The read length is that of an HMAC SA's record for every
+fill, because the engine learns the SA's algorithms only from the record itself. An AES-GCM
+fill therefore reads 4 beats it does not use. Because the engine is the only writer of tags, entries
 and the host table, SA commands, flush-all, zeroize and error repair run there as well.
 
 Record reads run ahead of the engine. ``arr_sa_fill_reads`` holds the queued misses and
@@ -474,14 +478,20 @@ the same way as a failed write-back.
 The ESP ports into ``arr_sa_store`` run the same three-stage pipe (input register, RAM
 read, SECDED decode into the output register), so they do not stall, and a state read
 issued after a state write sees the new value. Each lane has a separate copy of the key RAM
-so that both lanes can read keys in the same cycle.
+so that both lanes can read keys in the same cycle. The HMAC states of an entry sit in a
+RAM of their own, read on the auth port below.
 
 The key engine runs one iterative AES core (``arr_aes_iter``, one round per cycle) and
 the GF multiplier through a fixed sequence per request. Loading the device key derives
 the AES-SIV table key. ``sa_add`` unwraps the RFC 5649 blob under the device key and
 seals the key material under the table key. A fill opens the sealed blob. Both end by
-deriving H to H^4 and the AES decryption key. The blob formats are in the interface
-specification (SA records). Only AES-GCM SAs are accepted in this build.
+deriving the AES decryption key, and for AES-GCM also H to H^4. The blob formats are in
+the interface specification (SA records). The material is held as up to ten AES blocks
+(160 bytes), and the unwrap, the CMAC and the CTR steps walk it with a block or
+semiblock counter, so a longer blob only adds steps. For example, an HMAC-SHA-512 SA's
+``sa_add`` unwraps 12 semiblocks in 72 AES operations and seals 10 blocks in 21, and its
+fill opens them in 21, against 24, 5 and 5 for an AES-GCM SA. Zeroize clears the engine's
+copy of the last key material along with the device and table keys.
 
 HMAC key states
 ~~~~~~~~~~~~~~~
@@ -511,9 +521,53 @@ for the others. Beside full packet traffic it took up to about 850 cycles in the
 test, because it waits for free contexts.
 
 Note that the key XOR pad bytes stay in the context's block buffer until that context's
-next job overwrites them. No port reads the buffer, but zeroize does not clear it. In this
-build ``arr_sa_hmac`` is built and tested with the cluster (``dv/unit/hash``) but ``arr_sa``
-does not instantiate it yet, and ``sa_add`` refuses HMAC SAs.
+next job overwrites them. No port reads the buffer, but zeroize does not clear it.
+
+In the key engine the request for the states sits between the unwrap and the seal. Once
+the unwrapped material passes its RFC 5649 check, the engine hands the bytes behind the
+32-byte AES field to ``arr_sa_hmac`` (masked to the key length) and waits. The two states
+then overwrite the key in the engine's material, so the sealed blob holds the AES field
+and the two state fields, and the key itself goes nowhere else. ``arr_sa`` takes the
+requester's result at once, and the requester takes a new request only when it is idle.
+So if the key engine ever abandons a request (its zeroize input does that), the late
+result is dropped and can never be taken as the states of a later request. The AES core is free while the engine waits, so the
+PKA's unwrap server can use it.
+
+A fill installs the states with the rest of the entry into the HMAC state RAM of
+``arr_sa_store`` (1,024 words of 1,024 bits, SECDED in 64-bit chunks, scrubbed and
+injectable as memory 10). The ESP engine reads them on the auth port, which has the same
+three-cycle latency as the key port.
+
+=========================  =====  ===============  ======================================
+Port (``arr_sa``)          Dir    Type             Meaning
+=========================  =====  ===============  ======================================
+``esp_sa_auth_rd_valid``   in     bit              read the states of a pinned entry
+``esp_sa_auth_rd_entry``   in     10 bits          the entry
+``sa_esp_auth_valid``      out    bit              the read's result, three cycles later
+``sa_esp_auth``            out    ``sa_auth_t``    inner and outer state, 512 bits each,
+                                                   digest byte order, left-aligned
+``sa_esp_auth_error``      out    bit              the states had an uncorrectable error
+=========================  =====  ===============  ======================================
+
+An uncorrectable word is also reported to the engine's repair, as for the key RAM, so the
+entry is dropped and its SA poisoned. Zeroize clears every word with the rest of the
+entry.
+
+The unit testbench measured these key engine times, from request to result, with a model
+of the cluster's SA port that answers after 5 to 120 cycles:
+
+=====================================  ==========================  ===============
+Auth                                   ``sa_add`` (cycles)         fill (cycles)
+=====================================  ==========================  ===============
+HMAC-SHA1-96                           964 to 1,027                222 to 226
+HMAC-SHA-256-128                       1,025 to 1,112              222 to 226
+HMAC-SHA-384-192                       1,392 to 1,450              350 to 354
+HMAC-SHA-512-256                       1,592 to 1,638              350 to 354
+=====================================  ==========================  ===============
+
+These are from ``dv/unit/sa`` (``hmac_tests.sa_add_every_hmac_pair``). An HMAC fill skips
+the three GF multiplications of an AES-GCM fill, because the H powers are not used.
+
 PKA key unwrap
 ~~~~~~~~~~~~~~
 
@@ -757,8 +811,9 @@ Hash cluster
 ------------
 
 ``arr_hash`` runs the SHA-1, SHA-256, SHA-384 and SHA-512 hashes of up to 32 packets at once
-on eight cores, in plain mode or as HMAC. It is built and tested as a unit and is not yet
-connected in ``arr_top``. A packet's hash in progress is a context. The ESP engine opens a
+on eight cores, in plain mode or as HMAC. In this build only its SA port is used in
+``arr_top``, by ``arr_sa_hmac``, and the ESP side is tied off until the ESP engine has an
+HMAC class. A packet's hash in progress is a context. The ESP engine opens a
 context, the producer (a CBC slot or the ESP ingress) streams the packet's authenticated
 bytes into it in chunks of up to 16 bytes, and the cluster returns one result per context.
 The producer never pads. The cluster appends the SHA padding from the total length when
@@ -1499,7 +1554,7 @@ All RAMs go through ``arr_ram_1rw`` or ``arr_ram_1r1w``. Both have a one-cycle r
 read of the address being written returns the old word. ``arr_sa_ecc_ram`` and
 ``arr_ecc_ram_1r1w`` add SECDED around the 1R1W wrapper. ``arr_ecc_ram_1r1w`` also has the
 scrub port and the error injection of the error manager, and holds the job table words and
-the SA state, parameters and keys.
+the SA state, parameters, keys and HMAC states.
 
 A 1R1W wrapper of up to 4,096 bits is a flop array. A larger one is built in
 ``arr_ram_1r1w_tiled`` from the ASAP7 fakeregfile macros, which are 1R1W with separate
@@ -1545,6 +1600,7 @@ SA parameters                     ``arr_sa``        1,024                     ye
 SA state                          ``arr_sa``        1,024                     yes     8 x 5 of 128x64
 SA index copy                     ``arr_sa``        1,024                     yes     8 x 2 of 128x64
 SA keys and GHASH powers          ``arr_sa``        1,024, one copy per lane  yes     8 x 18 of 128x64 per lane
+SA HMAC states                    ``arr_sa``        1,024                     yes     8 x 18 of 128x64
 Replay windows                    ``arr_sa``        4 banks of 1,024 x 256    yes     8 x 5 of 128x64 per bank
 Victim buffer                     ``arr_sa``        8 entries x 8 beats       yes     1 x 5 of 64x64
 Staged SA record                  ``arr_sa``        16 beats                  yes     1 x 7 of 32x46

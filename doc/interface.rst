@@ -175,9 +175,13 @@ Memory  Name                 Next write
 2       SA state word        the next ESP state update, cache fill or ``sa_add``
 3       SA parameters        the next cache fill or ``sa_add``
 4       SA keys (lane 0)     the next cache fill or ``sa_add``
-5 - 10  reserved             numbered for the SA tags, poison bitmap, replay windows, reorder
-                             memory, victim buffer and HMAC states, which this build does not
-                             reach, so an injection armed for them stays armed
+5 - 9   reserved             numbered for the SA tags, poison bitmap, replay windows, reorder
+                             memory and victim buffer, which this build does not reach, so an
+                             injection armed for them stays armed
+10      HMAC states          the next write of an entry: a fill, or the clearing of an entry
+                             by an eviction (before the fill that evicts), by ``sa_add`` or
+                             ``sa_delete`` of a cached SA, by zeroize or by the
+                             initialization after a reset
 ======  ===================  =================================================================
 
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each
@@ -194,7 +198,7 @@ With ``SCRUB_CFG.ENABLE`` set the scrubber reads one word every ``INTERVAL`` + 1
 or more, taking the job table and the SA cache in turn and each in index order from 0.
 A read waits for a cycle in which the memory has no other read. For the job table one
 scrub reads the slot's descriptor and result words, and for the SA cache one entry's
-state, parameters and both key copies.
+state, parameters, both key copies and HMAC states.
 
 A single-bit error is corrected in place and counted in ``ECC_CORRECTED``. The
 corrected word is written in the next cycle without another write, and it is dropped
@@ -625,7 +629,9 @@ under the device key of the four 16-byte blocks whose values as big-endian integ
 the last 32 the CTR key, as the AES-SIV definition orders them.
 
 ``sa_add`` copies bytes 0-287 of the staged record to the table, with ``state_index``
-set to the index, ``state_flags`` cleared and the new blob. ``sa_delete`` clears
+set to the index, ``state_flags`` cleared and the new blob. Its write ends with byte 343
+for AES-GCM and ChaCha20-Poly1305 and with byte 471 for an HMAC SA, and the bytes between
+the end of the sealed blob and the end of the write are zero. ``sa_delete`` clears
 ``flags.valid`` in the table record and drops the cached entry. ``sa_flush`` writes back
 the SA's state if it is dirty (or every dirty SA with ``FLUSH_ALL``). A job whose SA
 record is not valid completes with malformed descriptor.
@@ -635,12 +641,13 @@ A staged record is rejected with malformed descriptor when ``flags.valid`` is cl
 key size is not one the table allows, or ``blob_length`` is not the pair's wrapped length.
 AES-CBC, AES-CTR or NULL without an HMAC, and AES-GCM or ChaCha20-Poly1305 with one, are
 therefore malformed. It fails with key unwrap failure when the unwrap integrity check
-fails, the unwrapped length differs from the staged material's, or no device key is
-loaded. In this build only AES-GCM and ChaCha20-Poly1305 SAs are accepted, and the HMAC
-pairs are refused with malformed descriptor. The build with ``CHACHA_EN=0`` (``CONFIG``
-bit 1 clear) has no ChaCha20-Poly1305 lane and refuses ChaCha20-Poly1305 records with
+fails, the unwrapped length differs from the staged material's (the length indicator
+must equal it, and the padding bytes behind the 52 bytes of an HMAC-SHA1-96 SA must be
+zero), or no device key is loaded. The build with ``CHACHA_EN=0`` (``CONFIG`` bit 1
+clear) has no ChaCha20-Poly1305 lane and refuses ChaCha20-Poly1305 records with
 malformed descriptor, so its jobs on such an SA find no valid record. A fill applies the
-same check to the table record.
+same check to the table record. In this build the ESP engine has no HMAC class yet, so
+every job on an HMAC SA completes with malformed descriptor.
 
 RSA jobs
 --------

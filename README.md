@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. The hash cluster is built and tested as a unit but is not yet connected in `arr_top` (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. `sa_add` accepts AES-CBC, AES-CTR and NULL SAs with HMAC and computes their HMAC states on the hash cluster, but the ESP engine has no HMAC class yet, so jobs on those SAs are refused (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -32,7 +32,7 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      |     arr_esp      |<-------------------------->|                 |
      +--+-------+-----+-+                            +-----------------+
         |       |     |
-  +-----v----+ +v---------+ +v------------+    not yet in arr_top: arr_hash
+  +-----v----+ +v---------+ +v------------+    arr_hash: HMAC states for arr_sa
   |aes_lane 0| |aes_lane 1| | chacha_lane |
   +----------+ +----------+ +-------------+
 ```
@@ -49,7 +49,7 @@ make -j4 lint elab models
 make test mutants
 ```
 
-These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build, on the build with `PKA_EN=0 CHACHA_EN=0`, and on the hash cluster, which is not yet in `arr_top` (`arr_hash`, also with the SA engine's HMAC state requester `arr_sa_hmac`). `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 3 and target 4 measurements and the two eviction soaks, which exercise nothing the build parameters change. There every `pk_*` job must complete with malformed descriptor. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, the SA fill rate, the ESP engine with real lanes).
+These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, with one pytest worker per core. The reduced build runs every top-level case except the target 3 and target 4 measurements and the two eviction soaks, which exercise nothing the build parameters change. There every `pk_*` job must complete with malformed descriptor. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, the SA fill rate, the ESP engine with real lanes).
 
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
@@ -86,12 +86,13 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
+- SA records for AES-CBC, AES-CTR and NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 or HMAC-SHA-512-256: `sa_add` unwraps the longer key material, has the hash cluster compute the HMAC inner and outer states, and seals the AES field and the states; a fill opens them into the SA's own SECDED state RAM, read by the ESP engine on the auth port
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- as a unit with its own testbench: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port) with the SA engine's HMAC state requester
+- the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and tested with packet traffic on its own testbench
 
 ## Measured results
 
@@ -114,6 +115,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | AES lane, 28 CBC encrypt slots open with 1,504-byte packets, nothing else on the lane | 0.9225 blocks per cycle (2,632 blocks in 2,853 cycles, ceiling 28/29) | `make test` (`dv/unit/aes`, `cbc_rate_28_open`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
+| SA key engine, request to result, HMAC SAs, with a model of the cluster's SA port answering in 5 to 120 cycles | `sa_add` 964 to 1,027 cycles (HMAC-SHA1-96), 1,025 to 1,112 (HMAC-SHA-256-128), 1,392 to 1,450 (HMAC-SHA-384-192), 1,592 to 1,638 (HMAC-SHA-512-256); fill 222 to 226 cycles with SHA-1 or SHA-256 states, 350 to 354 with SHA-384 or SHA-512 states | `make test` (`dv/unit/sa/test_sa.py::test_sa_hmac`, `sa_add_every_hmac_pair`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 587.7 bits per 10 cycles (128 packets in 24,395 cycles, 28.2 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
@@ -138,7 +140,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Scheduler intake | 2.00 cycles per descriptor | `make test` (`dv/unit/sched`) |
 | Retirement, all jobs done, 64 rings x 4 jobs | 0.856 records per cycle | `make test` (`dv/unit/sched`) |
 | Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
-| SA fills, 24 SAs thrashing 4 sets, 200-cycle read latency | 2.18 million fills per second at 480 MHz (55 fills in 12,134 cycles, key engine busy 68.1%) | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
+| SA fills, 24 AES-GCM SAs thrashing 4 sets, 200-cycle read latency | 2.13 million fills per second at 480 MHz (55 fills in 12,366 cycles, key engine busy 66.9%, 150.3 cycles per opening) | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
 | SA record reads of 8 queued misses, 200-cycle read latency | all 8 issued within 200 cycles of the first | `make test` (`dv/unit/sa`, `fill_reads_overlap`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
@@ -150,7 +152,7 @@ The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` 
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed by 0.11%: 99.89 Gb/s with IPv4 outer headers (55,109 cycles for 1,024 packets), 99.04 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`, whose `target1_rate` check is a strict expected failure). It was met at 100.05 Gb/s on the tree before the SA read-ahead and open-mark changes, see Known issues |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster, the HMAC state computation for `sa_add` and the lanes' CBC slots are built and tested as units, but the ESP engine has no HMAC class and `sa_add` refuses HMAC SAs |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: `sa_add` and fills of HMAC SAs run at the top level and the lanes' CBC slots are built and tested as a unit, but the ESP engine has no HMAC class |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,187 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,461 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
@@ -239,7 +241,7 @@ In `arr_esp`, the egress job FIFO and the read-wait FIFO carry the whole 1,160-b
 Features not built or not connected:
 
 - Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
-- AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
+- AES-CBC, AES-CTR and NULL encryption with HMAC do not run, because the ESP engine has no HMAC class. `sa_add` accepts every HMAC pair of the interface specification, the hash cluster computes the SA's HMAC states through `arr_sa_hmac`, and a fill installs the AES key and the states, which the auth port serves. Every job on such an SA is still refused with malformed descriptor at dispatch. The hash cluster's ESP side and the CBC slots of the AES lanes are tied off in `arr_top`, so target 2 is not measured. For the same reason five of the six `top_spec_hmac` cases (`outbound_every_pair`, `inbound_every_pair`, `cbc_lengths_and_scatter_gather`, `icv_error_in_each_byte`, `hmac_beside_gcm`) are strict expected failures in `dv/tb/test_top.py`, and `top_hmac.sa_add_algorithm_pairs` expects malformed descriptor for its jobs on HMAC SAs. `sa_add_rules` passes.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
@@ -262,7 +264,9 @@ Weaknesses found and left:
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
 - `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
 - Each P-256 ECC job test simulates 1.3 to 2.7 million cycles (2.5 to 4 minutes each with eight workers on this shared machine), and they run as separate pytest cases so that they spread over the workers.
-- SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.1% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.18 million SAs a second rather than the few million the plan assumes.
+- SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 66.9% of the time (150.3 cycles per opening, 225 cycles per fill), and the cache refills 2.13 million SAs a second rather than the few million the plan assumes.
+- Every fill reads 472 bytes of its table record (15 beats), the length an HMAC SA needs, because the engine learns the SA's algorithms from the record itself. An AES-GCM fill therefore reads 4 beats it does not use and waits for them before its key request. In the thrash test this costs about 4 cycles per fill (12,366 cycles for 55 fills, against 12,134 when fills read 344 bytes), while the key engine's time per opening is unchanged.
+- `arr_sa.sv` is about 650 lines past its port list, nearly all of it instance connections and port slices, above the house limit of about 600 lines of logic.
 - The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
 - `arr_sa_lookup` misses timing up to floorplan by 1,006.6 ps (TNS −1,647 ps). The worst path is the engine's pin query, which runs combinationally from `pin_query_entry` through the 1,024-entry pin-count mux to `pin_query_zero`, so with 60% of the cycle given to each port it cannot close. It must be registered on one side. The report lists only that path, so the slack of the register-to-register lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) was not read out, and the decision has not been split. Synthesis took about 70 minutes on a shared machine, most of it in ABC, and the tag and poison RAMs are cut to one row as the flow does. The new record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed.
@@ -281,7 +285,7 @@ Weaknesses found and left:
 - Of the units to be timed in this round, only `arr_drbg` and `arr_err` have been run, and neither has a memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
 - `arr_aes_iter` (the iterative AES core of the DRBG and the SA key engine) misses 480 MHz by about 450 ps at the slow corner on its round path, and in `arr_drbg` the zeroize input reaches `entropy_ready` combinationally (−774 ps against the port budgets). Neither is fixed.
 - `arr_aes_ghash` missed by 4 ps on an input path before its accumulator read muxes were steered by the registered index. The change passes `dv/unit/aes`, but the unit has not been synthesized again. The DMA's realigner and packer fail alone only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. These are to be judged in the `arr_dma` and `arr_hash` runs, which have not been done. The DRBG's 128-bit counter increment into the AES core's start state is an internal path of `arr_drbg`, so it is no worse than the internal figure in the synthesis table, which fails.
-- ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
+- ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs.
 - The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - `ARR_LONG=1` `dv/unit/esp` `test_esp_with_lanes` (the ESP engine with real lanes) fails before it starts, because `esp_lane_tb.sv` ties `sa_esp_state_error` off inside while `esp_tests.py` drives it as a port. It is outside `make test` and has not been repaired.
 - `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests.
