@@ -88,7 +88,9 @@ The hash cluster's requester merge (`arr_hash_requests`) and the SA engine's HMA
 `test_hash_sa`. Row m31 left the table when its line in `arr_hash_dispatch` was rewritten, and
 m55 replaced it in the hash share. The data row drawn for `arr_sa_hmac` (m59, an encoding of its
 step enum) did not build and left, and a new draw picks the same line, so that module keeps only
-its control row.
+its control row. Row m32 follows a rename in `arr_hash_core` (the carry-save helper's local
+`result` became `sum_carry`, because it hid the cluster's `result` instance once the cluster was
+linted inside `arr_top`), and its fault is unchanged.
 
 ## Survivors
 
