@@ -49,7 +49,7 @@ def staged(env, index, cipher, auth, key_bytes, material=None, **options):
     return fields
 
 
-@cocotb.test(timeout_time=8, timeout_unit="ms")
+@cocotb.test(timeout_time=6, timeout_unit="ms")
 async def sa_add_algorithm_pairs(dut):
     """Every HMAC pair of the interface specification is added with its own key material, and
     its table record holds the sealed AES field and HMAC states of the model. Every pair outside
@@ -66,18 +66,19 @@ async def sa_add_algorithm_pairs(dut):
     refused = []
     index = 9000
 
-    # The specification's pairs, with the wrapped lengths its table gives
+    # The specification's pairs, with the wrapped lengths its table gives. The AES key sizes
+    # rotate over the pairs, so each cipher gets all three (the SA unit tests add every one).
     for cipher in (H.CIPHER_AES_CBC, H.CIPHER_AES_CTR, H.CIPHER_NULL):
         for auth, name in AUTHS.items():
-            for key_bytes in ((16,) if cipher == H.CIPHER_NULL else (16, 24, 32)):
-                fields = staged(env, index, cipher, auth, key_bytes, inbound=index % 2 == 1)
-                wrapped = getattr(H, "WRAPPED_BLOB_BYTES_" + name)
-                assert len(fields.blob) == wrapped, (
-                    f"auth {name}: {len(fields.blob)} wrapped bytes, the header says {wrapped}")
-                expected = env.sa_add(0, fields)
-                assert expected.status == H.ST_SUCCESS, f"cipher {cipher} auth {name}: {expected.status}"
-                added.append(fields)
-                index += 1
+            key_bytes = 16 if cipher == H.CIPHER_NULL else (16, 24, 32)[(cipher + auth) % 3]
+            fields = staged(env, index, cipher, auth, key_bytes, inbound=index % 2 == 1)
+            wrapped = getattr(H, "WRAPPED_BLOB_BYTES_" + name)
+            assert len(fields.blob) == wrapped, (
+                f"auth {name}: {len(fields.blob)} wrapped bytes, the header says {wrapped}")
+            expected = env.sa_add(0, fields)
+            assert expected.status == H.ST_SUCCESS, f"cipher {cipher} auth {name}: {expected.status}"
+            added.append(fields)
+            index += 1
 
     # Pairs outside the table
     gcm_key = bytes(32)
