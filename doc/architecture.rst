@@ -357,15 +357,20 @@ AW arbiter only when all its beats are buffered, so W does not stall inside a bu
 last burst of each command leaves an entry that becomes the command's write response
 once all its B responses have returned.
 
-Round-robin arbiters pick one AR and one AW per cycle. The control streams SA, CQ and
-MSG may have 2 bursts outstanding per direction, DESC and HDR 6 reads each, the PKA 4,
-and the other bulk streams (the lanes, DRBG) 16. The PKA's cap matches its 64-beat read
+Round-robin arbiters pick one AR and one AW per cycle. The control streams SA and MSG
+may have 2 bursts outstanding per direction, CQ 8 writes, DESC and HDR 6 reads each, the
+PKA 4, and the other bulk streams (the lanes, DRBG) 16. The PKA's cap matches its 64-beat read
 buffer, so a key record read leaves the lanes at least 14 of their 18 reads, and at
 target 1, with no PKA jobs, it costs them nothing. DESC and HDR need the extra reads because every ESP
 job costs one read on each, and with many rings of weight 1 a DESC read often carries a
 single descriptor. At 200 cycles of read latency, 2 reads in flight would hold fetch to
-one descriptor per 100 cycles or so, which is half the rate of target 1. All bulk streams
-together get what the control caps leave: 18 reads and 26 writes. That caps the total at
+one descriptor per 100 cycles or so, which is half the rate of target 1. CQ needs more
+writes for a similar reason. Once AW has run ahead, a CQ write waits in the W order behind
+up to eight lane bursts, about 140 cycles at target 1, so with 2 writes in flight the
+records fell behind the jobs (one write per 65 cycles against one job per 54) and about 50
+of them were still queued when the last packet had been written. With 8, as many as the
+completion writer keeps in flight, each record leaves as soon as its job is done. All bulk
+streams together get what the control caps leave: 18 reads and 20 writes. That caps the total at
 32 reads and 32 writes and keeps a slot free for every control stream.
 
 A read that returns SLVERR or DECERR, an SG list that runs out, or a misaligned SG list

@@ -112,9 +112,7 @@ async def target1_gcm_tunnel(dut):
     assert not failed, f"{len(failed)} of {completed} jobs without success: {failed[:8]}"
 
 
-# Target 1 is missed by about 0.1% since the SA read-ahead and open-mark changes (99.89 Gb/s,
-# 100.05 on the tree before them), so this check is a strict expected failure
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def target1_rate(dut):
     """IPv4 outer headers over 64 rings reach the target. The IPv6 and one-ring figures are reported."""
     assert "ipv4" in figures, "no measurement"

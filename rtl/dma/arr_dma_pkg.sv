@@ -11,6 +11,7 @@ package arr_dma_pkg;
   localparam int unsigned BURST_MAX_BYTES = AXI_MAX_BEATS * BEAT_BYTES;
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned CONTROL_CAP = 2;
+  localparam int unsigned CQ_CAP = 8;
   localparam int unsigned DESC_CAP = 6;
   localparam int unsigned HDR_CAP = 6;
   localparam int unsigned BULK_CAP = 16;
@@ -21,8 +22,11 @@ package arr_dma_pkg;
   // so a key record read leaves the lanes at least 14 of their reads. DESC and HDR need several reads in flight,
   // because each job costs one read on both and the memory latency is 200 cycles, while
   // the weighted fetch of many rings often reads a single descriptor per burst.
+  // A CQ write waits in the W order behind the lane bursts already granted (about 140
+  // cycles at target 1 load), so CQ gets as many writes as the completion writer keeps in
+  // flight. With two, records fell behind the jobs and queued up at the end of a run.
   localparam int unsigned READ_BULK_LIMIT = 32 - DESC_CAP - CONTROL_CAP - HDR_CAP;
-  localparam int unsigned WRITE_BULK_LIMIT = 32 - 3 * CONTROL_CAP;
+  localparam int unsigned WRITE_BULK_LIMIT = 32 - 2 * CONTROL_CAP - CQ_CAP;
   localparam int unsigned WRITE_ORDER_DEPTH = 32;
   localparam int unsigned RESP_DEPTH = 4;
   localparam int unsigned PREFETCH_DEPTH = 4;
@@ -116,6 +120,7 @@ package arr_dma_pkg;
     if (stream == STREAM_DESC) return DESC_CAP;
     if (stream == STREAM_HDR) return HDR_CAP;
     if (stream == STREAM_PKA) return PKA_CAP;
+    if (stream == STREAM_CQ) return CQ_CAP;
     return stream_bulk(stream) ? BULK_CAP : CONTROL_CAP;
   endfunction
 
