@@ -34,9 +34,11 @@ models:
 
 # Every test file spreads over all workers, because a model is built once under a lock and
 # then shared. Workers build the unit models with two C++ jobs each to keep memory in bounds.
+# Cases go out one at a time, slowest first (dv/conftest.py), because xdist otherwise hands a
+# worker a run of consecutive cases that can keep it busy long after the others are done.
 JOBS ?= $(shell nproc)
 test: models
-	ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load dv
+	ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 dv
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -3,7 +3,39 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+# The slowest cases of the last full make test, longest first: the P-256 verify and sign jobs
+# on the PKA's own testbench (1.3 to 2.7 million cycles each), then the top-level RSA and
+# throughput runs in the default build
+SLOW_CASES = [
+    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256]",
+    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
+    "test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]",
+    "test_pka.py::test_pka_ecc_jobs[ecdh_keygen_timing]",
+    "test_pka.py::test_pka_ecc_jobs[ecdh_shared_held_random]",
+    "test_top.py::test_top[top-top_pka.target3_rsa2048]",
+    "test_top.py::test_top[top-top_pka.rsa_1024_jobs]",
+    "test_perf.py::test_perf_target1",
+    "test_top.py::test_top[top-top_target4.target4_inbound_gcm]",
+]
 
-def pytest_collection_modifyitems(items):
-    # Unit tests first, so their model builds start while the prebuilt top level is busy
-    items.sort(key=lambda item: "/dv/tb/" in str(item.path))
+
+def slow_rank(name):
+    """Place of a case (test file and name) among the slow ones, or None."""
+    return SLOW_CASES.index(name) if name in SLOW_CASES else None
+
+
+def pytest_collection_modifyitems(config, items):
+    # Slow cases first, so that none of them starts late and holds the run open. The rest keep
+    # unit tests ahead of top-level ones, so unit model builds overlap the top-level runs.
+    def order(item):
+        rank = slow_rank(f"{item.path.name}::{item.name}")
+        return (rank is None, rank or 0, "/dv/tb/" in str(item.path))
+
+    items.sort(key=order)
+
+    # xdist starts each worker on two consecutive cases. Pair the slowest with the last of the
+    # first batch, so that the two slowest cases never share a worker.
+    workers = getattr(config, "workerinput", {}).get("workercount", 1)
+    if workers > 1 and len(items) >= 2 * workers:
+        first = items[: 2 * workers]
+        items[: 2 * workers] = [case for index in range(workers) for case in (first[index], first[-1 - index])]

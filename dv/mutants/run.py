@@ -9,11 +9,14 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import COLUMNS, REPO, TABLE, read_table  # noqa: E402
+
+sys.path.insert(0, str(REPO / "dv"))
+from conftest import SLOW_CASES, slow_rank  # noqa: E402
 
 WORK = REPO / "build" / "mutants"
 COPIED = ["rtl", "dv", "include"]
@@ -105,6 +108,27 @@ def run_tests(row, copy, env, names, timeout):
     return outcome(names, copy, process.returncode, log_path.read_text(errors="replace"))
 
 
+def node_rank(node):
+    """Place of a row's pytest node among the slow cases of make test, slowest first."""
+    path, _, name = node.partition("::")
+    rank = slow_rank(f"{Path(path).name}::{name}")
+    return len(SLOW_CASES) if rank is None else rank
+
+
+def schedule(rows):
+    """Order the rows for the pool. Rows of slow nodes go first, so that none is left running
+    alone at the end. The others go by turns, the first row of each node, then the second rows
+    and so on. Rows of one node build nearly the same model, so a later row finds most of its
+    objects in ccache, which it would not if it compiled beside the first."""
+    turns = {}
+    keyed = []
+    for row in rows:
+        turn = turns.get(row["test"], 0)
+        turns[row["test"]] = turn + 1
+        keyed.append(((node_rank(row["test"]), turn), row))
+    return [row for _, row in sorted(keyed, key=lambda pair: pair[0])]
+
+
 def run_row(row, timeout, build_jobs):
     copy = WORK / row["id"]
     started = time.monotonic()
@@ -157,12 +181,14 @@ def main():
     arguments = parser.parse_args()
 
     rows = [row for row in read_table() if not arguments.ids or row["id"] in arguments.ids]
+    rows = schedule(rows)
     started = time.monotonic()
     results = {}
     numbers = {}
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        runs = pool.map(lambda row: run_row(row, arguments.timeout, arguments.build_jobs), rows)
-        for identifier, result, number, seconds in runs:
+        runs = [pool.submit(run_row, row, arguments.timeout, arguments.build_jobs) for row in rows]
+        for run in as_completed(runs):
+            identifier, result, number, seconds = run.result()
             print(f"{identifier}\t{result}\t{seconds:.0f} s", flush=True)
             results[identifier] = result
             numbers[identifier] = number
