@@ -16,6 +16,14 @@ the copy builds from the mutated RTL into its own `build/` folder. Each copy com
 jobs and shares the ccache of the main tree, so only the mutated module and the files Verilator
 regenerates around it are compiled again.
 
+Rows whose node is among the slow cases of `make test` (the list in `dv/conftest.py`) start
+first, so that none of them is left running alone at the end. The other rows go by turns: the
+first row of every node, then the second rows, and so on. Rows of one node compile nearly the
+same model, and a row that starts after another of its node has finished finds most objects in
+ccache. In a run in table order with three rows at a time on a busy machine, the host rows,
+which compiled side by side, took 620 to 680 s each, while of the sched rows the first took
+282 s and the three after it 84 to 130 s.
+
 The old text is normally found on the recorded line. When edits above it have moved it, the
 runner takes the nearest line holding exactly that text and writes the new line number into the
 table. Two matches at the same distance are reported as `line ambiguous`, and such a row must be
