@@ -367,7 +367,7 @@ single descriptor. At 200 cycles of read latency, 2 reads in flight would hold f
 one descriptor per 100 cycles or so, which is half the rate of target 1. CQ needs more
 writes for a similar reason. Once AW has run ahead, a CQ write waits in the W order behind
 up to eight lane bursts, about 140 cycles at target 1, so with 2 writes in flight the
-records fell behind the jobs (one write per 65 cycles against one job per 54) and about 50
+records fell behind the jobs (one write per 65 cycles against one job per 54) and 60
 of them were still queued when the last packet had been written. With 8, as many as the
 completion writer keeps in flight, each record leaves as soon as its job is done. All bulk
 streams together get what the control caps leave: 18 reads and 20 writes. That caps the total at

@@ -99,10 +99,10 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 99.89 Gb/s (55,109 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same with IPv6 outer headers | 99.04 Gb/s (55,585 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.13 Gb/s (54,978 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same with IPv6 outer headers | 99.26 Gb/s (55,458 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
 | Same IPv4 packets on one ring fed alone | 101.21 Gb/s (54,391 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Target 1 run, W-ready cycles that carry a beat (including the pipeline fill at the start) | 97.7% | `ARR_PROBE=1 make perf` |
+| Target 1 run, W-ready cycles that carry a beat (over the probe's window, which includes the pipeline fill and about 250 cycles of polling after the last record) | 98.1% (48,600 beats, 958 ready cycles without one) | `ARR_PROBE=1 make perf` |
 | Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.5 Gb/s of inner payload (107.6 Gb/s counting ESP packets), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
 | ESP engine with lane model, 1,400-byte outbound tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
@@ -149,7 +149,7 @@ The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` 
 
 | Target | Requirement | Status |
 |---|---|---|
-| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed by 0.11%: 99.89 Gb/s with IPv4 outer headers (55,109 cycles for 1,024 packets), 99.04 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`, whose `target1_rate` check is a strict expected failure). It was met at 100.05 Gb/s on the tree before the SA read-ahead and open-mark changes, see Known issues |
+| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met by 0.13%: 100.13 Gb/s with IPv4 outer headers (54,978 cycles for 1,024 packets), 99.26 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`), see Known issues |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster, the HMAC state computation for `sa_add` and the lanes' CBC slots are built and tested as units, but the ESP engine has no HMAC class and `sa_add` refuses HMAC SAs |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,187 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,461 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
@@ -248,7 +248,7 @@ Features not built or not connected:
 
 Weaknesses found and left:
 
-- Target 1 is missed by 0.11%. The IPv4 run takes 55,109 cycles for 1,024 packets (99.89 Gb/s), 88 cycles more than on the merge before the SA read-ahead, victim restore and open-mark wait joined (55,021 cycles, 100.05 Gb/s, found by running `dv/tb/test_perf.py` on each merge of this build). The SA working set is warm before the measured window, so the cause is a shift in the hit path's timing rather than fills, and it has not been found. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. Coalescing completion records across rings would save about 1.9% of W.
+- Target 1 is met with 72 cycles to spare (54,978 cycles, where 100 Gb/s allows 55,050), so a change that costs a beat in every 700 packet beats loses it again. The run is bound by the W channel, which carries 47.5 beats per packet: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and one completion beat, because records of 64 rings with one job each per round never share a write (1,024 records in 1,024 writes). In the memory model's write log of that run the first packet beat leaves 767 cycles after the first doorbell, behind the descriptor, header and payload reads of 200 cycles each, the last record follows the last packet beat by 30 cycles, and in between W misses a beat only when the memory drops its ready. Until the CQ stream was allowed 8 writes in flight it had 2, its writes waited behind the lane bursts in the W order, and records fell behind the jobs, so 296 cycles of queued records were left after the last packet beat (99.89 Gb/s, 55,109 cycles). Dropping the outbound header read would shorten the pipeline fill by about one read latency.
 - A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
 - The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
@@ -284,4 +284,4 @@ Weaknesses found and left:
 - ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
 - The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - `ARR_LONG=1` `dv/unit/esp` `test_esp_with_lanes` (the ESP engine with real lanes) fails before it starts, because `esp_lane_tb.sv` ties `sa_esp_state_error` off inside while `esp_tests.py` drives it as a port. It is outside `make test` and has not been repaired.
-- `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests.
+- `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests. Since that run, `make test` hands out cases one at a time with those slowest cases first (`dv/conftest.py`), so that no worker takes a run of consecutive cases while others go idle, and the mutant runner starts the rows of slow nodes first and the other rows by turns. Neither `make test` nor the mutant table has been timed again, on 8 or on 2 cores, because the machine was shared under a load of 35 to 60 at the time.
