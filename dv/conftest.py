@@ -3,9 +3,9 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# The slowest cases of the last full make test, longest first: the P-256 verify and sign jobs
-# on the PKA's own testbench (1.3 to 2.7 million cycles each), then the top-level RSA and
-# throughput runs in the default build
+# The slowest cases of the last full make test, in the order they are started: the P-256 jobs
+# on the PKA's own testbench (1.3 to 2.7 million cycles each, verify the longest), then the
+# top-level RSA and throughput runs of the default build
 SLOW_CASES = [
     "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256]",
     "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
