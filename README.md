@@ -101,7 +101,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 |---|---|---|
 | Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.13 Gb/s (54,978 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
 | Same with IPv6 outer headers | 99.26 Gb/s (55,458 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same IPv4 packets on one ring fed alone | 101.21 Gb/s (54,391 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Same IPv4 packets on one ring fed alone | 101.00 Gb/s (54,503 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
 | Target 1 run, W-ready cycles that carry a beat (over the probe's window, which includes the pipeline fill and about 250 cycles of polling after the last record) | 98.1% (48,600 beats, 958 ready cycles without one) | `ARR_PROBE=1 make perf` |
 | Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.5 Gb/s of inner payload (107.6 Gb/s counting ESP packets), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
 | ESP engine with lane model, 1,400-byte outbound tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
@@ -249,6 +249,7 @@ Features not built or not connected:
 Weaknesses found and left:
 
 - Target 1 is met with 72 cycles to spare (54,978 cycles, where 100 Gb/s allows 55,050), so a change that costs a beat in every 700 packet beats loses it again. The run is bound by the W channel, which carries 47.5 beats per packet: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and one completion beat, because records of 64 rings with one job each per round never share a write (1,024 records in 1,024 writes). In the memory model's write log of that run the first packet beat leaves 767 cycles after the first doorbell, behind the descriptor, header and payload reads of 200 cycles each, the last record follows the last packet beat by 30 cycles, and in between W misses a beat only when the memory drops its ready. Until the CQ stream was allowed 8 writes in flight it had 2, its writes waited behind the lane bursts in the W order, and records fell behind the jobs, so 296 cycles of queued records were left after the last packet beat (99.89 Gb/s, 55,109 cycles). Dropping the outbound header read would shorten the pipeline fill by about one read latency.
+- The target 1 result depends on where its window falls in the memory model's ready drops, which are drawn once per cycle from a seeded generator. The 88 cycles that the run lost when the SA read-ahead joined (55,021 cycles before, 55,109 after) came from there and not from the design. The read-ahead shortened the warm-up by about 29,700 cycles, so the window met 5,560 W-ready drops instead of 5,476 (recomputed from the generator), while the beats, the fill (766 and 767 cycles) and the queued records at the end (60 in both) stayed the same. So a change that moves the start of the window by many thousand cycles can move the result by about a hundred cycles either way.
 - A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
 - The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
@@ -267,7 +268,7 @@ Weaknesses found and left:
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
 - `arr_sa_lookup` misses timing up to floorplan by 1,006.6 ps (TNS −1,647 ps). The worst path is the engine's pin query, which runs combinationally from `pin_query_entry` through the 1,024-entry pin-count mux to `pin_query_zero`, so with 60% of the cycle given to each port it cannot close. It must be registered on one side. The report lists only that path, so the slack of the register-to-register lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) was not read out, and the decision has not been split. Synthesis took about 70 minutes on a shared machine, most of it in ABC, and the tag and poison RAMs are cut to one row as the flow does. The new record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
-- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
+- At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.00 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
 - The DMA watchdog answers one burst per limit, so a memory that never answers one AXI ID times out that stream's bursts one at a time, one limit apart, and the stream's cap shrinks by one for each burst whose real response never comes. A soft reset waits for every owed response, so it does not finish while one is lost. A timeout on the descriptor, completion, message or SA streams is reported as the bus error those paths produce. The first-error capture of a timeout names the job but not its ring. `arr_dma_watchdog` has not been timed, nor has the scheduler's 256-way read of its timeout marks in front of the job table's result write.
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 extra read beats per packet and a read latency before the job reaches its lane.
