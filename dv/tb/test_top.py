@@ -62,7 +62,7 @@ TOP_TESTS = {
         "finding_high_word_changes_in_flight",
         "finding_lifetime_before_high_word",
     ],
-    "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
+    "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound", "sa_key_ecc_fails_job"],
     "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],

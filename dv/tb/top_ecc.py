@@ -211,3 +211,64 @@ async def sa_state_ecc_dirty_outbound(dut):
     await env.wait_done()
     env.scoreboard.check_sequence_sets()
     env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def sa_key_ecc_fails_job(dut):
+    env = await bring_up(dut, seed=63, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    other = sa_fields(rng, 960)
+    single = sa_fields(rng, 961)
+    victim = sa_fields(rng, 962)
+    await add_sas(env, 0, [other, single, victim])
+
+    # Single-bit error in the lane 0 key copy, written by the fill of the job's SA and
+    # corrected on its key read. The block is idle, so the job goes to lane 0.
+    await arm(env, H.MEM_SA_KEYS, 70)
+    env.esp_out(0, single.index, inner_packet(rng, 600))
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    assert await wait_for(env, H.REG_ECC_CORRECTED, 1) == 1
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+
+    # Double-bit error in the lane 0 key copy. The job that reads it fails and writes no
+    # record of success, and the SA is poisoned from then on.
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+    await arm(env, H.MEM_SA_KEYS, 3, 40)
+    failed = env.esp_out(0, victim.index, inner_packet(rng, 700))
+    failed.status = H.ST_UNCORRECTABLE
+    failed.out_len = 0
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    valid, unit, code, _, _ = await capture(env)
+    assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
+    assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL
+
+    env.model.sas[victim.index].poisoned = True
+    refused = []
+    for _ in range(3):
+        refused.append(env.esp_out(0, victim.index, inner_packet(rng, 300)))
+        env.esp_out(1, other.index, inner_packet(rng, 900))
+        env.esp_out(1, single.index, inner_packet(rng, 200))
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+    assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+
+    # sa_add replaces the poisoned SA and its jobs succeed again
+    replacement = sa_fields(rng, victim.index)
+    await add_sas(env, 0, [replacement])
+    for _ in range(3):
+        job = env.esp_out(1, replacement.index, inner_packet(rng, 500))
+        assert job.status == H.ST_SUCCESS
+    await env.doorbell(1)
+    await env.wait_done()
+    counts = await status_counts(env)
+    for code in range(12):
+        assert counts[code] == env.scoreboard.statuses[code], f"status {code}: count {counts[code]}, records {env.scoreboard.statuses[code]}"
+    env.scoreboard.check_sequence_sets()
+    env.finish()

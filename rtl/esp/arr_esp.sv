@@ -39,6 +39,7 @@ module arr_esp
     output logic            [  NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     input  logic            [  NUM_LANES-1:0]                 sa_esp_key_valid,
     input  sa_keys_t        [  NUM_LANES-1:0]                 sa_esp_keys,
+    input  logic            [  NUM_LANES-1:0]                 sa_esp_key_error,
     output logic                                              esp_sa_unpin_valid,
     output logic            [ SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
     output logic            [  NUM_LANES-1:0]                 esp_lane_valid,
@@ -251,6 +252,7 @@ module arr_esp
   logic [NUM_FRAMERS-1:0][SA_ENTRY_W-1:0] framer_key_rd_entry;
   logic [NUM_FRAMERS-1:0] key_framer_valid;
   sa_keys_t [NUM_FRAMERS-1:0] key_framer_keys;
+  logic [NUM_FRAMERS-1:0] key_framer_error;
 
   for (genvar lane = 0; lane < KEY_SHARED; lane++) begin : gen_key_port
     assign key_grant[lane] = 1'b1;
@@ -258,6 +260,7 @@ module arr_esp
     assign esp_sa_key_rd_entry[lane] = framer_key_rd_entry[lane];
     assign key_framer_valid[lane] = sa_esp_key_valid[lane];
     assign key_framer_keys[lane] = sa_esp_keys[lane];
+    assign key_framer_error[lane] = sa_esp_key_error[lane];
   end
 
   if (CHACHA_EN) begin : gen_key_shared
@@ -320,6 +323,8 @@ module arr_esp
         owner_chacha;
     assign key_framer_keys[KEY_SHARED] = sa_esp_keys[KEY_SHARED];
     assign key_framer_keys[FRAMER_CHACHA] = sa_esp_keys[KEY_SHARED];
+    assign key_framer_error[KEY_SHARED] = sa_esp_key_error[KEY_SHARED];
+    assign key_framer_error[FRAMER_CHACHA] = sa_esp_key_error[KEY_SHARED];
   end else begin : gen_key_alone
     assign key_grant[KEY_SHARED] = 1'b1;
     assign key_grant[FRAMER_CHACHA] = 1'b0;
@@ -329,6 +334,8 @@ module arr_esp
     assign key_framer_valid[FRAMER_CHACHA] = 1'b0;
     assign key_framer_keys[KEY_SHARED] = sa_esp_keys[KEY_SHARED];
     assign key_framer_keys[FRAMER_CHACHA] = '0;
+    assign key_framer_error[KEY_SHARED] = sa_esp_key_error[KEY_SHARED];
+    assign key_framer_error[FRAMER_CHACHA] = 1'b0;
   end
 
   // Framer pair per lane
@@ -342,6 +349,7 @@ module arr_esp
     esp_dispatched_t ingress_egress_job;
     logic [LANE_PACKET_W-1:0] ingress_egress_packet;
     logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
+    logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error;
 
     arr_esp_ingress ingress (
         .clk                         (clk),
@@ -363,6 +371,7 @@ module arr_esp
         .esp_sa_key_rd_entry         (framer_key_rd_entry[lane]),
         .sa_esp_key_valid            (key_framer_valid[lane]),
         .sa_esp_keys                 (key_framer_keys[lane]),
+        .sa_esp_key_error            (key_framer_error[lane]),
         .esp_lane_valid              (esp_lane_valid[lane]),
         .lane_esp_ready              (lane_esp_ready[lane]),
         .esp_lane_block              (esp_lane_block[lane]),
@@ -370,7 +379,8 @@ module arr_esp
         .egress_ingress_ready        (egress_ingress_ready),
         .ingress_egress_job          (ingress_egress_job),
         .ingress_egress_packet       (ingress_egress_packet),
-        .ingress_egress_read_error   (ingress_egress_read_error)
+        .ingress_egress_read_error   (ingress_egress_read_error),
+        .ingress_egress_key_error    (ingress_egress_key_error)
     );
 
     arr_esp_egress egress (
@@ -381,6 +391,7 @@ module arr_esp
         .ingress_egress_job       (ingress_egress_job),
         .ingress_egress_packet    (ingress_egress_packet),
         .ingress_egress_read_error(ingress_egress_read_error),
+        .ingress_egress_key_error (ingress_egress_key_error),
         .lane_esp_valid           (lane_esp_valid[lane]),
         .esp_lane_ready           (esp_lane_ready[lane]),
         .lane_esp_block           (lane_esp_block[lane]),
@@ -406,6 +417,7 @@ module arr_esp
     esp_dispatched_t ingress_egress_job;
     logic [LANE_PACKET_W-1:0] ingress_egress_packet;
     logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
+    logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error;
     // The ChaCha lane needs no GHASH powers, key size or queued-byte count
     /* verilator lint_off UNUSEDSIGNAL */
     lane_in_t chacha_block;
@@ -433,6 +445,7 @@ module arr_esp
         .esp_sa_key_rd_entry         (framer_key_rd_entry[FRAMER_CHACHA]),
         .sa_esp_key_valid            (key_framer_valid[FRAMER_CHACHA]),
         .sa_esp_keys                 (key_framer_keys[FRAMER_CHACHA]),
+        .sa_esp_key_error            (key_framer_error[FRAMER_CHACHA]),
         .esp_lane_valid              (esp_chacha_valid),
         .lane_esp_ready              (chacha_esp_ready),
         .esp_lane_block              (chacha_block),
@@ -440,7 +453,8 @@ module arr_esp
         .egress_ingress_ready        (egress_ingress_ready),
         .ingress_egress_job          (ingress_egress_job),
         .ingress_egress_packet       (ingress_egress_packet),
-        .ingress_egress_read_error   (ingress_egress_read_error)
+        .ingress_egress_read_error   (ingress_egress_read_error),
+        .ingress_egress_key_error    (ingress_egress_key_error)
     );
 
     // The nonce is the salt and IV, which lead the GCM counter block
@@ -466,6 +480,7 @@ module arr_esp
         .ingress_egress_job       (ingress_egress_job),
         .ingress_egress_packet    (ingress_egress_packet),
         .ingress_egress_read_error(ingress_egress_read_error),
+        .ingress_egress_key_error (ingress_egress_key_error),
         .lane_esp_valid           (chacha_esp_valid),
         .esp_lane_ready           (esp_chacha_ready),
         .lane_esp_block           (chacha_esp_block),
@@ -492,7 +507,8 @@ module arr_esp
         dma_esp_rd_data_valid[FRAMER_CHACHA] ^ (^dma_esp_rd_data[FRAMER_CHACHA]) ^
         dma_esp_wr_resp_valid[FRAMER_CHACHA] ^ (^dma_esp_wr_resp[FRAMER_CHACHA]) ^
         (^key_request) ^ key_grant[FRAMER_CHACHA] ^ key_framer_valid[FRAMER_CHACHA] ^
-        (^key_framer_keys[FRAMER_CHACHA]) ^ done_egress_ready[FRAMER_CHACHA];
+        (^key_framer_keys[FRAMER_CHACHA]) ^ key_framer_error[FRAMER_CHACHA] ^
+        done_egress_ready[FRAMER_CHACHA];
     assign select_dispatch_ready[CLASS_CHACHA] = 1'b1;
     assign key_request[FRAMER_CHACHA] = 1'b0;
     assign framer_key_rd_valid[FRAMER_CHACHA] = 1'b0;

@@ -21,6 +21,7 @@ module arr_esp_egress
     input  esp_dispatched_t                          ingress_egress_job,
     input  logic            [     LANE_PACKET_W-1:0] ingress_egress_packet,
     input  logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error,
+    input  logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error,
     input  logic                                     lane_esp_valid,
     output logic                                     esp_lane_ready,
     input  lane_out_t                                lane_esp_block,
@@ -397,7 +398,9 @@ module arr_esp_egress
     resp_entry.done.info = job.seq[31:0];
     resp_entry.done.seq_high = job.seq[63:32];
     resp_entry.done.src_len = job.src_len;
-    if (ingress_egress_read_error[head.packet]) begin
+    if (ingress_egress_key_error[head.packet]) begin
+      resp_entry.done.status = ST_UNCORRECTABLE;
+    end else if (ingress_egress_read_error[head.packet]) begin
       resp_entry.done.status = ST_BUS_ERROR;
     end else if (job.hit.inbound && !icv_match) begin
       resp_entry.done.status = ST_ICV_MISMATCH;

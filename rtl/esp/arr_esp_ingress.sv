@@ -36,6 +36,7 @@ module arr_esp_ingress
     /* verilator lint_off UNUSEDSIGNAL */
     input  sa_keys_t                                 sa_esp_keys,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                     sa_esp_key_error,
     output logic                                     esp_lane_valid,
     input  logic                                     lane_esp_ready,
     output lane_in_t                                 esp_lane_block,
@@ -43,7 +44,8 @@ module arr_esp_ingress
     input  logic                                     egress_ingress_ready,
     output esp_dispatched_t                          ingress_egress_job,
     output logic            [     LANE_PACKET_W-1:0] ingress_egress_packet,
-    output logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error
+    output logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error,
+    output logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error
 );
 
   typedef struct packed {
@@ -52,6 +54,7 @@ module arr_esp_ingress
     logic [127:0] hash_h2;
     logic [127:0] hash_h3;
     logic [127:0] hash_h4;
+    logic         error;
   } lane_keys_t;
 
   typedef enum logic [1:0] {
@@ -196,7 +199,8 @@ module arr_esp_ingress
           hash_h1: sa_esp_keys.hash_h1,
           hash_h2: sa_esp_keys.hash_h2,
           hash_h3: sa_esp_keys.hash_h3,
-          hash_h4: sa_esp_keys.hash_h4
+          hash_h4: sa_esp_keys.hash_h4,
+          error: sa_esp_key_error
       }
       ),
       .out_valid(keys_valid),
@@ -238,6 +242,7 @@ module arr_esp_ingress
   logic [4:0] icv_fill;
   logic lane_in_ready;
   logic [(1<<LANE_PACKET_W)-1:0] read_error;
+  logic [(1<<LANE_PACKET_W)-1:0] key_error;
 
   logic start;
   logic data_needed;
@@ -294,15 +299,24 @@ module arr_esp_ingress
     end
     icv_next = icv | ((icv_bytes >> (8 * block_bytes)) << (8 * icv_fill));
 
+    // A key word that failed its check must not reach the lane, and neither may the text,
+    // because a zero or near-correct key would let the written output reveal either one.
+    // The job still runs through the lane to keep it in step, and fails at the egress.
+    if (keys.error) begin
+      text_le = '0;
+    end
+
     // Lane block
     block = '0;
     block.inbound = job.hit.inbound;
-    block.key = keys.cipher_key;
     block.key_size = job.key_size;
-    block.hash_h1 = keys.hash_h1;
-    block.hash_h2 = keys.hash_h2;
-    block.hash_h3 = keys.hash_h3;
-    block.hash_h4 = keys.hash_h4;
+    if (!keys.error) begin
+      block.key = keys.cipher_key;
+      block.hash_h1 = keys.hash_h1;
+      block.hash_h2 = keys.hash_h2;
+      block.hash_h3 = keys.hash_h3;
+      block.hash_h4 = keys.hash_h4;
+    end
     block.packet = packet;
     // The SA record keeps the salt little-endian, so its first nonce byte sits in bits [7:0]
     block.counter = {swap_word(job.salt), job.iv, block_counter};
@@ -362,12 +376,14 @@ module arr_esp_ingress
       feed_state <= FEED_J0;
       packet <= '0;
       read_error <= '0;
+      key_error <= '0;
     end else begin
       unique case (feed_state)
         FEED_J0: begin
           if (start) begin
             feed_state <= FEED_AAD;
             read_error[packet] <= 1'b0;
+            key_error[packet] <= keys.error;
           end
         end
         FEED_AAD: begin
@@ -440,5 +456,6 @@ module arr_esp_ingress
   );
 
   assign ingress_egress_read_error = read_error;
+  assign ingress_egress_key_error  = key_error;
 
 endmodule

@@ -25,6 +25,7 @@ module arr_sa_store
     input  logic           [    NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     output logic           [    NUM_LANES-1:0]                 sa_esp_key_valid,
     output sa_keys_t       [    NUM_LANES-1:0]                 sa_esp_keys,
+    output logic           [    NUM_LANES-1:0]                 sa_esp_key_error,
     input  logic                                               install_valid,
     output logic                                               install_ready,
     input  logic           [   SA_ENTRY_W-1:0]                 install_entry,
@@ -368,6 +369,7 @@ module arr_sa_store
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (key_valid_s2[lane]) begin
         sa_esp_keys[lane] <= keys_read[lane];
+        sa_esp_key_error[lane] <= keys_double[lane];
       end
     end
     if (engine_read_s2) begin

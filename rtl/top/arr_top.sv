@@ -218,6 +218,7 @@ module arr_top
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry;
   logic [NUM_LANES-1:0] sa_esp_key_valid;
   sa_keys_t [NUM_LANES-1:0] sa_esp_keys;
+  logic [NUM_LANES-1:0] sa_esp_key_error;
 
   logic esp_sa_unpin_valid;
   logic [SA_ENTRY_W-1:0] esp_sa_unpin_entry;
@@ -533,6 +534,7 @@ module arr_top
       .esp_sa_key_rd_entry    (esp_sa_key_rd_entry),
       .sa_esp_key_valid       (sa_esp_key_valid),
       .sa_esp_keys            (sa_esp_keys),
+      .sa_esp_key_error       (sa_esp_key_error),
       .esp_sa_unpin_valid     (esp_sa_unpin_valid),
       .esp_sa_unpin_entry     (esp_sa_unpin_entry),
       .host_sa_table_base     (host_sa_table_base),
@@ -605,6 +607,7 @@ module arr_top
       .esp_sa_key_rd_entry   (esp_sa_key_rd_entry),
       .sa_esp_key_valid      (sa_esp_key_valid),
       .sa_esp_keys           (sa_esp_keys),
+      .sa_esp_key_error      (sa_esp_key_error),
       .esp_sa_unpin_valid    (esp_sa_unpin_valid),
       .esp_sa_unpin_entry    (esp_sa_unpin_entry),
       .esp_lane_valid        (esp_lane_valid),

@@ -92,6 +92,7 @@ module esp_lane_tb
       .esp_sa_key_rd_entry(esp_sa_key_rd_entry),
       .sa_esp_key_valid(sa_esp_key_valid),
       .sa_esp_keys(sa_esp_keys),
+      .sa_esp_key_error('0),
       .esp_sa_unpin_valid(esp_sa_unpin_valid),
       .esp_sa_unpin_entry(esp_sa_unpin_entry),
       .esp_lane_valid(esp_lane_valid),

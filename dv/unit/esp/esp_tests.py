@@ -168,7 +168,7 @@ class Environment:
         dut = self.dut
         for name in ("sched_esp_job_valid", "sched_esp_job_id", "sched_esp_job", "sa_esp_hit_valid",
                      "sa_esp_hit", "sa_esp_state_rd_valid", "sa_esp_params", "sa_esp_state",
-                     "sa_esp_window", "sa_esp_state_error",
+                     "sa_esp_window", "sa_esp_state_error", "sa_esp_key_error",
                      "dma_esp_hdr_cmd_ready", "dma_esp_hdr_data_valid", "dma_esp_hdr_data",
                      "sched_esp_done_ready", "host_esp_sa_irq_ready"):
             getattr(dut, name).value = 0
