@@ -51,6 +51,9 @@ AES_TEST = "dv/unit/aes/test_aes.py::test_aes_lane"
 # Focused test per file: pytest node and cocotb testcases ("-" when the node selects it)
 TESTS = {
     "rtl/sa/arr_sa_hmac.sv": ("dv/unit/hash/test_hash.py::test_hash_sa", "-"),
+    "rtl/sa/arr_sa_victim.sv": (
+        "dv/unit/sa/test_sa.py::test_sa_recovery",
+        "victim_buffer_scrub_and_injection,flush_all_with_failing_writebacks,window_error_on_evict"),
     "rtl/common/arr_fifo.sv": (COMMON_TEST, "fifo_random_traffic"),
     "rtl/common/arr_reg_slice.sv": (COMMON_TEST, "slice_random_traffic"),
     "rtl/common/arr_rr_arb.sv": (COMMON_TEST, "arbiter_round_robin"),

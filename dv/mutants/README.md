@@ -71,10 +71,10 @@ classes replaced, and a hash dispatch row on the HMAC role choice.
 | dma | 2 + 2 | 3 + 2 |
 | aes | 1 + 2 | 1 + 2 |
 | esp | 3 + 2 | 1 + 2 |
-| sa | 4 + 1 | 5 |
+| sa | 4 + 1 + 1 | 5 + 1 |
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
-| err | 2 | 2 |
+| err | 2 + 1 | 2 + 1 |
 | pka | 2 + 2 | 2 + 2 |
 | drbg | 2 | 2 |
 
@@ -89,6 +89,12 @@ The hash cluster's requester merge (`arr_hash_requests`) and the SA engine's HMA
 m55 replaced it in the hash share. The data row drawn for `arr_sa_hmac` (m59, an encoding of its
 step enum) did not build and left, and a new draw picks the same line, so that module keeps only
 its control row.
+
+When the victim buffer gained its scrub port and injection and the error manager its victim
+result port, each module added one control and one data row, drawn with `draw.py sa --files
+rtl/sa/arr_sa_victim.sv --rows 1 1` and `draw.py err --files rtl/err/arr_err.sv --rows 3 2`
+(`arr_err` already had three rows). The victim rows name the SA recovery cases that write
+back, flush and scrub (`TESTS` in `draw.py`).
 
 ## Survivors
 
