@@ -1663,10 +1663,24 @@ one in ``ERR_STATUS``, ``ERR_INFO`` and ``ERR_ADDR``. On a tie the lower source 
 write and message write), and any event that loses or finds the capture taken sets the overflow
 bit. ``STATUS.FATAL`` follows a captured timeout or uncorrectable memory error.
 
-An SA entry whose state or parameters fail their SECDED check when the ESP dispatch
-reads them raises ``sa_esp_state_error`` beside ``sa_esp_state_rd_valid``. Dispatch then
-completes the job with uncorrectable memory error ahead of every other check, writes no
-state and assigns no sequence number, and the SA cache repairs the entry as below.
+An SA entry whose state, parameters or replay window fail their SECDED check when the
+ESP dispatch reads them raises ``sa_esp_state_error`` beside ``sa_esp_state_rd_valid``.
+Dispatch then completes the job with uncorrectable memory error ahead of every other
+check, writes no state and assigns no sequence number, and the SA cache repairs the entry
+as below.
+
+The key port has the same kind of flag. ``sa_esp_key_error`` comes with
+``sa_esp_key_valid`` for each lane and is set when that lane's key copy fails its check.
+The key is read one job ahead of the lane, long after dispatch, so the job cannot be
+dropped there. The ingress keeps the flag with the keys in its key FIFO, feeds the lane a
+zero key, zero GHASH powers and zero text for the whole job, and marks the packet like a
+read error. The egress then writes the job's output as usual and completes it with
+uncorrectable memory error and ``out_len`` 0. We feed zeros rather than skip the writes
+because the egress already keeps its command and beat counts in step with the lane, and
+an output computed from zeros reveals neither the key nor the payload. The SA store
+reports the bad copy on ``store_error_valid`` as for any other read, so the entry is
+repaired and the SA poisoned. The ChaCha framer shares the last lane's key port and its
+flag.
 
 Error manager
 ~~~~~~~~~~~~~
@@ -1687,7 +1701,8 @@ The counters count ``sched_err_done_status`` whenever ``sched_err_done_valid`` i
 That is the scheduler's result write, which every job passes exactly once.
 
 The scrubber asks each protected memory for one word at a time over a valid and ready
-port (``err_sched_scrub_*``, ``err_sa_scrub_*``) and gets a ``scrub_result_t`` back. The
+port (``err_sched_scrub_*``, ``err_sa_scrub_*``) and gets a ``scrub_result_t`` back, which
+names the memory of an uncorrectable word for ``ECC_LAST``. The
 owner holds the request in a flop and issues it to its ``arr_ecc_ram_1r1w`` instances in
 a cycle in which none of them has a read of its own, so the port never costs the owner a
 cycle. Each RAM decodes the word one cycle later and, for a single-bit error, keeps the
@@ -1695,12 +1710,24 @@ corrected word in a one-entry write-back register. That word is written in the n
 cycle in which the owner does not write, and it is dropped if the owner writes the same
 address first, either in the read cycle, the decode cycle or while it waits. The RAM
 takes no new scrub while a write-back waits. The job table fills both RAMs with zero
-words after reset, and the SA store scrubs only once the SA engine has finished its
-initialization, so the scrubber never reads a word that was never written.
+words after reset, the SA store fills its window banks (1,024 cycles) and the victim
+buffer its 64 words the same way, and the SA store scrubs only once the SA engine has
+finished its initialization, so the scrubber never reads a word that was never written.
 
-In the SA store an uncorrectable scrub result joins ``store_error_valid``, so the SA
+In the SA store one scrub reads the entry's state, parameters, key copies and its four
+window banks together, and an uncorrectable result joins ``store_error_valid``, so the SA
 engine's existing repair reads the state word, poisons the SA when that word is still
-valid and readable, and clears the tag. Injection requests (``err_sched_inject_*``,
+valid and readable, and clears the tag.
+
+``arr_sa`` also passes every accepted SA scrub request to the victim buffer as word
+``n`` mod 64, and the victim buffer answers on its own result port
+(``sa_err_victim_*``), so the two results never compete for one port. The buffer
+issues the read only while neither a write-back nor a restore is running, because both
+leave a beat waiting on the RAM output. An uncorrectable word is only counted and
+located. Its slot, if it is held, fails its own write-back when that reads the beat, and
+the write-back error poisons the SA. The victim buffer tells the SA engine whether a
+write-back failed on the bus or on a bad beat (``wb_ecc_error``), so that an
+``sa_flush`` reports uncorrectable memory error for the latter. Injection requests (``err_sched_inject_*``,
 ``err_sa_inject_*``) arm one RAM, which inverts the chosen code bits of the owner's next
 write and pulses ``inject_applied``.
 
@@ -1713,6 +1740,7 @@ Port                        Direction     Meaning
 ``sched_err_done_*``        sched to err  every job's status, once
 ``*_scrub_valid/ready``     err to unit   scrub request and index
 ``*_scrub_result*``         unit to err   corrected or uncorrectable, with the index
+                                          and memory
 ``*_inject*``               err to unit   arm an injection, and its ``inject_applied``
 ``err_dma_wdog_*``          err to dma    watchdog tick every 64 cycles and the limit
 ``dma_err_timeout_*``       dma to err    job whose burst timed out
@@ -1785,5 +1813,6 @@ These parts of the architecture are not in this build:
   their own limits. Only the DMA's responses are watched, so an engine that stops
   without a lost AXI response is not timed out, and ring quiesce is not under the error
   manager's control,
-* scrubbing of the SA tags, the poison bitmap, the replay windows, the victim buffer and
-  the reorder memories.
+* scrubbing and injection of the SA tags and the poison bitmap, and SECDED on the
+  reorder memories (the per-ring lists in ``arr_sched_reorder`` are flops without a
+  check).

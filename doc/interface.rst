@@ -143,7 +143,8 @@ Offset         Name                       Access  Contents
                                                   saturating; any write clears it
 0x0150         ``ECC_LAST``               RW      last uncorrectable word the scrubber found:
                                                   bits 15:0 index, bit 16 set for the SA cache and
-                                                  clear for the job table, bit 31 valid; any write
+                                                  clear for the job table, bits 30:27 memory (as
+                                                  in ``ECC_INJECT``), bit 31 valid; any write
                                                   clears valid
 0x0154         ``SCRUB_PASSES``           RO      bits 15:0 completed passes over the job table,
                                                   bits 31:16 over the SA cache, both wrapping
@@ -172,18 +173,32 @@ Memory  Name                 Next write
 ======  ===================  =================================================================
 0       job descriptor word  the next descriptor taking a job slot
 1       job result word      the next job whose engine reports its status
-2       SA state word        the next ESP state update, cache fill or ``sa_add``
-3       SA parameters        the next cache fill or ``sa_add``
-4       SA keys (lane 0)     the next cache fill or ``sa_add``
-5 - 10  reserved             numbered for the SA tags, poison bitmap, replay windows, reorder
-                             memory, victim buffer and HMAC states, which this build does not
-                             reach, so an injection armed for them stays armed
+2       SA state word        the next ESP state update, cache fill or cleared entry
+3       SA parameters        the next cache fill or cleared entry
+4       SA keys (lane 0)     the next cache fill or cleared entry
+5, 6    reserved             numbered for the SA tags and the poison bitmap, which this build
+                             does not reach, so an injection armed for them stays armed
+7       replay window        the next write of the first 256 window bits (bank 0), by an
+                             inbound commit or a cache fill
+8       reserved             numbered for the reorder memory, not reached in this build
+9       victim buffer        the next write-back beat entering the victim buffer, from an
+                             eviction or ``sa_flush``
+10      reserved             numbered for the HMAC states, not reached in this build
 ======  ===================  =================================================================
+
+``sa_add`` writes the table record and not the cache, so an injection for memories 2, 3,
+4 or 7 armed before an ``sa_add`` is taken by the fill of the SA's first job. An entry is
+cleared, and its state, parameters and keys written, when ``sa_delete``, zeroize or a
+repair drops it, and for every entry during the SA cache's initialization after a reset
+(one entry per cycle). The window banks and the victim buffer are written with zeros in
+the first 1,024 and 64 cycles after a reset. An injection armed during these writes is
+taken by one of them, so tests arm it after initialization.
 
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each
 (121 bits for the descriptor word, 81 for the result word). The SA words are coded in
 64-bit chunks of 72 code bits, so bit ``72k + j`` is bit ``j`` of chunk ``k``, and bits
-0 to 63 of a chunk are data. Two bits in one chunk make an uncorrectable word, while
+0 to 63 of a chunk are data. A window bank and a victim buffer beat are 256-bit words of
+four chunks (288 code bits). Two bits in one chunk make an uncorrectable word, while
 two bits in different chunks make two corrected ones. A bit number past the end of the
 word flips nothing.
 
@@ -193,8 +208,11 @@ Scrubbing
 With ``SCRUB_CFG.ENABLE`` set the scrubber reads one word every ``INTERVAL`` + 1 cycles
 or more, taking the job table and the SA cache in turn and each in index order from 0.
 A read waits for a cycle in which the memory has no other read. For the job table one
-scrub reads the slot's descriptor and result words, and for the SA cache one entry's
-state, parameters and both key copies.
+scrub reads the slot's descriptor and result words. For the SA cache one scrub reads
+entry ``n``'s state, parameters, both key copies and four window banks, and word ``n``
+mod 64 of the victim buffer (slot ``n`` / 8 mod 8, beat ``n`` mod 8). The victim buffer is
+therefore read 16 times in each pass over the SA cache, and it reads no word while a
+write-back or a restore is using the buffer.
 
 A single-bit error is corrected in place and counted in ``ECC_CORRECTED``. The
 corrected word is written in the next cycle without another write, and it is dropped
@@ -210,13 +228,20 @@ uncorrectable has no trustworthy completion-queue address, so its record is not 
 and its ring halts as for a failed completion-record write. One in the SA cache is handed
 to the SA cache, which reports it (unit SA cache, ``ERR_ADDR`` the entry), invalidates
 the entry, and poisons its SA when the entry's state word is still readable and valid.
+This covers a replay window, so no inbound packet is judged against a lost window. An
+uncorrectable victim buffer word is counted and located (``ECC_LAST`` index the word,
+memory 9) but not reported to the capture by the scrubber, because the slot may be free.
+A held write-back that reads it fails as for a bus error on the write, so its SA is
+poisoned, and an ``sa_flush`` whose write-back failed this way completes with
+uncorrectable memory error instead of bus error. The damaged beat is still written to
+the table record, which the poisoning makes harmless.
 Because every SA whose state has changed since its fill has ``open`` set in its host
 record, an entry lost with an unreadable state word is poisoned at its next fill (see
 SA records), so no outbound sequence number is reused.
 
-After a reset the job table is filled with valid zero words in the first 256 cycles
-and the SA cache in its own initialization, and scrubbing of each memory starts after
-that.
+After a reset the job table is filled with valid zero words in the first 256 cycles,
+the replay windows, the victim buffer and the rest of the SA cache during their
+initialization (see Error injection), and scrubbing of each memory starts after that.
 
 DMA watchdog
 ^^^^^^^^^^^^
@@ -501,9 +526,9 @@ Code  Status                      Raised by
                                   SA record with an unsupported or invalid field
 9     timeout                     the DMA watchdog answered one of the job's read
                                   or write bursts (see DMA watchdog)
-10    uncorrectable memory error  double-bit error in the SA entry (state or
-                                  parameters, read at dispatch) or in the job slot, or a
-                                  poisoned SA
+10    uncorrectable memory error  double-bit error in the SA entry (state, parameters
+                                  or replay window, read at dispatch, or the key read
+                                  for the lane) or in the job slot, or a poisoned SA
 11    fault-check failure         PKA result check; a ``drbg`` job while the DRBG is
                                   not instantiated or has failed its health test
 ====  ==========================  =====================================================
@@ -512,7 +537,17 @@ A job that fails at dispatch (sequence exhausted, lifetime expired, an output th
 would not fit, an SA entry whose state or parameters fail their SECDED check) writes
 nothing and has ``info`` 0. Such an SA entry is neither used nor updated, the job counts
 nothing against the SA, and the entry is invalidated as for a scrubbed uncorrectable
-entry. Inbound jobs write their output while
+entry.
+
+A job whose key read fails its SECDED check has already passed dispatch. It runs through
+its lane with a zero key over zero text, so its output buffer holds bytes that depend on
+neither the key nor the payload, and it completes with uncorrectable memory error and
+``out_len`` 0. An outbound job keeps the sequence number and byte count it took at
+dispatch, which leaves a gap in the SA's numbers and never a reuse. An inbound one passes
+the commit without changing the window or the counters. The SA is poisoned as for a
+damaged entry, so every later job of the SA fails until ``sa_add`` replaces it.
+
+Inbound jobs write their output while
 the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave
 undefined bytes in its output buffer, and its ``out_len`` is 0. An inbound job may also
 write the bytes past ``out_len`` up to the ciphertext length (the decrypted trailer).

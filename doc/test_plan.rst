@@ -82,7 +82,8 @@ Testbench                   What it covers
                             throughput at 1,400 bytes
 ``dv/unit/err``             status counts against random done events, saturation and clear,
                             injection arming for each memory, scrub pacing, order and hold under
-                            back-pressure, scrub result counts and location, reset in traffic
+                            back-pressure, scrub result counts and location (memory and index)
+                            from the job table, SA cache and victim buffer ports, reset in traffic
                             with an access in the first cycle after it, and ``arr_ecc_ram_1r1w``
                             against a flip-count model under random owner reads and writes,
                             scrubs and injections (repair, dropped repair on a rewrite, stale
@@ -157,7 +158,17 @@ Module                             Tests
                                    traffic, found by the scrubber and by the retirement read or
                                    the dispatch lookup; status counts against the records; an
                                    uncorrectable dirty outbound SA refused until ``sa_add`` with
-                                   no sequence number reused
+                                   no sequence number reused; the lane 0 key copy corrected on
+                                   the key read and by the scrubber, and a double-bit key error
+                                   failing the job that read it and poisoning the SA; a replay
+                                   window corrected while it keeps judging replays, a double-bit
+                                   window found by the next dispatch read (that job fails and
+                                   later packets are refused) and another found by the scrubber
+                                   (``ECC_LAST`` memory 7); a victim buffer beat corrected on its
+                                   ``sa_flush`` write-back (the table record holds the model's
+                                   sequence number) and by the scrubber, and a double-bit beat
+                                   failing the flush with uncorrectable memory error, poisoning
+                                   the dirty outbound SA and located by the scrubber
 ``top_watchdog``                   an outbound job's lane read, and then its data write's B response,
                                    held past a DMA watchdog limit of 2,048 cycles while rings 1
                                    and 2 keep completing: the job completes once with timeout in
@@ -256,15 +267,14 @@ by reading the plan, and are kept here until their test exists.
 * Watchdogs on the engines themselves (ESP lanes, SA fills and commands, DRBG), once
   they exist. A memory that never answers one ID, timing out each of its bursts in turn,
   is not tested at the top level yet.
-* Single- and double-bit errors in the SA parameters and keys at the top level, and in
-  the memories that are not scrubbed yet.
+* Single- and double-bit errors in the SA parameters at the top level, and in the SA
+  tags, the poison bitmap and the reorder memories once they are protected and reached
+  by injection.
 * Zeroize with jobs in flight at the top level.
 * Unit watchdogs: a B response held past the ESP watchdog and a read that never
   returns, with other rings completing and the late response discarded (timeout status).
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
-* Single- and double-bit errors in the SA parameters and keys at the top level, and in
-  the memories that are not scrubbed yet.
 * PKA jobs at the top level against the job-level model: RSA signatures compared with the
   cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
   wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in

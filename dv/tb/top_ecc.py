@@ -4,8 +4,10 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from driver import inner_packet, sa_fields
+from model import layouts
 from model.header import H
 from top_esp import add_sas, bring_up
+from top_replay import genuine, inbound_sa
 
 SCRUB_FAST = (1 << H.SCRUB_CFG_INTERVAL_SHIFT) | H.SCRUB_CFG_ENABLE
 SCRUB_OFF = 1 << H.SCRUB_CFG_INTERVAL_SHIFT
@@ -62,6 +64,22 @@ async def capture(env):
 
 async def status_counts(env):
     return [await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * code) for code in range(12)]
+
+
+async def check_counts(env):
+    counts = await status_counts(env)
+    for code in range(12):
+        assert counts[code] == env.scoreboard.statuses[code], f"status {code}: count {counts[code]}, records {env.scoreboard.statuses[code]}"
+
+
+def last_memory(value):
+    return (value & H.ECC_LAST_MEMORY_MASK) >> H.ECC_LAST_MEMORY_SHIFT
+
+
+def outbound_traffic(env, ring, sas, count):
+    for _ in range(count):
+        for fields in sas:
+            env.esp_out(ring, fields.index, inner_packet(env.rng, env.rng.randrange(64, 1400)))
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -267,8 +285,183 @@ async def sa_key_ecc_fails_job(dut):
         assert job.status == H.ST_SUCCESS
     await env.doorbell(1)
     await env.wait_done()
-    counts = await status_counts(env)
-    for code in range(12):
-        assert counts[code] == env.scoreboard.statuses[code], f"status {code}: count {counts[code]}, records {env.scoreboard.statuses[code]}"
+    await check_counts(env)
+    env.scoreboard.check_sequence_sets()
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def replay_window_ecc(dut):
+    env = await bring_up(dut, seed=64, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    read_first = inbound_sa(rng, 970)
+    scrubbed = inbound_sa(rng, 971)
+    outbound = sa_fields(rng, 972)
+    await add_sas(env, 0, [read_first, scrubbed, outbound])
+    for number in range(1, 5):
+        for fields in (read_first, scrubbed):
+            env.esp_in(0, fields.index, genuine(rng, fields, number))
+    await env.doorbell(0)
+    await env.wait_done()
+
+    # Single-bit error written with the window by a commit and corrected by the next
+    # dispatch read, while the window keeps judging replays. Each commit rewrites the whole
+    # window, so the error is gone before the scrubber can see it.
+    await arm(env, H.MEM_SA_WINDOW, 12)
+    env.esp_in(0, read_first.index, genuine(rng, read_first, 6))
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    for number in (5, 2, 7, 6, 9):
+        env.esp_in(0, read_first.index, genuine(rng, read_first, number))
+    outbound_traffic(env, 1, [outbound], 6)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+
+    # Another one, left alone while other SAs carry traffic, corrected by the scrubber
+    await arm(env, H.MEM_SA_WINDOW, 200)
+    env.esp_in(0, scrubbed.index, genuine(rng, scrubbed, 5))
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    outbound_traffic(env, 1, [outbound], 6)
+    await env.doorbell(1)
+    assert await wait_for(env, H.REG_ECC_CORRECTED, 1) == 1
+    await env.wait_done()
+    assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+
+    # Double-bit error in a window, found by the dispatch read of the next job. That job
+    # fails, no later packet is judged against the lost window, and the SA is poisoned.
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+    await arm(env, H.MEM_SA_WINDOW, 3, 40)
+    env.esp_in(0, read_first.index, genuine(rng, read_first, 10))
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    env.model.sas[read_first.index].poisoned = True
+    failed = env.esp_in(0, read_first.index, genuine(rng, read_first, 11))
+    assert failed.status == H.ST_UNCORRECTABLE
+    await env.doorbell(0)
+    await env.wait_done()
+    valid, unit, code, _, _ = await capture(env)
+    assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
+    refused = [env.esp_in(0, read_first.index, genuine(rng, read_first, number)) for number in (12, 8, 13)]
+    outbound_traffic(env, 1, [outbound], 4)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+    assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+
+    # Double-bit error found by the scrubber before any read. The poisoned SA above keeps its
+    # bad window, so the scrubber may report either entry, but both are windows.
+    await env.regs.write(H.REG_ECC_UNCORRECTABLE, 0)
+    await arm(env, H.MEM_SA_WINDOW, 100, 101)
+    env.esp_in(0, scrubbed.index, genuine(rng, scrubbed, 8))
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    outbound_traffic(env, 1, [outbound], 4)
+    await env.doorbell(1)
+    await wait_for(env, H.REG_ECC_UNCORRECTABLE, 1)
+    last = await env.regs.read(H.REG_ECC_LAST)
+    assert last & H.ECC_LAST_VALID and last & H.ECC_LAST_IN_SA, f"ECC_LAST 0x{last:08x}"
+    assert last_memory(last) == H.MEM_SA_WINDOW, f"ECC_LAST 0x{last:08x}"
+    await env.wait_done()
+    await wait_passes(env, 1, sa=True)
+    await ClockCycles(dut.clk, 2000)
+    env.model.sas[scrubbed.index].poisoned = True
+    late = [env.esp_in(1, scrubbed.index, genuine(rng, scrubbed, number)) for number in (9, 7)]
+    await env.doorbell(1)
+    await env.wait_done()
+    assert all(job.status == H.ST_UNCORRECTABLE for job in late)
+
+    # sa_add replaces both, and their windows start again from zero
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    replacements = [inbound_sa(rng, read_first.index), inbound_sa(rng, scrubbed.index)]
+    await add_sas(env, 0, replacements)
+    for fields in replacements:
+        for number in (1, 3, 2, 3):
+            env.esp_in(1, fields.index, genuine(rng, fields, number))
+    await env.doorbell(1)
+    await env.wait_done()
+    await check_counts(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def victim_buffer_ecc(dut):
+    env = await bring_up(dut, seed=65, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    flushed = sa_fields(rng, 990)
+    other = sa_fields(rng, 991)
+    await add_sas(env, 0, [flushed, other])
+    outbound_traffic(env, 0, [flushed], 3)
+    outbound_traffic(env, 1, [other], 3)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+    record = env.model.sa_base + 512 * flushed.index
+
+    # Single-bit error in the first write-back beat of a flush. The write-back reads it
+    # corrected, so the host record holds the model's state, and the scrubber fixes it.
+    await arm(env, H.MEM_VICTIM, 20)
+    env.sa_flush(0, flushed.index)
+    outbound_traffic(env, 1, [other], 4)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+    assert await applied(env)
+    state = layouts.sa_state(env.memory.read(record, 512))
+    assert state.seq == env.model.sas[flushed.index].seq == 3, f"written-back seq {state.seq}"
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    outbound_traffic(env, 1, [other], 4)
+    await env.doorbell(1)
+    assert await wait_for(env, H.REG_ECC_CORRECTED, 1) == 1
+    await env.wait_done()
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+
+    # Double-bit error in the write-back beat of a dirty outbound SA. The write-back reads
+    # it first, the flush fails and the SA is poisoned, so no sequence number is reused.
+    outbound_traffic(env, 0, [flushed], 2)
+    await env.doorbell(0)
+    await env.wait_done()
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+    await arm(env, H.MEM_VICTIM, 3, 40)
+    flush = env.sa_flush(0, flushed.index)
+    flush.status = H.ST_UNCORRECTABLE
+    await env.doorbell(0)
+    await env.wait_done()
+    assert await applied(env)
+    env.model.sas[flushed.index].poisoned = True
+    refused = []
+    for _ in range(3):
+        refused.append(env.esp_out(0, flushed.index, inner_packet(rng, 300)))
+    outbound_traffic(env, 1, [other], 3)
+    await env.doorbell(0)
+    await env.doorbell(1)
+    await env.wait_done()
+    assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+
+    # The damaged word stays in the buffer, so the scrubber finds and locates it too
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    await wait_for(env, H.REG_ECC_UNCORRECTABLE, 1)
+    last = await env.regs.read(H.REG_ECC_LAST)
+    assert last & H.ECC_LAST_VALID and last & H.ECC_LAST_IN_SA, f"ECC_LAST 0x{last:08x}"
+    assert last_memory(last) == H.MEM_VICTIM and (last & H.ECC_LAST_INDEX_MASK) % 8 == 0, f"ECC_LAST 0x{last:08x}"
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+
+    # sa_add replaces the SA and it counts from 1 again
+    replacement = sa_fields(rng, flushed.index)
+    await add_sas(env, 0, [replacement])
+    outbound_traffic(env, 1, [replacement, other], 3)
+    await env.doorbell(1)
+    await env.wait_done()
+    await check_counts(env)
     env.scoreboard.check_sequence_sets()
     env.finish()

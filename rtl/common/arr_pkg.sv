@@ -676,6 +676,7 @@ package arr_pkg;
   } ecc_inject_t;
 
   typedef struct packed {
+    ecc_memory_e             memory;
     logic [SCRUB_ADDR_W-1:0] addr;
     logic                    corrected;
     logic                    uncorrectable;

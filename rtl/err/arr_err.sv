@@ -39,6 +39,8 @@ module arr_err
     output logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr,
     input  logic                    sa_err_scrub_result_valid,
     input  scrub_result_t           sa_err_scrub_result,
+    input  logic                    sa_err_victim_result_valid,
+    input  scrub_result_t           sa_err_victim_result,
     output logic                    err_sa_inject_valid,
     output ecc_memory_e             err_sa_inject_memory,
     output ecc_inject_t             err_sa_inject,
@@ -95,11 +97,14 @@ module arr_err
   logic [COUNT_W-1:0] uncorrectable_count_q;
   logic last_valid_q;
   logic last_in_sa_q;
+  ecc_memory_e last_memory_q;
   logic [SCRUB_ADDR_W-1:0] last_addr_q;
   logic sched_single;
   logic sched_double;
   logic sa_single;
   logic sa_double;
+  logic victim_single;
+  logic victim_double;
 
   // Watchdogs
   logic [WDOG_TICK_W-1:0] wdog_prescale_q;
@@ -230,9 +235,11 @@ module arr_err
           ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_INFO;
       err_sched_inject_result_valid <= inject_start &&
           ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_RESULT;
+      // Every memory from the SA state on belongs to the SA cache except the reorder memory.
+      // One it does not reach never applies, so the injection stays armed.
       err_sa_inject_valid <= inject_start &&
           host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] >= ECC_MEMORY_W'(MEM_SA_STATE) &&
-          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] <= ECC_MEMORY_W'(MEM_SA_KEYS);
+          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] != ECC_MEMORY_W'(MEM_REORDER);
     end
   end
 
@@ -308,6 +315,9 @@ module arr_err
   assign sched_double = sched_err_scrub_result_valid && sched_err_scrub_result.uncorrectable;
   assign sa_single = sa_err_scrub_result_valid && sa_err_scrub_result.corrected;
   assign sa_double = sa_err_scrub_result_valid && sa_err_scrub_result.uncorrectable;
+  assign victim_single = sa_err_victim_result_valid && sa_err_victim_result.corrected;
+  assign victim_double = sa_err_victim_result_valid &&
+                         sa_err_victim_result.uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,31 +325,41 @@ module arr_err
       uncorrectable_count_q <= '0;
       last_valid_q <= 1'b0;
       last_in_sa_q <= 1'b0;
+      last_memory_q <= MEM_JOB_INFO;
       last_addr_q <= '0;
       err_host_err_valid <= 1'b0;
     end else begin
-      // Both memories can answer in one cycle, so a count may step by two
+      // Several memories can answer in one cycle, so a count may step by more than one
       if (write_corrected) begin
         corrected_count_q <= '0;
       end else begin
-        corrected_count_q <= saturating_add(saturating_add(corrected_count_q, sched_single),
-                                            sa_single);
+        corrected_count_q <= saturating_add(
+            saturating_add(saturating_add(corrected_count_q, sched_single), sa_single),
+            victim_single);
       end
       if (write_uncorrectable) begin
         uncorrectable_count_q <= '0;
       end else begin
         uncorrectable_count_q <= saturating_add(
-            saturating_add(uncorrectable_count_q, sched_double), sa_double);
+            saturating_add(saturating_add(uncorrectable_count_q, sched_double), sa_double),
+            victim_double);
       end
 
       if (sched_double) begin
         last_valid_q <= 1'b1;
         last_in_sa_q <= 1'b0;
+        last_memory_q <= sched_err_scrub_result.memory;
         last_addr_q <= sched_err_scrub_result.addr;
       end else if (sa_double) begin
         last_valid_q <= 1'b1;
         last_in_sa_q <= 1'b1;
+        last_memory_q <= sa_err_scrub_result.memory;
         last_addr_q <= sa_err_scrub_result.addr;
+      end else if (victim_double) begin
+        last_valid_q <= 1'b1;
+        last_in_sa_q <= 1'b1;
+        last_memory_q <= sa_err_victim_result.memory;
+        last_addr_q <= sa_err_victim_result.addr;
       end else if (write_last) begin
         last_valid_q <= 1'b0;
       end
@@ -390,6 +410,7 @@ module arr_err
     end else if (at(host_err_reg_req_addr, REG_ECC_LAST)) begin
       read_data[15:0] = last_addr_q;
       read_data[16] = last_in_sa_q;
+      read_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] = last_memory_q;
       read_data[31] = last_valid_q;
     end else if (at(host_err_reg_req_addr, REG_SCRUB_PASSES)) begin
       read_data = {sa_passes_q, job_passes_q};

@@ -76,6 +76,8 @@ module arr_sa
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                             sa_err_scrub_result_valid,
     output scrub_result_t                                    sa_err_scrub_result,
+    output logic                                             sa_err_victim_result_valid,
+    output scrub_result_t                                    sa_err_victim_result,
     input  logic                                             err_sa_inject_valid,
     input  ecc_memory_e                                      err_sa_inject_memory,
     input  ecc_inject_t                                      err_sa_inject,
@@ -154,6 +156,11 @@ module arr_sa
   logic [AXI_DATA_W-1:0] window_result;
   logic window_result_error;
   logic store_error_valid;
+  logic store_inject_applied;
+  logic victim_inject_applied;
+  logic [VICTIM_W+2:0] victim_scrub_word;
+  logic victim_scrub_single;
+  logic victim_scrub_double;
   logic [SA_ENTRY_W-1:0] store_error_entry;
 
   // Key engine
@@ -215,6 +222,7 @@ module arr_sa
   logic wb_done_valid;
   logic [SA_IDX_W-1:0] wb_done_sa;
   logic wb_done_error;
+  logic wb_ecc_error;
   logic eng_cmd_valid;
   logic eng_cmd_ready;
   dma_cmd_t eng_cmd;
@@ -392,6 +400,7 @@ module arr_sa
       .wb_done_valid       (wb_done_valid),
       .wb_done_sa          (wb_done_sa),
       .wb_done_error       (wb_done_error),
+      .wb_ecc_error        (wb_ecc_error),
       .eng_cmd_valid       (eng_cmd_valid),
       .eng_cmd_mark        (eng_cmd_mark),
       .eng_cmd_sa          (eng_cmd_sa),
@@ -497,7 +506,7 @@ module arr_sa
       .inject_valid          (err_sa_inject_valid),
       .inject_memory         (err_sa_inject_memory),
       .inject                (err_sa_inject),
-      .inject_applied        (sa_err_inject_applied)
+      .inject_applied        (store_inject_applied)
   );
 
   arr_sa_keys keys (
@@ -577,6 +586,7 @@ module arr_sa
       .wb_done_valid  (wb_done_valid),
       .wb_done_sa     (wb_done_sa),
       .wb_done_error  (wb_done_error),
+      .wb_ecc_error   (wb_ecc_error),
       .eng_cmd_valid  (eng_cmd_valid),
       .eng_cmd_ready  (eng_cmd_ready),
       .eng_cmd        (eng_cmd),
@@ -596,8 +606,25 @@ module arr_sa
       .wr_data        (wr_data),
       .wr_resp_valid  (wr_resp_valid),
       .wr_resp_ready  (wr_resp_ready),
-      .wr_resp        (wr_resp)
+      .wr_resp        (wr_resp),
+      .scrub_valid    (err_sa_scrub_valid && sa_err_scrub_ready),
+      .scrub_word     (err_sa_scrub_addr[VICTIM_W+2:0]),
+      .scrub_done     (sa_err_victim_result_valid),
+      .scrub_done_word(victim_scrub_word),
+      .scrub_single   (victim_scrub_single),
+      .scrub_double   (victim_scrub_double),
+      .inject_valid   (err_sa_inject_valid && err_sa_inject_memory == MEM_VICTIM),
+      .inject         (err_sa_inject),
+      .inject_applied (victim_inject_applied)
   );
+
+  assign sa_err_inject_applied = store_inject_applied || victim_inject_applied;
+  assign sa_err_victim_result = '{
+          memory: MEM_VICTIM,
+          addr: SCRUB_ADDR_W'(victim_scrub_word),
+          corrected: victim_scrub_single,
+          uncorrectable: victim_scrub_double
+      };
 
   assign sa_host_key_loaded = key_loaded;
 

@@ -103,6 +103,7 @@ module arr_sa_engine
     input  logic                               wb_done_valid,
     input  logic           [     SA_IDX_W-1:0] wb_done_sa,
     input  logic                               wb_done_error,
+    input  logic                               wb_ecc_error,
     output logic                               eng_cmd_valid,
     output logic                               eng_cmd_mark,
     output logic           [     SA_IDX_W-1:0] eng_cmd_sa,
@@ -174,6 +175,7 @@ module arr_sa_engine
   logic send_done_q;
   logic replay_q;
   logic wb_error_q;
+  logic wb_uncorrectable_q;
 
   // Eviction context
   logic [SA_ENTRY_W-1:0] evict_entry_q;
@@ -456,6 +458,7 @@ module arr_sa_engine
       send_done_q <= 1'b0;
       scan_zeroize_q <= 1'b0;
       wb_error_q <= 1'b0;
+      wb_uncorrectable_q <= 1'b0;
     end else begin
       complete_valid <= mark_release_valid;
       if (mark_release_valid) begin
@@ -481,6 +484,7 @@ module arr_sa_engine
       if (wb_done_valid && wb_done_error &&
           (wb_done_sa == job_q.sa_index || (job_q.op == SA_OP_FLUSH_ALL && !scan_zeroize_q))) begin
         wb_error_q <= 1'b1;
+        wb_uncorrectable_q <= wb_uncorrectable_q || wb_ecc_error;
       end
 
       unique case (step_q)
@@ -515,6 +519,7 @@ module arr_sa_engine
           restore_q <= 1'b0;
           drain_q <= 1'b0;
           wb_error_q <= 1'b0;
+          wb_uncorrectable_q <= 1'b0;
           read_error_q <= 1'b0;
           beat_q <= '0;
           evict_entry_q <= job_q.entry;
@@ -711,8 +716,9 @@ module arr_sa_engine
 
         S_FLUSH_WAIT: begin
           if (!match_pending && !wb_done_valid) begin
-            status_q <= wb_error_q ? ST_BUS_ERROR : ST_SUCCESS;
-            step_q   <= S_FINISH;
+            status_q <= !wb_error_q ? ST_SUCCESS :
+                        wb_uncorrectable_q ? ST_UNCORRECTABLE : ST_BUS_ERROR;
+            step_q <= S_FINISH;
           end
         end
 
@@ -743,7 +749,7 @@ module arr_sa_engine
         S_SCAN_DRAIN: begin
           if (victim_empty && !wb_done_valid) begin
             if (wb_error_q) begin
-              status_q <= ST_BUS_ERROR;
+              status_q <= wb_uncorrectable_q ? ST_UNCORRECTABLE : ST_BUS_ERROR;
             end
             step_q <= scan_zeroize_q ? S_ZERO_KEYS : S_FINISH;
           end

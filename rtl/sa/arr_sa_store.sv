@@ -137,10 +137,19 @@ module arr_sa_store
   logic state_inject_applied;
   logic params_inject_applied;
   logic [NUM_LANES-1:0] keys_inject_applied;
+  logic [WINDOW_BEATS-1:0] window_scrub_ready;
+  logic [WINDOW_BEATS-1:0] window_scrub_single;
+  logic [WINDOW_BEATS-1:0] window_scrub_double;
+  logic [WINDOW_BEATS-1:0] window_inject_applied;
+  logic window_init_q;
+  logic [SA_ENTRY_W-1:0] window_init_entry_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WINDOW_BEATS-1:0] window_scrub_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign state_read_ready = !rd_valid_s1;
   assign install_ready = !wr_valid_s1;
-  assign window_write_ready = !window_wr_valid_s1;
+  assign window_write_ready = !window_wr_valid_s1 && !window_init_q;
   assign window_read_ready = !rd_valid_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,8 +309,23 @@ module arr_sa_store
     );
   end
 
+  // Every window word is written with zeros after reset, because the engine's own
+  // initialization clears the entries but not their windows, and the scrubber reads both
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_init_q <= 1'b1;
+      window_init_entry_q <= '0;
+    end else if (window_init_q) begin
+      window_init_entry_q <= window_init_entry_q + 1'b1;
+      if (window_init_entry_q == '1) begin
+        window_init_q <= 1'b0;
+      end
+    end
+  end
+
   // Window banks, one per record beat, so the ESP reads and writes the whole window at once.
-  // The ESP comes first on both ports and the engine waits on the ready outputs.
+  // The ESP comes first on both ports and the engine waits on the ready outputs. Injection
+  // goes to bank 0, which every ESP window write and every fill writes.
   for (genvar bank = 0; bank < WINDOW_BEATS; bank++) begin : g_window
     logic engine_write;
     logic engine_read;
@@ -315,26 +339,46 @@ module arr_sa_store
                           (window_write_addr[1:0] == 2'(bank));
     assign engine_read = window_read_valid && window_read_ready &&
                          (window_read_addr[1:0] == 2'(bank));
-    assign write_enable = window_wr_valid_s1 || engine_write;
-    assign write_addr = window_wr_valid_s1 ? wr_entry_s1 : window_write_addr[WINDOW_ADDR_W-1:2];
-    assign write_data = window_wr_valid_s1 ? window_wr_s1[bank*AXI_DATA_W+:AXI_DATA_W] :
-        window_write_data;
-    assign read_enable = rd_valid_s1 || engine_read;
-    assign read_addr = rd_valid_s1 ? rd_entry_s1 : window_read_addr[WINDOW_ADDR_W-1:2];
+    assign write_enable = window_init_q || window_wr_valid_s1 || engine_write;
 
-    arr_sa_ecc_ram #(
+    always_comb begin
+      if (window_init_q) begin
+        write_addr = window_init_entry_q;
+        write_data = '0;
+      end else if (window_wr_valid_s1) begin
+        write_addr = wr_entry_s1;
+        write_data = window_wr_s1[bank*AXI_DATA_W+:AXI_DATA_W];
+      end else begin
+        write_addr = window_write_addr[WINDOW_ADDR_W-1:2];
+        write_data = window_write_data;
+      end
+    end
+    assign read_enable = rd_valid_s1 || engine_read;
+    assign read_addr   = rd_valid_s1 ? rd_entry_s1 : window_read_addr[WINDOW_ADDR_W-1:2];
+
+    arr_ecc_ram_1r1w #(
         .DATA_W(AXI_DATA_W),
         .DEPTH (SA_ENTRIES)
     ) window_ram (
-        .clk         (clk),
-        .write_enable(write_enable),
-        .write_addr  (write_addr),
-        .write_data  (write_data),
-        .read_enable (read_enable),
-        .read_addr   (read_addr),
-        .read_data   (window_read[bank]),
-        .single_error(window_single[bank]),
-        .double_error(window_double[bank])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .write_enable       (write_enable),
+        .write_addr         (write_addr),
+        .write_data         (write_data),
+        .read_enable        (read_enable),
+        .read_addr          (read_addr),
+        .read_data          (window_read[bank]),
+        .single_error       (window_single[bank]),
+        .double_error       (window_double[bank]),
+        .scrub_ready        (window_scrub_ready[bank]),
+        .scrub_valid        (scrub_issue),
+        .scrub_addr         (scrub_entry_q),
+        .scrub_result_valid (window_scrub_valid[bank]),
+        .scrub_result_single(window_scrub_single[bank]),
+        .scrub_result_double(window_scrub_double[bank]),
+        .inject_valid       (inject_valid && inject_memory == MEM_SA_WINDOW && bank == 0),
+        .inject             (inject),
+        .inject_applied     (window_inject_applied[bank])
     );
   end
 
@@ -364,7 +408,7 @@ module arr_sa_store
       sa_esp_params <= params_read;
       sa_esp_state <= state_read_word.state;
       sa_esp_window <= window_read;
-      sa_esp_state_error <= state_double || params_double;
+      sa_esp_state_error <= state_double || params_double || (|window_double);
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (key_valid_s2[lane]) begin
@@ -396,9 +440,11 @@ module arr_sa_store
   // Scrub requests wait for a cycle in which no ESP, engine or key read uses the RAMs.
   // A scrubbed uncorrectable entry goes to the engine's repair like one found by a read.
   assign scrub_ready = !scrub_held_q;
-  assign scrub_ports_free = !rd_valid_s1 && !state_read_valid && (key_valid_s1 == '0);
-  assign scrub_issue = scrub_held_q && scrub_enable && scrub_ports_free && state_scrub_ready &&
-                       params_scrub_ready && (&keys_scrub_ready);
+  assign scrub_ports_free = !rd_valid_s1 && !state_read_valid && (key_valid_s1 == '0) &&
+                            !window_read_valid;
+  assign scrub_issue = scrub_held_q && scrub_enable && !window_init_q && scrub_ports_free &&
+                       state_scrub_ready &&
+                       params_scrub_ready && (&keys_scrub_ready) && (&window_scrub_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,8 +460,10 @@ module arr_sa_store
       end
       scrub_result_valid <= state_scrub_valid;
       scrub_double_q <= state_scrub_valid &&
-                        (state_scrub_double || params_scrub_double || (|keys_scrub_double));
-      inject_applied <= state_inject_applied || params_inject_applied || (|keys_inject_applied);
+                        (state_scrub_double || params_scrub_double || (|keys_scrub_double) ||
+                         (|window_scrub_double));
+      inject_applied <= state_inject_applied || params_inject_applied ||
+                        (|keys_inject_applied) || (|window_inject_applied);
     end
   end
 
@@ -428,8 +476,19 @@ module arr_sa_store
     end
     if (state_scrub_valid) begin
       scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_entry_q);
-      scrub_result.corrected <= state_scrub_single || params_scrub_single || (|keys_scrub_single);
-      scrub_result.uncorrectable <= state_scrub_double || params_scrub_double || (|keys_scrub_double);
+      scrub_result.corrected <= state_scrub_single || params_scrub_single ||
+                                (|keys_scrub_single) || (|window_scrub_single);
+      scrub_result.uncorrectable <= state_scrub_double || params_scrub_double ||
+                                    (|keys_scrub_double) || (|window_scrub_double);
+      if (state_scrub_double) begin
+        scrub_result.memory <= MEM_SA_STATE;
+      end else if (params_scrub_double) begin
+        scrub_result.memory <= MEM_SA_PARAMS;
+      end else if (|keys_scrub_double) begin
+        scrub_result.memory <= MEM_SA_KEYS;
+      end else begin
+        scrub_result.memory <= MEM_SA_WINDOW;
+      end
     end
   end
 

@@ -4,7 +4,8 @@
 // until the DMA acknowledges its write-back. A later miss on the SA restores its state
 // from the newest copy here instead of the stale host record. The engine's own writes
 // share the write port, and responses are routed back in command order. A write-back or
-// open mark that fails poisons its SA.
+// open mark that fails poisons its SA, and so does a write-back that reads a beat with an
+// uncorrectable error, which the scrubber may have reported first.
 module arr_sa_victim
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -35,6 +36,7 @@ module arr_sa_victim
     output logic                          wb_done_valid,
     output logic         [  SA_IDX_W-1:0] wb_done_sa,
     output logic                          wb_done_error,
+    output logic                          wb_ecc_error,
     input  logic                          eng_cmd_valid,
     output logic                          eng_cmd_ready,
     input  dma_cmd_t                      eng_cmd,
@@ -56,14 +58,25 @@ module arr_sa_victim
     output logic                          wr_resp_ready,
     // Responses are matched by order, so job and slot are not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dma_wr_resp_t                  wr_resp
+    input  dma_wr_resp_t                  wr_resp,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          scrub_valid,
+    input  logic         [  VICTIM_W+2:0] scrub_word,
+    output logic                          scrub_done,
+    output logic         [  VICTIM_W+2:0] scrub_done_word,
+    output logic                          scrub_single,
+    output logic                          scrub_double,
+    input  logic                          inject_valid,
+    input  ecc_inject_t                   inject,
+    output logic                          inject_applied
 );
 
   // FIFO occupancy and single-bit correction flags are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned SLOT_BEATS_W = 3;
+  localparam int unsigned BUFFER_W = VICTIM_W + SLOT_BEATS_W;
+  localparam int unsigned BUFFER_WORDS = VICTIM_ENTRIES << SLOT_BEATS_W;
 
   // An open mark is not waited for by the engine, so its response reports like a write-back
   typedef struct packed {
@@ -113,6 +126,25 @@ module arr_sa_victim
   owner_t owner_next;
   logic owner_push;
 
+  // Scrub
+  logic scrub_held_q;
+  logic [BUFFER_W-1:0] scrub_word_q;
+  logic scrub_issue;
+  logic scrub_ram_ready;
+  logic scrub_read_valid;
+  logic scrub_read_single;
+  logic scrub_read_double;
+  logic [BUFFER_W-1:0] ram_read_addr;
+  logic ram_write_enable;
+  logic [BUFFER_W-1:0] ram_write_addr;
+  logic [AXI_DATA_W-1:0] ram_write_data;
+  logic init_q;
+  logic [BUFFER_W-1:0] init_word_q;
+  // Read corrections on the write-back and restore paths are left to the scrubber
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ram_single;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Slot allocation on the first beat of a push
   always_comb begin
     free_found = 1'b0;
@@ -125,7 +157,7 @@ module arr_sa_victim
     end
   end
 
-  assign push_ready = push_open_q || free_found;
+  assign push_ready = !init_q && (push_open_q || free_found);
   assign push_slot  = push_open_q ? push_slot_q : free_slot;
 
   // Several copies of one SA can be held when it is restored and evicted again, and only
@@ -162,20 +194,81 @@ module arr_sa_victim
 
   assign empty = (slot_used_q == '0);
 
-  arr_sa_ecc_ram #(
+  assign ram_read_addr = restore_take ? {restore_slot, restore_beat} : {write_slot_q, read_beat_q};
+
+  // Every word is written with zeros after reset, so the scrubber only reads coded words
+  assign ram_write_enable = init_q || (push_valid && push_ready);
+  assign ram_write_addr = init_q ? init_word_q : {push_slot, push_beat_q};
+  assign ram_write_data = init_q ? '0 : push_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b1;
+      init_word_q <= '0;
+    end else if (init_q) begin
+      init_word_q <= init_word_q + 1'b1;
+      if (init_word_q == '1) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  arr_ecc_ram_1r1w #(
       .DATA_W(AXI_DATA_W),
-      .DEPTH (VICTIM_ENTRIES * 8)
+      .DEPTH (BUFFER_WORDS)
   ) buffer_ram (
-      .clk         (clk),
-      .write_enable(push_valid && push_ready),
-      .write_addr  ({push_slot, push_beat_q}),
-      .write_data  (push_data),
-      .read_enable (ram_read || restore_take),
-      .read_addr   (restore_take ? {restore_slot, restore_beat} : {write_slot_q, read_beat_q}),
-      .read_data   (ram_read_data),
-      .single_error(),
-      .double_error(ram_double)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_enable       (ram_write_enable),
+      .write_addr         (ram_write_addr),
+      .write_data         (ram_write_data),
+      .read_enable        (ram_read || restore_take),
+      .read_addr          (ram_read_addr),
+      .read_data          (ram_read_data),
+      .single_error       (ram_single),
+      .double_error       (ram_double),
+      .scrub_ready        (scrub_ram_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (scrub_word_q),
+      .scrub_result_valid (scrub_read_valid),
+      .scrub_result_single(scrub_read_single),
+      .scrub_result_double(scrub_read_double),
+      .inject_valid       (inject_valid),
+      .inject             (inject),
+      .inject_applied     (inject_applied)
   );
+
+  // Scrub reads take a cycle with the read port idle and no beat waiting on the RAM output.
+  // A write-back beat and a restore beat are both held there, so neither may be running.
+  assign scrub_issue = scrub_held_q && !init_q && scrub_ram_ready && (write_q != WRITE_VICTIM) &&
+                       !restore_hold && !restore_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_held_q <= 1'b0;
+      scrub_done   <= 1'b0;
+    end else begin
+      if (scrub_valid) begin
+        scrub_held_q <= 1'b1;
+      end else if (scrub_issue) begin
+        scrub_held_q <= 1'b0;
+      end
+      scrub_done <= scrub_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_valid) begin
+      scrub_word_q <= scrub_word;
+    end
+    if (scrub_issue) begin
+      scrub_done_word <= scrub_word_q;
+    end
+    if (scrub_read_valid) begin
+      scrub_single <= scrub_read_single;
+      scrub_double <= scrub_read_double;
+    end
+  end
 
   arr_fifo #(
       .T    (logic [VICTIM_W-1:0]),
@@ -375,6 +468,7 @@ module arr_sa_victim
       eng_resp_error <= wr_resp.error;
       wb_done_sa <= owner.engine ? owner.sa_index : slot_sa_q[owner.slot];
       wb_done_error <= wr_resp.error || (!owner.engine && slot_error_q[owner.slot]);
+      wb_ecc_error <= !wr_resp.error && !owner.engine && slot_error_q[owner.slot];
     end
   end
 

@@ -133,6 +133,7 @@ module arr_sched_job_table
       scrub_issued_job_q <= scrub_job_q;
     end
     if (info_scrub_valid) begin
+      scrub_result.memory <= info_scrub_double ? MEM_JOB_INFO : MEM_JOB_RESULT;
       scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_job_q);
       scrub_result.corrected <= info_scrub_single || result_scrub_single;
       scrub_result.uncorrectable <= info_scrub_double || result_scrub_double;

@@ -302,6 +302,8 @@ module arr_top
   logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr;
   logic sa_err_scrub_result_valid;
   scrub_result_t sa_err_scrub_result;
+  logic sa_err_victim_result_valid;
+  scrub_result_t sa_err_victim_result;
   logic err_sa_inject_valid;
   ecc_memory_e err_sa_inject_memory;
   ecc_inject_t err_sa_inject;
@@ -489,6 +491,8 @@ module arr_top
       .err_sa_scrub_addr            (err_sa_scrub_addr),
       .sa_err_scrub_result_valid    (sa_err_scrub_result_valid),
       .sa_err_scrub_result          (sa_err_scrub_result),
+      .sa_err_victim_result_valid   (sa_err_victim_result_valid),
+      .sa_err_victim_result         (sa_err_victim_result),
       .err_sa_inject_valid          (err_sa_inject_valid),
       .err_sa_inject_memory         (err_sa_inject_memory),
       .err_sa_inject                (err_sa_inject),
@@ -567,6 +571,8 @@ module arr_top
       .err_sa_scrub_addr      (err_sa_scrub_addr),
       .sa_err_scrub_result_valid(sa_err_scrub_result_valid),
       .sa_err_scrub_result    (sa_err_scrub_result),
+      .sa_err_victim_result_valid(sa_err_victim_result_valid),
+      .sa_err_victim_result   (sa_err_victim_result),
       .err_sa_inject_valid    (err_sa_inject_valid),
       .err_sa_inject_memory   (err_sa_inject_memory),
       .err_sa_inject          (err_sa_inject),

@@ -24,6 +24,8 @@ REG_WDOG_DMA = 0x0160
 REG_WDOG_TIMEOUTS = 0x0164
 
 MEM_JOB_INFO, MEM_JOB_RESULT, MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS = range(5)
+MEM_SA_WINDOW, MEM_REORDER, MEM_VICTIM = 7, 8, 9
+VICTIM_WORDS = 64
 UNIT_DMA = 2
 UNIT_ERR = 10
 ST_TIMEOUT = 9
@@ -44,8 +46,8 @@ def unpack_inject(value):
     return {"first": (value >> 12) & 0x7FF, "second_valid": (value >> 11) & 1, "second": value & 0x7FF}
 
 
-def pack_scrub(addr, corrected, uncorrectable):
-    return (addr << 2) | (corrected << 1) | uncorrectable
+def pack_scrub(addr, corrected, uncorrectable, memory=0):
+    return (memory << 18) | (addr << 2) | (corrected << 1) | uncorrectable
 
 
 def unpack_event(value):
@@ -75,6 +77,7 @@ class Env:
                      "sched_err_done_status", "sched_err_scrub_ready", "sched_err_scrub_result_valid",
                      "sched_err_scrub_result", "sched_err_inject_applied", "sa_err_scrub_ready",
                      "sa_err_scrub_result_valid", "sa_err_scrub_result", "sa_err_inject_applied",
+                     "sa_err_victim_result_valid", "sa_err_victim_result",
                      "dma_err_timeout_valid", "dma_err_timeout_job"):
             getattr(dut, name).value = 0
 
@@ -188,6 +191,8 @@ async def injection_arm_and_apply(dut):
         MEM_SA_STATE: "err_sa_inject_valid",
         MEM_SA_PARAMS: "err_sa_inject_valid",
         MEM_SA_KEYS: "err_sa_inject_valid",
+        MEM_SA_WINDOW: "err_sa_inject_valid",
+        MEM_VICTIM: "err_sa_inject_valid",
     }
     rng = random.Random(5)
     for memory, port in targets.items():
@@ -306,25 +311,38 @@ async def scrub_results(dut):
         sa_result = rng.random() < 0.4
         job_addr = rng.randrange(NUM_JOBS)
         sa_addr = rng.randrange(SA_ENTRIES)
+        victim_result = rng.random() < 0.3
+        victim_addr = rng.randrange(VICTIM_WORDS)
         job_kind = rng.choice(["clean", "corrected", "uncorrectable"])
         sa_kind = rng.choice(["clean", "corrected", "uncorrectable"])
+        victim_kind = rng.choice(["clean", "corrected", "uncorrectable"])
+        job_memory = rng.choice([MEM_JOB_INFO, MEM_JOB_RESULT])
+        sa_memory = rng.choice([MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS, MEM_SA_WINDOW])
         dut.sched_err_scrub_result_valid.value = int(job_result)
-        dut.sched_err_scrub_result.value = pack_scrub(job_addr, job_kind == "corrected", job_kind == "uncorrectable")
+        dut.sched_err_scrub_result.value = pack_scrub(job_addr, job_kind == "corrected", job_kind == "uncorrectable",
+                                                      job_memory)
         dut.sa_err_scrub_result_valid.value = int(sa_result)
-        dut.sa_err_scrub_result.value = pack_scrub(sa_addr, sa_kind == "corrected", sa_kind == "uncorrectable")
-        for present, kind in ((job_result, job_kind), (sa_result, sa_kind)):
+        dut.sa_err_scrub_result.value = pack_scrub(sa_addr, sa_kind == "corrected", sa_kind == "uncorrectable",
+                                                   sa_memory)
+        dut.sa_err_victim_result_valid.value = int(victim_result)
+        dut.sa_err_victim_result.value = pack_scrub(victim_addr, victim_kind == "corrected",
+                                                          victim_kind == "uncorrectable", MEM_VICTIM)
+        for present, kind in ((job_result, job_kind), (sa_result, sa_kind), (victim_result, victim_kind)):
             if present:
                 corrected += kind == "corrected"
                 uncorrectable += kind == "uncorrectable"
         if job_result and job_kind == "uncorrectable":
-            last = (0, job_addr)
+            last = (0, job_memory, job_addr)
             expected_events.append({"unit": UNIT_ERR, "code": ST_UNCORRECTABLE, "ring": 0, "job": job_addr % 256,
                                     "addr": job_addr})
         elif sa_result and sa_kind == "uncorrectable":
-            last = (1, sa_addr)
+            last = (1, sa_memory, sa_addr)
+        elif victim_result and victim_kind == "uncorrectable":
+            last = (1, MEM_VICTIM, victim_addr)
     await FallingEdge(dut.clk)
     dut.sched_err_scrub_result_valid.value = 0
     dut.sa_err_scrub_result_valid.value = 0
+    dut.sa_err_victim_result_valid.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
 
@@ -332,7 +350,7 @@ async def scrub_results(dut):
     assert await env.read(REG_ECC_UNCORRECTABLE) == uncorrectable
     location = await env.read(REG_ECC_LAST)
     assert location >> 31 == 1
-    assert ((location >> 16) & 1, location & 0xFFFF) == last
+    assert ((location >> 16) & 1, (location >> 27) & 0xF, location & 0xFFFF) == last
     assert env.events == expected_events
 
     await env.write(REG_ECC_CORRECTED, 0)

@@ -4,15 +4,74 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from sa_env import (
-    OP_ADD, OP_DELETE, OP_ESP_OUT, OP_FLUSH_ALL, RECORD_BYTES, STAGE_BASE, ST_BUS_ERROR, ST_KEY_UNWRAP_FAIL,
+    OP_ADD, OP_DELETE, OP_ESP_OUT, OP_FLUSH, OP_FLUSH_ALL, RECORD_BYTES, STAGE_BASE, ST_BUS_ERROR, ST_KEY_UNWRAP_FAIL,
     ST_MALFORMED, ST_SUCCESS, ST_UNCORRECTABLE, STATE_OPEN, STATE_POISONED, TABLE_BASE, UNIT_SA, Bench,
     SaRecord,
 )
 from sa_tests import same_set, state_of, wait_for
 
 
+MEM_VICTIM = 9
+VICTIM_WORDS = 64
+
+
 def refused(flags):
     return bool(flags & (STATE_OPEN | STATE_POISONED))
+
+
+async def arm_victim(bench, first, second=None):
+    """Arm one injection into the victim buffer; the returned list fills when it is applied."""
+    dut = bench.dut
+    applied = []
+
+    async def watch():
+        while not applied:
+            await FallingEdge(dut.clk)
+            if int(dut.sa_err_inject_applied.value):
+                applied.append(True)
+
+    await FallingEdge(dut.clk)
+    dut.err_sa_inject_valid.value = 1
+    dut.err_sa_inject_memory.value = MEM_VICTIM
+    dut.err_sa_inject.value = first << 12 | ((1 << 11 | second) if second is not None else 0)
+    await FallingEdge(dut.clk)
+    dut.err_sa_inject_valid.value = 0
+    cocotb.start_soon(watch())
+    return applied
+
+
+async def scrub_victim(bench):
+    """One scrub request for each victim buffer word, and every result that reports an error."""
+    dut = bench.dut
+    results = []
+    answered = []
+
+    async def collect():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.sa_err_victim_result_valid.value):
+                value = int(dut.sa_err_victim_result.value)
+                answered.append(value)
+                if value & 3:
+                    results.append({"memory": value >> 18 & 0xF, "word": value >> 2 & 0xFFFF,
+                                    "corrected": value >> 1 & 1, "uncorrectable": value & 1})
+
+    task = cocotb.start_soon(collect())
+    for word in range(VICTIM_WORDS):
+        await FallingEdge(dut.clk)
+        dut.err_sa_scrub_valid.value = 1
+        dut.err_sa_scrub_addr.value = word
+        while not int(dut.sa_err_scrub_ready.value):
+            await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.err_sa_scrub_valid.value = 0
+    for _ in range(200):
+        if len(answered) == VICTIM_WORDS:
+            break
+        await FallingEdge(dut.clk)
+    task.cancel()
+    assert len(answered) == VICTIM_WORDS, f"{len(answered)} victim scrub results"
+    return results
 
 
 async def use_all(bench, indices, rounds=1):
@@ -481,3 +540,48 @@ async def add_then_jobs_with_set_full(dut):
     bench.check_clean()
     assert bench.sched.done.get(add) == ST_SUCCESS
     assert all(job in bench.esp.hit_jobs for job in [behind] + jobs)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def victim_buffer_scrub_and_injection(dut):
+    """Bit errors injected into the first write-back beat of a flush. A single one is
+    corrected on the write-back and by the scrubber, and a double one fails the flush with
+    uncorrectable memory error, poisons the SA and is located by the scrubber."""
+    bench = Bench(dut, seed=41)
+    await bench.reset()
+    await bench.load_key()
+    target, other = 300, 301
+    for index in (target, other):
+        bench.add_table_sa(SaRecord(index))
+    await use_all(bench, [target, other], rounds=2)
+    assert await scrub_victim(bench) == [], "errors in a buffer that was only cleared"
+
+    # Single-bit error, corrected on its way to the table and then in place
+    applied = await arm_victim(bench, 20)
+    flush = bench.sched.submit(OP_FLUSH, target)
+    await bench.wait_quiet([flush])
+    assert bench.sched.done.get(flush) == ST_SUCCESS
+    assert applied, "injection not applied by the flush"
+    host = state_of(bench.memory.record(target))
+    assert host["seq"] == bench.expect[target]["state"]["seq"], host
+    found = await scrub_victim(bench)
+    assert len(found) == 1 and found[0]["corrected"] and found[0]["memory"] == MEM_VICTIM, found
+    assert found[0]["word"] % 8 == 0, found
+    assert await scrub_victim(bench) == [], "the corrected word was not written back"
+
+    # Double-bit error in the dirty SA's write-back beat
+    await use_all(bench, [target])
+    applied = await arm_victim(bench, 3, 40)
+    flush = bench.sched.submit(OP_FLUSH, target)
+    await bench.wait_quiet([flush])
+    assert bench.sched.done.get(flush) == ST_UNCORRECTABLE
+    assert applied, "injection not applied by the flush"
+    bench.expect.pop(target)
+    found = await scrub_victim(bench)
+    assert len(found) == 1 and found[0]["uncorrectable"] and found[0]["word"] % 8 == 0, found
+
+    later = bench.sched.submit(OP_ESP_OUT, target)
+    beside = bench.sched.submit(OP_ESP_OUT, other)
+    await bench.wait_quiet([later, beside])
+    assert bench.sched.done.get(later) == ST_UNCORRECTABLE and later not in bench.esp.hit_jobs
+    assert beside in bench.esp.hit_jobs

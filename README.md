@@ -86,7 +86,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
-- an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
+- an error manager with per-status completion counts, bit-error injection into the job table, the SA state, parameters, keys and replay windows and the victim buffer, SECDED scrubbing of those memories with the memory of the last uncorrectable word in `ECC_LAST`, and error flags on the SA state and key ports that fail the job that read a bad entry or key
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
@@ -243,13 +243,14 @@ Features not built or not connected:
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
-- Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
+- Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The SA tags and poison bitmap are not scrubbed or reached by injection, and the reorder lists in `arr_sched_reorder` are flops without SECDED, so injection memories 5, 6, 8 and 10 stay armed. The SA parameters are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
 Weaknesses found and left:
 
 - Target 1 is missed by 0.11%. The IPv4 run takes 55,109 cycles for 1,024 packets (99.89 Gb/s), 88 cycles more than on the merge before the SA read-ahead, victim restore and open-mark wait joined (55,021 cycles, 100.05 Gb/s, found by running `dv/tb/test_perf.py` on each merge of this build). The SA working set is warm before the measured window, so the cause is a shift in the hit path's timing rather than fills, and it has not been found. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. Coalescing completion records across rings would save about 1.9% of W.
-- A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
+- A job whose key read is uncorrectable still writes an output buffer of the job's length, computed from a zero key over zero text, before it completes with uncorrectable memory error. An outbound job of that kind has already taken its sequence number and byte count at dispatch, so the SA's numbers have a gap (the SA is poisoned anyway).
+- A victim buffer write-back that reads an uncorrectable beat still writes that beat to the table record, and the SA is poisoned. The scrubber only counts and locates a bad victim buffer word, and the top-level test does not force the scrubber to find one before a write-back reads it.
 - The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
@@ -282,6 +283,6 @@ Weaknesses found and left:
 - `arr_aes_iter` (the iterative AES core of the DRBG and the SA key engine) misses 480 MHz by about 450 ps at the slow corner on its round path, and in `arr_drbg` the zeroize input reaches `entropy_ready` combinationally (−774 ps against the port budgets). Neither is fixed.
 - `arr_aes_ghash` missed by 4 ps on an input path before its accumulator read muxes were steered by the registered index. The change passes `dv/unit/aes`, but the unit has not been synthesized again. The DMA's realigner and packer fail alone only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. These are to be judged in the `arr_dma` and `arr_hash` runs, which have not been done. The DRBG's 128-bit counter increment into the AES core's start state is an internal path of `arr_drbg`, so it is no worse than the internal figure in the synthesis table, which fails.
 - ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
-- The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
+- The top-level tests do not yet cover double-bit errors in the SA tags and parameters seen from the ports. The unit testbenches cover these.
 - `ARR_LONG=1` `dv/unit/esp` `test_esp_with_lanes` (the ESP engine with real lanes) fails before it starts, because `esp_lane_tb.sv` ties `sa_esp_state_error` off inside while `esp_tests.py` drives it as a port. It is outside `make test` and has not been repaired.
 - `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests.
