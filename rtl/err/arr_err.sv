@@ -5,7 +5,8 @@
 // and each memory reads the word when its own traffic leaves the port free. Single-bit
 // errors are corrected in place by the memory and counted here. An uncorrectable job
 // table word is reported to the first-error capture from here, while an uncorrectable SA
-// entry is repaired and reported by the SA cache itself.
+// entry is repaired and reported by the SA cache itself. The victim buffer answers each SA
+// request on a result port of its own.
 module arr_err
   import arr_pkg::*;
 #(

@@ -22,7 +22,10 @@ module arr_sa_checker
     input logic                         state_rd_valid,
     input logic                         state_rd_result,
     input logic         [NUM_LANES-1:0] key_rd_valid,
-    input logic         [NUM_LANES-1:0] key_rd_result
+    input logic         [NUM_LANES-1:0] key_rd_result,
+    input logic                         state_error,
+    input logic         [NUM_LANES-1:0] key_error,
+    input logic                         store_error
 );
 
   assert_hit_held :
@@ -72,7 +75,16 @@ module arr_sa_checker
     assert_key_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
         key_rd_valid[lane] |-> ##(SA_PORT_LATENCY) key_rd_result[lane]);
+
+    // A job failed by a bad key always has its entry repaired, so the SA is poisoned
+    assert_key_error_repaired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        key_rd_result[lane] && key_error[lane] |-> store_error);
   end
+
+  assert_state_error_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_rd_result && state_error |-> store_error);
 
 endmodule
 
@@ -97,5 +109,8 @@ bind arr_sa arr_sa_checker checker_inst (
     .state_rd_valid (esp_sa_state_rd_valid),
     .state_rd_result(sa_esp_state_rd_valid),
     .key_rd_valid   (esp_sa_key_rd_valid),
-    .key_rd_result  (sa_esp_key_valid)
+    .key_rd_result  (sa_esp_key_valid),
+    .state_error    (sa_esp_state_error),
+    .key_error      (sa_esp_key_error),
+    .store_error    (store_error_valid)
 );
