@@ -46,6 +46,7 @@ module arr_sa
     output logic                                             sa_esp_auth_valid,
     output sa_auth_t                                         sa_esp_auth,
     output logic                                             sa_esp_auth_error,
+    output logic          [   NUM_LANES-1:0]                 sa_esp_key_error,
     input  logic                                             esp_sa_unpin_valid,
     input  logic          [  SA_ENTRY_W-1:0]                 esp_sa_unpin_entry,
     input  logic          [      ADDR_W-1:0]                 host_sa_table_base,
@@ -81,6 +82,8 @@ module arr_sa
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                             sa_err_scrub_result_valid,
     output scrub_result_t                                    sa_err_scrub_result,
+    output logic                                             sa_err_victim_result_valid,
+    output scrub_result_t                                    sa_err_victim_result,
     input  logic                                             err_sa_inject_valid,
     input  ecc_memory_e                                      err_sa_inject_memory,
     input  ecc_inject_t                                      err_sa_inject,
@@ -170,6 +173,11 @@ module arr_sa
   logic [AXI_DATA_W-1:0] window_result;
   logic window_result_error;
   logic store_error_valid;
+  logic store_inject_applied;
+  logic victim_inject_applied;
+  logic [VICTIM_W+2:0] victim_scrub_word;
+  logic victim_scrub_single;
+  logic victim_scrub_double;
   logic [SA_ENTRY_W-1:0] store_error_entry;
 
   // Key engine
@@ -242,6 +250,7 @@ module arr_sa
   logic wb_done_valid;
   logic [SA_IDX_W-1:0] wb_done_sa;
   logic wb_done_error;
+  logic wb_ecc_error;
   logic eng_cmd_valid;
   logic eng_cmd_ready;
   dma_cmd_t eng_cmd;
@@ -422,6 +431,7 @@ module arr_sa
       .wb_done_valid       (wb_done_valid),
       .wb_done_sa          (wb_done_sa),
       .wb_done_error       (wb_done_error),
+      .wb_ecc_error        (wb_ecc_error),
       .eng_cmd_valid       (eng_cmd_valid),
       .eng_cmd_mark        (eng_cmd_mark),
       .eng_cmd_sa          (eng_cmd_sa),
@@ -497,6 +507,7 @@ module arr_sa
       .sa_esp_auth_valid     (sa_esp_auth_valid),
       .sa_esp_auth           (sa_esp_auth),
       .sa_esp_auth_error     (sa_esp_auth_error),
+      .sa_esp_key_error      (sa_esp_key_error),
       .install_valid         (install_valid),
       .install_ready         (install_ready),
       .install_entry         (install_entry),
@@ -532,7 +543,7 @@ module arr_sa
       .inject_valid          (err_sa_inject_valid),
       .inject_memory         (err_sa_inject_memory),
       .inject                (err_sa_inject),
-      .inject_applied        (sa_err_inject_applied)
+      .inject_applied        (store_inject_applied)
   );
 
   arr_sa_keys keys (
@@ -646,6 +657,7 @@ module arr_sa
       .wb_done_valid  (wb_done_valid),
       .wb_done_sa     (wb_done_sa),
       .wb_done_error  (wb_done_error),
+      .wb_ecc_error   (wb_ecc_error),
       .eng_cmd_valid  (eng_cmd_valid),
       .eng_cmd_ready  (eng_cmd_ready),
       .eng_cmd        (eng_cmd),
@@ -665,8 +677,25 @@ module arr_sa
       .wr_data        (wr_data),
       .wr_resp_valid  (wr_resp_valid),
       .wr_resp_ready  (wr_resp_ready),
-      .wr_resp        (wr_resp)
+      .wr_resp        (wr_resp),
+      .scrub_valid    (err_sa_scrub_valid && sa_err_scrub_ready),
+      .scrub_word     (err_sa_scrub_addr[VICTIM_W+2:0]),
+      .scrub_done     (sa_err_victim_result_valid),
+      .scrub_done_word(victim_scrub_word),
+      .scrub_single   (victim_scrub_single),
+      .scrub_double   (victim_scrub_double),
+      .inject_valid   (err_sa_inject_valid && err_sa_inject_memory == MEM_VICTIM),
+      .inject         (err_sa_inject),
+      .inject_applied (victim_inject_applied)
   );
+
+  assign sa_err_inject_applied = store_inject_applied || victim_inject_applied;
+  assign sa_err_victim_result = '{
+          memory: MEM_VICTIM,
+          addr: SCRUB_ADDR_W'(victim_scrub_word),
+          corrected: victim_scrub_single,
+          uncorrectable: victim_scrub_double
+      };
 
   assign sa_host_key_loaded = key_loaded;
 

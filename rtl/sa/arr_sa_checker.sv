@@ -28,7 +28,10 @@ module arr_sa_checker
     input logic                            hmac_request_valid,
     input logic                            hmac_request_ready,
     input auth_e                           hmac_request_auth,
-    input logic         [AUTH_STATE_W-1:0] hmac_request_key
+    input logic         [AUTH_STATE_W-1:0] hmac_request_key,
+    input logic                            state_error,
+    input logic         [   NUM_LANES-1:0] key_error,
+    input logic                            store_error
 );
 
   assert_hit_held :
@@ -78,6 +81,11 @@ module arr_sa_checker
     assert_key_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
         key_rd_valid[lane] |-> ##(SA_PORT_LATENCY) key_rd_result[lane]);
+
+    // A job failed by a bad key always has its entry repaired, so the SA is poisoned
+    assert_key_error_repaired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        key_rd_result[lane] && key_error[lane] |-> store_error);
   end
 
   assert_auth_latency :
@@ -96,6 +104,9 @@ module arr_sa_checker
   ) && $stable(
       hmac_request_key
   )));
+  assert_state_error_repaired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_rd_result && state_error |-> store_error);
 
 endmodule
 
@@ -126,5 +137,8 @@ bind arr_sa arr_sa_checker checker_inst (
     .hmac_request_valid(hmac_request_valid),
     .hmac_request_ready(hmac_request_ready),
     .hmac_request_auth (hmac_request_auth),
-    .hmac_request_key  (hmac_request_key)
+    .hmac_request_key  (hmac_request_key),
+    .state_error       (sa_esp_state_error),
+    .key_error         (sa_esp_key_error),
+    .store_error       (store_error_valid)
 );

@@ -218,6 +218,7 @@ module arr_top
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] esp_sa_key_rd_entry;
   logic [NUM_LANES-1:0] sa_esp_key_valid;
   sa_keys_t [NUM_LANES-1:0] sa_esp_keys;
+  logic [NUM_LANES-1:0] sa_esp_key_error;
 
   // HMAC states of cached SAs, not read until the ESP engine has an HMAC class
   logic esp_sa_auth_rd_valid;
@@ -345,6 +346,8 @@ module arr_top
   logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr;
   logic sa_err_scrub_result_valid;
   scrub_result_t sa_err_scrub_result;
+  logic sa_err_victim_result_valid;
+  scrub_result_t sa_err_victim_result;
   logic err_sa_inject_valid;
   ecc_memory_e err_sa_inject_memory;
   ecc_inject_t err_sa_inject;
@@ -532,6 +535,8 @@ module arr_top
       .err_sa_scrub_addr            (err_sa_scrub_addr),
       .sa_err_scrub_result_valid    (sa_err_scrub_result_valid),
       .sa_err_scrub_result          (sa_err_scrub_result),
+      .sa_err_victim_result_valid   (sa_err_victim_result_valid),
+      .sa_err_victim_result         (sa_err_victim_result),
       .err_sa_inject_valid          (err_sa_inject_valid),
       .err_sa_inject_memory         (err_sa_inject_memory),
       .err_sa_inject                (err_sa_inject),
@@ -582,6 +587,7 @@ module arr_top
       .sa_esp_auth_valid      (sa_esp_auth_valid),
       .sa_esp_auth            (sa_esp_auth),
       .sa_esp_auth_error      (sa_esp_auth_error),
+      .sa_esp_key_error       (sa_esp_key_error),
       .esp_sa_unpin_valid     (esp_sa_unpin_valid),
       .esp_sa_unpin_entry     (esp_sa_unpin_entry),
       .host_sa_table_base     (host_sa_table_base),
@@ -614,6 +620,8 @@ module arr_top
       .err_sa_scrub_addr      (err_sa_scrub_addr),
       .sa_err_scrub_result_valid(sa_err_scrub_result_valid),
       .sa_err_scrub_result    (sa_err_scrub_result),
+      .sa_err_victim_result_valid(sa_err_victim_result_valid),
+      .sa_err_victim_result   (sa_err_victim_result),
       .err_sa_inject_valid    (err_sa_inject_valid),
       .err_sa_inject_memory   (err_sa_inject_memory),
       .err_sa_inject          (err_sa_inject),
@@ -692,6 +700,7 @@ module arr_top
       .esp_sa_key_rd_entry   (esp_sa_key_rd_entry),
       .sa_esp_key_valid      (sa_esp_key_valid),
       .sa_esp_keys           (sa_esp_keys),
+      .sa_esp_key_error      (sa_esp_key_error),
       .esp_sa_unpin_valid    (esp_sa_unpin_valid),
       .esp_sa_unpin_entry    (esp_sa_unpin_entry),
       .esp_lane_valid        (esp_lane_valid),

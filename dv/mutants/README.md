@@ -79,10 +79,10 @@ classes replaced, and a hash dispatch row on the HMAC role choice.
 | dma | 2 + 2 | 3 + 2 |
 | aes | 1 + 2 | 1 + 2 |
 | esp | 3 + 2 | 1 + 2 |
-| sa | 4 + 1 | 5 |
+| sa | 4 + 1 + 1 | 5 + 1 |
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
-| err | 2 | 2 |
+| err | 2 + 1 | 2 + 1 |
 | pka | 2 + 2 | 2 + 2 |
 | drbg | 2 | 2 |
 
@@ -99,6 +99,12 @@ step enum) did not build and left, and a new draw picks the same line, so that m
 its control row. Row m32 follows a rename in `arr_hash_core` (the carry-save helper's local
 `result` became `sum_carry`, because it hid the cluster's `result` instance once the cluster was
 linted inside `arr_top`), and its fault is unchanged.
+
+When the victim buffer gained its scrub port and injection and the error manager its victim
+result port, each module added one control and one data row, drawn with `draw.py sa --files
+rtl/sa/arr_sa_victim.sv --rows 1 1` and `draw.py err --files rtl/err/arr_err.sv --rows 3 2`
+(`arr_err` already had three rows). The victim rows name the SA recovery cases that write
+back, flush and scrub (`TESTS` in `draw.py`).
 
 ## Survivors
 
