@@ -69,6 +69,14 @@
 #define ARR_REG_SCRUB_PASSES           0x0154u
 #define ARR_REG_WDOG_DMA               0x0160u
 #define ARR_REG_WDOG_TIMEOUTS          0x0164u
+#define ARR_REG_WDOG_ENGINE(class)     (0x0168u + 4u * (class))
+#define ARR_REG_WDOG_ESP               0x0168u
+#define ARR_REG_WDOG_SA                0x016Cu
+#define ARR_REG_WDOG_PKA               0x0170u
+#define ARR_REG_WDOG_DRBG              0x0174u
+#define ARR_REG_WDOG_HASH              0x0178u
+#define ARR_REG_WDOG_ENGINE_TIMEOUTS   0x017Cu
+#define ARR_REG_WDOG_HELD              0x0180u
 
 /* ARR_REG_ECC_INJECT fields */
 #define ARR_ECC_INJECT_FIRST_SHIFT     0
@@ -109,6 +117,14 @@
 #define ARR_WDOG_TICK_CYCLES           64
 #define ARR_WDOG_DMA_DEFAULT           1024
 
+/* Engine watchdog limits, in ticks of 1,024 cycles (0 turns a class off) */
+#define ARR_WDOG_ENGINE_TICK_CYCLES    1024
+#define ARR_WDOG_ESP_DEFAULT           1024
+#define ARR_WDOG_SA_DEFAULT            1024
+#define ARR_WDOG_PKA_DEFAULT           8192
+#define ARR_WDOG_DRBG_DEFAULT          1024
+#define ARR_WDOG_HASH_DEFAULT          1024
+
 /* ARR_REG_SCRUB_PASSES fields */
 #define ARR_SCRUB_PASSES_JOB_MASK      0x0000FFFFu
 #define ARR_SCRUB_PASSES_SA_SHIFT      16
@@ -119,6 +135,8 @@
 #define ARR_UNIT_DMA                   2
 #define ARR_UNIT_SA                    3
 #define ARR_UNIT_ESP                   4
+#define ARR_UNIT_HASH                  7
+#define ARR_UNIT_PKA                   8
 #define ARR_UNIT_DRBG                  9
 #define ARR_UNIT_ERR                   10
 /* DRBG registers */

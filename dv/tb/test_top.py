@@ -63,7 +63,8 @@ TOP_TESTS = {
         "finding_lifetime_before_high_word",
     ],
     "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
-    "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit"],
+    "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit", "esp_lane_timeout",
+                     "pka_timeout_and_late_done"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
@@ -143,6 +144,7 @@ DEFAULT_ONLY = {
     "top_traffic.sa_misses_and_evictions",
     "top_pka.target3_rsa2048",
     "top_chacha.chacha_outbound_rate",
+    "top_watchdog.pka_timeout_and_late_done",
 }
 
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are

@@ -1,15 +1,17 @@
-"""A read or a write response held past the DMA watchdog's limit, with traffic on other rings."""
+"""Jobs held past the DMA and engine watchdogs' limits, with traffic on other rings."""
 
 import struct
 
 import cocotb
 from cocotb.triggers import ClockCycles
+from cryptography.hazmat.primitives.asymmetric import padding
 
 from driver import inner_packet, sa_fields
-from model import crypto, layouts
+from model import crypto, layouts, pka
 from model.header import H
 from top_ecc import capture
 from top_esp import add_sas, bring_up
+from top_pka import encrypt_padding, make_key, pka_bring_up, post_rsa, public_record, result_of
 
 # 2,048 cycles, well above the 200-cycle memory latency under the load these tests make
 LIMIT_TICKS = 32
@@ -87,8 +89,10 @@ async def held_response(dut, kind, seed):
     assert env.scoreboard.statuses[H.ST_TIMEOUT] == 1
     assert await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * H.ST_TIMEOUT) == 1
     assert await env.regs.read(H.REG_WDOG_TIMEOUTS) == 1
-    valid, unit, code, _, _ = await capture(env)
+    valid, unit, code, info, _ = await capture(env)
     assert valid and unit == H.UNIT_DMA and code == H.ST_TIMEOUT, f"capture unit {unit} code {code}"
+    ring = (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT
+    assert ring == 0, f"capture names ring {ring}"
     await env.regs.write(H.REG_WDOG_TIMEOUTS, 0)
     assert await env.regs.read(H.REG_WDOG_TIMEOUTS) == 0
 
@@ -108,3 +112,142 @@ async def read_held_past_limit(dut):
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def write_response_held_past_limit(dut):
     await held_response(dut, "write", seed=92)
+
+
+ENGINE_LIMITS = [
+    (H.REG_WDOG_ESP, H.WDOG_ESP_DEFAULT),
+    (H.REG_WDOG_SA, H.WDOG_SA_DEFAULT),
+    (H.REG_WDOG_PKA, H.WDOG_PKA_DEFAULT),
+    (H.REG_WDOG_DRBG, H.WDOG_DRBG_DEFAULT),
+    (H.REG_WDOG_HASH, H.WDOG_HASH_DEFAULT),
+]
+
+
+async def wait_register(env, offset, check, what, cycles=60000):
+    for _ in range(cycles // 128):
+        value = await env.regs.read(offset)
+        if check(value):
+            return env.memory.cycle, value
+        await ClockCycles(env.dut.clk, 128)
+    raise AssertionError(f"{what} not seen within {cycles} cycles")
+
+
+async def check_engine_capture(env, unit, ring):
+    valid, got_unit, code, info, _ = await capture(env)
+    assert valid and got_unit == unit and code == H.ST_TIMEOUT, f"capture unit {got_unit} code {code}"
+    got_ring = (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT
+    assert got_ring == ring, f"capture names ring {got_ring}, expected {ring}"
+
+
+async def check_engine_defaults(env):
+    for offset, default in ENGINE_LIMITS:
+        assert await env.regs.read(offset) == default, f"limit at 0x{offset:x}"
+    assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 0
+    assert await env.regs.read(H.REG_WDOG_HELD) == 0
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def esp_lane_timeout(dut):
+    """An outbound job whose write response is held past the ESP limit completes once with
+    timeout, SA commands on other rings complete meanwhile, the late done is dropped and the
+    slot comes back, after which every ring runs ESP traffic again."""
+    env = await bring_up(dut, seed=93, rings=(0, 1, 2))
+    rng = env.rng
+    held_sa = sa_fields(rng, 910)
+    other_sa = sa_fields(rng, 911)
+    await add_sas(env, 0, [held_sa, other_sa])
+    await env.wait_done()
+    await check_engine_defaults(env)
+
+    # The DMA watchdog is off, so only the engine limit can time the job out
+    limit_ticks = 4
+    limit_cycles = limit_ticks * H.WDOG_ENGINE_TICK_CYCLES
+    await env.regs.write(H.REG_WDOG_DMA, 0)
+    await env.regs.write(H.REG_WDOG_ESP, limit_ticks)
+    assert await env.regs.read(H.REG_WDOG_ESP) == limit_ticks
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+
+    packet = inner_packet(rng, 1400)
+    job = env.esp_out(0, held_sa.index, packet)
+    dst = struct.unpack(layouts.ESP_FORMAT, job.desc)[7]
+    hold = env.memory.hold_b(dst, dst + crypto.outbound_length(held_sa.as_dict(), packet), count=1)
+    job.status = H.ST_TIMEOUT
+    job.out_len = 0
+    env.model.sa_inexact(held_sa.index)
+    await env.doorbell(0)
+
+    # SA commands need no lane, so the other rings keep completing during the hold
+    added = [sa_fields(rng, 912 + k) for k in range(3)]
+    await add_sas(env, 1, added[:2])
+    await add_sas(env, 2, added[2:])
+    await env.wait_done([1, 2], timeout_cycles=limit_cycles)
+    assert env.scoreboard.outstanding(0) == 1, "the held job completed before its limit"
+
+    fired, _ = await wait_register(env, H.REG_WDOG_ENGINE_TIMEOUTS, lambda value: value >= 1, "engine timeout")
+    assert hold.first_hit_cycle is not None, "the held burst was never issued"
+    assert fired - hold.first_hit_cycle <= limit_cycles + 1024, f"timed out {fired - hold.first_hit_cycle} cycles after the write"
+    await env.wait_done([0], timeout_cycles=4000)
+    assert hold.sent_cycle is None, "the held response left before its release"
+    assert await env.regs.read(H.REG_WDOG_HELD) == 1
+    await check_engine_capture(env, H.UNIT_ESP, 0)
+
+    # The late done frees the slot
+    hold.release()
+    await wait_register(env, H.REG_WDOG_HELD, lambda value: value == 0, "late done")
+    assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
+    assert await env.regs.read(H.REG_WDOG_TIMEOUTS) == 0
+    assert await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * H.ST_TIMEOUT) == 1
+    assert env.scoreboard.statuses[H.ST_TIMEOUT] == 1
+
+    await env.regs.write(H.REG_WDOG_ESP, H.WDOG_ESP_DEFAULT)
+    for number in (0, 1, 2):
+        for index in range(4):
+            sa = added[(number + index) % 3] if number else other_sa
+            env.esp_out(number, sa.index, inner_packet(rng, rng.choice([200, 700, 1400])))
+        await env.doorbell(number)
+    await env.wait_done()
+    assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
+    env.finish()
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def pka_timeout_and_late_done(dut):
+    """A public RSA-1024 job with a PKA limit of one tick completes with timeout while ESP
+    traffic runs on ring 0. Once the PKA finishes it, its done is dropped and its slot
+    freed, and the next job on the same ring completes normally."""
+    env = await pka_bring_up(dut, seed=94, rings=(0, 60))
+    rng = env.rng
+    esp_sa = sa_fields(rng, 920)
+    await add_sas(env, 0, [esp_sa])
+    await env.wait_done()
+    await check_engine_defaults(env)
+    await env.regs.write(H.REG_WDOG_PKA, 1)
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+
+    key = make_key(rng, 1024)
+    n = key.public_key().public_numbers().n
+    timed_out = post_rsa(env, 60, pka.OP_RSA_PUBLIC, 1024, public_record(key), rng.randrange(n).to_bytes(128, "big"))
+    timed_out.status = H.ST_TIMEOUT
+    timed_out.out_len = 0
+    await env.doorbell(60)
+    for _ in range(6):
+        env.esp_out(0, esp_sa.index, inner_packet(rng, rng.choice([200, 700, 1400])))
+    await env.doorbell(0)
+
+    await env.wait_done([60], timeout_cycles=20000)
+    assert await env.regs.read(H.REG_WDOG_HELD) == 1, "the PKA finished before its one-tick limit passed"
+    await check_engine_capture(env, H.UNIT_PKA, 60)
+    await env.regs.write(H.REG_WDOG_PKA, H.WDOG_PKA_DEFAULT)
+    await env.wait_done([0])
+
+    await wait_register(env, H.REG_WDOG_HELD, lambda value: value == 0, "late PKA done", cycles=200000)
+    assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
+    assert await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * H.ST_TIMEOUT) == 1
+
+    # The ring keeps running after the late done, and the result is the package's
+    secret = rng.randbytes(40)
+    encrypted = post_rsa(env, 60, pka.OP_RSA_PUBLIC, 1024, public_record(key), encrypt_padding(rng, secret, 128))
+    await env.doorbell(60)
+    await env.wait_done([60], timeout_cycles=200000)
+    assert key.decrypt(result_of(env, encrypted), padding.PKCS1v15()) == secret
+    env.finish()

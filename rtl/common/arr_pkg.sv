@@ -91,6 +91,9 @@ package arr_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRUB_PASSES = 16'h0154;
   localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_DMA = 16'h0160;
   localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_TIMEOUTS = 16'h0164;
+  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_ENGINE_BASE = 16'h0168;
+  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_ENGINE_TIMEOUTS = 16'h017C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_HELD = 16'h0180;
 
   localparam logic [AXIL_DATA_W-1:0] BLOCK_ID = 32'h4152_5243;
 
@@ -684,5 +687,17 @@ package arr_pkg;
   // Watchdog limits count ticks of 64 cycles
   localparam int unsigned WDOG_LIMIT_W = 16;
   localparam int unsigned WDOG_TICK_W = 6;
+
+  // Engine watchdog classes, one limit register each, counting ticks of 1,024 cycles
+  typedef enum logic [2:0] {
+    WDOG_ESP  = 3'd0,
+    WDOG_SA   = 3'd1,
+    WDOG_PKA  = 3'd2,
+    WDOG_DRBG = 3'd3,
+    WDOG_HASH = 3'd4
+  } wdog_class_e;
+
+  localparam int unsigned NUM_WDOG_CLASS = 5;
+  localparam int unsigned WDOG_ENGINE_TICK_W = 10;
 
 endpackage

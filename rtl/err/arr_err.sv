@@ -51,6 +51,13 @@ module arr_err
     output logic                    err_sched_timeout_valid,
     output logic [       JOB_W-1:0] err_sched_timeout_job,
 
+    output logic                                         err_sched_wdog_tick,
+    output logic [NUM_WDOG_CLASS-1:0][WDOG_LIMIT_W-1:0] err_sched_wdog_limit,
+    input  logic                                         sched_err_engine_timeout_valid,
+    input  logic                                         sched_err_timeout_report_valid,
+    input  err_event_t                                   sched_err_timeout_report,
+    input  logic [                             JOB_W:0] sched_err_wdog_held,
+
     output logic       err_host_err_valid,
     output err_event_t err_host_err
 );
@@ -107,6 +114,7 @@ module arr_err
   logic [COUNT_W-1:0] timeout_count_q;
   logic write_wdog_dma;
   logic write_timeouts;
+  logic [AXIL_DATA_W-1:0] wdog_read_data;
 
   // Register writes
   logic write_count;
@@ -160,6 +168,20 @@ module arr_err
   end
 
   assign err_dma_wdog_limit = wdog_dma_limit_q;
+
+  arr_err_wdog engine_wdog (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .read_addr           (host_err_reg_req_addr),
+      .read_data           (wdog_read_data),
+      .write_valid         (host_err_reg_write_valid),
+      .write_addr          (host_err_reg_write_addr),
+      .write_data          (host_err_reg_write_data),
+      .tick                (err_sched_wdog_tick),
+      .limit               (err_sched_wdog_limit),
+      .engine_timeout_valid(sched_err_engine_timeout_valid),
+      .held_count          (sched_err_wdog_held)
+  );
 
   // Timed-out jobs are marked in the scheduler before their stand-in responses reach the
   // engine, and the first one goes to the error capture
@@ -344,19 +366,14 @@ module arr_err
         last_valid_q <= 1'b0;
       end
 
-      err_host_err_valid <= sched_double || dma_err_timeout_valid;
+      err_host_err_valid <= sched_double || sched_err_timeout_report_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dma_err_timeout_valid) begin
-      err_host_err <= '{
-          unit: UNIT_DMA,
-          code: ST_TIMEOUT,
-          ring: '0,
-          job: dma_err_timeout_job,
-          addr: '0
-      };
+    // Timeouts come from the scheduler, which knows the job's ring
+    if (sched_err_timeout_report_valid) begin
+      err_host_err <= sched_err_timeout_report;
     end else if (sched_double) begin
       err_host_err <= '{
           unit: UNIT_ERR,
@@ -397,6 +414,8 @@ module arr_err
       read_data[WDOG_LIMIT_W-1:0] = wdog_dma_limit_q;
     end else if (at(host_err_reg_req_addr, REG_WDOG_TIMEOUTS)) begin
       read_data = timeout_count_q;
+    end else begin
+      read_data = wdog_read_data;
     end
   end
 

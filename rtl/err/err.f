@@ -1,2 +1,3 @@
+rtl/err/arr_err_wdog.sv
 rtl/err/arr_err.sv
 rtl/err/arr_err_checker.sv

@@ -65,10 +65,20 @@ module arr_sched
     input  ecc_inject_t                     err_sched_inject,
     output logic                            sched_err_inject_applied,
     input  logic                            err_sched_timeout_valid,
-    input  logic         [       JOB_W-1:0] err_sched_timeout_job
+    input  logic         [       JOB_W-1:0] err_sched_timeout_job,
+    input  logic                            sa_sched_hit_valid,
+    input  logic         [       JOB_W-1:0] sa_sched_hit_job,
+    input  logic                            err_sched_wdog_tick,
+    input  logic         [NUM_WDOG_CLASS-1:0][WDOG_LIMIT_W-1:0] err_sched_wdog_limit,
+    output logic                            sched_err_engine_timeout_valid,
+    output logic                            sched_err_timeout_report_valid,
+    output err_event_t                      sched_err_timeout_report,
+    output logic         [         JOB_W:0] sched_err_wdog_held
 );
 
-  localparam int unsigned NUM_DONE_INPUTS = NUM_DONE_SRC + 1;
+  localparam int unsigned DONE_IMMEDIATE = NUM_DONE_SRC;
+  localparam int unsigned DONE_TIMEOUT = NUM_DONE_SRC + 1;
+  localparam int unsigned NUM_DONE_INPUTS = NUM_DONE_SRC + 2;
   localparam int unsigned DONE_INDEX_W = $clog2(NUM_DONE_INPUTS);
   localparam int unsigned FREE_COUNT_W = $clog2(NUM_JOBS + 1);
   localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_JOBS + 1);
@@ -124,8 +134,21 @@ module arr_sched
   logic done_valid_d1;
   logic [JOB_W-1:0] done_job_d1;
   job_result_t done_result_d1;
+  logic done_timeout_d1;
+  logic done_drop_d1;
+  logic done_keep_d1;
   logic [NUM_JOBS-1:0] timed_out;
   job_result_t done_result_stored;
+
+  // Engine watchdog
+  logic wdog_timeout_valid;
+  logic [JOB_W-1:0] wdog_timeout_job;
+  logic retire_free_valid;
+  logic [JOB_W-1:0] retire_free_job;
+  // Only the checker looks at it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dma_timeout_abandoned;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Retirement
   logic batch_valid;
@@ -342,12 +365,14 @@ module arr_sched
   always_comb begin
     done_inputs = '0;
     done_inputs[NUM_DONE_SRC-1:0] = done_slice;
-    done_inputs[NUM_DONE_SRC].job = immediate_pop.job;
-    done_inputs[NUM_DONE_SRC].status = immediate_pop.status;
+    done_inputs[DONE_IMMEDIATE].job = immediate_pop.job;
+    done_inputs[DONE_IMMEDIATE].status = immediate_pop.status;
+    done_inputs[DONE_TIMEOUT].job = wdog_timeout_job;
+    done_inputs[DONE_TIMEOUT].status = ST_TIMEOUT;
   end
 
-  assign done_request = {immediate_pop_valid, done_slice_valid};
-  assign immediate_pop_ready = done_grant[NUM_DONE_SRC];
+  assign done_request = {wdog_timeout_valid, immediate_pop_valid, done_slice_valid};
+  assign immediate_pop_ready = done_grant[DONE_IMMEDIATE];
 
   arr_rr_arb #(
       .N(NUM_DONE_INPUTS)
@@ -364,8 +389,10 @@ module arr_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_d1 <= 1'b0;
+      done_timeout_d1 <= 1'b0;
     end else begin
       done_valid_d1 <= done_grant_valid;
+      done_timeout_d1 <= done_grant[DONE_TIMEOUT];
     end
   end
 
@@ -398,6 +425,50 @@ module arr_sched
     end
   end
 
+  // Engine watchdog. Its timeouts and the late dones it drops both pass the done stage,
+  // so the job table, the reorder and the counts see exactly one result per job.
+  arr_sched_wdog #(
+      .NUM_JOBS(NUM_JOBS)
+  ) watchdog (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tick                 (err_sched_wdog_tick),
+      .limit                (err_sched_wdog_limit),
+      .alloc_valid          (alloc_valid),
+      .alloc_job            (alloc.job),
+      .alloc_ring           (alloc.ring),
+      .lookup_valid         (sched_sa_req_valid && sa_sched_req_ready),
+      .lookup_job           (sched_sa_req.job),
+      .hit_valid            (sa_sched_hit_valid),
+      .hit_job              (sa_sched_hit_job),
+      .pka_valid            (sched_pka_job_valid && pka_sched_job_ready),
+      .pka_job              (sched_pka_job.job),
+      .drbg_valid           (sched_drbg_job_valid && drbg_sched_job_ready),
+      .drbg_job             (sched_drbg_job.job),
+      .hash_valid           (1'b0),
+      .hash_job             ('0),
+      .timeout_valid        (wdog_timeout_valid),
+      .timeout_ready        (done_grant[DONE_TIMEOUT]),
+      .timeout_job          (wdog_timeout_job),
+      .done_valid           (done_valid_d1),
+      .done_job             (done_job_d1),
+      .done_timeout         (done_timeout_d1),
+      .done_drop            (done_drop_d1),
+      .retire_free_valid    (retire_free_valid),
+      .retire_free_job      (retire_free_job),
+      .free_valid           (free_valid),
+      .free_job             (free_job),
+      .dma_timeout_valid    (err_sched_timeout_valid),
+      .dma_timeout_job      (err_sched_timeout_job),
+      .engine_timeout_valid (sched_err_engine_timeout_valid),
+      .report_valid         (sched_err_timeout_report_valid),
+      .report               (sched_err_timeout_report),
+      .held_count           (sched_err_wdog_held),
+      .dma_timeout_abandoned(dma_timeout_abandoned)
+  );
+
+  assign done_keep_d1 = done_valid_d1 && !done_drop_d1;
+
   always_comb begin
     done_result_stored = done_result_d1;
     if (timed_out[done_job_d1] && done_result_d1.status == ST_BUS_ERROR) begin
@@ -414,7 +485,7 @@ module arr_sched
       .alloc_valid      (alloc_valid),
       .alloc_job        (alloc.job),
       .alloc_info       (alloc.info),
-      .done_valid       (done_valid_d1),
+      .done_valid       (done_keep_d1),
       .done_job         (done_job_d1),
       .done_result      (done_result_stored),
       .read_valid       (table_read_valid),
@@ -435,7 +506,7 @@ module arr_sched
   );
 
   // Every job passes the result write exactly once, so the error manager counts it here
-  assign sched_err_done_valid  = done_valid_d1;
+  assign sched_err_done_valid  = done_keep_d1;
   assign sched_err_done_status = done_result_stored.status;
 
   // Per-ring order
@@ -449,7 +520,7 @@ module arr_sched
       .append_ring      (alloc.ring),
       .append_job       (alloc.job),
       .append_contiguous(alloc_contiguous),
-      .done_valid       (done_valid_d1),
+      .done_valid       (done_keep_d1),
       .done_job         (done_job_d1),
       .resume_valid     (resume_valid),
       .resume_ring      (resume_ring),
@@ -485,8 +556,8 @@ module arr_sched
       .wr_resp           (dma_sched_wr_resp),
       .retire_valid      (sched_host_retire_valid),
       .retire            (sched_host_retire),
-      .free_valid        (free_valid),
-      .free_job          (free_job),
+      .free_valid        (retire_free_valid),
+      .free_job          (retire_free_job),
       .resume_valid      (resume_valid),
       .resume_ring       (resume_ring),
       .err_valid         (sched_host_err_valid),

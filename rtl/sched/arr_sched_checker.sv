@@ -39,6 +39,7 @@ module arr_sched_checker
     input logic         [  JOB_W-1:0] free_job,
     input logic                       timeout_valid,
     input logic         [  JOB_W-1:0] timeout_job,
+    input logic                       timeout_abandoned,
     input logic         [COUNT_W-1:0] lookup_count,
     input logic         [COUNT_W-1:0] immediate_count
     /* verilator lint_on UNUSEDSIGNAL */
@@ -106,11 +107,13 @@ module arr_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> slot_live[free_job[JOB_INDEX_W-1:0]] && slot_done[free_job[JOB_INDEX_W-1:0]]);
 
-  // The DMA watchdog marks a job before the engine can store its result
+  // The DMA watchdog marks a job before the engine can store its result, unless the
+  // engine watchdog has already completed it
   assert_timeout_before_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       timeout_valid |-> slot_live[timeout_job[JOB_INDEX_W-1:0]] &&
-      !slot_done[timeout_job[JOB_INDEX_W-1:0]] && !(done_valid && done_job == timeout_job));
+      (timeout_abandoned || !slot_done[timeout_job[JOB_INDEX_W-1:0]]) &&
+      !(done_valid && done_job == timeout_job));
 
   assert_esp_job_live :
   assert property (@(posedge clk) disable iff (!rst_n) esp_job_valid |-> slot_live[esp_job_id[JOB_INDEX_W-1:0]]);
@@ -177,12 +180,13 @@ bind arr_sched arr_sched_checker #(
     .alloc_valid    (alloc_valid),
     .alloc_job      (alloc.job),
     .alloc_route    (alloc.route),
-    .done_valid     (done_valid_d1),
+    .done_valid     (done_keep_d1),
     .done_job       (done_job_d1),
     .free_valid     (free_valid),
     .free_job       (free_job),
     .timeout_valid  (err_sched_timeout_valid),
     .timeout_job    (err_sched_timeout_job),
+    .timeout_abandoned(dma_timeout_abandoned),
     .lookup_count   (lookup_count),
     .immediate_count(immediate_count)
 );

@@ -8,5 +8,7 @@ rtl/sched/arr_sched_reorder.sv
 rtl/sched/arr_sched_reorder_checker.sv
 rtl/sched/arr_sched_cq_writer.sv
 rtl/sched/arr_sched_cq_writer_checker.sv
+rtl/sched/arr_sched_wdog.sv
+rtl/sched/arr_sched_wdog_checker.sv
 rtl/sched/arr_sched.sv
 rtl/sched/arr_sched_checker.sv

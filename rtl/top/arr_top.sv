@@ -296,6 +296,12 @@ module arr_top
   logic [JOB_W-1:0] dma_err_timeout_job;
   logic err_sched_timeout_valid;
   logic [JOB_W-1:0] err_sched_timeout_job;
+  logic err_sched_wdog_tick;
+  logic [NUM_WDOG_CLASS-1:0][WDOG_LIMIT_W-1:0] err_sched_wdog_limit;
+  logic sched_err_engine_timeout_valid;
+  logic sched_err_timeout_report_valid;
+  err_event_t sched_err_timeout_report;
+  logic [JOB_W:0] sched_err_wdog_held;
   logic sa_err_scrub_ready;
   logic err_sa_scrub_valid;
   logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr;
@@ -457,7 +463,15 @@ module arr_top
       .err_sched_inject           (err_sched_inject),
       .sched_err_inject_applied   (sched_err_inject_applied),
       .err_sched_timeout_valid    (err_sched_timeout_valid),
-      .err_sched_timeout_job      (err_sched_timeout_job)
+      .err_sched_timeout_job      (err_sched_timeout_job),
+      .sa_sched_hit_valid         (sa_esp_hit_valid && esp_sa_hit_ready),
+      .sa_sched_hit_job           (sa_esp_hit.job),
+      .err_sched_wdog_tick        (err_sched_wdog_tick),
+      .err_sched_wdog_limit       (err_sched_wdog_limit),
+      .sched_err_engine_timeout_valid(sched_err_engine_timeout_valid),
+      .sched_err_timeout_report_valid(sched_err_timeout_report_valid),
+      .sched_err_timeout_report   (sched_err_timeout_report),
+      .sched_err_wdog_held        (sched_err_wdog_held)
   );
 
   // Error manager
@@ -498,6 +512,12 @@ module arr_top
       .dma_err_timeout_job          (dma_err_timeout_job),
       .err_sched_timeout_valid      (err_sched_timeout_valid),
       .err_sched_timeout_job        (err_sched_timeout_job),
+      .err_sched_wdog_tick          (err_sched_wdog_tick),
+      .err_sched_wdog_limit         (err_sched_wdog_limit),
+      .sched_err_engine_timeout_valid(sched_err_engine_timeout_valid),
+      .sched_err_timeout_report_valid(sched_err_timeout_report_valid),
+      .sched_err_timeout_report     (sched_err_timeout_report),
+      .sched_err_wdog_held          (sched_err_wdog_held),
       .err_host_err_valid           (unit_host_err_valid[ERR_SRC_ERR]),
       .err_host_err                 (unit_host_err[ERR_SRC_ERR])
   );

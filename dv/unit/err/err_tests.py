@@ -22,15 +22,22 @@ REG_ECC_LAST = 0x0150
 REG_SCRUB_PASSES = 0x0154
 REG_WDOG_DMA = 0x0160
 REG_WDOG_TIMEOUTS = 0x0164
+REG_WDOG_ENGINE = 0x0168
+REG_WDOG_ENGINE_TIMEOUTS = 0x017C
+REG_WDOG_HELD = 0x0180
 
 MEM_JOB_INFO, MEM_JOB_RESULT, MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS = range(5)
 UNIT_DMA = 2
+UNIT_PKA = 8
 UNIT_ERR = 10
 ST_TIMEOUT = 9
 ST_UNCORRECTABLE = 10
 SCRUB_INTERVAL_DEFAULT = 256
 WDOG_DMA_DEFAULT = 1024
 WDOG_TICK_CYCLES = 64
+# ESP, SA, PKA, DRBG, hash, in ticks of 1,024 cycles
+WDOG_ENGINE_DEFAULTS = [1024, 1024, 8192, 1024, 1024]
+WDOG_ENGINE_TICK_CYCLES = 1024
 
 
 def inject_word(memory, first, second=None):
@@ -46,6 +53,10 @@ def unpack_inject(value):
 
 def pack_scrub(addr, corrected, uncorrectable):
     return (addr << 2) | (corrected << 1) | uncorrectable
+
+
+def pack_event(unit, code, ring, job, addr=0):
+    return (unit << 86) | (code << 78) | (ring << 72) | (job << 64) | addr
 
 
 def unpack_event(value):
@@ -75,7 +86,8 @@ class Env:
                      "sched_err_done_status", "sched_err_scrub_ready", "sched_err_scrub_result_valid",
                      "sched_err_scrub_result", "sched_err_inject_applied", "sa_err_scrub_ready",
                      "sa_err_scrub_result_valid", "sa_err_scrub_result", "sa_err_inject_applied",
-                     "dma_err_timeout_valid", "dma_err_timeout_job"):
+                     "dma_err_timeout_valid", "dma_err_timeout_job", "sched_err_engine_timeout_valid",
+                     "sched_err_timeout_report_valid", "sched_err_timeout_report", "sched_err_wdog_held"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):
@@ -409,8 +421,68 @@ async def watchdog_limit_tick_and_timeouts(dut):
     sent = [job for index, job in enumerate(jobs) if index != 2]
     assert seen == sent, f"scheduler saw {seen}, sent {sent}"
     assert await env.read(REG_WDOG_TIMEOUTS) == len(sent)
-    events = [(event["unit"], event["code"], event["job"]) for event in env.events]
-    assert events == [(UNIT_DMA, ST_TIMEOUT, job) for job in sent], events
+    assert not env.events, "a DMA timeout reached the capture before the scheduler named its ring"
+
+    # The scheduler's reports, which carry the ring, go to the capture as they are
+    reports = [(UNIT_DMA, 0x11, 5), (UNIT_PKA, 0x22, 63), (UNIT_DMA, 0xFE, 0)]
+    await FallingEdge(dut.clk)
+    for unit, job, ring in reports:
+        dut.sched_err_timeout_report_valid.value = 1
+        dut.sched_err_timeout_report.value = pack_event(unit, ST_TIMEOUT, ring, job)
+        await FallingEdge(dut.clk)
+    dut.sched_err_timeout_report_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    events = [(event["unit"], event["job"], event["ring"]) for event in env.events]
+    assert events == reports, events
+    assert all(event["code"] == ST_TIMEOUT for event in env.events)
 
     await env.write(REG_WDOG_TIMEOUTS, 1)
     assert await env.read(REG_WDOG_TIMEOUTS) == 0
+
+
+@cocotb.test()
+async def engine_watchdog_registers(dut):
+    """Engine limits with their reset values, a tick every 1,024 cycles, the engine timeout
+    count and the held-job count read back."""
+    env = Env(dut)
+    await env.start()
+    for index, default in enumerate(WDOG_ENGINE_DEFAULTS):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == default, f"class {index}"
+    limits = [env.rng.randrange(1 << 16) for _ in WDOG_ENGINE_DEFAULTS]
+    for index, value in enumerate(limits):
+        await env.write(REG_WDOG_ENGINE + 4 * index, 0xABCD_0000 | value)
+    for index, value in enumerate(limits):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == value, f"class {index}"
+        assert int(dut.err_sched_wdog_limit.value) >> (16 * index) & 0xFFFF == value
+    assert await env.read(REG_WDOG_DMA) == WDOG_DMA_DEFAULT
+
+    ticks = []
+    for cycle in range(3 * WDOG_ENGINE_TICK_CYCLES + 2):
+        await RisingEdge(dut.clk)
+        if int(dut.err_sched_wdog_tick.value):
+            ticks.append(cycle)
+    assert len(ticks) == 3, ticks
+    assert all(b - a == WDOG_ENGINE_TICK_CYCLES for a, b in zip(ticks, ticks[1:])), ticks
+
+    await FallingEdge(dut.clk)
+    for _ in range(5):
+        dut.sched_err_engine_timeout_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.sched_err_engine_timeout_valid.value = 0
+        await FallingEdge(dut.clk)
+    assert await env.read(REG_WDOG_ENGINE_TIMEOUTS) == 5
+    assert await env.read(REG_WDOG_TIMEOUTS) == 0
+    await env.write(REG_WDOG_ENGINE_TIMEOUTS, 0)
+    assert await env.read(REG_WDOG_ENGINE_TIMEOUTS) == 0
+
+    dut.sched_err_wdog_held.value = 0x101
+    assert await env.read(REG_WDOG_HELD) == 0x101
+    await env.write(REG_WDOG_HELD, 0)
+    assert await env.read(REG_WDOG_HELD) == 0x101
+    dut.sched_err_wdog_held.value = 0
+
+    # A reset returns the limits to their reset values
+    await env.reset()
+    for index, default in enumerate(WDOG_ENGINE_DEFAULTS):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == default, f"class {index}"

@@ -177,6 +177,10 @@ class Env:
         dut.err_sched_inject.value = 0
         dut.err_sched_timeout_valid.value = 0
         dut.err_sched_timeout_job.value = 0
+        dut.sa_sched_hit_valid.value = 0
+        dut.sa_sched_hit_job.value = 0
+        dut.err_sched_wdog_tick.value = 0
+        dut.err_sched_wdog_limit.value = 0
         dut.sa_sched_req_ready.value = 0
         dut.drbg_sched_job_ready.value = 0
         dut.pka_sched_job_ready.value = 0
