@@ -1647,15 +1647,20 @@ lifetime expired            ESP dispatch, hard byte or packet limit, and the inb
 key unwrap failure          SA engine, unwrap or seal check, or no device key
 bus error                   DMA read or write error, failed descriptor fetch, short or
                             misaligned SG list
-timeout                     DMA watchdog, a job's read or write burst with no response
+timeout                     DMA watchdog, a job's read or write burst with no response,
+                            or an engine watchdog, a job held by its engine past the
+                            class limit
 malformed descriptor        scheduler validation, unparsable packet, output too large,
                             invalid staged SA record, SPI mismatch
 uncorrectable memory error  SECDED in the job table or the SA cache, poisoned SA
 fault-check failure         DRBG, a ``drbg`` job while it is not instantiated or has failed
 ==========================  ===============================================================
 
-A fault-check failure needs no path of its own: the PKA and the DRBG report it on their
-done ports like any other status, and the error manager counts it there.
+A fault-check failure reaches the scheduler on the engine's done port like any other
+status, and the error manager counts it there. The scheduler's result write also sends it
+to the first-error capture: it reads the job's ring from a small RAM written at
+allocation (``fault_ring_ram``) and reports the engine that sent the done, the ring and
+the job one cycle later.
 
 Units also report errors as ``err_event_t`` to ``arr_host_global``, which keeps the first
 one in ``ERR_STATUS``, ``ERR_INFO`` and ``ERR_ADDR``. On a tie the lower source wins
@@ -1717,8 +1722,17 @@ Port                        Direction     Meaning
 ``err_dma_wdog_*``          err to dma    watchdog tick every 64 cycles and the limit
 ``dma_err_timeout_*``       dma to err    job whose burst timed out
 ``err_sched_timeout_*``     err to sched  the same job, one cycle later
-``err_host_err*``           err to host   uncorrectable job-table word or a timeout,
-                                          for the capture
+``err_sched_wdog_*``        err to sched  engine watchdog tick every 1,024 cycles and the
+                                          five class limits
+``sched_err_*timeout*``     sched to err  an engine timeout taken, and timeout reports
+                                          (DMA or engine) with the job's ring
+``sched_err_wdog_held``     sched to err  timed-out jobs still held by their engine
+``sched_err_fault_report*`` sched to err  fault-check failure with unit, ring and job
+``sched_err_halt_*``        sched to err  a ring halted, and whether its descriptor word
+                                          was lost
+``host_err_ring_clear_*``   host to err   a ring reset completing
+``err_host_err*``           err to host   uncorrectable job-table word, a timeout or a
+                                          fault-check failure, for the capture
 ==========================  ============  ==============================================
 
 A bus error is contained in its job. The DMA keeps the stream in step with poisoned
@@ -1770,6 +1784,64 @@ job per limit on that ID. A stand-in for the descriptor, completion, message or 
 streams is not reported as a timeout, because those bursts have no job of their own, and
 the units handle it as the bus error they already expect.
 
+Engine watchdogs
+~~~~~~~~~~~~~~~~
+
+The DMA watchdog only sees lost responses, so an engine that stops on its own needs a
+watchdog of its own. We put it in the scheduler's job table (``arr_sched_wdog``), because
+the scheduler already sees every job leave for its engine class and come back, and the
+done arbiter is the one place where a timeout and a late done can be ordered.
+
+Each slot keeps an armed bit, its class and the 16-bit tick count at which it was
+stamped. The stamp is taken at the handshake that hands the job to its class: the SA
+lookup stream, the PKA and DRBG job ports, and the hash hook (tied off until the hash
+cluster is connected). An ESP job is stamped again, with class ESP, when the SA cache's
+hit for it is taken by the ESP engine, so SA time and lane time have separate limits.
+The stamps and bits are flops (about 5,600 bits for 256 slots), because up to four
+dispatches can land in one cycle and a RAM would need as many write ports.
+
+A scan pointer visits one slot per cycle. The slot's stamp and class are registered,
+then the age (``now`` − stamp, modulo 2^16) is compared with the class limit, and an
+expired slot becomes a request on a sixth input of the done arbiter. A pass takes 256
+cycles, well inside one tick of 1,024, so every age is seen and the modular compare never
+skips the limit. While one request waits for the arbiter, further expiries are left for
+the next pass, so the request needs no queue.
+
+The done stage decides. A timeout whose slot is still armed is kept: the slot is marked
+abandoned and the job is stored as timeout, so it retires in ring order as usual. A
+timeout whose slot was disarmed by a real done in the meantime is dropped. A real done of
+an abandoned slot is the engine letting go: it is dropped, the mark clears and
+``WDOG_HELD`` drops. Because both drops happen at the done stage, the job table, the
+reorder and the status counts see exactly one result per job.
+
+The slot must not be reused while the engine may still write into it, so when the
+completion writer frees an abandoned slot the watchdog keeps it (``held_q``). The scan
+frees it after the late done, in a cycle the completion writer leaves the free port
+unused. A hit for an abandoned job does not rearm it, so a job times out at most once.
+
+The watchdog also looks up the ring of every timed-out job, for its own timeouts and for
+the DMA watchdog's, which until now reached the capture with ring 0. Two 256 x 6 RAMs are
+written at allocation: the scan reads one every cycle alongside the stamps, and DMA
+timeouts read the other.
+
+Ring quiesce
+~~~~~~~~~~~~
+
+The completion writer still makes the halt decision, because it must act on the very
+next batch of the ring, and a hop through the error manager would let that batch's
+record out. It sends each halt to ``arr_err_quiesce`` with the ring and the cause (the
+retire item now carries ``lost_info`` for a batch dropped on an uncorrectable
+descriptor word). The error manager keeps a halted and a cause bit per ring until the
+ring's reset completes, which is the software view of quiesce.
+
+A timed-out job whose slot is held must also hold back its ring's reset, since its engine
+can still write the job's buffers and the reset promises that nothing of the ring lands
+after it. The watchdog therefore tells the host of every hold and release
+(``sched_host_slot_*``, with the ring from the scan's copy of the ring RAM). The host adds a held job back to its ring's in-flight count and
+takes it off again at the release, so the reset, the ring's in-flight limit and the
+shared slot pool all see the slot as taken. A hold comes only with a retire and a release
+only in a cycle without one, so one port carries both.
+
 Not built yet
 -------------
 
@@ -1781,9 +1853,7 @@ These parts of the architecture are not in this build:
 * AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
   than AES-GCM and ChaCha20-Poly1305 are rejected as malformed). The hash cluster they need is built and tested
   as a unit but not yet connected, and the CBC slots of the lanes are not built,
-* watchdogs on the engines themselves (ESP lanes, SA fills and commands, DRBG), with
-  their own limits. Only the DMA's responses are watched, so an engine that stops
-  without a lost AXI response is not timed out, and ring quiesce is not under the error
-  manager's control,
+* a way to tell a unit to drop a timed-out job. The slot waits for the unit's own done,
+  so a unit that never answers keeps its slot until a soft reset,
 * scrubbing of the SA tags, the poison bitmap, the replay windows, the victim buffer and
   the reorder memories.

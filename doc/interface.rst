@@ -112,7 +112,9 @@ The first error reported by any unit is captured in ``ERR_STATUS``, ``ERR_INFO``
 cache, ESP engine, error manager, DRBG, then the descriptor fetch (unit DMA, address of the
 descriptor), a completion-record write (unit scheduler) and an interrupt message write
 (unit host). The unit field uses these numbers: 0 host, 1 scheduler, 2 DMA, 3 SA cache,
-4 ESP engine, 9 DRBG, 10 error manager.
+4 ESP engine, 7 hash cluster, 8 PKA, 9 DRBG, 10 error manager. Timeouts and fault-check
+failures are reported by the error manager on behalf of the unit named in the field, with
+the job's slot and ring.
 For a completion-record write ``ERR_ADDR`` is the queue entry of the first record that
 was not delivered. ``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
 error, and clears with the capture or a soft reset. The error interrupt is sent on each
@@ -152,6 +154,24 @@ Offset         Name                       Access  Contents
 0x0164         ``WDOG_TIMEOUTS``          RW      jobs marked timed out by the DMA watchdog, one
                                                   per answered burst, saturating; any write
                                                   clears it
+0x0168         ``WDOG_ESP``               RW      bits 15:0 ESP lane limit in ticks of 1,024
+                                                  cycles (reset 1024), 0 turns it off
+0x016C         ``WDOG_SA``                RW      SA fill and command limit, as ``WDOG_ESP``
+                                                  (reset 1024)
+0x0170         ``WDOG_PKA``               RW      PKA limit, as ``WDOG_ESP`` (reset 8192)
+0x0174         ``WDOG_DRBG``              RW      DRBG limit, as ``WDOG_ESP`` (reset 1024)
+0x0178         ``WDOG_HASH``              RW      hash cluster limit, as ``WDOG_ESP`` (reset
+                                                  1024)
+0x017C         ``WDOG_ENGINE_TIMEOUTS``   RW      jobs completed with timeout by an engine
+                                                  watchdog, saturating; any write clears it
+0x0180         ``WDOG_HELD``              RO      timed-out jobs whose unit has not yet let
+                                                  go of them
+0x0184         ``RING_HALTED_LO/HI``      RO      bit r set while ring r is halted by a fatal
+0x0188                                            error and not yet reset
+0x018C         ``RING_LOST_LO/HI``        RO      bit r set when ring r halted on an
+0x0190                                            uncorrectable descriptor word, clear when
+                                                  it halted on a failed completion write
+0x0194         ``RING_HALTS``             RW      ring halts, saturating; any write clears it
 =============  =========================  ======  =================================================
 
 A job is counted when its engine reports its status to the scheduler, which happens
@@ -233,8 +253,8 @@ response of the stream.
 For a timed-out burst the block does the following, in this order:
 
 #. The job that owns the burst is marked timed out and counted in ``WDOG_TIMEOUTS``, and
-   the first-error capture gets unit DMA, code timeout and the job. The ring field of
-   ``ERR_INFO`` reads 0 for this event and ``ERR_ADDR`` is 0.
+   the first-error capture gets unit DMA, code timeout, the job and its ring.
+   ``ERR_ADDR`` is 0.
 #. The stream receives the burst's missing R beats, or its B, as SLVERR. The engine
    handles them as a bus error, dropping the job and draining the rest of its transfer.
 #. The job completes exactly once, in its ring's order, with status timeout in place of
@@ -257,6 +277,62 @@ failed fetch, a halted ring, a failed fill or a poisoned SA). A soft reset retur
 ``WDOG_DMA`` to its reset value and clears the watchdog. The responses still owed for
 bursts issued before it are then drained by the AXI front end as described under Reset,
 which waits for every one of them, late or not.
+
+Engine watchdogs
+^^^^^^^^^^^^^^^^
+
+The engine watchdogs time a job from the moment its engine class takes it until the
+engine reports its result. Each class has its own limit.
+
+=========  ================================================  ====================
+Class      Timed from                                        Limit register
+=========  ================================================  ====================
+SA         the SA cache taking the job's lookup or command   ``WDOG_SA``
+ESP        the SA cache handing the job's hit to the ESP     ``WDOG_ESP``
+           engine, from then on instead of ``WDOG_SA``
+PKA        the PKA taking the job                            ``WDOG_PKA``
+DRBG       the DRBG taking the job                           ``WDOG_DRBG``
+hash       the hash cluster taking the job (no job reaches   ``WDOG_HASH``
+           it in this build)
+=========  ================================================  ====================
+
+The ticks are shared, so a limit of ``L`` passes between (``L`` − 1) × 1,024 + 1 and
+``L`` × 1,024 cycles after the job was taken. The timeout is acted on within 272 cycles
+after that, and each other timeout waiting at the same time can add 256 cycles. The PKA's reset value (8,388,608 cycles) covers its longest job, a P-384
+verify of about 5.1 million cycles, and so also an RSA-4096 private operation of about
+3 million. A job that has not been taken yet (one waiting in a class queue) is not
+timed. Writing a limit applies it to jobs already running.
+
+When a job's limit passes, the block does the following, in this order:
+
+#. The job completes exactly once, in its ring's order, with status timeout,
+   ``out_len`` 0 and ``info`` 0. It is counted in ``WDOG_ENGINE_TIMEOUTS`` and
+   ``WDOG_HELD``, and the first-error capture gets the engine's unit, code timeout, the
+   job and its ring.
+#. The engine keeps the job until it finishes it. Its result is then discarded, and
+   ``WDOG_HELD`` drops by one. Until then the engine can still write the job's output
+   buffer and, for an outbound job, the SA state.
+#. The slot is freed once both have happened, the record written and the result
+   discarded. Until then the job also stays in its ring's in-flight count
+   (``STATUS`` bits 24:16), so it counts against the ring's in-flight limit and its
+   slot share, and a reset of the ring waits for it.
+
+Other rings are not held up by a timed-out job. Jobs behind it on its own ring complete
+in order, and a later job of the same engine waits for the engine as before. Software
+should not reuse the buffers of a timed-out job until ``WDOG_HELD`` reads 0. A job that
+the DMA watchdog also times out completes once, with the first timeout. A soft reset
+returns every limit to its reset value and drops every held job.
+
+Ring quiesce
+^^^^^^^^^^^^
+
+A ring whose job hits a fatal condition is halted: a bus error on a completion-record
+write, or a descriptor word of the job table that is uncorrectable when its record is
+built (see Ring commands). The halt stops the ring's fetch, and the jobs already fetched
+drain. They run to the end and their records are dropped. The error manager shows every
+halted ring in ``RING_HALTED`` and its cause in ``RING_LOST`` until the ring's reset
+completes, and counts halts in ``RING_HALTS``. The ring's ``STATUS.HALTED``, ``ERROR`` and
+in-flight count give the rest. Software recovers the ring with the ring reset.
 
 DRBG registers
 ~~~~~~~~~~~~~~
@@ -378,6 +454,8 @@ Ring commands
 write their records. ``reset`` stops the ring, waits until it has no job in flight and
 every record of its jobs is written, then clears ``HEAD``, ``TAIL``, ``CQ_HEAD``,
 ``CQ_TAIL``, the phase, the interrupt count and timer, ``ERROR`` and the halted state.
+A job timed out by an engine watchdog stays in its ring's in-flight count until its
+engine lets go of it (see Engine watchdogs), so the reset waits for that engine too.
 Configuration registers keep their values. ``STATUS.RESET_BUSY`` is 1 until the reset is
 done, and no write of the ring's jobs reaches memory after it clears. Commands written
 while a reset is busy are ignored.
@@ -500,7 +578,8 @@ Code  Status                      Raised by
                                   parsed, an output larger than ``dst_len``, a staged
                                   SA record with an unsupported or invalid field
 9     timeout                     the DMA watchdog answered one of the job's read
-                                  or write bursts (see DMA watchdog)
+                                  or write bursts (see DMA watchdog), or the job's
+                                  engine passed its limit (see Engine watchdogs)
 10    uncorrectable memory error  double-bit error in the SA entry (state or
                                   parameters, read at dispatch) or in the job slot, or a
                                   poisoned SA

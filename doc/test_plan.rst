@@ -19,13 +19,19 @@ Testbench                   What it covers
                             ``rst_n`` and after a soft reset, fetch order across ring wrap, burst
                             size, weighted fairness over 64 rings, in-flight limit, completion-queue
                             back-pressure, slot accounting, interrupts by count and by timer, ring
-                            stop and reset with jobs in flight, halted ring, descriptor read error
+                            stop and reset with jobs in flight, halted ring, descriptor read error,
+                            slots held by the scheduler kept in the ring's in-flight count until
+                            released, with the ring reset waiting for the last release
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
                             SECDED, reset in traffic, a stalled DRBG or PKA queue beside the
-                            other classes, PKA job fields with the opcode class, a 4-ring 8-job
-                            build
+                            other classes, PKA job fields with the opcode class, engine
+                            watchdog timeouts of slow ESP, PKA and DRBG jobs (one timeout
+                            record in ring order, the late done dropped, the slot held until
+                            then and reported to the host with its ring, reports with unit and
+                            ring) beside slow SA commands that stay
+                            under the longer SA limit, a 4-ring 8-job build
 ``dv/unit/dma``             SG layouts, lengths from 1 byte to 64 KB, every alignment, 4 KB
                             crossings, interleaved slots on one stream, SLVERR and DECERR on first,
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
@@ -80,7 +86,11 @@ Testbench                   What it covers
                             random lengths to 1,500, AAD with and without ESN, a one-bit ICV error
                             in each byte with equal tag latency, back-pressure, reset in traffic,
                             throughput at 1,400 bytes
-``dv/unit/err``             status counts against random done events, saturation and clear,
+``dv/unit/err``             engine watchdog limits and their reset values, the 1,024-cycle tick,
+                            engine timeout and held counts, timeout and fault-check reports passed
+                            to the capture with their ring, per-ring halt state and cause cleared
+                            by that ring's reset,
+                            status counts against random done events, saturation and clear,
                             injection arming for each memory, scrub pacing, order and hold under
                             back-pressure, scrub result counts and location, reset in traffic
                             with an access in the first cycle after it, and ``arr_ecc_ram_1r1w``
@@ -163,8 +173,20 @@ Module                             Tests
                                    and 2 keep completing: the job completes once with timeout in
                                    ring order after earlier and before later jobs of its ring,
                                    the limit is met within a tick, the late response is released
-                                   after the timeout and dropped, and the count, capture and
-                                   ``WDOG_TIMEOUTS`` registers agree with the records
+                                   after the timeout and dropped, and the count, capture (with
+                                   the ring) and ``WDOG_TIMEOUTS`` registers agree with the
+                                   records. A B response held past an ESP limit of 4 ticks with
+                                   the DMA watchdog off, while ``sa_add`` jobs complete on two
+                                   other rings, and a public RSA-1024 job past a PKA limit of one
+                                   tick beside ESP traffic (default build only): one timeout
+                                   record, the capture naming the engine and ring, ``WDOG_HELD``
+                                   at 1 until the late done and 0 after it, and later jobs on the
+                                   same ring and engine equal to the model. A ``drbg`` job before
+                                   instantiate captured as fault-check failure with its ring. A
+                                   failed completion write on ring 3 and an uncorrectable
+                                   descriptor word on ring 5 shown in ``RING_HALTED`` and
+                                   ``RING_LOST`` while ring 0 runs, each cleared by its own ring
+                                   reset, and all three rings running after
 ``top_pka``                        RSA-1024 sign by CRT against the ``cryptography`` PKCS #1 v1.5
                                    signature, verify and encrypt with its public key (decrypted by
                                    the package), a wrong dp (fault-check failure), inputs not
@@ -253,14 +275,13 @@ by reading the plan, and are kept here until their test exists.
   drives the CBC slots.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
-* Watchdogs on the engines themselves (ESP lanes, SA fills and commands, DRBG), once
-  they exist. A memory that never answers one ID, timing out each of its bursts in turn,
-  is not tested at the top level yet.
+* A memory that never answers one ID, timing out each of its bursts in turn, is not
+  tested at the top level yet. Nor are the SA and DRBG engine watchdogs at the top level
+  (the scheduler's unit test covers the classes), because no directed way to stall the SA
+  engine or the DRBG without a lost response exists in the testbench.
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.
-* Unit watchdogs: a B response held past the ESP watchdog and a read that never
-  returns, with other rings completing and the late response discarded (timeout status).
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in

@@ -77,6 +77,11 @@
 #define ARR_REG_WDOG_HASH              0x0178u
 #define ARR_REG_WDOG_ENGINE_TIMEOUTS   0x017Cu
 #define ARR_REG_WDOG_HELD              0x0180u
+#define ARR_REG_RING_HALTED_LO         0x0184u
+#define ARR_REG_RING_HALTED_HI         0x0188u
+#define ARR_REG_RING_LOST_LO           0x018Cu
+#define ARR_REG_RING_LOST_HI           0x0190u
+#define ARR_REG_RING_HALTS             0x0194u
 
 /* ARR_REG_ECC_INJECT fields */
 #define ARR_ECC_INJECT_FIRST_SHIFT     0

@@ -51,6 +51,10 @@ AES_TEST = "dv/unit/aes/test_aes.py::test_aes_lane"
 # Focused test per file: pytest node and cocotb testcases ("-" when the node selects it)
 TESTS = {
     "rtl/sa/arr_sa_hmac.sv": ("dv/unit/hash/test_hash.py::test_hash_sa", "-"),
+    "rtl/sched/arr_sched_wdog.sv": ("dv/unit/sched/test_sched.py::test_sched_small", "engine_watchdog"),
+    "rtl/err/arr_err_wdog.sv": (
+        "dv/unit/err/test_err.py::test_err", "engine_watchdog_registers,watchdog_limit_tick_and_timeouts"),
+    "rtl/err/arr_err_quiesce.sv": ("dv/unit/err/test_err.py::test_err", "ring_quiesce_state"),
     "rtl/common/arr_fifo.sv": (COMMON_TEST, "fifo_random_traffic"),
     "rtl/common/arr_reg_slice.sv": (COMMON_TEST, "slice_random_traffic"),
     "rtl/common/arr_rr_arb.sv": (COMMON_TEST, "arbiter_round_robin"),

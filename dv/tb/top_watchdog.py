@@ -6,10 +6,12 @@ import cocotb
 from cocotb.triggers import ClockCycles
 from cryptography.hazmat.primitives.asymmetric import padding
 
+from axi_mem import DECERR
 from driver import inner_packet, sa_fields
 from model import crypto, layouts, pka
+from top_drbg import post_drbg
 from model.header import H
-from top_ecc import capture
+from top_ecc import arm, capture
 from top_esp import add_sas, bring_up
 from top_pka import encrypt_padding, make_key, pka_bring_up, post_rsa, public_record, result_of
 
@@ -139,6 +141,11 @@ async def check_engine_capture(env, unit, ring):
     assert got_ring == ring, f"capture names ring {got_ring}, expected {ring}"
 
 
+async def ring_in_flight(env, number):
+    status = await env.regs.read_ring(number, H.RING_STATUS)
+    return (status & H.RING_STATUS_INFLIGHT_MASK) >> H.RING_STATUS_INFLIGHT_SHIFT
+
+
 async def check_engine_defaults(env):
     for offset, default in ENGINE_LIMITS:
         assert await env.regs.read(offset) == default, f"limit at 0x{offset:x}"
@@ -189,11 +196,14 @@ async def esp_lane_timeout(dut):
     await env.wait_done([0], timeout_cycles=4000)
     assert hold.sent_cycle is None, "the held response left before its release"
     assert await env.regs.read(H.REG_WDOG_HELD) == 1
+    assert await ring_in_flight(env, 0) == 1, "the held job left its ring's in-flight count"
     await check_engine_capture(env, H.UNIT_ESP, 0)
 
     # The late done frees the slot
     hold.release()
     await wait_register(env, H.REG_WDOG_HELD, lambda value: value == 0, "late done")
+    await ClockCycles(dut.clk, 600)
+    assert await ring_in_flight(env, 0) == 0, "the slot was not released after the late done"
     assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
     assert await env.regs.read(H.REG_WDOG_TIMEOUTS) == 0
     assert await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * H.ST_TIMEOUT) == 1
@@ -236,11 +246,14 @@ async def pka_timeout_and_late_done(dut):
 
     await env.wait_done([60], timeout_cycles=20000)
     assert await env.regs.read(H.REG_WDOG_HELD) == 1, "the PKA finished before its one-tick limit passed"
+    assert await ring_in_flight(env, 60) == 1, "the held job left its ring's in-flight count"
     await check_engine_capture(env, H.UNIT_PKA, 60)
     await env.regs.write(H.REG_WDOG_PKA, H.WDOG_PKA_DEFAULT)
     await env.wait_done([0])
 
     await wait_register(env, H.REG_WDOG_HELD, lambda value: value == 0, "late PKA done", cycles=200000)
+    await ClockCycles(dut.clk, 600)
+    assert await ring_in_flight(env, 60) == 0, "the slot was not released after the late done"
     assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
     assert await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * H.ST_TIMEOUT) == 1
 
@@ -250,4 +263,103 @@ async def pka_timeout_and_late_done(dut):
     await env.doorbell(60)
     await env.wait_done([60], timeout_cycles=200000)
     assert key.decrypt(result_of(env, encrypted), padding.PKCS1v15()) == secret
+    env.finish()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def fault_check_capture(dut):
+    """A drbg job before the DRBG is instantiated completes with fault-check failure, and
+    the capture names the DRBG, the job's ring and its slot, with ESP traffic on ring 0."""
+    env = await bring_up(dut, seed=95, rings=(0, 5))
+    rng = env.rng
+    esp_sa = sa_fields(rng, 930)
+    await add_sas(env, 0, [esp_sa])
+    await env.wait_done()
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+
+    refused = post_drbg(env, 5, 64)
+    assert refused.status == H.ST_FAULT_CHECK, "the model expects the job to run"
+    for _ in range(4):
+        env.esp_out(0, esp_sa.index, inner_packet(rng, rng.choice([200, 1400])))
+    await env.doorbell(5)
+    await env.doorbell(0)
+    await env.wait_done()
+
+    valid, unit, code, info, _ = await capture(env)
+    assert valid and unit == H.UNIT_DRBG and code == H.ST_FAULT_CHECK, f"capture unit {unit} code {code}"
+    ring = (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT
+    assert ring == 5, f"capture names ring {ring}"
+    assert await env.regs.read(H.REG_STATUS_COUNT_BASE + 4 * H.ST_FAULT_CHECK) == 1
+    env.finish()
+
+
+async def halted_rings(env):
+    halted = await env.regs.read(H.REG_RING_HALTED_HI) << 32 | await env.regs.read(H.REG_RING_HALTED_LO)
+    lost = await env.regs.read(H.REG_RING_LOST_HI) << 32 | await env.regs.read(H.REG_RING_LOST_LO)
+    return halted, lost
+
+
+async def traffic(env, number, sa_index, count):
+    for _ in range(count):
+        env.esp_out(number, sa_index, inner_packet(env.rng, env.rng.choice([200, 700, 1400])))
+    await env.doorbell(number)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def quiesce_on_fatal_errors(dut):
+    """A failed completion write halts ring 3 and an uncorrectable descriptor word halts
+    ring 5. Both show in the error manager's quiesce registers with their cause while ring
+    0 keeps completing, and each ring reset clears its own ring."""
+    env = await bring_up(dut, seed=96, rings=(0, 3, 5))
+    rng = env.rng
+    sas = [sa_fields(rng, 940 + k) for k in range(3)]
+    await add_sas(env, 0, sas)
+    await traffic(env, 3, sas[1].index, 2)
+    await traffic(env, 5, sas[2].index, 2)
+    await env.wait_done()
+    assert await halted_rings(env) == (0, 0)
+    assert await env.regs.read(H.REG_RING_HALTS) == 0
+
+    # Ring 3 halts on the bus error of its next record write
+    ring = env.rings[3]
+    env.memory.inject_error(ring.cq_base, ring.cq_base + ring.cq_entries * 16, DECERR, "write", count=1)
+    await traffic(env, 3, sas[1].index, 4)
+    await traffic(env, 0, sas[0].index, 6)
+    await wait_register(env, H.REG_RING_HALTED_LO, lambda value: value == 1 << 3, "ring 3 halt")
+    await env.wait_done([0])
+
+    # Ring 5's next descriptor is stored with two flipped bits, so its record has no
+    # address and the ring halts as for a failed write
+    await arm(env, H.MEM_JOB_INFO, 3, 40)
+    await traffic(env, 5, sas[2].index, 3)
+    await wait_register(env, H.REG_RING_HALTED_LO, lambda value: value == (1 << 3) | (1 << 5), "ring 5 halt")
+    await traffic(env, 0, sas[0].index, 6)
+    await env.wait_done([0])
+    assert await halted_rings(env) == ((1 << 3) | (1 << 5), 1 << 5)
+    assert await env.regs.read(H.REG_RING_HALTS) == 2
+    for number, first_lost in ((3, 2), (5, 2)):
+        status = await env.regs.read_ring(number, H.RING_STATUS)
+        error = await env.regs.read_ring(number, H.RING_ERROR)
+        assert status & H.RING_STATUS_HALTED, f"ring {number} STATUS 0x{status:08x}"
+        assert error & H.RING_ERROR_VALID and error >> H.RING_ERROR_INDEX_SHIFT == first_lost, (
+            f"ring {number} ERROR 0x{error:08x}")
+    assert env.scoreboard.completed[3] == 2 and env.scoreboard.completed[5] == 2
+
+    # Each reset drains its ring and clears only that ring's quiesce state
+    await env.ring_reset(3)
+    env.scoreboard.forget(3)
+    assert await halted_rings(env) == (1 << 5, 1 << 5)
+    await env.ring_reset(5)
+    env.scoreboard.forget(5)
+    assert await halted_rings(env) == (0, 0)
+    assert await env.regs.read(H.REG_RING_HALTS) == 2
+    await env.regs.write(H.REG_RING_HALTS, 0)
+    assert await env.regs.read(H.REG_RING_HALTS) == 0
+
+    for number, fields in ((3, sas[1]), (5, sas[2])):
+        await env.ring_command(number, H.RING_CMD_START)
+        await traffic(env, number, fields.index, 4)
+    await traffic(env, 0, sas[0].index, 4)
+    await env.wait_done()
+    assert await halted_rings(env) == (0, 0)
     env.finish()

@@ -94,6 +94,11 @@ package arr_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_ENGINE_BASE = 16'h0168;
   localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_ENGINE_TIMEOUTS = 16'h017C;
   localparam logic [AXIL_ADDR_W-1:0] REG_WDOG_HELD = 16'h0180;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_HALTED_LO = 16'h0184;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_HALTED_HI = 16'h0188;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_LOST_LO = 16'h018C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_LOST_HI = 16'h0190;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_HALTS = 16'h0194;
 
   localparam logic [AXIL_DATA_W-1:0] BLOCK_ID = 32'h4152_5243;
 

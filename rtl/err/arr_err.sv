@@ -9,7 +9,8 @@
 module arr_err
   import arr_pkg::*;
 #(
-    parameter int unsigned NUM_JOBS = 256
+    parameter int unsigned NUM_RINGS = 64,
+    parameter int unsigned NUM_JOBS  = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,6 +58,14 @@ module arr_err
     input  logic                                         sched_err_timeout_report_valid,
     input  err_event_t                                   sched_err_timeout_report,
     input  logic [                             JOB_W:0] sched_err_wdog_held,
+    input  logic                                         sched_err_fault_report_valid,
+    input  err_event_t                                   sched_err_fault_report,
+
+    input  logic              sched_err_halt_valid,
+    input  logic [RING_W-1:0] sched_err_halt_ring,
+    input  logic              sched_err_halt_lost_info,
+    input  logic              host_err_ring_clear_valid,
+    input  logic [RING_W-1:0] host_err_ring_clear_ring,
 
     output logic       err_host_err_valid,
     output err_event_t err_host_err
@@ -115,6 +124,7 @@ module arr_err
   logic write_wdog_dma;
   logic write_timeouts;
   logic [AXIL_DATA_W-1:0] wdog_read_data;
+  logic [AXIL_DATA_W-1:0] quiesce_read_data;
 
   // Register writes
   logic write_count;
@@ -181,6 +191,22 @@ module arr_err
       .limit               (err_sched_wdog_limit),
       .engine_timeout_valid(sched_err_engine_timeout_valid),
       .held_count          (sched_err_wdog_held)
+  );
+
+  arr_err_quiesce #(
+      .NUM_RINGS(NUM_RINGS)
+  ) quiesce (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_addr       (host_err_reg_req_addr),
+      .read_data       (quiesce_read_data),
+      .write_valid     (host_err_reg_write_valid),
+      .write_addr      (host_err_reg_write_addr),
+      .halt_valid      (sched_err_halt_valid),
+      .halt_ring       (sched_err_halt_ring),
+      .halt_lost_info  (sched_err_halt_lost_info),
+      .ring_clear_valid(host_err_ring_clear_valid),
+      .ring_clear_ring (host_err_ring_clear_ring)
   );
 
   // Timed-out jobs are marked in the scheduler before their stand-in responses reach the
@@ -366,7 +392,8 @@ module arr_err
         last_valid_q <= 1'b0;
       end
 
-      err_host_err_valid <= sched_double || sched_err_timeout_report_valid;
+      err_host_err_valid <= sched_double || sched_err_timeout_report_valid ||
+                            sched_err_fault_report_valid;
     end
   end
 
@@ -374,6 +401,8 @@ module arr_err
     // Timeouts come from the scheduler, which knows the job's ring
     if (sched_err_timeout_report_valid) begin
       err_host_err <= sched_err_timeout_report;
+    end else if (sched_err_fault_report_valid) begin
+      err_host_err <= sched_err_fault_report;
     end else if (sched_double) begin
       err_host_err <= '{
           unit: UNIT_ERR,
@@ -415,7 +444,7 @@ module arr_err
     end else if (at(host_err_reg_req_addr, REG_WDOG_TIMEOUTS)) begin
       read_data = timeout_count_q;
     end else begin
-      read_data = wdog_read_data;
+      read_data = wdog_read_data | quiesce_read_data;
     end
   end
 

@@ -44,7 +44,7 @@ module arr_err_checker
 
   assert_event_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_host_err_valid |-> err_host_err_code inside {ST_UNCORRECTABLE, ST_TIMEOUT});
+      err_host_err_valid |-> err_host_err_code inside {ST_UNCORRECTABLE, ST_TIMEOUT, ST_FAULT_CHECK});
 
 endmodule
 

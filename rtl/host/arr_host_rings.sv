@@ -51,6 +51,10 @@ module arr_host_rings
     output logic              host_sched_ring_clear_valid,
     output logic [RING_W-1:0] host_sched_ring_clear_ring,
 
+    input logic              sched_host_slot_valid,
+    input logic [RING_W-1:0] sched_host_slot_ring,
+    input logic              sched_host_slot_release,
+
     output logic [NUM_RINGS-1:0] irq_pending,
     input  logic                 irq_take_valid,
     input  logic [   RING_W-1:0] irq_take_ring,
@@ -107,6 +111,10 @@ module arr_host_rings
   logic [INFLIGHT_W-1:0] shared_used;
   logic signed [3:0] shared_delta_issue;
   logic signed [3:0] shared_delta_retire;
+  logic signed [3:0] shared_delta_slot;
+  logic slot_valid_s1;
+  logic [RING_W-1:0] slot_ring_s1;
+  logic slot_release_s1;
 
   // Ring reset completion
   logic [NUM_RINGS-1:0] reset_ready;
@@ -126,12 +134,32 @@ module arr_host_rings
     end
   end
 
+  // A job timed out by the engine watchdog retires its record but keeps its slot until its
+  // engine lets go, so it is added back to its ring's in-flight count until then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_s1 <= 1'b0;
+    end else begin
+      slot_valid_s1 <= sched_host_slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_host_slot_valid) begin
+      slot_ring_s1 <= sched_host_slot_ring;
+      slot_release_s1 <= sched_host_slot_release;
+    end
+  end
+
   assign clear_pick = reset_ready & ~(reset_ready - 1'b1);
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     logic write_here;
     logic issue_here;
     logic retire_here;
+    logic slot_here;
+    logic slot_hold;
+    logic slot_release;
     logic retire_delivered;
     logic cfg_writable;
     logic command_start;
@@ -156,6 +184,9 @@ module arr_host_rings
     assign write_here = reg_write_valid && (reg_write_ring == RING_W'(r));
     assign issue_here = issue_valid && (issue_ring == RING_W'(r));
     assign retire_here = retire_valid_s1 && (retire_s1.ring == RING_W'(r));
+    assign slot_here = slot_valid_s1 && (slot_ring_s1 == RING_W'(r));
+    assign slot_hold = slot_here && !slot_release_s1;
+    assign slot_release = slot_here && slot_release_s1;
     assign retire_delivered = retire_here && !retire_s1.cq_error && !retire_s1.dropped;
     assign cfg_writable = !started[r] && (in_flight[r] == '0);
 
@@ -169,7 +200,8 @@ module arr_host_rings
     // In-flight and shared slot use
     assign issued = issue_here ? issue_count : '0;
     assign retired = retire_here ? retire_s1.count : '0;
-    assign in_flight_next = in_flight[r] + INFLIGHT_W'(issued) - INFLIGHT_W'(retired);
+    assign in_flight_next = in_flight[r] + INFLIGHT_W'(issued) - INFLIGHT_W'(retired) +
+                            INFLIGHT_W'(slot_hold) - INFLIGHT_W'(slot_release);
     assign shared_now = (in_flight[r] > INFLIGHT_W'(RING_OWNED_SLOTS)) ?
                         in_flight[r] - INFLIGHT_W'(RING_OWNED_SLOTS) : '0;
     assign shared_next = (in_flight_next > INFLIGHT_W'(RING_OWNED_SLOTS)) ?
@@ -254,7 +286,7 @@ module arr_host_rings
             cq_phase[r] <= !cq_phase[r];
           end
         end
-        if (issue_here || retire_here) begin
+        if (issue_here || retire_here || slot_here) begin
           in_flight[r] <= in_flight_next;
         end
 
@@ -409,13 +441,18 @@ module arr_host_rings
     if (!rst_n) begin
       shared_delta_issue <= '0;
       shared_delta_retire <= '0;
+      shared_delta_slot <= '0;
       shared_used <= '0;
     end else begin
       shared_delta_issue <= issue_valid ? shared_delta[issue_ring[RING_IDX_W-1:0]] : '0;
       shared_delta_retire <= (retire_valid_s1 && !(issue_valid && issue_ring == retire_s1.ring)) ?
                              shared_delta[retire_s1.ring[RING_IDX_W-1:0]] : '0;
+      // Each ring's change counts once, through the first of the three events naming it
+      shared_delta_slot <= (slot_valid_s1 && !(issue_valid && issue_ring == slot_ring_s1) &&
+                            !(retire_valid_s1 && retire_s1.ring == slot_ring_s1)) ?
+                           shared_delta[slot_ring_s1[RING_IDX_W-1:0]] : '0;
       shared_used <= shared_used + INFLIGHT_W'(shared_delta_issue) +
-                     INFLIGHT_W'(shared_delta_retire);
+                     INFLIGHT_W'(shared_delta_retire) + INFLIGHT_W'(shared_delta_slot);
     end
   end
 

@@ -73,7 +73,15 @@ module arr_sched
     output logic                            sched_err_engine_timeout_valid,
     output logic                            sched_err_timeout_report_valid,
     output err_event_t                      sched_err_timeout_report,
-    output logic         [         JOB_W:0] sched_err_wdog_held
+    output logic         [         JOB_W:0] sched_err_wdog_held,
+    output logic                            sched_err_fault_report_valid,
+    output err_event_t                      sched_err_fault_report,
+    output logic                            sched_err_halt_valid,
+    output logic         [      RING_W-1:0] sched_err_halt_ring,
+    output logic                            sched_err_halt_lost_info,
+    output logic                            sched_host_slot_valid,
+    output logic         [      RING_W-1:0] sched_host_slot_ring,
+    output logic                            sched_host_slot_release
 );
 
   localparam int unsigned DONE_IMMEDIATE = NUM_DONE_SRC;
@@ -140,11 +148,20 @@ module arr_sched
   logic [NUM_JOBS-1:0] timed_out;
   job_result_t done_result_stored;
 
+  // Fault-check reports
+  logic [DONE_INDEX_W-1:0] done_source_d1;
+  logic fault_read;
+  logic fault_read_d2;
+  logic [JOB_W-1:0] fault_job_d2;
+  unit_e fault_unit_d2;
+  logic [RING_W-1:0] fault_ring;
+
   // Engine watchdog
   logic wdog_timeout_valid;
   logic [JOB_W-1:0] wdog_timeout_job;
   logic retire_free_valid;
   logic [JOB_W-1:0] retire_free_job;
+  logic [RING_W-1:0] retire_free_ring;
   // Only the checker looks at it
   /* verilator lint_off UNUSEDSIGNAL */
   logic dma_timeout_abandoned;
@@ -398,6 +415,7 @@ module arr_sched
 
   always_ff @(posedge clk) begin
     if (done_grant_valid) begin
+      done_source_d1 <= done_grant_index;
       done_job_d1 <= done_inputs[done_grant_index].job;
       done_result_d1.status <= done_inputs[done_grant_index].status;
       done_result_d1.soft_lifetime <= done_inputs[done_grant_index].soft_lifetime;
@@ -456,8 +474,12 @@ module arr_sched
       .done_drop            (done_drop_d1),
       .retire_free_valid    (retire_free_valid),
       .retire_free_job      (retire_free_job),
+      .retire_free_ring     (retire_free_ring),
       .free_valid           (free_valid),
       .free_job             (free_job),
+      .slot_valid           (sched_host_slot_valid),
+      .slot_ring            (sched_host_slot_ring),
+      .slot_release         (sched_host_slot_release),
       .dma_timeout_valid    (err_sched_timeout_valid),
       .dma_timeout_job      (err_sched_timeout_job),
       .engine_timeout_valid (sched_err_engine_timeout_valid),
@@ -504,6 +526,53 @@ module arr_sched
       .inject             (err_sched_inject),
       .inject_applied     (sched_err_inject_applied)
   );
+
+  // Fault-check failures go to the first-error capture with the unit, ring and job. The
+  // ring comes from a RAM of its own, so these reads never wait on the watchdog's.
+  assign fault_read = done_keep_d1 && done_result_stored.status == ST_FAULT_CHECK;
+
+  arr_ram_1r1w #(
+      .WIDTH(RING_W),
+      .DEPTH(NUM_JOBS)
+  ) fault_ring_ram (
+      .clk         (clk),
+      .write_enable(alloc_valid),
+      .write_addr  (alloc.job[$clog2(NUM_JOBS)-1:0]),
+      .write_data  (alloc.ring),
+      .read_enable (fault_read),
+      .read_addr   (done_job_d1[$clog2(NUM_JOBS)-1:0]),
+      .read_data   (fault_ring)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_read_d2 <= 1'b0;
+    end else begin
+      fault_read_d2 <= fault_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fault_read) begin
+      fault_job_d2 <= done_job_d1;
+      unique case (32'(done_source_d1))
+        DONE_SRC_SA: fault_unit_d2 <= UNIT_SA;
+        DONE_SRC_ESP: fault_unit_d2 <= UNIT_ESP;
+        DONE_SRC_PKA: fault_unit_d2 <= UNIT_PKA;
+        DONE_SRC_DRBG: fault_unit_d2 <= UNIT_DRBG;
+        default: fault_unit_d2 <= UNIT_SCHED;
+      endcase
+    end
+  end
+
+  assign sched_err_fault_report_valid = fault_read_d2;
+  assign sched_err_fault_report = '{
+          unit: fault_unit_d2,
+          code: ST_FAULT_CHECK,
+          ring: fault_ring,
+          job: fault_job_d2,
+          addr: '0
+      };
 
   // Every job passes the result write exactly once, so the error manager counts it here
   assign sched_err_done_valid  = done_keep_d1;
@@ -558,8 +627,12 @@ module arr_sched
       .retire            (sched_host_retire),
       .free_valid        (retire_free_valid),
       .free_job          (retire_free_job),
+      .free_ring         (retire_free_ring),
       .resume_valid      (resume_valid),
       .resume_ring       (resume_ring),
+      .halt_valid        (sched_err_halt_valid),
+      .halt_ring         (sched_err_halt_ring),
+      .halt_lost_info    (sched_err_halt_lost_info),
       .err_valid         (sched_host_err_valid),
       .err               (sched_host_err)
   );

@@ -37,8 +37,12 @@ module arr_sched_cq_writer
     output retire_t                   retire,
     output logic                      free_valid,
     output logic         [ JOB_W-1:0] free_job,
+    output logic         [RING_W-1:0] free_ring,
     output logic                      resume_valid,
     output logic         [RING_W-1:0] resume_ring,
+    output logic                      halt_valid,
+    output logic         [RING_W-1:0] halt_ring,
+    output logic                      halt_lost_info,
     output logic                      err_valid,
     output err_event_t                err
 );
@@ -390,6 +394,7 @@ module arr_sched_cq_writer
       drop_item.desc_index <= write_head.desc_index;
       drop_item.cq_error <= write_head.cq_error;
       drop_item.dropped <= !write_head.cq_error;
+      drop_item.lost_info <= write_head.cq_error;
     end
   end
 
@@ -424,6 +429,7 @@ module arr_sched_cq_writer
       retire_item.desc_index <= inflight_head.desc_index;
       retire_item.cq_error <= resp_out.error;
       retire_item.dropped <= 1'b0;
+      retire_item.lost_info <= 1'b0;
     end else if (drop_taken) begin
       retire_item <= drop_item;
     end
@@ -431,6 +437,7 @@ module arr_sched_cq_writer
 
   assign free_valid = retire_active;
   assign free_job = retire_item.batch.jobs[retire_index];
+  assign free_ring = retire_item.batch.ring;
   assign resume_valid = retire_finish;
   assign resume_ring = retire_item.batch.ring;
 
@@ -452,7 +459,23 @@ module arr_sched_cq_writer
     end
   end
 
-  // Halted rings
+  // Halted rings. The halt must act on the next batch of the ring, so it is kept here and
+  // the error manager only mirrors it for software.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_valid <= 1'b0;
+    end else begin
+      halt_valid <= retire_finish && retire_item.cq_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_finish) begin
+      halt_ring <= retire_item.batch.ring;
+      halt_lost_info <= retire_item.lost_info;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_halted <= '0;

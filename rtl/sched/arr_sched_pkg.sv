@@ -72,6 +72,7 @@ package arr_sched_pkg;
     logic [15:0] desc_index;
     logic        cq_error;
     logic        dropped;
+    logic        lost_info;
   } retire_item_t;
 
 endpackage

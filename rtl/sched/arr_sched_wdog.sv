@@ -2,7 +2,7 @@
 // to an engine class, and a scan pointer visits one slot per cycle to compare its age
 // with the class limit. An expired job is offered to the done arbiter as a timeout, and
 // the unit's own done for it is dropped when it comes later. The slot stays held until
-// then, so the engine can never write into a slot that was given to a new job.
+// then, and the host keeps counting it against its ring, so no new job can take it.
 module arr_sched_wdog
   import arr_pkg::*;
 #(
@@ -38,10 +38,14 @@ module arr_sched_wdog
     input  logic             done_timeout,
     output logic             done_drop,
 
-    input  logic             retire_free_valid,
-    input  logic [JOB_W-1:0] retire_free_job,
-    output logic             free_valid,
-    output logic [JOB_W-1:0] free_job,
+    input  logic              retire_free_valid,
+    input  logic [ JOB_W-1:0] retire_free_job,
+    input  logic [RING_W-1:0] retire_free_ring,
+    output logic              free_valid,
+    output logic [ JOB_W-1:0] free_job,
+    output logic              slot_valid,
+    output logic [RING_W-1:0] slot_ring,
+    output logic              slot_release,
 
     input logic             dma_timeout_valid,
     input logic [JOB_W-1:0] dma_timeout_job,
@@ -75,9 +79,10 @@ module arr_sched_wdog
   logic scan_expired_s2;
   logic [JOB_INDEX_W-1:0] scan_job_s2;
   wdog_class_e scan_class_s2;
+  logic [RING_W-1:0] scan_ring_s1;
+  logic [RING_W-1:0] scan_ring_s2;
   logic request_capture;
   wdog_class_e request_class_q;
-  logic request_ring_load_q;
   logic [RING_W-1:0] request_ring_q;
 
   // Done and free decisions
@@ -186,26 +191,23 @@ module arr_sched_wdog
     scan_class_s1 <= class_q[scan_q];
     scan_job_s2 <= scan_job_s1;
     scan_class_s2 <= scan_class_s1;
+    scan_ring_s2 <= scan_ring_s1;
   end
 
   assign scan_limit = (32'(scan_class_s1) < NUM_WDOG_CLASS) ? limit[scan_class_s1] : '0;
   assign scan_elapsed = now_q - scan_stamp_s1;
 
-  // Timeout request. While one waits for the arbiter, or the ring RAM is reading for a
-  // DMA timeout, a newly expired slot is skipped and seen again on the next pass.
-  assign request_capture = scan_expired_s2 && !timeout_valid && !dma_timeout_valid;
+  // Timeout request. While one waits for the arbiter, a newly expired slot is skipped and
+  // seen again on the next pass.
+  assign request_capture = scan_expired_s2 && !timeout_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_valid <= 1'b0;
-      request_ring_load_q <= 1'b0;
-    end else begin
-      if (request_capture) begin
-        timeout_valid <= 1'b1;
-      end else if (timeout_ready) begin
-        timeout_valid <= 1'b0;
-      end
-      request_ring_load_q <= request_capture;
+    end else if (request_capture) begin
+      timeout_valid <= 1'b1;
+    end else if (timeout_ready) begin
+      timeout_valid <= 1'b0;
     end
   end
 
@@ -215,15 +217,26 @@ module arr_sched_wdog
     if (request_capture) begin
       timeout_job <= JOB_W'(scan_job_s2);
       request_class_q <= scan_class_s2;
-    end
-    if (request_ring_load_q) begin
-      request_ring_q <= ring_read_data;
+      request_ring_q <= scan_ring_s2;
     end
   end
 
-  // Ring of every slot, for the error reports
-  assign ring_read_enable = dma_timeout_valid || request_capture;
-  assign ring_read_addr = dma_timeout_valid ? dma_timeout_job[JOB_INDEX_W-1:0] : scan_job_s2;
+  // Ring of every slot, one copy read by the scan and one for DMA timeouts
+  arr_ram_1r1w #(
+      .WIDTH(RING_W),
+      .DEPTH(NUM_JOBS)
+  ) scan_ring_ram (
+      .clk         (clk),
+      .write_enable(alloc_valid),
+      .write_addr  (alloc_job[JOB_INDEX_W-1:0]),
+      .write_data  (alloc_ring),
+      .read_enable (1'b1),
+      .read_addr   (scan_q),
+      .read_data   (scan_ring_s1)
+  );
+
+  assign ring_read_enable = dma_timeout_valid;
+  assign ring_read_addr = dma_timeout_job[JOB_INDEX_W-1:0];
 
   arr_ram_1r1w #(
       .WIDTH(RING_W),
@@ -274,7 +287,8 @@ module arr_sched_wdog
   end
 
   // Slot release. A retired slot whose unit still holds the job is kept, and the scan
-  // frees it once the late done has come, in a cycle the retire path leaves free.
+  // frees it once the late done has come, in a cycle the retire path leaves free. The host
+  // is told of both, so the job stays in its ring's in-flight count until the release.
   assign retire_held = retire_free_valid && abandoned_q[retire_free_job[JOB_INDEX_W-1:0]];
   assign release_valid = scan_release_s1 && !retire_free_valid;
   assign free_valid = (retire_free_valid && !retire_held) || release_valid;
@@ -293,6 +307,23 @@ module arr_sched_wdog
         end
       end
       held_count <= held_count + (JOB_W + 1)'(timeout_accept) - (JOB_W + 1)'(late_done);
+    end
+  end
+
+  // Hold and release never fall in one cycle, because a release waits for a cycle without
+  // a retire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= 1'b0;
+    end else begin
+      slot_valid <= retire_held || release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_held || release_valid) begin
+      slot_ring <= retire_held ? retire_free_ring : scan_ring_s1;
+      slot_release <= !retire_held;
     end
   end
 

@@ -302,6 +302,14 @@ module arr_top
   logic sched_err_timeout_report_valid;
   err_event_t sched_err_timeout_report;
   logic [JOB_W:0] sched_err_wdog_held;
+  logic sched_err_fault_report_valid;
+  err_event_t sched_err_fault_report;
+  logic sched_err_halt_valid;
+  logic [RING_W-1:0] sched_err_halt_ring;
+  logic sched_err_halt_lost_info;
+  logic sched_host_slot_valid;
+  logic [RING_W-1:0] sched_host_slot_ring;
+  logic sched_host_slot_release;
   logic sa_err_scrub_ready;
   logic err_sa_scrub_valid;
   logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr;
@@ -382,6 +390,9 @@ module arr_top
       .sched_host_retire          (sched_host_retire),
       .host_sched_ring_clear_valid(host_sched_ring_clear_valid),
       .host_sched_ring_clear_ring (host_sched_ring_clear_ring),
+      .sched_host_slot_valid      (sched_host_slot_valid),
+      .sched_host_slot_ring       (sched_host_slot_ring),
+      .sched_host_slot_release    (sched_host_slot_release),
       .host_sa_table_base         (host_sa_table_base),
       .host_sa_key_load           (host_sa_key_load),
       .host_sa_zeroize            (host_sa_zeroize),
@@ -471,12 +482,21 @@ module arr_top
       .sched_err_engine_timeout_valid(sched_err_engine_timeout_valid),
       .sched_err_timeout_report_valid(sched_err_timeout_report_valid),
       .sched_err_timeout_report   (sched_err_timeout_report),
-      .sched_err_wdog_held        (sched_err_wdog_held)
+      .sched_err_wdog_held        (sched_err_wdog_held),
+      .sched_err_fault_report_valid(sched_err_fault_report_valid),
+      .sched_err_fault_report     (sched_err_fault_report),
+      .sched_err_halt_valid       (sched_err_halt_valid),
+      .sched_err_halt_ring        (sched_err_halt_ring),
+      .sched_err_halt_lost_info   (sched_err_halt_lost_info),
+      .sched_host_slot_valid      (sched_host_slot_valid),
+      .sched_host_slot_ring       (sched_host_slot_ring),
+      .sched_host_slot_release    (sched_host_slot_release)
   );
 
   // Error manager
   arr_err #(
-      .NUM_JOBS(NUM_JOBS)
+      .NUM_RINGS(NUM_RINGS),
+      .NUM_JOBS (NUM_JOBS)
   ) err (
       .clk                          (clk),
       .rst_n                        (core_rst_n),
@@ -518,6 +538,13 @@ module arr_top
       .sched_err_timeout_report_valid(sched_err_timeout_report_valid),
       .sched_err_timeout_report     (sched_err_timeout_report),
       .sched_err_wdog_held          (sched_err_wdog_held),
+      .sched_err_fault_report_valid (sched_err_fault_report_valid),
+      .sched_err_fault_report       (sched_err_fault_report),
+      .sched_err_halt_valid         (sched_err_halt_valid),
+      .sched_err_halt_ring          (sched_err_halt_ring),
+      .sched_err_halt_lost_info     (sched_err_halt_lost_info),
+      .host_err_ring_clear_valid    (host_sched_ring_clear_valid),
+      .host_err_ring_clear_ring     (host_sched_ring_clear_ring),
       .err_host_err_valid           (unit_host_err_valid[ERR_SRC_ERR]),
       .err_host_err                 (unit_host_err[ERR_SRC_ERR])
   );

@@ -25,6 +25,11 @@ REG_WDOG_TIMEOUTS = 0x0164
 REG_WDOG_ENGINE = 0x0168
 REG_WDOG_ENGINE_TIMEOUTS = 0x017C
 REG_WDOG_HELD = 0x0180
+REG_RING_HALTED_LO = 0x0184
+REG_RING_HALTED_HI = 0x0188
+REG_RING_LOST_LO = 0x018C
+REG_RING_LOST_HI = 0x0190
+REG_RING_HALTS = 0x0194
 
 MEM_JOB_INFO, MEM_JOB_RESULT, MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS = range(5)
 UNIT_DMA = 2
@@ -32,6 +37,7 @@ UNIT_PKA = 8
 UNIT_ERR = 10
 ST_TIMEOUT = 9
 ST_UNCORRECTABLE = 10
+ST_FAULT_CHECK = 11
 SCRUB_INTERVAL_DEFAULT = 256
 WDOG_DMA_DEFAULT = 1024
 WDOG_TICK_CYCLES = 64
@@ -87,7 +93,10 @@ class Env:
                      "sched_err_scrub_result", "sched_err_inject_applied", "sa_err_scrub_ready",
                      "sa_err_scrub_result_valid", "sa_err_scrub_result", "sa_err_inject_applied",
                      "dma_err_timeout_valid", "dma_err_timeout_job", "sched_err_engine_timeout_valid",
-                     "sched_err_timeout_report_valid", "sched_err_timeout_report", "sched_err_wdog_held"):
+                     "sched_err_timeout_report_valid", "sched_err_timeout_report", "sched_err_wdog_held",
+                     "sched_err_fault_report_valid", "sched_err_fault_report", "sched_err_halt_valid",
+                     "sched_err_halt_ring", "sched_err_halt_lost_info", "host_err_ring_clear_valid",
+                     "host_err_ring_clear_ring"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):
@@ -437,6 +446,22 @@ async def watchdog_limit_tick_and_timeouts(dut):
     assert events == reports, events
     assert all(event["code"] == ST_TIMEOUT for event in env.events)
 
+    # A fault-check report passes the same way, and a timeout in the same cycle wins
+    env.events.clear()
+    await FallingEdge(dut.clk)
+    dut.sched_err_fault_report_valid.value = 1
+    dut.sched_err_fault_report.value = pack_event(UNIT_PKA, ST_FAULT_CHECK, 61, 0x44)
+    await FallingEdge(dut.clk)
+    dut.sched_err_timeout_report_valid.value = 1
+    dut.sched_err_timeout_report.value = pack_event(UNIT_DMA, ST_TIMEOUT, 7, 0x55)
+    await FallingEdge(dut.clk)
+    dut.sched_err_fault_report_valid.value = 0
+    dut.sched_err_timeout_report_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    events = [(event["unit"], event["code"], event["ring"], event["job"]) for event in env.events]
+    assert events == [(UNIT_PKA, ST_FAULT_CHECK, 61, 0x44), (UNIT_DMA, ST_TIMEOUT, 7, 0x55)], events
+
     await env.write(REG_WDOG_TIMEOUTS, 1)
     assert await env.read(REG_WDOG_TIMEOUTS) == 0
 
@@ -486,3 +511,44 @@ async def engine_watchdog_registers(dut):
     await env.reset()
     for index, default in enumerate(WDOG_ENGINE_DEFAULTS):
         assert await env.read(REG_WDOG_ENGINE + 4 * index) == default, f"class {index}"
+
+
+async def pulse(dut, **values):
+    await FallingEdge(dut.clk)
+    for name, value in values.items():
+        getattr(dut, name).value = value
+    await FallingEdge(dut.clk)
+    for name in values:
+        getattr(dut, name).value = 0
+
+
+async def halted_rings(env):
+    halted = await env.read(REG_RING_HALTED_HI) << 32 | await env.read(REG_RING_HALTED_LO)
+    lost = await env.read(REG_RING_LOST_HI) << 32 | await env.read(REG_RING_LOST_LO)
+    return halted, lost
+
+
+@cocotb.test()
+async def ring_quiesce_state(dut):
+    """Halts mark their ring with the cause until that ring's reset clears it, and the halt
+    count clears on a write."""
+    env = Env(dut)
+    await env.start()
+    assert await halted_rings(env) == (0, 0)
+    assert await env.read(REG_RING_HALTS) == 0
+
+    await pulse(dut, sched_err_halt_valid=1, sched_err_halt_ring=3)
+    await pulse(dut, sched_err_halt_valid=1, sched_err_halt_ring=40, sched_err_halt_lost_info=1)
+    await pulse(dut, sched_err_halt_valid=1, sched_err_halt_ring=63)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 40) | (1 << 63), 1 << 40)
+    assert await env.read(REG_RING_HALTS) == 3
+
+    # A reset of another ring changes nothing, one of ring 40 clears it and its cause
+    await pulse(dut, host_err_ring_clear_valid=1, host_err_ring_clear_ring=5)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 40) | (1 << 63), 1 << 40)
+    await pulse(dut, host_err_ring_clear_valid=1, host_err_ring_clear_ring=40)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 63), 0)
+    await env.write(REG_RING_HALTED_LO, 0xFFFF_FFFF)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 63), 0)
+    await env.write(REG_RING_HALTS, 0)
+    assert await env.read(REG_RING_HALTS) == 0

@@ -124,12 +124,13 @@ class HostEnv:
                      "s_axil_rready", "rd_cmd_ready", "rd_data_valid", "wr_cmd_ready",
                      "wr_data_ready", "wr_resp_valid", "wr_resp_error", "desc_ready",
                      "retire_valid", "retire_cq_error", "retire_dropped", "sa_key_loaded",
-                     "sa_zeroize_busy", "sa_irq_valid", "rd_data_last", "rd_data_error"):
+                     "sa_zeroize_busy", "sa_irq_valid", "rd_data_last", "rd_data_error",
+                     "slot_valid", "slot_release"):
             getattr(dut, name).value = 0
         for name in ("s_axil_awaddr", "s_axil_wdata", "s_axil_araddr", "rd_data_data",
                      "rd_data_bytes", "retire_ring", "retire_count", "retire_desc_index",
                      "sa_irq_sa", "err_valid", "err_unit", "err_code", "err_ring", "err_job",
-                     "err_addr"):
+                     "err_addr", "slot_ring"):
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
 

@@ -653,3 +653,48 @@ async def keys_sa_interrupt_and_error_capture(dut):
     err_status = await env.read(reg("ERR_STATUS"))
     assert err_status == 1 | (4 << 4) | (ST_TIMEOUT << 8), f"ERR_STATUS {err_status:#x}"
     assert (await env.read(reg("STATUS"))) & 2
+
+
+@cocotb.test()
+async def held_slot_keeps_ring_in_flight(dut):
+    """Slots the scheduler holds after their records retired stay in the ring's in-flight
+    count, so the ring's reset waits for the last release."""
+    env = HostEnv(dut, seed=14)
+    await env.start()
+    model = await env.setup_ring(12, size_log2=5, weight=1)
+    await env.post(12, 6)
+    await env.wait_until(lambda: env.ring_done(12), 3000, "ring 12 traffic")
+    assert in_flight_field(await env.read(ring_reg(12, "STATUS"))) == 0
+
+    async def slot_event(release):
+        await FallingEdge(dut.clk)
+        dut.slot_valid.value = 1
+        dut.slot_ring.value = 12
+        dut.slot_release.value = int(release)
+        await FallingEdge(dut.clk)
+        dut.slot_valid.value = 0
+
+    await slot_event(False)
+    await slot_event(False)
+    await ClockCycles(dut.clk, 4)
+    assert in_flight_field(await env.read(ring_reg(12, "STATUS"))) == 2
+    await env.write(ring_reg(12, "CMD"), CMD_RESET)
+    await ClockCycles(dut.clk, 300)
+    status = await env.read(ring_reg(12, "STATUS"))
+    assert status & RESET_BUSY, f"status {status:#x} with held slots"
+    assert not [r for _, r in env.ring_clears if r == 12], "ring clear with held slots"
+
+    await slot_event(True)
+    await ClockCycles(dut.clk, 50)
+    status = await env.read(ring_reg(12, "STATUS"))
+    assert status & RESET_BUSY and in_flight_field(status) == 1, f"status {status:#x} with one held slot"
+    released = env.cycle
+    await slot_event(True)
+    for _ in range(20):
+        status = await env.read(ring_reg(12, "STATUS"))
+        if not status & RESET_BUSY:
+            break
+    assert not status & RESET_BUSY, "reset never completed"
+    clears = [c for c, r in env.ring_clears if r == 12]
+    assert len(clears) == 1 and clears[0] >= released, f"ring clear {clears}, last release at {released}"
+    assert model.delivered == 6

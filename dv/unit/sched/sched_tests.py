@@ -15,6 +15,8 @@ NUM_JOBS = int(os.environ.get("SCHED_NUM_JOBS", "256"))
 NUM_DONE_SRC = 4
 LONG = os.environ.get("ARR_LONG") == "1"
 SEED_OFFSET = int(os.environ.get("SCHED_SEED", "0"))
+ST_TIMEOUT = 9
+UNIT_ESP, UNIT_PKA, UNIT_DRBG = 4, 8, 9
 
 
 class Job:
@@ -34,6 +36,9 @@ class Job:
         if handling[0] == "immediate":
             self.result = (handling[1], 0, 0, 0)
         self.retired = False
+        self.sent_result = None
+        self.timed_out = False
+        self.late_done_taken = False
 
     @property
     def is_esp(self):
@@ -112,6 +117,9 @@ class Env:
             ring_limit=32,
             rings=NUM_RINGS,
             slow_delay=0,
+            wdog_tick=0,
+            wdog_limits=(0, 0, 0, 0, 0),
+            wdog_slow_rate=0.0,
         )
         self.knobs.update(knobs)
         ring_count = self.knobs["rings"]
@@ -143,6 +151,12 @@ class Env:
         self.first_ready = None
         self.accept_cycles = []
         self.slow_job = None
+        self.hit_queue = collections.deque()
+        self.timeout_reports = []
+        self.engine_timeouts = 0
+        self.expected_reports = []
+        self.timed_out_jobs = []
+        self.slot_events = collections.Counter()
 
     # Reset and start
     async def start(self, clock=True):
@@ -306,6 +320,8 @@ class Env:
                 self.lookup_order.popleft()
                 self.check_request(job, request)
                 self.schedule_done(job)
+                if self.knobs["wdog_tick"] and job.is_esp:
+                    self.hit_queue.append((self.cycle + 2, job.slot))
         dut.sa_sched_req_ready.value = int(ready)
 
     def drbg_step(self):
@@ -362,6 +378,20 @@ class Env:
         entry = (self.cycle + rng.randint(low, high), job)
         if job is self.slow_job:
             entry = (self.cycle + self.knobs["slow_delay"], job)
+        job.sent_result = job.result
+        if self.knobs["wdog_tick"] and rng.random() < self.knobs["wdog_slow_rate"]:
+            # Past the ESP, PKA and DRBG limits but inside the SA limit, so only jobs that
+            # reached one of those classes time out
+            tick = self.knobs["wdog_tick"]
+            entry = (self.cycle + 4 * tick + 8, job)
+            job.timed_out = job.is_esp or job.handling[0] in ("pka", "drbg")
+            if job.timed_out:
+                self.timed_out_jobs.append(job)
+                job.result = (ST_TIMEOUT, 0, 0, 0)
+                unit = UNIT_ESP if job.is_esp else {"pka": UNIT_PKA, "drbg": UNIT_DRBG}[job.handling[0]]
+                self.expected_reports.append((unit, job.ring, job.slot))
+            else:
+                self.stats["slow_sa_commands"] += 1
         if self.knobs["hold_done"]:
             self.held_done.append(entry)
         else:
@@ -388,12 +418,16 @@ class Env:
                         current = entry[1]
                         break
             if current is not None:
-                status, soft, out_len, info = current.result
+                status, soft, out_len, info = current.sent_result
                 valid_bits |= 1 << source
                 packed = model.JOB_DONE.pack(job=current.slot, status=status, soft_lifetime=soft, out_len=out_len, info=info)
                 word |= packed << (model.JOB_DONE.width * source)
                 if (ready_bits >> source) & 1:
                     self.stats["done_accepted"] += 1
+                    if current.timed_out:
+                        assert current.retired, "late done accepted before the timeout record retired"
+                        current.late_done_taken = True
+                        del self.slots[current.slot]
                     current = None
             self.done_current[source] = current
         dut.engine_sched_done_valid.value = valid_bits
@@ -520,7 +554,10 @@ class Env:
             ring.pending.popleft()
             assert not job.retired
             job.retired = True
-            if job.slot is not None:
+            # A timed-out slot stays taken until its late done has gone in
+            if job.timed_out:
+                self.stats["timed_out_retired"] += 1
+            elif job.slot is not None:
                 del self.slots[job.slot]
         self.busy_slots -= count
         self.retired += count
@@ -547,6 +584,33 @@ class Env:
                     self.clear_request = other
                     break
 
+    def wdog_step(self):
+        dut = self.dut
+        tick = self.knobs["wdog_tick"]
+        dut.err_sched_wdog_tick.value = int(bool(tick) and self.cycle % tick == 0)
+        dut.sa_sched_hit_valid.value = 0
+        if self.hit_queue and self.hit_queue[0][0] <= self.cycle:
+            _, slot = self.hit_queue.popleft()
+            dut.sa_sched_hit_valid.value = 1
+            dut.sa_sched_hit_job.value = slot
+        if int(dut.sched_err_engine_timeout_valid.value):
+            self.engine_timeouts += 1
+        if int(dut.sched_err_timeout_report_valid.value):
+            self.timeout_reports.append(model.ERR_EVENT.unpack(int(dut.sched_err_timeout_report.value)))
+
+    def slot_monitor(self):
+        # A held slot counts as busy for the host until the scheduler releases it. The host
+        # applies these with the retire reports, before it offers the next descriptor.
+        dut = self.dut
+        if int(dut.sched_host_slot_valid.value):
+            ring = int(dut.sched_host_slot_ring.value)
+            release = int(dut.sched_host_slot_release.value)
+            assert any(job.ring == ring for job in self.timed_out_jobs), f"slot event for ring {ring}"
+            self.slot_events[(ring, release)] += 1
+            self.busy_slots += -1 if release else 1
+            held = self.slot_events[(ring, 0)] - self.slot_events[(ring, 1)]
+            assert held >= 0, f"ring {ring} released a slot it never held"
+
     # One cycle
     async def step(self):
         dut = self.dut
@@ -556,6 +620,7 @@ class Env:
         if ready and self.first_ready is None:
             self.first_ready = self.cycle
         self.retire_monitor()
+        self.slot_monitor()
         self.esp_monitor()
         self.host_step(ready)
         self.sa_step()
@@ -564,6 +629,7 @@ class Env:
         self.done_step()
         self.cq_step()
         self.clear_step()
+        self.wdog_step()
 
     async def run_until(self, condition, limit, what):
         start = self.cycle
@@ -856,3 +922,40 @@ async def job_table_errors(dut):
     await one_case("result", 2, 3)
     await one_case("info", 2, 4)
     assert env.stats["halts"] == 1 and env.stats["clears"] == 1
+
+
+@cocotb.test()
+async def engine_watchdog(dut):
+    """Jobs held by their engine past the class limit complete once with timeout in ring
+    order, their late dones are dropped, and their slots stay taken until then. ESP jobs
+    move to the ESP limit at their hit, so slow SA commands under the longer SA limit
+    complete normally."""
+    tick = max(2 * NUM_JOBS, 256)
+    # ESP, SA, PKA, DRBG, hash
+    limits = (3, 6, 3, 3, 3)
+    env = Env(dut, seed=1201, wdog_tick=tick, wdog_limits=limits, wdog_slow_rate=0.05,
+              pka_ready=0.7, drbg_ready=0.7, fault_rate=0.05)
+    env.make_job_weights = {model.OP_ESP_OUT: 4, model.OP_ESP_IN: 2, model.OP_SA_ADD: 1, model.OP_DRBG: 1,
+                            model.OP_PK_RSA: 1}
+    await env.start()
+    dut.err_sched_wdog_limit.value = sum(limit << (16 * index) for index, limit in enumerate(limits))
+    env.to_send = 1200 if LONG else 400
+    await env.run_until(lambda: env.idle() and all(job.late_done_taken for job in env.timed_out_jobs),
+                        400000, "late dones")
+    await env.drain(limit=400000)
+    # The scan releases a held slot on its next visit after the late done
+    for _ in range(2 * NUM_JOBS + 20):
+        await env.step()
+    env.report(dut._log)
+    holds = {ring: count for (ring, release), count in env.slot_events.items() if not release}
+    releases = {ring: count for (ring, release), count in env.slot_events.items() if release}
+    assert holds == releases and 0 < sum(holds.values()) <= len(env.timed_out_jobs), (holds, releases)
+
+    timed_out = env.stats["timed_out_retired"]
+    assert timed_out == len(env.expected_reports) > 0, f"{timed_out} timeout records, {len(env.expected_reports)} slow jobs"
+    assert env.engine_timeouts == timed_out, f"{env.engine_timeouts} timeouts taken, {timed_out} records"
+    reports = sorted((r["unit"], r["ring"], r["job"]) for r in env.timeout_reports)
+    assert reports == sorted(env.expected_reports), f"reports {reports}"
+    assert all(report["code"] == ST_TIMEOUT for report in env.timeout_reports)
+    assert int(dut.sched_err_wdog_held.value) == 0
+    assert env.stats["slow_sa_commands"] > 0, "no slow SA command stayed under its limit"

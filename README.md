@@ -88,6 +88,8 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
+- engine watchdogs in the scheduler's job table with a limit per class (SA lookups and commands, ESP lanes from the SA hit on, PKA, DRBG, and the hash cluster once it is connected), which complete an overdue job once with timeout in ring order, drop the engine's late done and keep the slot until then, and report the engine, ring and job to the first-error capture, as DMA timeouts and fault-check failures now also do
+- ring halts (a failed completion write or an uncorrectable descriptor word) shown per ring with their cause in the error manager until the ring's reset, and timed-out jobs kept in their ring's in-flight count until their engine lets go, so a ring reset waits for them
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
@@ -243,7 +245,10 @@ Features not built or not connected:
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
-- Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
+- The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
+- No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset.
+- The halt decision stays in the completion writer, which must act on the ring's very next batch. The error manager mirrors it for software and does not stop or reset rings itself.
+- The SA and DRBG engine watchdogs are exercised by the scheduler's unit test only. The top-level tests reach the ESP and PKA classes.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
 Weaknesses found and left:
