@@ -298,9 +298,9 @@ hash       the hash cluster taking the job (no job reaches   ``WDOG_HASH``
 
 The ticks are shared, so a limit of ``L`` passes between (``L`` − 1) × 1,024 + 1 and
 ``L`` × 1,024 cycles after the job was taken. The timeout is acted on within 272 cycles
-after that, and each other timeout waiting at the same time can add 256 cycles. The PKA's reset value (8,388,608 cycles) covers its longest job, a P-384
-verify of about 5.1 million cycles, and so also an RSA-4096 private operation of about
-3 million. A job that has not been taken yet (one waiting in a class queue) is not
+after that, and each other timeout waiting at the same time can add 256 cycles. The
+PKA's reset value (8,388,608 cycles) covers its longest job, a P-384 verify of about 5.1
+million cycles, and so also an RSA-4096 private operation of about 3 million. A job that has not been taken yet (one waiting in a class queue) is not
 timed. Writing a limit applies it to jobs already running.
 
 When a job's limit passes, the block does the following, in this order:

@@ -59,7 +59,11 @@ inbound commit and replay window of the ESP engine, the error manager (over `arr
 rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only. The DMA's response
 watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`, and the PKA's
 ECC loads (`arr_pka_ecc_load`) four with `draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run
-by the P-256 sign job, which takes four random words. Two rows left the table when their lines
+by the P-256 sign job, which takes four random words. The engine watchdog added four with
+`draw.py sched --files rtl/sched/arr_sched_wdog.sv --rows 2 2`, run by the scheduler's
+`engine_watchdog` case in the 8-slot build, and the error manager's watchdog registers and
+ring quiesce state four with `draw.py err --files rtl/err/arr_err_wdog.sv
+rtl/err/arr_err_quiesce.sv --rows 2 2`. Two rows left the table when their lines
 were rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch
 classes replaced, and a hash dispatch row on the HMAC role choice.
 
@@ -67,14 +71,14 @@ classes replaced, and a hash dispatch row on the HMAC role choice.
 |---|---|---|
 | common | 1 | 0 |
 | host | 2 | 2 |
-| sched | 2 | 2 |
+| sched | 2 + 2 | 2 + 2 |
 | dma | 2 + 2 | 3 + 2 |
 | aes | 1 + 2 | 1 + 2 |
 | esp | 3 + 2 | 1 + 2 |
 | sa | 4 + 1 | 5 |
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
-| err | 2 | 2 |
+| err | 2 + 2 | 2 + 2 |
 | pka | 2 + 2 | 2 + 2 |
 | drbg | 2 | 2 |
 
