@@ -1685,8 +1685,11 @@ the write-back stage.
 We kept first-error capture in ``arr_host_global``. The capture, ``STATUS.FATAL``, the
 error interrupt and its message write already sit there, next to the soft reset that must
 clear them, and moving them would only add a register hop between the capture and the
-message writer. ``arr_err`` is one more error source on the capture instead, and it
-reports what only it sees, uncorrectable job-table words found by the scrubber.
+message writer. ``arr_err`` is one more error source on the capture instead. It reports
+uncorrectable job-table words found by the scrubber, and it passes on the scheduler's
+timeout and fault-check reports, which carry the job's ring. When two come in one cycle
+the timeout goes first, then the fault-check failure, then the scrub result, and the
+others are lost to the capture (the counts still see them).
 
 The counters count ``sched_err_done_status`` whenever ``sched_err_done_valid`` is high.
 That is the scheduler's result write, which every job passes exactly once.

@@ -268,21 +268,34 @@ module arr_sched_wdog
   // A DMA timeout of a job the engine watchdog already gave up on changes nothing
   assign dma_timeout_abandoned = abandoned_q[dma_timeout_job[JOB_INDEX_W-1:0]];
 
-  // Reports, the DMA's first when both come in one cycle
-  assign engine_timeout_valid = timeout_accept;
-  assign report_valid = dma_report_q || timeout_accept;
-
-  always_comb begin
-    report.code = ST_TIMEOUT;
-    report.addr = '0;
-    if (dma_report_q) begin
-      report.unit = UNIT_DMA;
-      report.ring = ring_read_data;
-      report.job  = dma_report_job_q;
+  // Reports, the DMA's first when both come in one cycle, sent from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_timeout_valid <= 1'b0;
+      report_valid <= 1'b0;
     end else begin
-      report.unit = class_unit(request_class_q);
-      report.ring = request_ring_q;
-      report.job  = timeout_job;
+      engine_timeout_valid <= timeout_accept;
+      report_valid <= dma_report_q || timeout_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dma_report_q) begin
+      report <= '{
+          unit: UNIT_DMA,
+          code: ST_TIMEOUT,
+          ring: ring_read_data,
+          job: dma_report_job_q,
+          addr: '0
+      };
+    end else if (timeout_accept) begin
+      report <= '{
+          unit: class_unit(request_class_q),
+          code: ST_TIMEOUT,
+          ring: request_ring_q,
+          job: timeout_job,
+          addr: '0
+      };
     end
   end
 

@@ -480,6 +480,15 @@ async def engine_watchdog_registers(dut):
     for index, value in enumerate(limits):
         assert await env.read(REG_WDOG_ENGINE + 4 * index) == value, f"class {index}"
         assert int(dut.err_sched_wdog_limit.value) >> (16 * index) & 0xFFFF == value
+
+    # An address and data on the write port without its valid change nothing
+    await FallingEdge(dut.clk)
+    for index in range(len(limits)):
+        dut.host_err_reg_write_addr.value = REG_WDOG_ENGINE + 4 * index
+        dut.host_err_reg_write_data.value = limits[index] ^ 0x5A5A
+        await FallingEdge(dut.clk)
+    for index, value in enumerate(limits):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == value, f"class {index} written without valid"
     assert await env.read(REG_WDOG_DMA) == WDOG_DMA_DEFAULT
 
     ticks = []

@@ -84,6 +84,11 @@ RESET_LOW_OUTPUTS = (
     "sched_dma_wr_data_valid",
     "sched_dma_wr_resp_ready",
     "sched_host_err_valid",
+    "sched_err_engine_timeout_valid",
+    "sched_err_timeout_report_valid",
+    "sched_err_fault_report_valid",
+    "sched_err_halt_valid",
+    "sched_host_slot_valid",
 )
 
 
