@@ -183,6 +183,10 @@ Module                             Tests
                                    at 1 until the late done and 0 after it, and later jobs on the
                                    same ring and engine equal to the model. A ``drbg`` job before
                                    instantiate captured as fault-check failure with its ring. A
+                                   ``drbg`` job whose reseed finds the entropy port empty, past a
+                                   DRBG limit of one tick: timeout record, late done dropped once
+                                   samples return, and the next job's bytes following the late
+                                   job's in the CTR_DRBG model. A
                                    failed completion write on ring 3 and an uncorrectable
                                    descriptor word on ring 5 shown in ``RING_HALTED`` and
                                    ``RING_LOST`` while ring 0 runs, each cleared by its own ring
@@ -276,9 +280,9 @@ by reading the plan, and are kept here until their test exists.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
-  tested at the top level yet. Nor are the SA and DRBG engine watchdogs at the top level
-  (the scheduler's unit test covers the classes), because no directed way to stall the SA
-  engine or the DRBG without a lost response exists in the testbench.
+  tested at the top level yet. Nor is the SA engine watchdog at the top level (the
+  scheduler's unit test covers it), because the testbench has no way to stall the SA
+  engine without a lost response, which the DMA watchdog would answer first.
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.

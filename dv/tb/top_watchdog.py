@@ -9,7 +9,8 @@ from cryptography.hazmat.primitives.asymmetric import padding
 from axi_mem import DECERR
 from driver import inner_packet, sa_fields
 from model import crypto, layouts, pka
-from top_drbg import post_drbg
+from model.drbg import CtrDrbg
+from top_drbg import Entropy, healthy_stream, instantiate, post_drbg, replay_jobs
 from model.header import H
 from top_ecc import arm, capture
 from top_esp import add_sas, bring_up
@@ -362,4 +363,55 @@ async def quiesce_on_fatal_errors(dut):
     await traffic(env, 0, sas[0].index, 4)
     await env.wait_done()
     assert await halted_rings(env) == (0, 0)
+    env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def drbg_timeout_on_stalled_entropy(dut):
+    """A drbg job whose reseed finds the entropy port empty passes a DRBG limit of one tick
+    and completes with timeout while ring 0 runs ESP jobs. When samples come again the DRBG
+    finishes the job, its done is dropped and the slot freed, and the next job on the ring
+    gets the model's bytes."""
+    env = await bring_up(dut, seed=97, rings=(0, 1))
+    rng = env.rng
+    source = Entropy(dut, healthy_stream(rng, 30_000), seed=97)
+    interval = 5
+    await env.regs.write(H.REG_DRBG_RESEED_INTERVAL, interval)
+    drbg = CtrDrbg(source.stream, interval)
+    await instantiate(env, source, drbg)
+    esp_sa = sa_fields(rng, 960)
+    await add_sas(env, 0, [esp_sa])
+    await env.wait_done()
+    await env.regs.write(H.REG_WDOG_DRBG, 1)
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+
+    # The port offers nothing more, so the job's first reseed waits
+    spare = source.stream[source.taken :]
+    del source.stream[source.taken :]
+    byte_count = 12_000
+    stalled = post_drbg(env, 1, byte_count)
+    stalled.status = H.ST_TIMEOUT
+    stalled.out_len = 0
+    await env.doorbell(1)
+    await traffic(env, 0, esp_sa.index, 6)
+    await env.wait_done([1], timeout_cycles=20000)
+    assert await env.regs.read(H.REG_WDOG_HELD) == 1, "the DRBG finished without entropy"
+    assert await ring_in_flight(env, 1) == 1, "the held job left its ring's in-flight count"
+    await check_engine_capture(env, H.UNIT_DRBG, 1)
+    await env.wait_done([0])
+
+    await env.regs.write(H.REG_WDOG_DRBG, H.WDOG_DRBG_DEFAULT)
+    source.stream.extend(spare)
+    await wait_register(env, H.REG_WDOG_HELD, lambda value: value == 0, "late DRBG done", cycles=200000)
+    await ClockCycles(dut.clk, 600)
+    assert await ring_in_flight(env, 1) == 0, "the slot was not released after the late done"
+    assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
+
+    later = post_drbg(env, 1, 2000)
+    await env.doorbell(1)
+    await env.wait_done()
+    served = [("stalled job", env.memory.read(stalled.dst[0][0], byte_count)),
+              ("later job", env.memory.read(later.dst[0][0], 2000))]
+    order = replay_jobs(drbg, served, drbg.refills)
+    assert order == ["stalled job", "later job"], order
     env.finish()
