@@ -186,7 +186,11 @@ Module                             Tests
                                    ``drbg`` job whose reseed finds the entropy port empty, past a
                                    DRBG limit of one tick: timeout record, late done dropped once
                                    samples return, and the next job's bytes following the late
-                                   job's in the CTR_DRBG model. A
+                                   job's in the CTR_DRBG model. An SA fill read held past an SA
+                                   limit of four ticks with the DMA watchdog off: timeout record,
+                                   the capture naming the SA cache, ring 1's jobs posted after
+                                   it completing once the read is released, and the SA serving
+                                   later jobs. A
                                    failed completion write on ring 3 and an uncorrectable
                                    descriptor word on ring 5 shown in ``RING_HALTED`` and
                                    ``RING_LOST`` while ring 0 runs, each cleared by its own ring
@@ -280,9 +284,7 @@ by reading the plan, and are kept here until their test exists.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
-  tested at the top level yet. Nor is the SA engine watchdog at the top level (the
-  scheduler's unit test covers it), because the testbench has no way to stall the SA
-  engine without a lost response, which the DMA watchdog would answer first.
+  tested at the top level yet.
 * Single- and double-bit errors in the SA parameters and keys at the top level, and in
   the memories that are not scrubbed yet.
 * Zeroize with jobs in flight at the top level.

@@ -65,7 +65,7 @@ TOP_TESTS = {
     "top_ecc": ["job_table_ecc_under_traffic", "sa_state_ecc_dirty_outbound"],
     "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit", "esp_lane_timeout",
                      "pka_timeout_and_late_done", "fault_check_capture", "quiesce_on_fatal_errors",
-                     "drbg_timeout_on_stalled_entropy"],
+                     "drbg_timeout_on_stalled_entropy", "sa_fill_timeout"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],

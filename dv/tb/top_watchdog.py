@@ -415,3 +415,52 @@ async def drbg_timeout_on_stalled_entropy(dut):
     order = replay_jobs(drbg, served, drbg.refills)
     assert order == ["stalled job", "later job"], order
     env.finish()
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def sa_fill_timeout(dut):
+    """An ESP job whose SA fill read is held past an SA limit of four ticks, with the DMA
+    watchdog off, completes with timeout. Hits are handed to the ESP engine in lookup
+    order, so jobs of ring 1 posted after the timeout wait for the fill as well, and they
+    complete within the limit once the read is released. The late done is dropped, the
+    slot freed, and the SA serves later jobs."""
+    env = await bring_up(dut, seed=98, rings=(0, 1))
+    rng = env.rng
+    resident = sa_fields(rng, 970)
+    await add_sas(env, 1, [resident])
+    await env.wait_done()
+    missing = sa_fields(rng, 971)
+    env.install_sa(missing)
+    await check_engine_defaults(env)
+    await env.regs.write(H.REG_WDOG_DMA, 0)
+    await env.regs.write(H.REG_WDOG_SA, 4)
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID)
+
+    record = env.model.sa_base + layouts.SA_BYTES * missing.index
+    hold = env.memory.hold_r(record, record + layouts.SA_BYTES, count=1)
+    job = env.esp_out(0, missing.index, inner_packet(rng, 600))
+    job.status = H.ST_TIMEOUT
+    job.out_len = 0
+    env.model.sa_inexact(missing.index)
+    await env.doorbell(0)
+    await env.wait_done([0], timeout_cycles=20000)
+    assert hold.first_hit_cycle is not None, "the fill read was never issued"
+    assert hold.sent_cycle is None, "the held fill read left before its release"
+    assert await env.regs.read(H.REG_WDOG_HELD) == 1
+    assert await ring_in_flight(env, 0) == 1, "the held job left its ring's in-flight count"
+    await check_engine_capture(env, H.UNIT_SA, 0)
+
+    await traffic(env, 1, resident.index, 6)
+    await ClockCycles(dut.clk, 200)
+    hold.release()
+    await wait_register(env, H.REG_WDOG_HELD, lambda value: value == 0, "late done after the fill")
+    await env.wait_done([1])
+    await ClockCycles(dut.clk, 600)
+    assert await ring_in_flight(env, 0) == 0, "the slot was not released after the late done"
+    await env.regs.write(H.REG_WDOG_SA, H.WDOG_SA_DEFAULT)
+    await env.regs.write(H.REG_WDOG_DMA, H.WDOG_DMA_DEFAULT)
+    await traffic(env, 0, missing.index, 4)
+    await traffic(env, 1, resident.index, 2)
+    await env.wait_done()
+    assert await env.regs.read(H.REG_WDOG_ENGINE_TIMEOUTS) == 1
+    env.finish()

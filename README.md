@@ -248,7 +248,7 @@ Features not built or not connected:
 - The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset.
 - The halt decision stays in the completion writer, which must act on the ring's very next batch. The error manager mirrors it for software and does not stop or reset rings itself.
-- The SA engine watchdog is exercised by the scheduler's unit test only. The top-level tests reach the ESP, PKA and DRBG classes.
+- The SA cache hands hits to the ESP engine in lookup order, so a fill that is late holds up the ESP jobs of every ring behind it, and those can time out under the SA limit too. The top-level SA test therefore posts the other ring's jobs only after the timeout.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
 Weaknesses found and left:
