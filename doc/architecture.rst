@@ -1800,6 +1800,8 @@ stamped. The stamp is taken at the handshake that hands the job to its class: th
 lookup stream, the PKA and DRBG job ports, and the hash hook (tied off until the hash
 cluster is connected). An ESP job is stamped again, with class ESP, when the SA cache's
 hit for it is taken by the ESP engine, so SA time and lane time have separate limits.
+Hits leave the SA cache in lookup order, so a late fill keeps every ESP job behind it in
+the SA class too, and with a small ``WDOG_SA`` those jobs time out as well.
 The stamps and bits are flops (about 5,600 bits for 256 slots), because up to four
 dispatches can land in one cycle and a RAM would need as many write ports.
 
