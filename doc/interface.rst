@@ -60,6 +60,11 @@ system, software uses the soft reset (``CTRL.SOFT_RESET``). The soft reset holds
 unit except the register port and the AXI front end of the DMA in reset. The front end
 completes every write burst whose address was accepted, sending the missing beats with
 all strobes low, and waits for and discards every outstanding read and write response.
+Its address registers are not cleared, so up to two write bursts and two read bursts
+that it had taken from the units before the reset can still start on AW and AR after
+the ``SOFT_RESET`` write is answered, in their original order. Every beat of such a write
+burst has all strobes low, and the responses of all of them are discarded. No other
+burst starts until the soft reset is done.
 ``STATUS.SOFT_RESET_BUSY`` reads 1 until then. When it clears, all registers other than
 ``CTRL`` and ``STATUS`` hold their reset values, and a new ring may be set up.
 
