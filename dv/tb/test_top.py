@@ -69,7 +69,9 @@ TOP_TESTS = {
         "replay_window_ecc",
         "victim_buffer_ecc",
     ],
-    "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit"],
+    "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit", "esp_lane_timeout",
+                     "pka_timeout_and_late_done", "fault_check_capture", "quiesce_on_fatal_errors",
+                     "drbg_timeout_on_stalled_entropy", "sa_fill_timeout"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
@@ -184,6 +186,7 @@ DEFAULT_ONLY = {
     "top_spec_status.parameters_error_at_sa_add",
     "top_spec_status.key_error_at_fill",
     "top_spec_status.cbc_hmac_statuses",
+    "top_watchdog.pka_timeout_and_late_done",
 }
 
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are

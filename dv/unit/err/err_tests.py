@@ -22,17 +22,30 @@ REG_ECC_LAST = 0x0150
 REG_SCRUB_PASSES = 0x0154
 REG_WDOG_DMA = 0x0160
 REG_WDOG_TIMEOUTS = 0x0164
+REG_WDOG_ENGINE = 0x0168
+REG_WDOG_ENGINE_TIMEOUTS = 0x017C
+REG_WDOG_HELD = 0x0180
+REG_RING_HALTED_LO = 0x0184
+REG_RING_HALTED_HI = 0x0188
+REG_RING_LOST_LO = 0x018C
+REG_RING_LOST_HI = 0x0190
+REG_RING_HALTS = 0x0194
 
 MEM_JOB_INFO, MEM_JOB_RESULT, MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS = range(5)
 MEM_SA_WINDOW, MEM_REORDER, MEM_VICTIM, MEM_SA_AUTH = 7, 8, 9, 10
 VICTIM_WORDS = 64
 UNIT_DMA = 2
+UNIT_PKA = 8
 UNIT_ERR = 10
 ST_TIMEOUT = 9
 ST_UNCORRECTABLE = 10
+ST_FAULT_CHECK = 11
 SCRUB_INTERVAL_DEFAULT = 256
 WDOG_DMA_DEFAULT = 1024
 WDOG_TICK_CYCLES = 64
+# ESP, SA, PKA, DRBG, hash, in ticks of 1,024 cycles
+WDOG_ENGINE_DEFAULTS = [1024, 1024, 8192, 1024, 1024]
+WDOG_ENGINE_TICK_CYCLES = 1024
 
 
 def inject_word(memory, first, second=None):
@@ -48,6 +61,10 @@ def unpack_inject(value):
 
 def pack_scrub(addr, corrected, uncorrectable, memory=0):
     return (memory << 18) | (addr << 2) | (corrected << 1) | uncorrectable
+
+
+def pack_event(unit, code, ring, job, addr=0):
+    return (unit << 86) | (code << 78) | (ring << 72) | (job << 64) | addr
 
 
 def unpack_event(value):
@@ -78,7 +95,11 @@ class Env:
                      "sched_err_scrub_result", "sched_err_inject_applied", "sa_err_scrub_ready",
                      "sa_err_scrub_result_valid", "sa_err_scrub_result", "sa_err_inject_applied",
                      "sa_err_victim_result_valid", "sa_err_victim_result",
-                     "dma_err_timeout_valid", "dma_err_timeout_job"):
+                     "dma_err_timeout_valid", "dma_err_timeout_job", "sched_err_engine_timeout_valid",
+                     "sched_err_timeout_report_valid", "sched_err_timeout_report", "sched_err_wdog_held",
+                     "sched_err_fault_report_valid", "sched_err_fault_report", "sched_err_halt_valid",
+                     "sched_err_halt_ring", "sched_err_halt_lost_info", "host_err_ring_clear_valid",
+                     "host_err_ring_clear_ring"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=3):
@@ -428,8 +449,134 @@ async def watchdog_limit_tick_and_timeouts(dut):
     sent = [job for index, job in enumerate(jobs) if index != 2]
     assert seen == sent, f"scheduler saw {seen}, sent {sent}"
     assert await env.read(REG_WDOG_TIMEOUTS) == len(sent)
-    events = [(event["unit"], event["code"], event["job"]) for event in env.events]
-    assert events == [(UNIT_DMA, ST_TIMEOUT, job) for job in sent], events
+    assert not env.events, "a DMA timeout reached the capture before the scheduler named its ring"
+
+    # The scheduler's reports, which carry the ring, go to the capture as they are
+    reports = [(UNIT_DMA, 0x11, 5), (UNIT_PKA, 0x22, 63), (UNIT_DMA, 0xFE, 0)]
+    await FallingEdge(dut.clk)
+    for unit, job, ring in reports:
+        dut.sched_err_timeout_report_valid.value = 1
+        dut.sched_err_timeout_report.value = pack_event(unit, ST_TIMEOUT, ring, job)
+        await FallingEdge(dut.clk)
+    dut.sched_err_timeout_report_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    events = [(event["unit"], event["job"], event["ring"]) for event in env.events]
+    assert events == reports, events
+    assert all(event["code"] == ST_TIMEOUT for event in env.events)
+
+    # A fault-check report passes the same way, and a timeout in the same cycle wins
+    env.events.clear()
+    await FallingEdge(dut.clk)
+    dut.sched_err_fault_report_valid.value = 1
+    dut.sched_err_fault_report.value = pack_event(UNIT_PKA, ST_FAULT_CHECK, 61, 0x44)
+    await FallingEdge(dut.clk)
+    dut.sched_err_timeout_report_valid.value = 1
+    dut.sched_err_timeout_report.value = pack_event(UNIT_DMA, ST_TIMEOUT, 7, 0x55)
+    await FallingEdge(dut.clk)
+    dut.sched_err_fault_report_valid.value = 0
+    dut.sched_err_timeout_report_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    events = [(event["unit"], event["code"], event["ring"], event["job"]) for event in env.events]
+    assert events == [(UNIT_PKA, ST_FAULT_CHECK, 61, 0x44), (UNIT_DMA, ST_TIMEOUT, 7, 0x55)], events
 
     await env.write(REG_WDOG_TIMEOUTS, 1)
     assert await env.read(REG_WDOG_TIMEOUTS) == 0
+
+
+@cocotb.test()
+async def engine_watchdog_registers(dut):
+    """Engine limits with their reset values, a tick every 1,024 cycles, the engine timeout
+    count and the held-job count read back."""
+    env = Env(dut)
+    await env.start()
+    for index, default in enumerate(WDOG_ENGINE_DEFAULTS):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == default, f"class {index}"
+    limits = [env.rng.randrange(1 << 16) for _ in WDOG_ENGINE_DEFAULTS]
+    for index, value in enumerate(limits):
+        await env.write(REG_WDOG_ENGINE + 4 * index, 0xABCD_0000 | value)
+    for index, value in enumerate(limits):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == value, f"class {index}"
+        assert int(dut.err_sched_wdog_limit.value) >> (16 * index) & 0xFFFF == value
+
+    # An address and data on the write port without its valid change nothing
+    await FallingEdge(dut.clk)
+    for index in range(len(limits)):
+        dut.host_err_reg_write_addr.value = REG_WDOG_ENGINE + 4 * index
+        dut.host_err_reg_write_data.value = limits[index] ^ 0x5A5A
+        await FallingEdge(dut.clk)
+    for index, value in enumerate(limits):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == value, f"class {index} written without valid"
+    assert await env.read(REG_WDOG_DMA) == WDOG_DMA_DEFAULT
+
+    ticks = []
+    for cycle in range(3 * WDOG_ENGINE_TICK_CYCLES + 2):
+        await RisingEdge(dut.clk)
+        if int(dut.err_sched_wdog_tick.value):
+            ticks.append(cycle)
+    assert len(ticks) == 3, ticks
+    assert all(b - a == WDOG_ENGINE_TICK_CYCLES for a, b in zip(ticks, ticks[1:])), ticks
+
+    await FallingEdge(dut.clk)
+    for _ in range(5):
+        dut.sched_err_engine_timeout_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.sched_err_engine_timeout_valid.value = 0
+        await FallingEdge(dut.clk)
+    assert await env.read(REG_WDOG_ENGINE_TIMEOUTS) == 5
+    assert await env.read(REG_WDOG_TIMEOUTS) == 0
+    await env.write(REG_WDOG_ENGINE_TIMEOUTS, 0)
+    assert await env.read(REG_WDOG_ENGINE_TIMEOUTS) == 0
+
+    dut.sched_err_wdog_held.value = 0x101
+    assert await env.read(REG_WDOG_HELD) == 0x101
+    await env.write(REG_WDOG_HELD, 0)
+    assert await env.read(REG_WDOG_HELD) == 0x101
+    dut.sched_err_wdog_held.value = 0
+
+    # A reset returns the limits to their reset values
+    await env.reset()
+    for index, default in enumerate(WDOG_ENGINE_DEFAULTS):
+        assert await env.read(REG_WDOG_ENGINE + 4 * index) == default, f"class {index}"
+
+
+async def pulse(dut, **values):
+    await FallingEdge(dut.clk)
+    for name, value in values.items():
+        getattr(dut, name).value = value
+    await FallingEdge(dut.clk)
+    for name in values:
+        getattr(dut, name).value = 0
+
+
+async def halted_rings(env):
+    halted = await env.read(REG_RING_HALTED_HI) << 32 | await env.read(REG_RING_HALTED_LO)
+    lost = await env.read(REG_RING_LOST_HI) << 32 | await env.read(REG_RING_LOST_LO)
+    return halted, lost
+
+
+@cocotb.test()
+async def ring_quiesce_state(dut):
+    """Halts mark their ring with the cause until that ring's reset clears it, and the halt
+    count clears on a write."""
+    env = Env(dut)
+    await env.start()
+    assert await halted_rings(env) == (0, 0)
+    assert await env.read(REG_RING_HALTS) == 0
+
+    await pulse(dut, sched_err_halt_valid=1, sched_err_halt_ring=3)
+    await pulse(dut, sched_err_halt_valid=1, sched_err_halt_ring=40, sched_err_halt_lost_info=1)
+    await pulse(dut, sched_err_halt_valid=1, sched_err_halt_ring=63)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 40) | (1 << 63), 1 << 40)
+    assert await env.read(REG_RING_HALTS) == 3
+
+    # A reset of another ring changes nothing, one of ring 40 clears it and its cause
+    await pulse(dut, host_err_ring_clear_valid=1, host_err_ring_clear_ring=5)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 40) | (1 << 63), 1 << 40)
+    await pulse(dut, host_err_ring_clear_valid=1, host_err_ring_clear_ring=40)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 63), 0)
+    await env.write(REG_RING_HALTED_LO, 0xFFFF_FFFF)
+    assert await halted_rings(env) == ((1 << 3) | (1 << 63), 0)
+    await env.write(REG_RING_HALTS, 0)
+    assert await env.read(REG_RING_HALTS) == 0
