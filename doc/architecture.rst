@@ -1487,6 +1487,12 @@ reset with the core. While the sequencer runs, register accesses other than ``CT
 ``STATUS`` are answered with 0 and writes are dropped. ``STATUS.SOFT_RESET_BUSY`` reads
 1 until the sequencer is back in ``SOFT_IDLE``.
 
+In two-state simulation from a random initial state, an asynchronous reset whose net
+powers up low has no falling edge, so the flops behind it keep their random values until
+the first clock edge in reset. ``arr_top_checker`` holds every assertion off until a clock
+edge has been seen with ``rst_n`` low and turns them on at the next falling edge. A
+testbench must therefore clock the block in reset before the checkers watch it.
+
 The per-ring reset is a register command handled in ``arr_host_rings``. It stops fetch,
 waits until the ring has no job in flight, then clears the ring's pointers and sends
 ``host_sched_ring_clear`` so that the scheduler drops the ring's halted state. The rules

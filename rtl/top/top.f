@@ -10,3 +10,4 @@
 -f rtl/aes/aes.f
 -f rtl/err/err.f
 rtl/top/arr_top.sv
+rtl/top/arr_top_checker.sv
