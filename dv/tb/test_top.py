@@ -242,18 +242,12 @@ def test_top(build_name, module, testcase):
 
 
 # rst_n from power-up over several random initial states, where every case above starts from
-# seed 7. One case per build runs them all, so that a shift of the random values after an RTL
-# change moves the failure between seeds without turning it into an unexpected pass.
+# seed 7. Seeds 1, 5, 9, 10 and 11 power up with checked signals away from their reset
+# values.
 POWER_UP_SEEDS = (1, 2, 5, 9, 10, 11)
 
 
-@pytest.mark.parametrize(
-    "build_name",
-    [
-        pytest.param(build_name, marks=pytest.mark.xfail(strict=True, reason="found by the specification tests, see known issues"))
-        for build_name in sim.TOP_BUILDS
-    ],
-)
+@pytest.mark.parametrize("build_name", list(sim.TOP_BUILDS))
 def test_top_power_up(build_name):
     failed = []
     for seed in POWER_UP_SEEDS:
