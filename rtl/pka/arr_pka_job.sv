@@ -66,7 +66,7 @@ module arr_pka_job
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / WORD_W;
-  localparam int unsigned COUNT_W = 10;
+  localparam int unsigned COUNT_W = KEY_COUNT_W;
 
   typedef enum logic [3:0] {
     STATE_IDLE,
@@ -86,76 +86,12 @@ module arr_pka_job
     STATE_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
-    LAYOUT_RSA_PUBLIC,
-    LAYOUT_RSA_PRIVATE,
-    LAYOUT_ECC_PRIVATE,
-    LAYOUT_ECC_PUBLIC
-  } key_layout_e;
-
-  typedef enum logic [2:0] {
-    JOB_RSA_PUBLIC,
-    JOB_RSA_PRIVATE,
-    JOB_ECDSA_SIGN,
-    JOB_ECDSA_VERIFY,
-    JOB_ECDH_KEYGEN,
-    JOB_ECDH_SHARED
-  } job_kind_e;
-
-  // Key record segments in record order; a modulus constant goes to the last word of its slot
-  typedef struct packed {
-    size_e             size;
-    bank_t             bank;
-    logic [SLOT_W-1:0] slot;
-    logic              last_word;
-  } segment_t;
-
   localparam bank_t MODULUS_SIDE0 = '{side: 1'b0, kind: KIND_MODULUS};
   localparam bank_t MODULUS_SIDE1 = '{side: 1'b1, kind: KIND_MODULUS};
-  localparam bank_t FACTOR_SIDE0 = '{side: 1'b0, kind: KIND_FACTOR};
-  localparam bank_t FACTOR_SIDE1 = '{side: 1'b1, kind: KIND_FACTOR};
   localparam bank_t WORK_SIDE0 = '{side: 1'b0, kind: KIND_WORK};
   localparam logic [SLOT_W-1:0] RESULT_SLOT = 4'd5;
   localparam logic [SLOT_W-1:0] RESULT_HIGH_SLOT = 4'd11;
   localparam logic [SLOT_W-1:0] INPUT_SLOT = 4'd2;
-  localparam logic [3:0] PRIVATE_SEGMENTS = 4'd13;
-  localparam logic [3:0] PUBLIC_SEGMENTS = 4'd4;
-  localparam logic [3:0] ECC_PRIVATE_SEGMENTS = 4'd1;
-  localparam logic [3:0] ECC_PUBLIC_SEGMENTS = 4'd2;
-  localparam logic [2:0] ECC_SLOT_SHIFT = 3'd5;
-  localparam int unsigned P256_HALF_WORDS = 4;
-  localparam int unsigned P384_HALF_WORDS = 6;
-
-  function automatic segment_t key_segment(input key_layout_e layout, input logic [3:0] index);
-    if (layout == LAYOUT_ECC_PRIVATE) begin
-      return '{size: SIZE_HALF, bank: FACTOR_SIDE1, slot: 4'd0, last_word: 1'b0};
-    end else if (layout == LAYOUT_ECC_PUBLIC) begin
-      return '{size: SIZE_HALF, bank: FACTOR_SIDE1, slot: 4'(index + 1'b1), last_word: 1'b0};
-    end else if (layout == LAYOUT_RSA_PRIVATE) begin
-      case (index)
-        4'd0: return '{size: SIZE_HALF, bank: MODULUS_SIDE0, slot: 4'd0, last_word: 1'b0};
-        4'd1: return '{size: SIZE_HALF, bank: MODULUS_SIDE1, slot: 4'd0, last_word: 1'b0};
-        4'd2: return '{size: SIZE_HALF, bank: MODULUS_SIDE0, slot: 4'd1, last_word: 1'b0};
-        4'd3: return '{size: SIZE_HALF, bank: MODULUS_SIDE1, slot: 4'd1, last_word: 1'b0};
-        4'd4: return '{size: SIZE_HALF, bank: FACTOR_SIDE0, slot: 4'd2, last_word: 1'b0};
-        4'd5: return '{size: SIZE_FULL, bank: MODULUS_SIDE0, slot: 4'd3, last_word: 1'b0};
-        4'd6: return '{size: SIZE_ONE, bank: MODULUS_SIDE1, slot: 4'd3, last_word: 1'b0};
-        4'd7: return '{size: SIZE_HALF, bank: FACTOR_SIDE0, slot: 4'd0, last_word: 1'b0};
-        4'd8: return '{size: SIZE_HALF, bank: FACTOR_SIDE1, slot: 4'd0, last_word: 1'b0};
-        4'd9: return '{size: SIZE_FULL, bank: FACTOR_SIDE0, slot: 4'd3, last_word: 1'b0};
-        4'd10: return '{size: SIZE_ONE, bank: MODULUS_SIDE0, slot: 4'd0, last_word: 1'b1};
-        4'd11: return '{size: SIZE_ONE, bank: MODULUS_SIDE1, slot: 4'd0, last_word: 1'b1};
-        default: return '{size: SIZE_ONE, bank: MODULUS_SIDE0, slot: 4'd3, last_word: 1'b1};
-      endcase
-    end else begin
-      case (index)
-        4'd0: return '{size: SIZE_FULL, bank: MODULUS_SIDE0, slot: 4'd3, last_word: 1'b0};
-        4'd1: return '{size: SIZE_ONE, bank: MODULUS_SIDE1, slot: 4'd3, last_word: 1'b0};
-        4'd2: return '{size: SIZE_FULL, bank: FACTOR_SIDE0, slot: 4'd3, last_word: 1'b0};
-        default: return '{size: SIZE_ONE, bank: MODULUS_SIDE0, slot: 4'd3, last_word: 1'b1};
-      endcase
-    end
-  endfunction
 
   state_e state;
   logic [JOB_W-1:0] job_id;
@@ -181,42 +117,19 @@ module arr_pka_job
   logic [WORD_COUNT_W-1:0] segment_word;
   logic [COUNT_W-1:0] clear_count;
 
-  // Job decode
-  job_kind_e job_kind;
-  logic job_rsa_supported;
-  logic job_ecc_operation;
-  logic job_ecc_supported;
-  logic job_p384;
-  logic [WORD_COUNT_W-1:0] job_half_words;
-  logic [WORD_COUNT_W-1:0] rsa_half_words;
-  logic [WORD_COUNT_W-1:0] ecc_words;
+  // Job decode and key layouts
+  job_plan_t plan;
+  key_segment_t segment;
+  logic [3:0] segment_count;
 
-  always_comb begin
-    case (job.operation)
-      PKA_OP_RSA_PRIVATE: job_kind = JOB_RSA_PRIVATE;
-      PKA_OP_ECDSA_SIGN: job_kind = JOB_ECDSA_SIGN;
-      PKA_OP_ECDSA_VERIFY: job_kind = JOB_ECDSA_VERIFY;
-      PKA_OP_ECDH_KEYGEN: job_kind = JOB_ECDH_KEYGEN;
-      PKA_OP_ECDH_SHARED: job_kind = JOB_ECDH_SHARED;
-      default: job_kind = JOB_RSA_PUBLIC;
-    endcase
-  end
-
-  assign rsa_half_words = WORD_COUNT_W'(job.size_bits[15:7]);
-  assign job_rsa_supported = (job.operation == PKA_OP_RSA_PUBLIC
-      || job.operation == PKA_OP_RSA_PRIVATE) && job.curve == '0 && job.size_bits[6:0] == '0
-      && job.size_bits[15:7] >= 9'(RSA_MIN_HALF_WORDS)
-      && job.size_bits[15:7] <= 9'(RSA_MAX_HALF_WORDS);
-
-  assign job_ecc_operation = (job.operation == PKA_OP_ECDSA_SIGN)
-      || (job.operation == PKA_OP_ECDSA_VERIFY) || (job.operation == PKA_OP_ECDH_KEYGEN)
-      || (job.operation == PKA_OP_ECDH_SHARED);
-  assign job_p384 = (job.curve == CURVE_P384);
-  assign job_ecc_supported = job_ecc_operation
-      && ((job.curve == CURVE_P256 && job.size_bits == 16'd256)
-      || (job.curve == CURVE_P384 && job.size_bits == 16'd384));
-  assign ecc_words = job_p384 ? WORD_COUNT_W'(P384_HALF_WORDS) : WORD_COUNT_W'(P256_HALF_WORDS);
-  assign job_half_words = job_ecc_operation ? ecc_words : rsa_half_words;
+  arr_pka_job_decode decode (
+      .job          (job),
+      .plan         (plan),
+      .layout       (key_layout),
+      .segment_index(segment_index),
+      .segment      (segment),
+      .segment_count(segment_count)
+  );
 
   always_ff @(posedge clk) begin
     if (job_valid && job_ready) begin
@@ -224,79 +137,19 @@ module arr_pka_job
       key_addr <= job.key_addr;
       src_addr <= job.src_addr;
       dst_addr <= job.dst_addr;
-      kind <= job_kind;
-      ecc <= job_ecc_operation;
-      p384 <= job_p384;
-      half_words <= job_half_words;
-      full_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-
-      // Slots and table entries sized for the operands
-      if (job_ecc_operation || job_half_words <= WORD_COUNT_W'(14)) begin
-        slot_shift <= 3'd5;
-      end else if (job_half_words <= WORD_COUNT_W'(30)) begin
-        slot_shift <= 3'd6;
-      end else begin
-        slot_shift <= 3'd7;
-      end
-      if (job_ecc_operation) begin
-        table_shift <= ECC_SLOT_SHIFT;
-      end else if (job_half_words <= WORD_COUNT_W'(15)) begin
-        table_shift <= 3'd4;
-      end else if (job_half_words <= WORD_COUNT_W'(31)) begin
-        table_shift <= 3'd5;
-      end else begin
-        table_shift <= 3'd6;
-      end
-
-      // Transfer sizes in words
-      case (job_kind)
-        JOB_RSA_PRIVATE: begin
-          key_words <= COUNT_W'(11) * COUNT_W'(job_half_words) + COUNT_W'(5);
-          input_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          random_count <= 3'd0;
-        end
-        JOB_ECDSA_SIGN: begin
-          key_words <= COUNT_W'(job_half_words) + COUNT_W'(1);
-          input_words <= job_half_words;
-          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          random_count <= job_p384 ? 3'd5 : 3'd4;
-        end
-        JOB_ECDSA_VERIFY: begin
-          key_words <= COUNT_W'({job_half_words, 1'b0});
-          input_words <= WORD_COUNT_W'(3) * job_half_words;
-          output_words <= '0;
-          random_count <= 3'd0;
-        end
-        JOB_ECDH_KEYGEN: begin
-          key_words <= COUNT_W'(job_half_words) + COUNT_W'(1);
-          input_words <= '0;
-          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          random_count <= 3'd1;
-        end
-        JOB_ECDH_SHARED: begin
-          key_words <= COUNT_W'(job_half_words) + COUNT_W'(1);
-          input_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          output_words <= job_half_words;
-          random_count <= 3'd1;
-        end
-        default: begin
-          key_words <= COUNT_W'(4) * COUNT_W'(job_half_words) + COUNT_W'(2);
-          input_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          output_words <= {job_half_words[WORD_COUNT_W-2:0], 1'b0};
-          random_count <= 3'd0;
-        end
-      endcase
+      kind <= plan.kind;
+      key_layout <= plan.key_layout;
+      ecc <= plan.ecc;
+      p384 <= plan.p384;
+      half_words <= plan.half_words;
+      full_words <= plan.full_words;
+      slot_shift <= plan.slot_shift;
+      table_shift <= plan.table_shift;
+      key_words <= plan.key_words;
+      input_words <= plan.input_words;
+      output_words <= plan.output_words;
+      random_count <= plan.random_count;
     end
-  end
-
-  always_comb begin
-    case (kind)
-      JOB_RSA_PRIVATE: key_layout = LAYOUT_RSA_PRIVATE;
-      JOB_ECDSA_VERIFY: key_layout = LAYOUT_ECC_PUBLIC;
-      JOB_ECDSA_SIGN, JOB_ECDH_KEYGEN, JOB_ECDH_SHARED: key_layout = LAYOUT_ECC_PRIVATE;
-      default: key_layout = LAYOUT_RSA_PUBLIC;
-    endcase
   end
 
   assign private_key = (key_layout != LAYOUT_RSA_PUBLIC) && (key_layout != LAYOUT_ECC_PUBLIC);
@@ -308,7 +161,7 @@ module arr_pka_job
   logic key_done;
   logic random_waiting;
 
-  assign job_supported = job_rsa_supported || job_ecc_supported;
+  assign job_supported = plan.supported;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -542,25 +395,12 @@ module arr_pka_job
   // Key words into their segments
   logic key_word_valid;
   logic [WORD_W-1:0] key_word;
-  segment_t segment;
   logic [WORD_COUNT_W-1:0] segment_words;
   logic segment_end;
-  logic [3:0] segment_count;
 
   assign key_word_valid = private_key ? (unwrap_rsp_valid && unwrap_rsp_ready)
       : (state == STATE_KEY_DATA && word_taken);
   assign key_word = private_key ? unwrap_rsp.data : word;
-  assign segment = key_segment(key_layout, segment_index);
-
-  always_comb begin
-    case (key_layout)
-      LAYOUT_RSA_PRIVATE: segment_count = PRIVATE_SEGMENTS;
-      LAYOUT_ECC_PRIVATE: segment_count = ECC_PRIVATE_SEGMENTS;
-      LAYOUT_ECC_PUBLIC: segment_count = ECC_PUBLIC_SEGMENTS;
-      default: segment_count = PUBLIC_SEGMENTS;
-    endcase
-  end
-
   always_comb begin
     case (segment.size)
       SIZE_HALF: segment_words = half_words;

@@ -230,6 +230,48 @@ package arr_pka_pkg;
   localparam logic [7:0] CURVE_P256 = 8'd1;
   localparam logic [7:0] CURVE_P384 = 8'd2;
 
+  // Job decode: routine, key record layout, sizes and transfer lengths in words
+  localparam int unsigned KEY_COUNT_W = 10;
+
+  typedef enum logic [2:0] {
+    JOB_RSA_PUBLIC,
+    JOB_RSA_PRIVATE,
+    JOB_ECDSA_SIGN,
+    JOB_ECDSA_VERIFY,
+    JOB_ECDH_KEYGEN,
+    JOB_ECDH_SHARED
+  } job_kind_e;
+
+  typedef enum logic [2:0] {
+    LAYOUT_RSA_PUBLIC,
+    LAYOUT_RSA_PRIVATE,
+    LAYOUT_ECC_PRIVATE,
+    LAYOUT_ECC_PUBLIC
+  } key_layout_e;
+
+  typedef struct packed {
+    size_e             size;
+    bank_t             bank;
+    logic [SLOT_W-1:0] slot;
+    logic              last_word;
+  } key_segment_t;
+
+  typedef struct packed {
+    logic                    supported;
+    job_kind_e               kind;
+    key_layout_e             key_layout;
+    logic                    ecc;
+    logic                    p384;
+    logic [WORD_COUNT_W-1:0] half_words;
+    logic [WORD_COUNT_W-1:0] full_words;
+    logic [2:0]              slot_shift;
+    logic [2:0]              table_shift;
+    logic [KEY_COUNT_W-1:0]  key_words;
+    logic [WORD_COUNT_W-1:0] input_words;
+    logic [WORD_COUNT_W-1:0] output_words;
+    logic [2:0]              random_count;
+  } job_plan_t;
+
   // Key unwrap port to the key store's AES core. The wrapped blob goes out 64 bits at a
   // time, the plaintext key words come back in order, and the last response word carries
   // the integrity result.

@@ -7,6 +7,7 @@ rtl/pka/arr_pka_mem.sv
 rtl/pka/arr_pka_addsub.sv
 rtl/pka/arr_pka_seq.sv
 rtl/pka/arr_pka_core.sv
+rtl/pka/arr_pka_job_decode.sv
 rtl/pka/arr_pka_job.sv
 rtl/pka/arr_pka_ecc_load.sv
 rtl/pka/arr_pka.sv
