@@ -35,6 +35,8 @@ module arr_pka_core
   add_flags_t add_flags;
   mem_read_t seq_read;
   mem_read_t add_read;
+  mem_read_t add_read_y;
+  mem_read_t add_read_n;
 
   // The host port shares the sequencer's read path, which is idle between routines
   always_comb begin
@@ -42,7 +44,9 @@ module arr_pka_core
     if (host_read.valid) begin
       read[READ_SEQ] = host_read;
     end
-    read[READ_ADDER] = add_read;
+    read[READ_ADDER]   = add_read;
+    read[READ_ADDER_Y] = add_read_y;
+    read[READ_ADDER_N] = add_read_n;
   end
 
   assign host_read_data = read_data[READ_SEQ];
@@ -89,16 +93,20 @@ module arr_pka_core
   );
 
   arr_pka_addsub adder (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cmd_valid(add_cmd_valid),
-      .cmd_ready(add_cmd_ready),
-      .cmd      (add_cmd),
-      .busy     (add_busy),
-      .flags    (add_flags),
-      .mem_read (add_read),
-      .mem_data (read_data[READ_ADDER]),
-      .mem_write(write[WRITE_ADDER])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (add_cmd_valid),
+      .cmd_ready (add_cmd_ready),
+      .cmd       (add_cmd),
+      .busy      (add_busy),
+      .flags     (add_flags),
+      .mem_read  (add_read),
+      .mem_data  (read_data[READ_ADDER]),
+      .mem_read_y(add_read_y),
+      .mem_data_y(read_data[READ_ADDER_Y]),
+      .mem_read_n(add_read_n),
+      .mem_data_n(read_data[READ_ADDER_N]),
+      .mem_write (write[WRITE_ADDER])
   );
 
   arr_pka_seq sequencer (

@@ -66,7 +66,7 @@ package arr_pka_curve_pkg;
 
   // Constants loaded into operand memory at the start of every ECC job, in load order. A
   // one-word item goes to the last word of its slot, where the lanes look for -N^-1.
-  localparam int unsigned CURVE_ITEMS = 9;
+  localparam int unsigned CURVE_ITEMS = 11;
   localparam int unsigned CURVE_ITEM_W = 4;
 
   typedef struct packed {
@@ -78,6 +78,7 @@ package arr_pka_curve_pkg;
 
   localparam bank_t CURVE_MODULUS = '{side: 1'b0, kind: KIND_MODULUS};
   localparam bank_t CURVE_FACTOR = '{side: 1'b0, kind: KIND_FACTOR};
+  localparam bank_t CURVE_MODULUS_SIDE1 = '{side: 1'b1, kind: KIND_MODULUS};
 
   function automatic curve_item_t curve_item(input logic p384,
                                              input logic [CURVE_ITEM_W-1:0] index);
@@ -126,10 +127,23 @@ package arr_pka_curve_pkg;
         item.slot  = 4'd3;
         item.value = p384 ? P384_GX : CURVE_MAX_W'(P256_GX);
       end
-      default: begin
+      4'd8: begin
         item.bank  = CURVE_FACTOR;
         item.slot  = 4'd4;
         item.value = p384 ? P384_GY : CURVE_MAX_W'(P256_GY);
+      end
+
+      // Second copy of p and -p^-1 for lane 1
+      4'd9: begin
+        item.bank  = CURVE_MODULUS_SIDE1;
+        item.slot  = 4'd3;
+        item.value = p384 ? P384_P : CURVE_MAX_W'(P256_P);
+      end
+      default: begin
+        item.bank = CURVE_MODULUS_SIDE1;
+        item.slot = 4'd3;
+        item.last_word = 1'b1;
+        item.value = CURVE_MAX_W'(p384 ? P384_PPRIME : P256_PPRIME);
       end
     endcase
     return item;

@@ -56,7 +56,7 @@ package arr_pka_pkg;
     logic [WORD_W-1:0] data;
   } mem_write_t;
 
-  localparam int unsigned NUM_READERS = 8;
+  localparam int unsigned NUM_READERS = 10;
   localparam int unsigned READ_LANE0_A = 0;
   localparam int unsigned READ_LANE0_B = 1;
   localparam int unsigned READ_LANE0_N = 2;
@@ -65,6 +65,8 @@ package arr_pka_pkg;
   localparam int unsigned READ_LANE1_N = 5;
   localparam int unsigned READ_ADDER = 6;
   localparam int unsigned READ_SEQ = 7;
+  localparam int unsigned READ_ADDER_Y = 8;
+  localparam int unsigned READ_ADDER_N = 9;
 
   localparam int unsigned NUM_WRITERS = 5;
   localparam int unsigned WRITE_LANE0 = 0;
@@ -97,7 +99,8 @@ package arr_pka_pkg;
     logic [WORD_COUNT_W-1:0] cols;
   } mont_cmd_t;
 
-  // Adder and shifter commands, one word every three cycles
+  // Adder and shifter commands, one word a cycle when X, Y and N sit in three banks and one
+  // every three cycles otherwise
   typedef enum logic [2:0] {
     ADD_OP_MODADD = 3'd0,
     ADD_OP_MODSUB = 3'd1,
@@ -153,7 +156,8 @@ package arr_pka_pkg;
     OP_RET      = 5'd16,
     OP_BRANCH   = 5'd17,
     OP_HALT     = 5'd18,
-    OP_LADDER   = 5'd19
+    OP_LADDER   = 5'd19,
+    OP_MULB     = 5'd20
   } opcode_e;
 
   // Operand sizes in words, from the job's half size h and full size f

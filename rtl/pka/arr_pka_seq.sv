@@ -4,7 +4,8 @@
 // at a loop's end jumps back while the count lasts, so nested loops may share an end. Calls
 // and loops have their own small stacks, and an overflow stops the routine with an error.
 // For the ECC ladder a swap bit taken from the scalar flips slot bit 3 of every table-bank
-// operand, so the two ladder points trade places without any data moving.
+// operand, so the two ladder points trade places without any data moving. An ECC product
+// can run on lane 1 beside a product on lane 0, with its operands named as they are.
 module arr_pka_seq
   import arr_pka_pkg::*;
   import arr_pka_ucode_pkg::*;
@@ -97,14 +98,16 @@ module arr_pka_seq
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       operand_t a_operand;
+      logic flip;
       a_operand = instr.a;
       if (instr.opcode == OP_MULW) begin
         a_operand.slot = exponent[lane][WORD_W-1-:WINDOW_W];
       end
-      lane_cmd[lane].a = operand_addr(a_operand, 1'(lane), job_slot_shift, job_table_shift, swap);
-      lane_cmd[lane].b = operand_addr(instr.b, 1'(lane), job_slot_shift, job_table_shift, swap);
-      lane_cmd[lane].n = operand_addr(instr.n, 1'(lane), job_slot_shift, job_table_shift, swap);
-      lane_cmd[lane].d = operand_addr(instr.d, 1'(lane), job_slot_shift, job_table_shift, swap);
+      flip = (lane == 1) && (instr.opcode != OP_MULB);
+      lane_cmd[lane].a = operand_addr(a_operand, flip, job_slot_shift, job_table_shift, swap);
+      lane_cmd[lane].b = operand_addr(instr.b, flip, job_slot_shift, job_table_shift, swap);
+      lane_cmd[lane].n = operand_addr(instr.n, flip, job_slot_shift, job_table_shift, swap);
+      lane_cmd[lane].d = operand_addr(instr.d, flip, job_slot_shift, job_table_shift, swap);
       lane_cmd[lane].nprime = lane_cmd[lane].n;
       lane_cmd[lane].nprime.offset = lane_cmd[lane].n.offset
           + (BANK_ADDR_W'(1) << job_slot_shift) - 1'b1;
@@ -150,15 +153,23 @@ module arr_pka_seq
   logic can_issue;
   logic condition;
 
+  // A product on lane 0 alone waits until lane 1 has written its last result, and a product
+  // on lane 1 alone needs lane 1 idle. A lane 1 product therefore starts exactly one cycle
+  // after the lane 0 product it is paired with, and the microcode places each pair's B and N
+  // operands and results in four different banks for that offset.
+  logic lane1_issue;
+
   assign is_multiply = (instr.opcode == OP_MUL) || (instr.opcode == OP_MULW);
   assign is_adder = (instr.opcode inside {OP_MODADD, OP_MODSUB, OP_CMP, OP_COPY, OP_CONST,
                                           OP_SHR1, OP_SHL1});
-  assign lanes_ready = lane_cmd_ready[0] && (lane_cmd_ready[1] || !instr.dual);
+  assign lanes_ready = lane_cmd_ready[0] && (instr.dual ? lane_cmd_ready[1] : !lane_busy[1]);
   assign lanes_idle = !(|lane_busy);
+  assign lane1_issue = !lane_busy[1] && !add_busy;
 
   always_comb begin
     case (instr.opcode)
       OP_MUL, OP_MULW: can_issue = lanes_ready && !add_busy;
+      OP_MULB: can_issue = lane1_issue;
       OP_MODADD, OP_MODSUB, OP_CMP, OP_COPY, OP_CONST, OP_SHR1, OP_SHL1:
       can_issue = lanes_idle && add_cmd_ready;
       OP_EXPLOAD: can_issue = (&lane_cmd_ready) && !add_busy && (exponent_load_step == 2'd2);
@@ -182,7 +193,8 @@ module arr_pka_seq
   logic step;
   assign step = running && can_issue;
   assign lane_cmd_valid[0] = running && is_multiply && lanes_ready && !add_busy;
-  assign lane_cmd_valid[1] = lane_cmd_valid[0] && instr.dual;
+  assign lane_cmd_valid[1] = (lane_cmd_valid[0] && instr.dual)
+      || (running && instr.opcode == OP_MULB && lane1_issue);
   assign add_cmd_valid = running && is_adder && lanes_idle && add_cmd_ready;
 
   // Exponent words, one side per cycle

@@ -60,8 +60,11 @@ module arr_pka_seq_checker
   assert_adder_taken :
   assert property (@(posedge clk) disable iff (!rst_n) add_cmd_valid |-> add_cmd_ready);
 
-  assert_dual_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_cmd_valid[1] |-> lane_cmd_valid[0]);
+  // Lane 1 starts alone only one cycle after lane 0 started alone
+  assert_lane1_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_cmd_valid == 2'b10) |-> $past(
+      lane_cmd_valid == 2'b01
+  ));
 
   // One routine at a time
   assert_start_idle :

@@ -5,6 +5,7 @@ package arr_pka_ucode_pkg;
 
   // Banks
   localparam bank_t TABLE0 = '{side: 1'b0, kind: KIND_TABLE};
+  localparam bank_t TABLE1 = '{side: 1'b1, kind: KIND_TABLE};
   localparam bank_t MODULUS0 = '{side: 1'b0, kind: KIND_MODULUS};
   localparam bank_t MODULUS1 = '{side: 1'b1, kind: KIND_MODULUS};
   localparam bank_t WORK0 = '{side: 1'b0, kind: KIND_WORK};
@@ -59,6 +60,9 @@ package arr_pka_ucode_pkg;
   localparam operand_t EC_ZERO = '{bank: FACTOR0, slot: 4'd13};
   localparam operand_t EC_ALL_ONES = '{bank: FACTOR0, slot: 4'd14};
 
+  // Copy of p for lane 1 products, with -p^-1 in its last word
+  localparam operand_t EC_P_SIDE1 = '{bank: MODULUS1, slot: 4'd3};
+
   // ECC key, input and random words as the job front end places them
   localparam operand_t EC_D = '{bank: FACTOR1, slot: 4'd0};
   localparam operand_t EC_QX = '{bank: FACTOR1, slot: 4'd1};
@@ -69,12 +73,13 @@ package arr_pka_ucode_pkg;
   localparam operand_t EC_BLIND = '{bank: MODULUS1, slot: 4'd8};
   localparam operand_t EC_NONCE = '{bank: MODULUS1, slot: 4'd9};
 
-  // Ladder points. The swap bit flips table slot bit 3, so R0 and R1 trade places.
+  // Ladder points. The swap bit flips table slot bit 3, so R0 and R1 trade places. The y
+  // coordinates sit on side 1 so that a product of two of them can pair with one of x or z.
   localparam operand_t R0_X = '{bank: TABLE0, slot: 4'd0};
-  localparam operand_t R0_Y = '{bank: TABLE0, slot: 4'd1};
+  localparam operand_t R0_Y = '{bank: TABLE1, slot: 4'd1};
   localparam operand_t R0_Z = '{bank: TABLE0, slot: 4'd2};
   localparam operand_t R1_X = '{bank: TABLE0, slot: 4'd8};
-  localparam operand_t R1_Y = '{bank: TABLE0, slot: 4'd9};
+  localparam operand_t R1_Y = '{bank: TABLE1, slot: 4'd9};
   localparam operand_t R1_Z = '{bank: TABLE0, slot: 4'd10};
 
   // Formula temporaries and the result slots read by the front end
@@ -92,6 +97,17 @@ package arr_pka_ucode_pkg;
   localparam operand_t CURVE_RIGHT = '{bank: WORK0, slot: 4'd13};
   localparam operand_t OUT_HIGH = '{bank: WORK0, slot: 4'd11};
   localparam operand_t OUT_LOW = '{bank: WORK0, slot: 4'd5};
+
+  // Lane 1 product results, and temporaries of the point formulas in two more banks, so that
+  // paired products and most additions find their operands in different banks
+  localparam operand_t SCRATCH_B = '{bank: WORK1, slot: 4'd11};
+  localparam operand_t T6 = '{bank: WORK1, slot: 4'd12};
+  localparam operand_t T7 = '{bank: WORK1, slot: 4'd13};
+  localparam operand_t T8 = '{bank: WORK1, slot: 4'd14};
+  localparam operand_t T9 = '{bank: WORK1, slot: 4'd15};
+  localparam operand_t T10 = '{bank: FACTOR1, slot: 4'd12};
+  localparam operand_t T11 = '{bank: FACTOR1, slot: 4'd13};
+  localparam operand_t T12 = '{bank: FACTOR1, slot: 4'd14};
 
   // ECC working values
   localparam operand_t BASE_X = '{bank: WORK1, slot: 4'd0};
@@ -281,6 +297,18 @@ package arr_pka_ucode_pkg;
 
   function automatic instr_t reduce(input operand_t n, input operand_t d);
     return adder(OP_MODADD, SCRATCH, EC_ZERO, n, d, SIZE_HALF_LAZY);
+  endfunction
+
+  // Product on lane 1 beside the lane 0 product just before it, with its result in SCRATCH_B
+  function automatic instr_t product_b(input operand_t a, input operand_t b);
+    instr_t instr;
+    instr = mul(a, b, EC_P_SIDE1, SCRATCH_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
+    instr.opcode = OP_MULB;
+    return instr;
+  endfunction
+
+  function automatic instr_t reduce_b(input operand_t d);
+    return adder(OP_MODADD, SCRATCH_B, EC_ZERO, EC_P, d, SIZE_HALF_LAZY);
   endfunction
 
   function automatic instr_t field_add(input operand_t x, input operand_t y, input operand_t n,
@@ -583,114 +611,115 @@ package arr_pka_ucode_pkg;
       9'd265: return ladder_step(1'b0);
       9'd266: return RET;
 
-      // Complete addition R1 = R0 + R1 for a = -3 (Renes, Costello, Batina, Algorithm 4)
-      9'd267: return product(R0_X, R1_X, EC_P, SCRATCH);
-      9'd268: return reduce(EC_P, T0);
-      9'd269: return product(R0_Y, R1_Y, EC_P, SCRATCH);
-      9'd270: return reduce(EC_P, T1);
-      9'd271: return product(R0_Z, R1_Z, EC_P, SCRATCH);
-      9'd272: return reduce(EC_P, T2);
-      9'd273: return field_add(R0_X, R0_Y, EC_P, T3);
-      9'd274: return field_add(R1_X, R1_Y, EC_P, T4);
-      9'd275: return product(T3, T4, EC_P, SCRATCH);
-      9'd276: return reduce(EC_P, T3);
-      9'd277: return field_add(T0, T1, EC_P, T4);
-      9'd278: return field_sub(T3, T4, EC_P, T3);
-      9'd279: return field_add(R0_Y, R0_Z, EC_P, T4);
-      9'd280: return field_add(R1_Y, R1_Z, EC_P, X3);
-      9'd281: return product(T4, X3, EC_P, SCRATCH);
-      9'd282: return reduce(EC_P, T4);
-      9'd283: return field_add(T1, T2, EC_P, X3);
-      9'd284: return field_sub(T4, X3, EC_P, T4);
-      9'd285: return field_add(R0_X, R0_Z, EC_P, X3);
-      9'd286: return field_add(R1_X, R1_Z, EC_P, Y3);
-      9'd287: return product(X3, Y3, EC_P, SCRATCH);
-      9'd288: return reduce(EC_P, X3);
-      9'd289: return field_add(T0, T2, EC_P, Y3);
-      9'd290: return field_sub(X3, Y3, EC_P, Y3);
-      9'd291: return product(EC_B_M, T2, EC_P, SCRATCH);
-      9'd292: return reduce(EC_P, Z3);
-      9'd293: return field_sub(Y3, Z3, EC_P, X3);
-      9'd294: return field_add(X3, X3, EC_P, Z3);
-      9'd295: return field_add(X3, Z3, EC_P, X3);
-      9'd296: return field_sub(T1, X3, EC_P, Z3);
-      9'd297: return field_add(T1, X3, EC_P, X3);
-      9'd298: return product(EC_B_M, Y3, EC_P, SCRATCH);
-      9'd299: return reduce(EC_P, Y3);
-      9'd300: return field_add(T2, T2, EC_P, T1);
-      9'd301: return field_add(T1, T2, EC_P, T2);
-      9'd302: return field_sub(Y3, T2, EC_P, Y3);
-      9'd303: return field_sub(Y3, T0, EC_P, Y3);
-      9'd304: return field_add(Y3, Y3, EC_P, T1);
-      9'd305: return field_add(T1, Y3, EC_P, Y3);
-      9'd306: return field_add(T0, T0, EC_P, T1);
-      9'd307: return field_add(T1, T0, EC_P, T0);
-      9'd308: return field_sub(T0, T2, EC_P, T0);
-      9'd309: return product(T4, Y3, EC_P, SCRATCH);
-      9'd310: return reduce(EC_P, T1);
-      9'd311: return product(T0, Y3, EC_P, SCRATCH);
-      9'd312: return reduce(EC_P, T2);
-      9'd313: return product(X3, Z3, EC_P, SCRATCH);
-      9'd314: return reduce(EC_P, Y3);
-      9'd315: return field_add(Y3, T2, EC_P, R1_Y);
-      9'd316: return product(T3, X3, EC_P, SCRATCH);
-      9'd317: return reduce(EC_P, X3);
-      9'd318: return field_sub(X3, T1, EC_P, R1_X);
-      9'd319: return product(T4, Z3, EC_P, SCRATCH);
-      9'd320: return reduce(EC_P, Z3);
-      9'd321: return product(T3, T0, EC_P, SCRATCH);
-      9'd322: return reduce(EC_P, T1);
-      9'd323: return field_add(Z3, T1, EC_P, R1_Z);
+      // Complete addition R1 = R0 + R1 for a = -3 (Renes, Costello, Batina, Algorithm 4).
+      // Sums of the inputs come first, so that the products run two at a time.
+      9'd267: return field_add(R0_X, R0_Y, EC_P, T3);
+      9'd268: return field_add(R1_X, R1_Y, EC_P, T6);
+      9'd269: return field_add(R0_Y, R0_Z, EC_P, T4);
+      9'd270: return field_add(R1_Y, R1_Z, EC_P, T7);
+      9'd271: return field_add(R0_X, R0_Z, EC_P, X3);
+      9'd272: return field_add(R1_X, R1_Z, EC_P, T8);
+      9'd273: return product(R0_X, R1_X, EC_P, SCRATCH);
+      9'd274: return product_b(R0_Y, R1_Y);
+      9'd275: return reduce(EC_P, T0);
+      9'd276: return reduce_b(T9);
+      9'd277: return product(R0_Z, R1_Z, EC_P, SCRATCH);
+      9'd278: return product_b(T3, T6);
+      9'd279: return reduce(EC_P, T10);
+      9'd280: return reduce_b(T3);
+      9'd281: return product(T4, T7, EC_P, SCRATCH);
+      9'd282: return product_b(T8, X3);
+      9'd283: return reduce(EC_P, T6);
+      9'd284: return reduce_b(Y3);
+      9'd285: return field_add(T0, T9, EC_P, T7);
+      9'd286: return field_sub(T3, T7, EC_P, T3);
+      9'd287: return field_add(T9, T10, EC_P, T5);
+      9'd288: return field_sub(T6, T5, EC_P, T8);
+      9'd289: return field_add(T0, T10, EC_P, T7);
+      9'd290: return field_sub(Y3, T7, EC_P, Y3);
+      9'd291: return product(T10, EC_B_M, EC_P, SCRATCH);
+      9'd292: return product_b(EC_B_M, Y3);
+      9'd293: return reduce(EC_P, T7);
+      9'd294: return reduce_b(T5);
+      9'd295: return field_sub(Y3, T7, EC_P, X3);
+      9'd296: return field_add(X3, X3, EC_P, T7);
+      9'd297: return field_add(X3, T7, EC_P, X3);
+      9'd298: return field_sub(T9, X3, EC_P, T11);
+      9'd299: return field_add(T9, X3, EC_P, X3);
+      9'd300: return field_add(T10, T10, EC_P, T1);
+      9'd301: return field_add(T1, T10, EC_P, T10);
+      9'd302: return field_sub(T5, T10, EC_P, T7);
+      9'd303: return field_sub(T7, T0, EC_P, Y3);
+      9'd304: return field_add(Y3, Y3, EC_P, T7);
+      9'd305: return field_add(T7, Y3, EC_P, T12);
+      9'd306: return field_add(T0, T0, EC_P, T6);
+      9'd307: return field_add(T6, T0, EC_P, T0);
+      9'd308: return field_sub(T0, T10, EC_P, T0);
+      9'd309: return product(T12, T8, EC_P, SCRATCH);
+      9'd310: return product_b(T12, T0);
+      9'd311: return reduce(EC_P, T6);
+      9'd312: return reduce_b(T7);
+      9'd313: return product(X3, T11, EC_P, SCRATCH);
+      9'd314: return product_b(T3, X3);
+      9'd315: return reduce(EC_P, Y3);
+      9'd316: return reduce_b(T1);
+      9'd317: return product(T8, T11, EC_P, SCRATCH);
+      9'd318: return product_b(T3, T0);
+      9'd319: return reduce(EC_P, Z3);
+      9'd320: return reduce_b(T9);
+      9'd321: return field_add(Y3, T7, EC_P, R1_Y);
+      9'd322: return field_sub(T1, T6, EC_P, R1_X);
+      9'd323: return field_add(Z3, T9, EC_P, R1_Z);
       9'd324: return RET;
 
-      // Complete doubling R0 = 2 R0 (Algorithm 6)
+      // Complete doubling R0 = 2 R0 (Algorithm 6), its products paired in the same way
       9'd325: return product(R0_X, R0_X, EC_P, SCRATCH);
-      9'd326: return reduce(EC_P, T0);
-      9'd327: return product(R0_Y, R0_Y, EC_P, SCRATCH);
-      9'd328: return reduce(EC_P, T1);
+      9'd326: return product_b(R0_Y, R0_Y);
+      9'd327: return reduce(EC_P, T0);
+      9'd328: return reduce_b(T6);
       9'd329: return product(R0_Z, R0_Z, EC_P, SCRATCH);
-      9'd330: return reduce(EC_P, T2);
-      9'd331: return product(R0_X, R0_Y, EC_P, SCRATCH);
-      9'd332: return reduce(EC_P, T3);
-      9'd333: return product(R0_Y, R0_Z, EC_P, SCRATCH);
-      9'd334: return reduce(EC_P, T5);
-      9'd335: return field_add(T5, T5, EC_P, T5);
-      9'd336: return field_add(T3, T3, EC_P, T3);
-      9'd337: return product(R0_X, R0_Z, EC_P, SCRATCH);
-      9'd338: return reduce(EC_P, Z3);
-      9'd339: return field_add(Z3, Z3, EC_P, Z3);
-      9'd340: return product(EC_B_M, T2, EC_P, SCRATCH);
-      9'd341: return reduce(EC_P, Y3);
-      9'd342: return field_sub(Y3, Z3, EC_P, Y3);
-      9'd343: return field_add(Y3, Y3, EC_P, X3);
-      9'd344: return field_add(X3, Y3, EC_P, Y3);
-      9'd345: return field_sub(T1, Y3, EC_P, X3);
-      9'd346: return field_add(T1, Y3, EC_P, Y3);
-      9'd347: return product(X3, Y3, EC_P, SCRATCH);
-      9'd348: return reduce(EC_P, Y3);
-      9'd349: return product(X3, T3, EC_P, SCRATCH);
-      9'd350: return reduce(EC_P, X3);
-      9'd351: return field_add(T2, T2, EC_P, T3);
-      9'd352: return field_add(T2, T3, EC_P, T2);
-      9'd353: return product(EC_B_M, Z3, EC_P, SCRATCH);
-      9'd354: return reduce(EC_P, Z3);
-      9'd355: return field_sub(Z3, T2, EC_P, Z3);
-      9'd356: return field_sub(Z3, T0, EC_P, Z3);
-      9'd357: return field_add(Z3, Z3, EC_P, T3);
-      9'd358: return field_add(Z3, T3, EC_P, Z3);
-      9'd359: return field_add(T0, T0, EC_P, T3);
-      9'd360: return field_add(T3, T0, EC_P, T0);
-      9'd361: return field_sub(T0, T2, EC_P, T0);
-      9'd362: return product(T0, Z3, EC_P, SCRATCH);
-      9'd363: return reduce(EC_P, T0);
-      9'd364: return field_add(Y3, T0, EC_P, R0_Y);
-      9'd365: return product(T5, Z3, EC_P, SCRATCH);
-      9'd366: return reduce(EC_P, Z3);
-      9'd367: return field_sub(X3, Z3, EC_P, R0_X);
-      9'd368: return product(T5, T1, EC_P, SCRATCH);
-      9'd369: return reduce(EC_P, Z3);
-      9'd370: return field_add(Z3, Z3, EC_P, Z3);
-      9'd371: return field_add(Z3, Z3, EC_P, R0_Z);
+      9'd330: return product_b(R0_X, R0_Y);
+      9'd331: return reduce(EC_P, T10);
+      9'd332: return reduce_b(T3);
+      9'd333: return product(R0_X, R0_Z, EC_P, SCRATCH);
+      9'd334: return product_b(R0_Z, R0_Y);
+      9'd335: return reduce(EC_P, Z3);
+      9'd336: return reduce_b(T5);
+      9'd337: return field_add(T3, T3, EC_P, T3);
+      9'd338: return field_add(Z3, Z3, EC_P, T7);
+      9'd339: return field_add(T5, T5, EC_P, T5);
+      9'd340: return product(T10, EC_B_M, EC_P, SCRATCH);
+      9'd341: return product_b(EC_B_M, T7);
+      9'd342: return reduce(EC_P, Y3);
+      9'd343: return reduce_b(T8);
+      9'd344: return field_sub(Y3, T7, EC_P, Y3);
+      9'd345: return field_add(Y3, Y3, EC_P, T7);
+      9'd346: return field_add(T7, Y3, EC_P, Y3);
+      9'd347: return field_sub(T6, Y3, EC_P, X3);
+      9'd348: return field_add(T6, Y3, EC_P, T11);
+      9'd349: return field_add(T10, T10, EC_P, T7);
+      9'd350: return field_add(T10, T7, EC_P, T10);
+      9'd351: return field_sub(T8, T10, EC_P, T7);
+      9'd352: return field_sub(T7, T0, EC_P, T7);
+      9'd353: return field_add(T7, T7, EC_P, T1);
+      9'd354: return field_add(T7, T1, EC_P, T12);
+      9'd355: return field_add(T0, T0, EC_P, T9);
+      9'd356: return field_add(T9, T0, EC_P, T0);
+      9'd357: return field_sub(T0, T10, EC_P, T0);
+      9'd358: return product(X3, T11, EC_P, SCRATCH);
+      9'd359: return product_b(T3, X3);
+      9'd360: return reduce(EC_P, Y3);
+      9'd361: return reduce_b(X3);
+      9'd362: return product(T0, T12, EC_P, SCRATCH);
+      9'd363: return product_b(T12, T5);
+      9'd364: return reduce(EC_P, T7);
+      9'd365: return reduce_b(T8);
+      9'd366: return product(T5, T6, EC_P, SCRATCH);
+      9'd367: return reduce(EC_P, T1);
+      9'd368: return field_add(Y3, T7, EC_P, R0_Y);
+      9'd369: return field_sub(X3, T8, EC_P, R0_X);
+      9'd370: return field_add(T1, T1, EC_P, T1);
+      9'd371: return field_add(T1, T1, EC_P, R0_Z);
       9'd372: return RET;
 
       // ECDSA sign

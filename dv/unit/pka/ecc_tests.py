@@ -26,7 +26,7 @@ def routine_entries():
 def slots():
     """Operand slots of the ECC section of the microcode package, by name."""
     text = (REPO / "rtl/pka/arr_pka_ucode_pkg.sv").read_text()
-    banks = {"TABLE0": (0, TABLE), "MODULUS0": (0, MODULUS), "MODULUS1": (1, MODULUS),
+    banks = {"TABLE0": (0, TABLE), "TABLE1": (1, TABLE), "MODULUS0": (0, MODULUS), "MODULUS1": (1, MODULUS),
              "WORK0": (0, WORK), "WORK1": (1, WORK), "FACTOR0": (0, FACTOR), "FACTOR1": (1, FACTOR)}
     found = re.findall(r"localparam operand_t (\w+) = '\{bank: (\w+), slot: 4'd(\d+)\};", text)
     return {name: banks[bank] + (int(slot),) for name, bank, slot in found}
@@ -66,6 +66,7 @@ class EccCore(PkaCore):
         curve, r = self.curve, self.r
         await self.clear()
         await self.put("EC_P", curve.p, nprime_of=curve.p)
+        await self.put("EC_P_SIDE1", curve.p, nprime_of=curve.p)
         await self.put("EC_N", curve.n, nprime_of=curve.n)
         await self.put("EC_R2P", r * r % curve.p)
         await self.put("EC_R2N", r * r % curve.n)
