@@ -59,9 +59,13 @@ inbound commit and replay window of the ESP engine, the error manager (over `arr
 rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only. The DMA's response
 watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`, and the PKA's
 ECC loads (`arr_pka_ecc_load`) four with `draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run
-by the P-256 sign job, which takes four random words. Two rows left the table when their lines
-were rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch
-classes replaced, and a hash dispatch row on the HMAC role choice.
+by the P-256 sign job, which takes four random words. The PKA's job decode
+(`arr_pka_job_decode`) added four with `draw.py pka --files rtl/pka/arr_pka_job_decode.sv`. They
+run the RSA job tests, except the row on the ECC public-key layout, which only verify jobs use,
+so its test column names the unit's ECC failure case instead. Three rows left the table when
+their lines were rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the
+dispatch classes replaced, a hash dispatch row on the HMAC role choice, and a PKA adder row on
+the scratch write of the first candidate, which the adder now writes together with the second.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -75,7 +79,7 @@ classes replaced, and a hash dispatch row on the HMAC role choice.
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 | 2 |
-| pka | 2 + 2 | 2 + 2 |
+| pka | 2 + 2 + 2 | 1 + 2 + 2 |
 | drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
