@@ -107,6 +107,26 @@ async def rsa_crt_fault_and_malformed(dut):
 
 
 @cocotb.test()
+async def rsa_crt_multiple_of_prime(dut):
+    """Inputs that are multiples of p or q give pow(c, d, n) and pass the check, although a
+    half result may then come out as p or q instead of 0 from the lazy Montgomery products."""
+    half, slot_shift, table_shift = crt_layout(1024)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    rng = random.Random(27)
+    for _ in range(2):
+        key = rsa.generate_private_key(public_exponent=65537, key_size=1024)
+        numbers = key.private_numbers()
+        p, q, n, d = numbers.p, numbers.q, numbers.public_numbers.n, numbers.d
+        messages = (p, q, rng.randrange(2, q) * p, rng.randrange(2, p) * q, (q - 1) * p, (p - 1) * q)
+        for message in messages:
+            status, _ = await crt_run(dut, core, key, message)
+            assert status == HALT_OK, f"input {message:#x} ended with status {status}"
+            result = await core.read_value(0, WORK, RESULT, 2 * half)
+            assert result == pow(message, d, n), f"input {message:#x}: CRT result differs from pow(c, d, n)"
+
+
+@cocotb.test()
 async def rsa_public_1024(dut):
     """RSA-1024 public operation against pow(c, e, n), with e = 65537, 3 and 1."""
     half, slot_shift, table_shift = crt_layout(1024)
