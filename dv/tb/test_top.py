@@ -101,6 +101,7 @@ TOP_TESTS = {
     ],
     "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
                 "target3_rsa2048"],
+    "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
     "top_chacha": [
         "chacha_sa_add",
         "chacha_outbound_modes",
@@ -120,9 +121,10 @@ TOP_TESTS = {
     ],
 }
 
-# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job (about 1.3 to 5 million cycles,
-# which the top-level model runs at roughly 1,600 cycles a second) join only the long stage. The
-# P-256 jobs run in make test on the PKA's own testbench.
+# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder (about 0.8 to 3
+# million cycles, which the top-level model runs at roughly 1,600 cycles a second) join only the long
+# stage. The P-256 jobs run in make test on the PKA's own testbench, and ECC jobs that end before the
+# ladder in top_pka_ecc.
 if os.environ.get("ARR_LONG") == "1":
     TOP_TESTS["top_pka"].append("rsa_long_sizes")
     TOP_TESTS["top_spec_pka"] += [
@@ -144,6 +146,9 @@ DEFAULT_ONLY = {
     "top_pka.target3_rsa2048",
     "top_chacha.chacha_outbound_rate",
 }
+
+# The ECC checks need the PKA, and pk_opcodes_without_pka shows the refusal in the reduced build
+DEFAULT_ONLY |= {f"top_pka_ecc.{testcase}" for testcase in TOP_TESTS["top_pka_ecc"]}
 
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
 # the same in both builds, so one case of each spec module runs there
