@@ -1132,22 +1132,23 @@ operand memory, starts the routine and writes the result. ``arr_top`` connects i
 scheduler's PKA queue, the PKA stream, the key store's unwrap server and a random-word
 buffer, and leaves it out when ``PKA_EN`` is 0. The unit also has its own testbench.
 
-=====================  ============================================================
-Module                 Contents
-=====================  ============================================================
-``arr_pka_pkg``        instruction format, operand memory map, stream types, ports
-``arr_pka_ucode_pkg``  the microcode routines as named instruction constants
-``arr_pka_curve_pkg``  P-256 and P-384 constants and their load order
-``arr_pka``            the unit: front end, ECC loads and core
-``arr_pka_job``        job front end: clears, key record, input, result, completion
-``arr_pka_ecc_load``   curve constants and random words into operand memory
-``arr_pka_core``       the core and its host access ports
-``arr_pka_mem``        eight operand banks with read and write crossbars
-``arr_pka_mont``       one Montgomery lane with two 64x64 multipliers
-``arr_pka_mul64``      the pipelined 64x64 multiplier
-``arr_pka_addsub``     modular add and subtract, compare, copy, shifts by one bit
-``arr_pka_seq``        sequencer with loops, call stack and the exponent registers
-=====================  ============================================================
+======================  ============================================================
+Module                  Contents
+======================  ============================================================
+``arr_pka_pkg``         instruction format, operand memory map, stream types, ports
+``arr_pka_ucode_pkg``   the microcode routines as named instruction constants
+``arr_pka_curve_pkg``   P-256 and P-384 constants and their load order
+``arr_pka``             the unit: front end, ECC loads and core
+``arr_pka_job``         job front end: clears, key record, input, result, completion
+``arr_pka_job_decode``  job decode (routine, sizes, lengths) and key record layouts
+``arr_pka_ecc_load``    curve constants and random words into operand memory
+``arr_pka_core``        the core and its host access ports
+``arr_pka_mem``         eight operand banks with read and write crossbars
+``arr_pka_mont``        one Montgomery lane with two 64x64 multipliers
+``arr_pka_mul64``       the pipelined 64x64 multiplier
+``arr_pka_addsub``      modular add and subtract, compare, copy, shifts by one bit
+``arr_pka_seq``         sequencer with loops, call stack and the exponent registers
+======================  ============================================================
 
 Operand memory
 ~~~~~~~~~~~~~~
@@ -1181,18 +1182,23 @@ Here R = 2^(64(h+1)) for halves of h words and R_f = 2^(64(2h+1)). A modulus slo
 -N^-1 mod 2^64 in its last word, and every slot is zero above its value. The slot shift
 is 5 for RSA-1024, 6 for RSA-2048 and 7 for RSA-4096.
 
-An ECC job runs on lane 0 alone, with h the curve size in words (4 for P-256, 6 for
-P-384), R = 2^(64(h+1)) and both shifts 5. Every value is h+1 words. Side 1 is used only
-for storage, because lane 0 may read any bank.
+An ECC job has h the curve size in words (4 for P-256, 6 for P-384), R = 2^(64(h+1)) and
+both shifts 5. Every value is h+1 words. The point formulas run their products two at a
+time, one on each lane (see Routines), so the banks are filled with that in mind. Lane 1
+reduces by its own copy of p in modulus slot 3 of side 1, the ladder points keep their y
+coordinates in the side 1 table bank, and the formula temporaries are spread over three
+banks.
 
 ===========  ===========================================  ===================================
 Bank kind    Side 0                                       Side 1
 ===========  ===========================================  ===================================
-modulus      p, n                                         input values, blinding word, nonce
-factor       R² mod p, R² mod n, b, G, then derived       d or Q, signature and verify values
-             constants (1, Montgomery forms, p - 2)
-work         formula temporaries, the two result slots    base point, scalar, inversion values
-table        ladder points R0 (slots 0-2), R1 (8-10)
+modulus      p, n                                         input values, p for lane 1 (slot 3),
+                                                          blinding word, nonce
+factor       R² mod p, R² mod n, b, G, then derived       d or Q, signature and verify values,
+             constants (1, Montgomery forms, p - 2)       temporaries T10-T12 (slots 12-14)
+work         temporaries T0-T5, X3, Y3, Z3, lane 0        base point, scalar, inversion values,
+             scratch, the two result slots                lane 1 scratch, T6-T9 (slots 11-15)
+table        x and z of R0 (slots 0, 2) and R1 (8, 10)    y of R0 (slot 1) and R1 (slot 9)
 ===========  ===========================================  ===================================
 
 Montgomery lanes
@@ -1255,12 +1261,17 @@ before.
 Adder and shifter
 ~~~~~~~~~~~~~~~~~
 
-``arr_pka_addsub`` reads X, Y and N for each word in three cycles. The first pass keeps two
-candidates per word in its own scratch RAM (for example X+Y and X+Y-N) and the second pass
-copies the one chosen by the final carry and borrow to D. Both passes always run, so the
-time depends only on the word count. Compare sets the equal and less flags for branches.
-Copy zero-extends a value to a longer size, and constant writes a small value with zeros
-above it.
+``arr_pka_addsub`` keeps two candidates per word in its own scratch RAM (for example X+Y
+and X+Y-N) in a first pass, and the second pass copies the one chosen by the final carry
+and borrow to D. The adder has three read ports. For a modular add, subtract or compare
+whose X, Y and N sit in three different banks (or X is Y and N sits apart), the first pass
+reads a word of each every cycle, forms X+Y as the words land and the corrected word a
+cycle later. Otherwise it reads X, Y and N of a word in turn over three cycles, as the
+shifts, copies and constants always do. Both passes always run, so the time depends only
+on the word count and the operand placement, never on the data.
+
+Compare sets the equal and less flags for branches. Copy zero-extends a value to a longer
+size, and constant writes a small value with zeros above it.
 
 Sequencer and instruction format
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1269,6 +1280,15 @@ The sequencer issues one instruction a cycle and holds it until its unit can tak
 multiplication waits for its lanes to accept (a lane accepts the next command as soon as
 it has issued every read of the current one), an adder operation waits for both lanes to
 drain, and a branch or HALT waits for everything to finish.
+
+``MULB`` runs a product on lane 1 alone with its operands as named, beside the lane 0
+product just before it. A product on lane 0 alone waits until lane 1 has drained, and
+``MULB`` waits for an idle lane 1, so a ``MULB`` always starts exactly one cycle after its
+partner and any later product can read its result. With that fixed offset the two lanes
+never read a bank in the same cycle if the pair's B and N operands sit in four different
+banks and the two results in two. The A reads fall into cycles where the other lane reads
+nothing. The microcode must also keep a ``MULB`` from reading its partner's result. The
+sequencer's checker asserts the pairing, and the memory's checker the banks.
 
 ==================  ======================================================================
 Field               Meaning
@@ -1287,10 +1307,10 @@ Field               Meaning
 ==================  ======================================================================
 
 The operations are ``MUL``, ``MULW`` (multiply by the table entry that the exponent window
-selects, then shift the window out), the adder operations ``MODADD``, ``MODSUB``, ``CMP``,
-``COPY``, ``CONST``, ``SHL1`` and ``SHR1``, the exponent operations ``EXPINIT``,
-``EXPLOAD``, ``EXPNORM`` and ``EXPSHIFT``, ``LADDER``, and ``LOOP``, ``CALL``, ``RET``,
-``BRANCH`` and ``HALT``.
+selects, then shift the window out), ``MULB``, the adder operations ``MODADD``,
+``MODSUB``, ``CMP``, ``COPY``, ``CONST``, ``SHL1`` and ``SHR1``, the exponent operations
+``EXPINIT``, ``EXPLOAD``, ``EXPNORM`` and ``EXPSHIFT``, ``LADDER``, and ``LOOP``,
+``CALL``, ``RET``, ``BRANCH`` and ``HALT``.
 
 ``LADDER`` with ``imm`` 1 moves the top bit of the exponent register into the swap bit and
 shifts the register, and with ``imm`` 0 clears the swap bit. While the swap bit is set,
@@ -1341,13 +1361,35 @@ ECC job takes the same time for every scalar and random word.
 ECC values are kept in the Montgomery domain and below the modulus. A product lands in a
 scratch slot below 2p and a ``MODADD`` with zero brings it below p on its way to its
 destination. The adder's modular operations need inputs below the modulus, and a lane must
-not write a slot that it is still reading, so this costs an adder pass per product but
-keeps the microcode simple. The complete formulas
-take 14 products and 29 additions for an addition and 13 and 21 for a doubling, where we
-compute 2YZ early so that the results can overwrite R0. Only ``POWER_PUBLIC``
-branches on exponent bits, and those are the public exponent's. A failed check ends with
-fault status, an input not below n with malformed status. The result slot is only copied
-out by the job front end when the status is success.
+not write a slot that it is still reading, so this costs an adder pass per product. The
+pass is in the wide form, because scratch, zero and p sit in three banks. Only the
+inversions, whose products feed nothing but other products, keep their values lazily
+reduced.
+
+The complete formulas take 14 products and 29 additions for an addition and 13 and 21 for
+a doubling. We order them so that the products come in independent pairs: the addition
+first forms the six sums of its inputs, and then its products run as seven pairs (X1X2
+with Y1Y2, Z1Z2 with the product of the first sums, and so on). The doubling forms all six
+products of its inputs in three pairs, the two products by b in a fourth, and ends with
+two pairs and one lone product. The pairs are placed as ``MULB`` requires, and the
+temporaries are chosen so that every addition except X+Z of each input point has its
+operands in different banks.
+
+=============================  ===========  ===========  ==============  ===============
+P-256 (cycles)                 point add    doubling     add + double    ECDSA sign job
+=============================  ===========  ===========  ==============  ===============
+one lane, narrow adder         2,159        1,861        4,020           1,380,012
+paired products, wide adder    1,233        1,078        2,311           826,288
+=============================  ===========  ===========  ==============  ===============
+
+Both rows come from ``dv/unit/pka`` (``point_add_and_double`` and ``ecdsa_sign_p256``).
+A product pair takes about 92 cycles, because the 14-cycle row of the quotient loop, not
+the five issued columns, sets the row time at h+1 = 5 words. Two products interleaved on
+one lane, or a shorter quotient loop, are what would shorten it further.
+
+Only ``POWER_PUBLIC`` branches on exponent bits, and those are the public exponent's. A
+failed check ends with fault status, an input not below n with malformed status. The
+result slot is only copied out by the job front end when the status is success.
 
 Ports
 ~~~~~
@@ -1431,6 +1473,8 @@ Test                                Checks
 ``rsa_crt_1024``                    RSA-1024 CRT with check against pow(c, d, n), edge messages
 ``rsa_crt_timing_independent``      same cycle count for very different dp of one size
 ``rsa_crt_fault_and_malformed``     a wrong dp gives fault, c = n gives malformed
+``rsa_crt_multiple_of_prime``       inputs p, q, k p, k q, n - p and n - q give pow(c, d, n) and
+                                    pass the check
 ``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
 ``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count (``ARR_LONG=1``)
 ``rsa_crt_2048_target``             the cycle count against 400,000, an expected failure (see README,

@@ -90,7 +90,8 @@ Testbench                   What it covers
 ``dv/unit/pka``             Montgomery products at 256 to 2,048 bits against Python integers,
                             adder and shifter, loop and call-stack corner cases, RSA-1024 CRT with
                             its check and the public operation against ``pow``, a wrong dp, an
-                            input not below n, timing independence of the exponent, the RSA-2048
+                            input not below n, inputs that are multiples of p or q, timing
+                            independence of the exponent, the RSA-2048
                             cycle count, and whole jobs with the testbench as DMA and key store
                             (AES Key Wrap, corrupted wraps, read errors, memory cleared after).
                             ECC on P-256: each routine against Python integers (curve setup,
@@ -176,6 +177,14 @@ Module                             Tests
                                    (RSA-2048, a strict expected failure). Failing jobs are checked
                                    to write nothing. ``ARR_LONG=1`` adds RSA-2048 public and
                                    RSA-4096 private and public jobs
+``top_pka_ecc``                    P-256 and P-384 jobs that end before the ladder, through the
+                                   scheduler's PKA class, the unwrap server and the random-word
+                                   buffer: shared secrets with off-curve points and coordinates not
+                                   below p, scalars of 0, n and n + 1, verify with an off-curve key
+                                   and with r or s of 0, n or n + 1, jobs refused for want of random
+                                   words before the DRBG is instantiated, corrupted and foreign
+                                   wraps, unknown curves and sizes, operation bytes of the other ECC
+                                   opcode, and read errors (default build only)
 ``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
                                    every byte replayed through the CTR_DRBG model with a short reseed
                                    interval, a stuck entropy source and its captured error,
@@ -273,8 +282,8 @@ by reading the plan, and are kept here until their test exists.
   latency and 10% ready drops.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
-* ECDSA and ECDH jobs at the top level against the job-level model, with the DRBG's
-  random port connected (P-256 in ``make test``, P-384 in the longer run).
+* Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``. They run in the longer
+  run only (``top_spec_pka``), because a P-256 job still takes close to a million cycles.
 * A computed point that fails its on-curve check inside a job (fault-check failure). The
   unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
   because a correct core cannot produce an off-curve result.
