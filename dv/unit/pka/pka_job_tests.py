@@ -187,7 +187,8 @@ class PkaUnit:
                 await FallingEdge(dut.clk)
                 dut.keys_pka_unwrap_rsp_valid.value = 0
 
-    async def run_job(self, job_id, operation, size_bits, curve=0, limit=2_000_000):
+    # Four times an RSA-1024 job, so that a job that never completes fails quickly
+    async def run_job(self, job_id, operation, size_bits, curve=0, limit=400_000):
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.sched_pka_job.value = ((job_id << 230) | (operation << 216) | (curve << 208) | (size_bits << 192)
