@@ -1240,7 +1240,7 @@ that product's last issue, which is after the next product's early prologue. The
 asserts that both top words are in range.
 
 At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
-CRT operation with its check takes 420,461 cycles (``ARR_LONG=1``,
+CRT operation with its check takes 420,470 cycles (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
 target 3. The two halves take 1,299 products each at 17 rows of 17 cycles plus the prologue (about
 388,400 cycles, side by side on the two lanes), the check about 22,800 and the rest about

@@ -169,7 +169,7 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 KNOWN_FAILURES = {
-    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
+    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
 }
 
 
