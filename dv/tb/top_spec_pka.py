@@ -18,7 +18,7 @@ RSA_BITS = 1024
 PK_RING = 60
 LONG_STALL = 400_000
 # The specification sets no ECC figure, so ECC runs allow the unit's longest job (a P-384
-# verify, about 5.1 million cycles) between records
+# verify, about 2.9 million cycles) between records
 ECC_STALL = 6_000_000
 
 
@@ -421,7 +421,7 @@ async def ecc_rules_and_errors(dut):
         ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, []),
     ]
     assert_statuses(jobs[len(refused):], [H.ST_KEY_UNWRAP_FAIL] + [H.ST_BUS_ERROR] * 3 + [H.ST_SUCCESS])
-    await run(env)
+    await run(env, stall_cycles=ECC_STALL)
     env.finish()
 
 

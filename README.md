@@ -89,7 +89,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
-- ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
+- ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, on-curve checks of every input and result, and the products of the point formulas paired on the two Montgomery lanes (shown by the PKA's own testbench, and at the top level by jobs that end before the ladder in `make test` and by whole jobs in the long stage, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
 - as a unit with its own testbench: the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port) with the SA engine's HMAC state requester
 
@@ -117,17 +117,17 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 587.7 bits per 10 cycles (128 packets in 24,395 cycles, 28.2 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
 | PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
-| PKA core, RSA-1024 CRT with its check | 100,019 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
-| PKA core, RSA-2048 CRT with its check | 420,461 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
-| PKA core, RSA-4096 CRT with its check | 2,948,333 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
-| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 442,187 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`, strict expected failure) |
-| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,366 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
-| PKA core, P-256 complete point addition / doubling | 2,159 / 1,861 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_routines`, `point_add_and_double`) |
+| PKA core, RSA-1024 CRT with its check | 100,022 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
+| PKA core, RSA-2048 CRT with its check | 420,470 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA core, RSA-4096 CRT with its check | 2,948,342 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
+| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 442,197 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`, strict expected failure) |
+| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 102,369 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| PKA core, P-256 complete point addition / doubling | 1,233 / 1,078 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_routines`, `point_add_and_double`) |
 | PKA core, P-256 inversion mod p / mod n (Fermat) | 34,860 / 37,238 cycles | `make test` (`test_pka_ecc_routines`, `inversions`) |
-| PKA core, P-256 Montgomery ladder over 320 scalar bits | 1,299,996 cycles | `make test` (`test_pka_ecc_routines`, `ladder_and_affine`) |
-| PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 1,380,012 / 2,679,817 / 1,341,815 / 1,346,360 cycles (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
-| PKA core, P-384 Montgomery ladder over 448 scalar bits | 2,446,736 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_routines`, `p384_ladder`) |
-| PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 2,615,229 / 5,061,742 / 2,536,671 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
+| PKA core, P-256 Montgomery ladder over 320 scalar bits | 747,050 cycles | `make test` (`test_pka_ecc_routines`, `ladder_and_affine`) |
+| PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 826,288 / 1,572,724 / 788,154 / 792,631 cycles (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
+| PKA core, P-384 Montgomery ladder over 448 scalar bits | 1,369,316 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_routines`, `p384_ladder`) |
+| PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 1,536,685 / 2,905,216 / 1,458,127 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
 | DRBG random-word port, one consumer taking every word | above 0.5 bytes per cycle (the unit test's bound; CBC IVs at the target 2 rate need about 0.08) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
@@ -151,7 +151,7 @@ The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` 
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed by 0.11%: 99.89 Gb/s with IPv4 outer headers (55,109 cycles for 1,024 packets), 99.04 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`, whose `target1_rate` check is a strict expected failure). It was met at 100.05 Gb/s on the tree before the SA read-ahead and open-mark changes, see Known issues |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the hash cluster, the HMAC state computation for `sa_add` and the lanes' CBC slots are built and tested as units, but the ESP engine has no HMAC class and `sa_add` refuses HMAC SAs |
-| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,187 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,461 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,197 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,470 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
 ## Units for place and route
@@ -238,7 +238,7 @@ In `arr_esp`, the egress job FIFO and the read-wait FIFO carry the whole 1,160-b
 
 Features not built or not connected:
 
-- Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
+- Target 3 is missed after two attempts: 442,197 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,470 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
@@ -258,10 +258,9 @@ Weaknesses found and left:
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
 - The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
-- ECC is slow: a P-256 sign job takes about 1.38 million cycles (2.9 ms at 480 MHz) and a verify about 2.68 million. An ECC job runs on one Montgomery lane, whose 14-cycle minimum row leaves it mostly idle at 5 words, and every product is followed by an adder pass that brings it below p. The specification sets no ECC figure. Running independent products on both lanes and keeping products lazily reduced where only another product reads them are the obvious next steps.
+- ECC jobs are still long. A P-256 sign job takes 826,288 cycles (1.7 ms at 480 MHz) and a verify 1,572,724 (`make test`, `dv/unit/pka/test_pka.py::test_pka_ecc_jobs`), down from 1,380,012 and 2,679,817 when every product ran on lane 0 and every adder operation read one word a cycle. A ladder step is now 2,311 cycles, about half of it in seven product pairs and half in adder passes. A pair takes about 92 cycles, because the lane's 14-cycle minimum row (the quotient loop through two multiplier latencies) is far longer than the five columns of a P-256 row, and every product is still followed by an adder pass that brings it below p, since the adder's modular operations need reduced inputs. Interleaving two products on one lane, and an adder that takes one lazily reduced input, are the next steps. The specification sets no ECC figure.
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
-- `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
-- Each P-256 ECC job test simulates 1.3 to 2.7 million cycles (2.5 to 4 minutes each with eight workers on this shared machine), and they run as separate pytest cases so that they spread over the workers.
+- Each P-256 ECC job test simulates 0.8 to 1.6 million cycles (3.5 to 7 minutes each with six workers while the shared machine ran at a load of about 50), and they run as separate pytest cases so that they spread over the workers.
 - SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.1% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.18 million SAs a second rather than the few million the plan assumes.
 - The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
@@ -274,14 +273,14 @@ Weaknesses found and left:
 - Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear, and a reset during a key unwrap leaves the partly unwrapped record in the unwrap server's RAM until a later unwrap overwrites it.
 - The key unwrap runs one AES block at a time on the key store's core, so an RSA-2048 private job spends about 18,000 cycles in it, and SA fills take about twice as long while it runs. Only blobs of 3 to 512 words are taken (the RFC 5649 single-block case is refused).
-- The random-word buffers withdraw a buffered word without a handshake when the DRBG fails or becomes usable again, so a consumer must not assume a word stays offered until it takes it. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, the half results may come out as p or q instead of 0, and whether the result or the check then fails has not been tested.
+- The random-word buffers withdraw a buffered word without a handshake when the DRBG fails or becomes usable again, so a consumer must not assume a word stays offered until it takes it. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, a half result may come out as p or q instead of 0. The result and the check still come out right, which `rsa_crt_multiple_of_prime` shows for RSA-1024 (`make test`, `dv/unit/pka/test_pka.py::test_pka_rsa`), and the larger sizes were not run with such inputs.
 - Unit and top-level simulations keep the flop array in `arr_ram_1r1w`, so they do not exercise the macro tiling that synthesis maps. Only the common unit testbench runs it.
 - `arr_ram_1rw` has no macro tiling, because no instance is over 4,096 bits. A larger instance stops at elaboration. The fakeregfile models are our own, and the platform defines no read-enable or same-row behaviour for these macros, so the models' choices (read data held while `ren_in` is low, old word on a same-row read and write) are assumptions the wrapper relies on.
 - The whole block has not been synthesized at full size. The unit runs on this shared machine took longer than the session allowed (`arr_dma` alone did not finish its mapping in 40 minutes), so there was no time for it.
 - Of the units to be timed in this round, only `arr_drbg` and `arr_err` have been run, and neither has a memory over 4,096 bits. `arr_dma`, `arr_sa`, `arr_hash`, `arr_chacha_lane` and `arr_pka` have not, and `arr_host`, `arr_esp` and the units in the second table have not been repeated with the macros. `arr_pka` holds a 256 x 62 microcode ROM that Yosys infers as a memory, which the flow refuses over 4,096 bits, so its run needs `SYNTH_MEMORY_MAX_BITS=16384` on the make command line.
 - `arr_aes_iter` (the iterative AES core of the DRBG and the SA key engine) misses 480 MHz by about 450 ps at the slow corner on its round path, and in `arr_drbg` the zeroize input reaches `entropy_ready` combinationally (−774 ps against the port budgets). Neither is fixed.
 - `arr_aes_ghash` missed by 4 ps on an input path before its accumulator read muxes were steered by the registered index. The change passes `dv/unit/aes`, but the unit has not been synthesized again. The DMA's realigner and packer fail alone only on paths through their combinational ready outputs, and `arr_hash_dispatch` alone fails by about 1.1 ns on a port-to-port path that is internal to `arr_hash`. These are to be judged in the `arr_dma` and `arr_hash` runs, which have not been done. The DRBG's 128-bit counter increment into the AES core's start state is an internal path of `arr_drbg`, so it is no worse than the internal figure in the synthesis table, which fails.
-- ECDSA and ECDH run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because every ECC job takes 1.3 to 5 million cycles and the top-level model runs about 1,600 cycles a second. Those cases have not been run on this build. In `make test` the P-256 jobs run on the PKA's own testbench, from its job port to completion with random words from the testbench, so the scheduler class, unwrap server and random-word buffer are exercised with ECC only by reasoning and by the RSA jobs. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
+- Whole ECDSA and ECDH jobs run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because a P-256 job still takes 0.8 to 1.6 million cycles and the top-level model runs about 1,600 cycles a second. In `make test` the whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path through the scheduler's PKA class, the unwrap server and the random-word buffer with jobs that end before the ladder (off-curve points, scalars and signature values out of range, failed unwraps, jobs without random words, refused curves and sizes, read errors). The long-stage ECC cases were started once on this build (`ARR_LONG=1`, two workers at `nice -n 10`, the shared machine at a load of 15 to 55). `ecc_rules_and_errors` failed after 67 minutes at the stall check of its second run, which waited with the RSA limit of 400,000 cycles between records while two P-256 key generations (788,154 cycles each on the unit) were still in flight. That run now allows `ECC_STALL`, but the case has not been repeated, and because it stopped before `env.finish()` its records were not all compared with the model. `ecdsa_p256`, `ecdh_p256`, `ecdsa_p384` and `ecdh_p384` had not finished when the session ended and were stopped, so no whole ECC job has yet completed at the top level. The `top_spec_hmac` cases are strict expected failures while the hash cluster is not in `rtl/top/top.f`.
 - The top-level tests do not yet cover double-bit errors in the SA tags, parameters and keys seen from the ports. The unit testbenches cover these.
 - `ARR_LONG=1` `dv/unit/esp` `test_esp_with_lanes` (the ESP engine with real lanes) fails before it starts, because `esp_lane_tb.sv` ties `sa_esp_state_error` off inside while `esp_tests.py` drives it as a port. It is outside `make test` and has not been repaired.
 - `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests.
