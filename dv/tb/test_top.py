@@ -109,6 +109,7 @@ TOP_TESTS = {
     ],
     "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
                 "target3_rsa2048"],
+    "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
     "top_chacha": [
         "chacha_sa_add",
         "chacha_outbound_modes",
@@ -149,9 +150,10 @@ TOP_TESTS = {
     ],
 }
 
-# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job (about 1.3 to 5 million cycles,
-# which the top-level model runs at roughly 1,600 cycles a second) join only the long stage. The
-# P-256 jobs run in make test on the PKA's own testbench.
+# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder (about 0.8 to 3
+# million cycles, which the top-level model runs at roughly 1,600 cycles a second) join only the long
+# stage. The P-256 jobs run in make test on the PKA's own testbench, and ECC jobs that end before the
+# ladder in top_pka_ecc.
 if os.environ.get("ARR_LONG") == "1":
     TOP_TESTS["top_pka"].append("rsa_long_sizes")
     TOP_TESTS["top_spec_pka"] += [
@@ -189,6 +191,9 @@ DEFAULT_ONLY = {
     "top_watchdog.pka_timeout_and_late_done",
 }
 
+# The ECC checks need the PKA, and pk_opcodes_without_pka shows the refusal in the reduced build
+DEFAULT_ONLY |= {f"top_pka_ecc.{testcase}" for testcase in TOP_TESTS["top_pka_ecc"]}
+
 # In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
 # the same in both builds, so one case of each spec module runs there
 DEFAULT_ONLY |= {
@@ -208,7 +213,7 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 KNOWN_FAILURES = {
-    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
+    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: sa_add refuses the HMAC pairs",
     ("top", "top_spec_status.parameters_error_at_sa_add"): "found by the specification tests, see known issues",
     ("top", "top_spec_status.key_error_at_fill"): "found by the specification tests, see known issues",

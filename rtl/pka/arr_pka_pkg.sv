@@ -56,7 +56,7 @@ package arr_pka_pkg;
     logic [WORD_W-1:0] data;
   } mem_write_t;
 
-  localparam int unsigned NUM_READERS = 8;
+  localparam int unsigned NUM_READERS = 10;
   localparam int unsigned READ_LANE0_A = 0;
   localparam int unsigned READ_LANE0_B = 1;
   localparam int unsigned READ_LANE0_N = 2;
@@ -65,6 +65,8 @@ package arr_pka_pkg;
   localparam int unsigned READ_LANE1_N = 5;
   localparam int unsigned READ_ADDER = 6;
   localparam int unsigned READ_SEQ = 7;
+  localparam int unsigned READ_ADDER_Y = 8;
+  localparam int unsigned READ_ADDER_N = 9;
 
   localparam int unsigned NUM_WRITERS = 5;
   localparam int unsigned WRITE_LANE0 = 0;
@@ -97,7 +99,8 @@ package arr_pka_pkg;
     logic [WORD_COUNT_W-1:0] cols;
   } mont_cmd_t;
 
-  // Adder and shifter commands, one word every three cycles
+  // Adder and shifter commands, one word a cycle when X, Y and N sit in three banks and one
+  // every three cycles otherwise
   typedef enum logic [2:0] {
     ADD_OP_MODADD = 3'd0,
     ADD_OP_MODSUB = 3'd1,
@@ -153,7 +156,8 @@ package arr_pka_pkg;
     OP_RET      = 5'd16,
     OP_BRANCH   = 5'd17,
     OP_HALT     = 5'd18,
-    OP_LADDER   = 5'd19
+    OP_LADDER   = 5'd19,
+    OP_MULB     = 5'd20
   } opcode_e;
 
   // Operand sizes in words, from the job's half size h and full size f
@@ -229,6 +233,48 @@ package arr_pka_pkg;
   // Curve codes of the job's curve byte
   localparam logic [7:0] CURVE_P256 = 8'd1;
   localparam logic [7:0] CURVE_P384 = 8'd2;
+
+  // Job decode: routine, key record layout, sizes and transfer lengths in words
+  localparam int unsigned KEY_COUNT_W = 10;
+
+  typedef enum logic [2:0] {
+    JOB_RSA_PUBLIC,
+    JOB_RSA_PRIVATE,
+    JOB_ECDSA_SIGN,
+    JOB_ECDSA_VERIFY,
+    JOB_ECDH_KEYGEN,
+    JOB_ECDH_SHARED
+  } job_kind_e;
+
+  typedef enum logic [2:0] {
+    LAYOUT_RSA_PUBLIC,
+    LAYOUT_RSA_PRIVATE,
+    LAYOUT_ECC_PRIVATE,
+    LAYOUT_ECC_PUBLIC
+  } key_layout_e;
+
+  typedef struct packed {
+    size_e             size;
+    bank_t             bank;
+    logic [SLOT_W-1:0] slot;
+    logic              last_word;
+  } key_segment_t;
+
+  typedef struct packed {
+    logic                    supported;
+    job_kind_e               kind;
+    key_layout_e             key_layout;
+    logic                    ecc;
+    logic                    p384;
+    logic [WORD_COUNT_W-1:0] half_words;
+    logic [WORD_COUNT_W-1:0] full_words;
+    logic [2:0]              slot_shift;
+    logic [2:0]              table_shift;
+    logic [KEY_COUNT_W-1:0]  key_words;
+    logic [WORD_COUNT_W-1:0] input_words;
+    logic [WORD_COUNT_W-1:0] output_words;
+    logic [2:0]              random_count;
+  } job_plan_t;
 
   // Key unwrap port to the key store's AES core. The wrapped blob goes out 64 bits at a
   // time, the plaintext key words come back in order, and the last response word carries

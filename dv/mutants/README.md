@@ -71,9 +71,13 @@ by the P-256 sign job, which takes four random words. The engine watchdog added 
 `draw.py sched --files rtl/sched/arr_sched_wdog.sv --rows 2 2`, run by the scheduler's
 `engine_watchdog` case in the 8-slot build, and the error manager's watchdog registers and
 ring quiesce state four with `draw.py err --files rtl/err/arr_err_wdog.sv
-rtl/err/arr_err_quiesce.sv --rows 2 2`. Two rows left the table when their lines
-were rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch
-classes replaced, and a hash dispatch row on the HMAC role choice.
+rtl/err/arr_err_quiesce.sv --rows 2 2`. The PKA's job decode (`arr_pka_job_decode`) added
+four with `draw.py pka --files rtl/pka/arr_pka_job_decode.sv`. They run the RSA job tests,
+except the row on the ECC public-key layout, which only verify jobs use, so its test column
+names the unit's ECC failure case instead. Three rows left the table when their lines were
+rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch classes
+replaced, a hash dispatch row on the HMAC role choice, and a PKA adder row on the scratch
+write of the first candidate, which the adder now writes together with the second.
 
 | Unit | Control | Data |
 |---|---|---|
@@ -87,7 +91,7 @@ classes replaced, and a hash dispatch row on the HMAC role choice.
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 + 1 + 2 | 2 + 1 + 2 |
-| pka | 2 + 2 | 2 + 2 |
+| pka | 2 + 2 + 2 | 1 + 2 + 2 |
 | drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
