@@ -473,8 +473,9 @@ async def injection_rules(dut):
 
 
 async def uncorrectable_sa_entry(dut, seed, memory, through_sa_add):
-    """A double-bit error armed for one SA memory, written by sa_add or by a fill. Every job of
-    the SA then fails with uncorrectable memory error until sa_add replaces it."""
+    """A double-bit error armed for one SA memory before sa_add or before a fill. The fill of
+    the first job takes it, and every job of the SA then fails with uncorrectable memory error
+    until sa_add replaces it."""
     env = await bring_up(dut, seed=seed, rings=(0, 1))
     rng = env.rng
     await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
@@ -484,8 +485,10 @@ async def uncorrectable_sa_entry(dut, seed, memory, through_sa_add):
     await ClockCycles(dut.clk, INIT_CYCLES)
     await arm(env, memory, 5, 9)
     if through_sa_add:
+        # sa_add of an SA that is not cached writes only its table record, so the injection
+        # stays armed for the fill of the first job
         await add_sas(env, 0, [damaged])
-        assert not await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "sa_add did not take the injection"
+        assert await env.regs.read(H.REG_ECC_INJECT) & H.ECC_INJECT_ARM, "sa_add of an uncached SA took the injection"
     else:
         env.install_sa(damaged)
     for position in range(3):

@@ -255,6 +255,7 @@ Features not built or not connected:
 
 Weaknesses found and left:
 
+- `ECC_CORRECTED` counts corrected words, while the interface specification counts corrected errors, so two single-bit errors in different chunks of one SA word count once. The specification test `top_spec_status.injection_rules` fails on this and is a strict expected failure.
 - Target 1 is met with 72 cycles to spare (54,978 cycles, where 100 Gb/s allows 55,050), so a change that costs a beat in every 700 packet beats loses it again. The run is bound by the W channel, which carries 47.5 beats per packet: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and one completion beat, because records of 64 rings with one job each per round never share a write (1,024 records in 1,024 writes). In the memory model's write log of that run the first packet beat leaves 767 cycles after the first doorbell, behind the descriptor, header and payload reads of 200 cycles each, the last record follows the last packet beat by 30 cycles, and in between W misses a beat only when the memory drops its ready. Until the CQ stream was allowed 8 writes in flight it had 2, its writes waited behind the lane bursts in the W order, and records fell behind the jobs, so 296 cycles of queued records were left after the last packet beat (99.89 Gb/s, 55,109 cycles). Dropping the outbound header read would shorten the pipeline fill by about one read latency.
 - The target 1 result depends on where its window falls in the memory model's ready drops, which are drawn once per cycle from a seeded generator. The 88 cycles that the run lost when the SA read-ahead joined (55,021 cycles before, 55,109 after) came from there and not from the design. The read-ahead shortened the warm-up by about 29,700 cycles, so the window met 5,560 W-ready drops instead of 5,476 (recomputed from the generator), while the beats, the fill (766 and 767 cycles) and the queued records at the end (60 in both) stayed the same. So a change that moves the start of the window by many thousand cycles can move the result by about a hundred cycles either way.
 - A job whose key read is uncorrectable still writes an output buffer of the job's length, computed from a zero key over zero text, before it completes with uncorrectable memory error. An outbound job of that kind has already taken its sequence number and byte count at dispatch, so the SA's numbers have a gap (the SA is poisoned anyway).
