@@ -516,10 +516,11 @@ package arr_pkg;
     STREAM_PKA   = 4'd6,
     STREAM_CQ    = 4'd7,
     STREAM_MSG   = 4'd8,
-    STREAM_DRBG  = 4'd9
+    STREAM_DRBG  = 4'd9,
+    STREAM_LANE3 = 4'd10
   } stream_e;
 
-  localparam int unsigned NUM_STREAMS = 10;
+  localparam int unsigned NUM_STREAMS = 11;
 
   // DMA command: a byte range of a flat buffer or of an SG list
   typedef struct packed {

@@ -349,8 +349,8 @@ module arr_dma
   // message and SA streams carry no job of their own, so theirs count as bus errors.
   localparam logic [NUM_STREAMS-1:0] TIMEOUT_REPORTED = NUM_STREAMS'(1) << STREAM_HDR |
       NUM_STREAMS'(1) << STREAM_LANE0 | NUM_STREAMS'(1) << STREAM_LANE1 |
-      NUM_STREAMS'(1) << STREAM_LANE2 | NUM_STREAMS'(1) << STREAM_PKA |
-      NUM_STREAMS'(1) << STREAM_DRBG;
+      NUM_STREAMS'(1) << STREAM_LANE2 | NUM_STREAMS'(1) << STREAM_LANE3 |
+      NUM_STREAMS'(1) << STREAM_PKA | NUM_STREAMS'(1) << STREAM_DRBG;
 
   logic [NUM_STREAMS:0] timeout_request;
   logic [NUM_STREAMS:0] timeout_grant;

@@ -96,20 +96,21 @@ package arr_dma_pkg;
   // Stream roles
   function automatic bit stream_reads(stream_e stream);
     return stream inside {STREAM_DESC, STREAM_HDR, STREAM_SA, STREAM_LANE0,
-                                     STREAM_LANE1, STREAM_LANE2, STREAM_PKA};
+                                     STREAM_LANE1, STREAM_LANE2, STREAM_LANE3, STREAM_PKA};
   endfunction
 
   function automatic bit stream_writes(stream_e stream);
     return stream inside {STREAM_SA, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2,
-                                     STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG};
+                                     STREAM_LANE3, STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG};
   endfunction
 
   function automatic bit stream_sg(stream_e stream);
-    return stream inside {STREAM_HDR, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2};
+    return stream inside {STREAM_HDR, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_LANE3};
   endfunction
 
   function automatic bit stream_bulk(stream_e stream);
-    return stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_PKA, STREAM_DRBG};
+    return stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_LANE3, STREAM_PKA,
+                          STREAM_DRBG};
   endfunction
 
   function automatic int unsigned stream_cap(stream_e stream);
@@ -120,13 +121,13 @@ package arr_dma_pkg;
   endfunction
 
   function automatic int unsigned read_buffer_depth(stream_e stream);
-    if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2}) return 256;
+    if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_LANE3}) return 256;
     if (stream == STREAM_PKA) return 64;
     return 32;
   endfunction
 
   function automatic int unsigned write_buffer_depth(stream_e stream);
-    if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2}) return 64;
+    if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_LANE3}) return 64;
     return 32;
   endfunction
 

@@ -7,6 +7,11 @@ module arr_esp
   import arr_pkg::*;
   import arr_esp_pkg::*;
   import arr_chacha_pkg::chacha_lane_in_t;
+  import arr_hash_pkg::hash_open_t;
+  import arr_hash_pkg::hash_chunk_t;
+  import arr_hash_pkg::hash_result_t;
+  import arr_hash_pkg::CONTEXT_W;
+  import arr_hash_pkg::NUM_CONTEXTS;
 #(
     parameter int unsigned NUM_JOBS  = NUM_JOBS_MAX,
     parameter bit          CHACHA_EN = 1'b1
@@ -81,7 +86,23 @@ module arr_esp
     input  logic                                              host_esp_sa_irq_ready,
     output logic            [   SA_IDX_W-1:0]                 esp_host_sa_irq_sa,
     output logic                                              esp_host_err_valid,
-    output err_event_t                                        esp_host_err
+    output err_event_t                                        esp_host_err,
+    output logic                                              esp_sa_auth_rd_valid,
+    output logic            [ SA_ENTRY_W-1:0]                 esp_sa_auth_rd_entry,
+    input  logic                                              sa_esp_auth_valid,
+    input  sa_auth_t                                          sa_esp_auth,
+    input  logic                                              sa_esp_auth_error,
+    output logic                                              esp_hash_open_valid,
+    input  logic                                              hash_esp_open_ready,
+    input  logic            [  CONTEXT_W-1:0]                 hash_esp_open_context,
+    output hash_open_t                                        esp_hash_open,
+    output logic                                              lane_hash_chunk_valid,
+    input  logic                                              hash_lane_chunk_ready,
+    output hash_chunk_t                                       lane_hash_chunk,
+    input  logic            [NUM_CONTEXTS-1:0]                hash_lane_room,
+    input  logic                                              hash_esp_result_valid,
+    output logic                                              esp_hash_result_ready,
+    input  hash_result_t                                      hash_esp_result
 );
 
   // Class queues
@@ -244,6 +265,7 @@ module arr_esp
   // Key ports. The last AES lane shares its port with the ChaCha framer, which asks for one
   // key per packet, because a third copy of the key RAM would cost far more than the odd cycle.
   localparam int unsigned KEY_SHARED = NUM_LANES - 1;
+  localparam int unsigned KEY_HMAC = 0;
 
   logic [NUM_FRAMERS-1:0] key_request;
   logic [NUM_FRAMERS-1:0] key_grant;
@@ -252,12 +274,73 @@ module arr_esp
   logic [NUM_FRAMERS-1:0] key_framer_valid;
   sa_keys_t [NUM_FRAMERS-1:0] key_framer_keys;
 
-  for (genvar lane = 0; lane < KEY_SHARED; lane++) begin : gen_key_port
+  for (genvar lane = KEY_HMAC + 1; lane < KEY_SHARED; lane++) begin : gen_key_port
     assign key_grant[lane] = 1'b1;
     assign esp_sa_key_rd_valid[lane] = framer_key_rd_valid[lane];
     assign esp_sa_key_rd_entry[lane] = framer_key_rd_entry[lane];
     assign key_framer_valid[lane] = sa_esp_key_valid[lane];
     assign key_framer_keys[lane] = sa_esp_keys[lane];
+  end
+
+  // The HMAC framer shares the first lane's key port in the same way
+  begin : gen_key_hmac
+    logic [1:0] share_request;
+    logic [1:0] share_grant;
+    logic share_any;
+    // The grant vector is used directly
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic share_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic owner_valid;
+    logic owner_hmac;
+    // The owner FIFO never fills, because the SA answers within SA_PORT_LATENCY cycles
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic owner_in_ready;
+    logic [$clog2(SA_PORT_LATENCY+2)-1:0] owner_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign share_request = {key_request[FRAMER_HMAC], key_request[KEY_HMAC]};
+
+    arr_rr_arb #(
+        .N(2)
+    ) key_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (share_request),
+        .advance    (share_any),
+        .grant      (share_grant),
+        .grant_index(share_index),
+        .grant_valid(share_any)
+    );
+
+    assign key_grant[KEY_HMAC] = share_grant[0];
+    assign key_grant[FRAMER_HMAC] = share_grant[1];
+
+    assign esp_sa_key_rd_valid[KEY_HMAC] = framer_key_rd_valid[KEY_HMAC] ||
+        framer_key_rd_valid[FRAMER_HMAC];
+    assign esp_sa_key_rd_entry[KEY_HMAC] = framer_key_rd_valid[FRAMER_HMAC] ?
+        framer_key_rd_entry[FRAMER_HMAC] : framer_key_rd_entry[KEY_HMAC];
+
+    arr_fifo #(
+        .T    (logic),
+        .DEPTH(SA_PORT_LATENCY + 1)
+    ) owner_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (esp_sa_key_rd_valid[KEY_HMAC]),
+        .in_ready (owner_in_ready),
+        .in_data  (framer_key_rd_valid[FRAMER_HMAC]),
+        .out_valid(owner_valid),
+        .out_ready(sa_esp_key_valid[KEY_HMAC]),
+        .out_data (owner_hmac),
+        .count    (owner_count)
+    );
+
+    assign key_framer_valid[KEY_HMAC] = sa_esp_key_valid[KEY_HMAC] && owner_valid && !owner_hmac;
+    assign key_framer_valid[FRAMER_HMAC] = sa_esp_key_valid[KEY_HMAC] && owner_valid &&
+        owner_hmac;
+    assign key_framer_keys[KEY_HMAC] = sa_esp_keys[KEY_HMAC];
+    assign key_framer_keys[FRAMER_HMAC] = sa_esp_keys[KEY_HMAC];
   end
 
   if (CHACHA_EN) begin : gen_key_shared
@@ -491,7 +574,8 @@ module arr_esp
     assign unused_chacha = chacha_esp_valid ^ (^chacha_esp_block) ^
         dma_esp_rd_data_valid[FRAMER_CHACHA] ^ (^dma_esp_rd_data[FRAMER_CHACHA]) ^
         dma_esp_wr_resp_valid[FRAMER_CHACHA] ^ (^dma_esp_wr_resp[FRAMER_CHACHA]) ^
-        (^key_request) ^ key_grant[FRAMER_CHACHA] ^ key_framer_valid[FRAMER_CHACHA] ^
+        key_request[FRAMER_CHACHA] ^ key_request[KEY_SHARED] ^ key_grant[FRAMER_CHACHA] ^
+        key_framer_valid[FRAMER_CHACHA] ^
         (^key_framer_keys[FRAMER_CHACHA]) ^ done_egress_ready[FRAMER_CHACHA];
     assign select_dispatch_ready[CLASS_CHACHA] = 1'b1;
     assign key_request[FRAMER_CHACHA] = 1'b0;
@@ -510,6 +594,112 @@ module arr_esp
     assign esp_dma_wr_resp_ready[FRAMER_CHACHA] = 1'b1;
     assign egress_done_valid[FRAMER_CHACHA] = 1'b0;
     assign egress_done_job[FRAMER_CHACHA] = '0;
+  end
+
+  // NULL and AES-CTR with HMAC on the LANE3 stream
+  begin : gen_hmac
+    logic ingress_egress_valid;
+    logic egress_ingress_ready;
+    esp_dispatched_t ingress_egress_job;
+    logic [LANE_PACKET_W-1:0] ingress_egress_packet;
+    logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
+    logic ingress_hmac_valid;
+    logic hmac_ingress_ready;
+    lane_in_t ingress_hmac_block;
+    logic hmac_egress_valid;
+    logic egress_hmac_ready;
+    lane_out_t hmac_egress_block;
+    // The class has one framer, so nothing counts its queued bytes
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic dequeue_unused_valid;
+    logic [LEN_W-1:0] dequeue_unused_bytes;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    arr_esp_ingress #(
+        .HMAC(1'b1)
+    ) ingress (
+        .clk                         (clk),
+        .rst_n                       (rst_n),
+        .select_ingress_valid        (dispatch_select_valid[CLASS_HMAC]),
+        .ingress_select_ready        (select_dispatch_ready[CLASS_HMAC]),
+        .select_ingress_job          (dispatch_select_job[CLASS_HMAC]),
+        .ingress_select_dequeue_valid(dequeue_unused_valid),
+        .ingress_select_dequeue_bytes(dequeue_unused_bytes),
+        .esp_dma_rd_cmd_valid        (esp_dma_rd_cmd_valid[FRAMER_HMAC]),
+        .dma_esp_rd_cmd_ready        (dma_esp_rd_cmd_ready[FRAMER_HMAC]),
+        .esp_dma_rd_cmd              (esp_dma_rd_cmd[FRAMER_HMAC]),
+        .dma_esp_rd_data_valid       (dma_esp_rd_data_valid[FRAMER_HMAC]),
+        .esp_dma_rd_data_ready       (esp_dma_rd_data_ready[FRAMER_HMAC]),
+        .dma_esp_rd_data             (dma_esp_rd_data[FRAMER_HMAC]),
+        .ingress_key_request         (key_request[FRAMER_HMAC]),
+        .key_ingress_grant           (key_grant[FRAMER_HMAC]),
+        .esp_sa_key_rd_valid         (framer_key_rd_valid[FRAMER_HMAC]),
+        .esp_sa_key_rd_entry         (framer_key_rd_entry[FRAMER_HMAC]),
+        .sa_esp_key_valid            (key_framer_valid[FRAMER_HMAC]),
+        .sa_esp_keys                 (key_framer_keys[FRAMER_HMAC]),
+        .esp_lane_valid              (ingress_hmac_valid),
+        .lane_esp_ready              (hmac_ingress_ready),
+        .esp_lane_block              (ingress_hmac_block),
+        .ingress_egress_valid        (ingress_egress_valid),
+        .egress_ingress_ready        (egress_ingress_ready),
+        .ingress_egress_job          (ingress_egress_job),
+        .ingress_egress_packet       (ingress_egress_packet),
+        .ingress_egress_read_error   (ingress_egress_read_error)
+    );
+
+    arr_esp_hmac hmac (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .ingress_hmac_valid   (ingress_hmac_valid),
+        .hmac_ingress_ready   (hmac_ingress_ready),
+        .ingress_hmac_block   (ingress_hmac_block),
+        .hmac_egress_valid    (hmac_egress_valid),
+        .egress_hmac_ready    (egress_hmac_ready),
+        .hmac_egress_block    (hmac_egress_block),
+        .esp_sa_auth_rd_valid (esp_sa_auth_rd_valid),
+        .esp_sa_auth_rd_entry (esp_sa_auth_rd_entry),
+        .sa_esp_auth_valid    (sa_esp_auth_valid),
+        .sa_esp_auth          (sa_esp_auth),
+        .sa_esp_auth_error    (sa_esp_auth_error),
+        .esp_hash_open_valid  (esp_hash_open_valid),
+        .hash_esp_open_ready  (hash_esp_open_ready),
+        .hash_esp_open_context(hash_esp_open_context),
+        .esp_hash_open        (esp_hash_open),
+        .lane_hash_chunk_valid(lane_hash_chunk_valid),
+        .hash_lane_chunk_ready(hash_lane_chunk_ready),
+        .lane_hash_chunk      (lane_hash_chunk),
+        .hash_lane_room       (hash_lane_room),
+        .hash_esp_result_valid(hash_esp_result_valid),
+        .esp_hash_result_ready(esp_hash_result_ready),
+        .hash_esp_result      (hash_esp_result)
+    );
+
+    arr_esp_egress #(
+        .HMAC(1'b1)
+    ) egress (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .ingress_egress_valid     (ingress_egress_valid),
+        .egress_ingress_ready     (egress_ingress_ready),
+        .ingress_egress_job       (ingress_egress_job),
+        .ingress_egress_packet    (ingress_egress_packet),
+        .ingress_egress_read_error(ingress_egress_read_error),
+        .lane_esp_valid           (hmac_egress_valid),
+        .esp_lane_ready           (egress_hmac_ready),
+        .lane_esp_block           (hmac_egress_block),
+        .esp_dma_wr_cmd_valid     (esp_dma_wr_cmd_valid[FRAMER_HMAC]),
+        .dma_esp_wr_cmd_ready     (dma_esp_wr_cmd_ready[FRAMER_HMAC]),
+        .esp_dma_wr_cmd           (esp_dma_wr_cmd[FRAMER_HMAC]),
+        .esp_dma_wr_data_valid    (esp_dma_wr_data_valid[FRAMER_HMAC]),
+        .dma_esp_wr_data_ready    (dma_esp_wr_data_ready[FRAMER_HMAC]),
+        .esp_dma_wr_data          (esp_dma_wr_data[FRAMER_HMAC]),
+        .dma_esp_wr_resp_valid    (dma_esp_wr_resp_valid[FRAMER_HMAC]),
+        .esp_dma_wr_resp_ready    (esp_dma_wr_resp_ready[FRAMER_HMAC]),
+        .dma_esp_wr_resp          (dma_esp_wr_resp[FRAMER_HMAC]),
+        .egress_done_valid        (egress_done_valid[FRAMER_HMAC]),
+        .done_egress_ready        (done_egress_ready[FRAMER_HMAC]),
+        .egress_done_job          (egress_done_job[FRAMER_HMAC])
+    );
   end
 
   // Inbound results and pre-rejected jobs enter the commit order, one a cycle

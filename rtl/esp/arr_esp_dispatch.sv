@@ -33,10 +33,7 @@ module arr_esp_dispatch
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                               sa_esp_state_rd_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    // The authentication algorithm belongs to the hash path, which is not built
-    /* verilator lint_off UNUSEDSIGNAL */
     input  sa_params_t                         sa_esp_params,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  sa_state_t                          sa_esp_state,
     input  logic                               sa_esp_state_error,
     input  sa_window_t                         sa_esp_window,
@@ -196,6 +193,13 @@ module arr_esp_dispatch
     logic                        outer_ipv6;
     logic                        replay_enable;
     key_size_e                   key_size;
+    logic                        hmac;
+    logic                        hmac_auth_bad;
+    auth_e                       auth;
+    logic [3:0]                  iv_len;
+    logic [5:0]                  icv_len;
+    logic [LEN_W:0]              hmac_text_len;
+    logic [LEN_W:0]              hmac_out_len;
     logic [31:0]                 spi;
     logic [31:0]                 salt;
     logic [63:0]                 hard_bytes;
@@ -213,6 +217,9 @@ module arr_esp_dispatch
   checked_t checked_s5;
   logic mode_bad;
   logic mode_fit;
+  logic [LEN_W-1:0] gcm_out_len;
+  logic [6:0] hmac_delta;
+  logic [6:0] hmac_overhead;
 
   always_comb begin
     checked = '0;
@@ -235,8 +242,30 @@ module arr_esp_dispatch
     if (sa_esp_params.tunnel) begin
       mode_fit = (sa_esp_params.outer_ipv6 && !op_s4.hit.inbound) ? op_s4.fit_tunnel6 :
           op_s4.fit_tunnel4;
+      gcm_out_len = sa_esp_params.outer_ipv6 ? op_s4.out_len_tunnel6 : op_s4.out_len_tunnel4;
     end else begin
       mode_fit = op_s4.fit_transport;
+      gcm_out_len = op_s4.out_len_transport;
+    end
+
+    // HMAC framing: the parse sized every packet for GCM, so the HMAC lengths are the GCM ones
+    // moved by the difference in overhead, and their fit is checked in the next stage
+    checked.hmac = cipher_hmac(sa_esp_params.cipher);
+    checked.hmac_auth_bad = !auth_valid(sa_esp_params.auth);
+    checked.auth = sa_esp_params.auth;
+    checked.iv_len = cipher_iv_bytes(sa_esp_params.cipher);
+    checked.icv_len = auth_icv_bytes(sa_esp_params.auth);
+    hmac_overhead = 7'(ESP_HDR_BYTES) + 7'(checked.iv_len) + 7'(checked.icv_len);
+    hmac_delta = hmac_overhead - 7'(ESP_HDR_IV_BYTES + ICV_BYTES);
+    checked.hmac_text_len = {1'b0, op_s4.body_len_transport} - (LEN_W + 1)'(hmac_overhead);
+    if (op_s4.hit.inbound) begin
+      checked.hmac_out_len = sa_esp_params.tunnel ? checked.hmac_text_len :
+          ({1'b0, op_s4.src_len} - (LEN_W + 1)'(hmac_overhead));
+    end else begin
+      checked.hmac_out_len = {1'b0, gcm_out_len} + {{(LEN_W - 6) {hmac_delta[6]}}, hmac_delta};
+    end
+    if (checked.hmac) begin
+      mode_fit = 1'b1;
     end
     checked.malformed = mode_bad || !mode_fit || (op_s4.hit.inbound != sa_esp_params.inbound) ||
         !cipher_supported(sa_esp_params.cipher, CHACHA_EN) ||
@@ -286,9 +315,20 @@ module arr_esp_dispatch
   logic [127:0] esp_header;
   logic [LEN_W-1:0] payload_len;
   logic [1:0] pad_len;
+  logic hmac_short;
+  logic hmac_long;
+  logic hmac_malformed;
 
   always_comb begin
     op = checked_s5.op;
+
+    // A negative or too short ciphertext, or an output that does not fit
+    hmac_short = op.hit.inbound && (checked_s5.hmac_text_len[LEN_W] ||
+                                    checked_s5.hmac_text_len < (LEN_W + 1)'(MIN_CIPHERTEXT));
+    hmac_long = checked_s5.hmac_out_len[LEN_W] || checked_s5.hmac_out_len[LEN_W-1] ||
+        (checked_s5.hmac_out_len[LEN_W-1:0] > op.dst_len);
+    hmac_malformed = checked_s5.hmac && (checked_s5.hmac_auth_bad || hmac_short || hmac_long);
+
     outbound = !op.hit.inbound && !op.commit;
     hard_bytes_hit = (checked_s5.hard_bytes != '0) &&
         (checked_s5.bytes_next > checked_s5.hard_bytes);
@@ -325,7 +365,7 @@ module arr_esp_dispatch
       end
     end else if (op.bus_error) begin
       status = ST_BUS_ERROR;
-    end else if (checked_s5.malformed) begin
+    end else if (checked_s5.malformed || hmac_malformed) begin
       status = ST_MALFORMED;
     end else if (lifetime_hit) begin
       status = ST_LIFETIME_EXPIRED;
@@ -382,6 +422,7 @@ module arr_esp_dispatch
     record.tunnel = checked_s5.tunnel;
     record.esn = checked_s5.esn;
     record.key_size = checked_s5.key_size;
+    record.auth = checked_s5.auth;
     record.spi = checked_s5.spi;
     record.salt = checked_s5.salt;
     record.src_addr = op.src_addr;
@@ -405,6 +446,11 @@ module arr_esp_dispatch
       record.ipv6 = checked_s5.tunnel ? checked_s5.outer_ipv6 : op.ipv6;
       record.ip_len = ip_len_out;
       record.frame_len = ip_len_out + FRAME_LEN_W'(ESP_HDR_IV_BYTES);
+      if (checked_s5.hmac) begin
+        record.out_len = checked_s5.hmac_out_len[LEN_W-1:0];
+        record.frame_len = ip_len_out + FRAME_LEN_W'(ESP_HDR_BYTES) +
+            FRAME_LEN_W'(checked_s5.iv_len);
+      end
     end else begin
       record.seq = {replay_seq_high, op.seq_lo};
       record.iv = op.iv;
@@ -416,6 +462,14 @@ module arr_esp_dispatch
       record.ipv6 = op.ipv6;
       record.ip_len = op.ip_len;
       record.frame_len = op.ip_len;
+      if (checked_s5.hmac) begin
+        record.read_offset = LEN_W'(op.ip_len) + LEN_W'(ESP_HDR_BYTES) + LEN_W'(checked_s5.iv_len);
+        record.read_len = checked_s5.hmac_text_len[LEN_W-1:0] + LEN_W'(checked_s5.icv_len);
+        record.payload_len = checked_s5.hmac_text_len[LEN_W-1:0];
+        record.text_len = checked_s5.hmac_text_len[LEN_W-1:0];
+        record.out_len = op.commit ? LEN_W'(op.commit_out_len) :
+            checked_s5.hmac_text_len[LEN_W-1:0];
+      end
     end
   end
 

@@ -2,11 +2,12 @@
 // payload command followed by the fixed-up IP header. Header bytes, lane output and the ICV
 // go through the byte packer, so the write stream carries dense beats only. Inbound it also
 // checks the padding and takes the next header as the plaintext passes. A job finishes when
-// all its write responses are back.
+// all its write responses are back. The HMAC framer's ICV comes in one or two tag beats.
 module arr_esp_egress
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
+    parameter bit          HMAC       = 1'b0,
     parameter int unsigned JOB_DEPTH  = 8,
     parameter int unsigned RESP_DEPTH = 8
 ) (
@@ -99,7 +100,7 @@ module arr_esp_egress
   // Lane output slice
   logic out_valid;
   logic out_ready;
-  // The lane's own last flag and packet number are checked, not used
+  // The packet number, and outside the HMAC framer the last flag, are checked, not used
   /* verilator lint_off UNUSEDSIGNAL */
   lane_out_t out_block;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -251,8 +252,8 @@ module arr_esp_egress
       EGRESS_TAG: begin
         pack_valid = out_valid && !job.hit.inbound;
         pack_data  = AXI_DATA_W'(swap_block(out_block.data));
-        pack_bytes = BEAT_COUNT_W'(ICV_BYTES);
-        pack_last  = 1'b1;
+        pack_bytes = HMAC ? BEAT_COUNT_W'(out_block.bytes) : BEAT_COUNT_W'(ICV_BYTES);
+        pack_last  = HMAC ? out_block.last : 1'b1;
         out_ready  = job.hit.inbound || pack_ready;
       end
       default: ;
@@ -299,7 +300,7 @@ module arr_esp_egress
           end
         end
         EGRESS_TAG: begin
-          if (out_valid && out_ready) begin
+          if (out_valid && out_ready && (!HMAC || out_block.last)) begin
             state <= fix_start ? EGRESS_FIX : EGRESS_FINISH;
           end
         end

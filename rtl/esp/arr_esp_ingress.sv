@@ -2,10 +2,13 @@
 // each job's keys one job ahead, and feeds the lane one block per cycle (J0, AAD, data, length).
 // A 32-byte read beat gives two data blocks. Outbound the ESP trailer is merged into the last
 // blocks, inbound the ICV is cut from the end of the stream and sent with the length block.
+// The HMAC framer (HMAC set) sends a setup block in place of J0, the ESP header and IV as AAD,
+// the inbound ICV as data behind the ciphertext, and the ESN high word in the length block.
 module arr_esp_ingress
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
+    parameter bit          HMAC        = 1'b0,
     parameter int unsigned QUEUE_DEPTH = 2,
     parameter int unsigned READ_AHEAD  = 4,
     parameter int unsigned KEY_AHEAD   = 2
@@ -313,11 +316,22 @@ module arr_esp_ingress
         block.op = LANE_OP_J0;
         block.first = 1'b1;
         block.counter = {swap_word(job.salt), job.iv, 32'd1};
+        if (HMAC) begin
+          block.data = hmac_setup_t'{
+              entry: job.hit.entry,
+              auth: job.auth,
+              text_len: job.text_len,
+              reserved: '0
+          };
+        end
         block_valid = start;
       end
       FEED_AAD: begin
         block.op = LANE_OP_AAD;
-        if (job.esn) begin
+        if (HMAC) begin
+          block.bytes = 5'(ESP_HDR_BYTES) + ((job.hit.cipher == CIPHER_NULL) ? 5'd0 : 5'd8);
+          block.data  = {job.spi, job.seq[31:0], job.iv};
+        end else if (job.esn) begin
           block.bytes = 5'd12;
           block.data  = {job.spi, job.seq[63:32], job.seq[31:0], 32'd0};
         end else begin
@@ -341,8 +355,13 @@ module arr_esp_ingress
       FEED_LEN: begin
         block.op = LANE_OP_LEN;
         block.last = 1'b1;
-        block.data = {job.esn ? 64'd96 : 64'd64, 64'(job.text_len) << 3};
-        block.icv = swap_block(icv);
+        if (HMAC) begin
+          block.bytes = job.esn ? 5'd4 : 5'd0;
+          block.data  = {job.seq[63:32], 96'd0};
+        end else begin
+          block.data = {job.esn ? 64'd96 : 64'd64, 64'(job.text_len) << 3};
+          block.icv  = swap_block(icv);
+        end
         block_valid = lane_in_ready;
       end
       default: ;
@@ -379,7 +398,7 @@ module arr_esp_ingress
           if (consume && beat.error) begin
             read_error[packet] <= 1'b1;
           end
-          if (icv_only || !job.hit.inbound) begin
+          if (icv_only || !job.hit.inbound || HMAC) begin
             if ((consume || block_valid) &&
                 ((job.hit.inbound && stream_left == LEN_W'(stream_bytes)) ||
                  (!job.hit.inbound && text_left == LEN_W'(block_bytes)))) begin
@@ -400,13 +419,13 @@ module arr_esp_ingress
 
   always_ff @(posedge clk) begin
     if (start) begin
-      text_left <= job.text_len;
+      text_left <= (HMAC && job.hit.inbound) ? job.read_len : job.text_len;
       stream_left <= job.read_len;
       trailer_sent <= '0;
       half <= 1'b0;
       icv <= '0;
       icv_fill <= '0;
-      block_counter <= 32'd2;
+      block_counter <= HMAC ? 32'd1 : 32'd2;
     end
     if (feed_state == FEED_DATA && (block_valid || consume)) begin
       text_left <= text_left - LEN_W'(block_bytes);

@@ -80,9 +80,15 @@ module arr_esp_parse
     // Outbound tunnel needs only a known inner version, transport a whole IP header
     parsed.tunnel_bad = !is_ipv4 && !is_ipv6;
     parsed.transport_bad = (!is_ipv4 && !is_ipv6) || (LEN_W'(ip_len) > src_len);
+    // HMAC packets take the shortest framing here, and dispatch checks the SA's own
     if (fetch_parse_job.hit.inbound) begin
-      parsed.transport_bad = (!is_ipv4 && !is_ipv6) ||
-          (src_len < LEN_W'(ip_len) + LEN_W'(ESP_HDR_IV_BYTES + MIN_CIPHERTEXT + ICV_BYTES));
+      if (cipher_hmac(fetch_parse_job.hit.cipher)) begin
+        parsed.transport_bad = (!is_ipv4 && !is_ipv6) ||
+            (src_len < LEN_W'(ip_len) + LEN_W'(ESP_HDR_BYTES + MIN_CIPHERTEXT + HMAC_ICV_MIN));
+      end else begin
+        parsed.transport_bad = (!is_ipv4 && !is_ipv6) ||
+            (src_len < LEN_W'(ip_len) + LEN_W'(ESP_HDR_IV_BYTES + MIN_CIPHERTEXT + ICV_BYTES));
+      end
       parsed.tunnel_bad = parsed.transport_bad;
     end
   end

@@ -12,35 +12,79 @@ package arr_esp_pkg;
   localparam int unsigned ESP_HDR_IV_BYTES = 16;
   localparam int unsigned ICV_BYTES = 16;
   localparam int unsigned MIN_CIPHERTEXT = 4;
+  localparam int unsigned ESP_HDR_BYTES = 8;
+  localparam int unsigned HMAC_ICV_MIN = 12;
   localparam int unsigned FRAME_LEN_W = 7;
   localparam int unsigned QUEUE_BYTES_W = 24;
   localparam int unsigned WINDOW_INDEX_W = $clog2(REPLAY_WINDOW_BITS);
 
   // Dispatch classes. Each class has its own hit queue, credits and dispatched-job queue, so
   // a class whose lanes are busy never holds up another.
-  localparam int unsigned NUM_CLASSES = 2;
-  localparam int unsigned CLASS_W = 1;
+  localparam int unsigned NUM_CLASSES = 3;
+  localparam int unsigned CLASS_W = 2;
 
-  // Framer pairs: one per AES lane, then the ChaCha20-Poly1305 lane on the LANE2 stream
-  localparam int unsigned NUM_FRAMERS = NUM_LANES + 1;
+  // Framer pairs: one per AES lane, the ChaCha20-Poly1305 lane on the LANE2 stream, and the
+  // HMAC framer on the LANE3 stream
+  localparam int unsigned NUM_FRAMERS = NUM_LANES + 2;
   localparam int unsigned FRAMER_CHACHA = NUM_LANES;
+  localparam int unsigned FRAMER_HMAC = NUM_LANES + 1;
 
   typedef enum logic [CLASS_W-1:0] {
     CLASS_GCM    = CLASS_W'(0),
-    CLASS_CHACHA = CLASS_W'(1)
+    CLASS_CHACHA = CLASS_W'(1),
+    CLASS_HMAC   = CLASS_W'(2)
   } esp_class_e;
 
-  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them
+  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. CBC stays
+  // refused until its framer joins the class.
   function automatic esp_class_e cipher_class(input cipher_e cipher, input bit chacha_en);
     if (chacha_en && cipher == CIPHER_CHACHA) begin
       return CLASS_CHACHA;
+    end
+    if (cipher == CIPHER_NULL || cipher == CIPHER_AES_CTR) begin
+      return CLASS_HMAC;
     end
     return CLASS_GCM;
   endfunction
 
   function automatic bit cipher_supported(input cipher_e cipher, input bit chacha_en);
-    return (cipher == CIPHER_AES_GCM) || (chacha_en && cipher == CIPHER_CHACHA);
+    return (cipher == CIPHER_AES_GCM) || (chacha_en && cipher == CIPHER_CHACHA) ||
+        (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR);
   endfunction
+
+  function automatic bit cipher_hmac(input cipher_e cipher);
+    return (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR);
+  endfunction
+
+  function automatic bit auth_valid(input auth_e auth);
+    return (auth == AUTH_SHA1_96) || (auth == AUTH_SHA256_128) || (auth == AUTH_SHA384_192) ||
+        (auth == AUTH_SHA512_256);
+  endfunction
+
+  // Truncated ICV of each HMAC (RFC 2404, RFC 4868)
+  localparam int unsigned HMAC_ICV_MAX = 32;
+
+  function automatic logic [5:0] auth_icv_bytes(input auth_e auth);
+    unique case (auth)
+      AUTH_SHA1_96:    return 6'd12;
+      AUTH_SHA256_128: return 6'd16;
+      AUTH_SHA384_192: return 6'd24;
+      default:         return 6'd32;
+    endcase
+  endfunction
+
+  // NULL carries no IV, CTR the 8-byte sequence number (RFC 3686)
+  function automatic logic [3:0] cipher_iv_bytes(input cipher_e cipher);
+    return (cipher == CIPHER_NULL) ? 4'd0 : 4'd8;
+  endfunction
+
+  // Setup block of an HMAC packet, sent in the data field of its J0 block
+  typedef struct packed {
+    logic [SA_ENTRY_W-1:0]        entry;
+    auth_e                        auth;
+    logic [LEN_W-1:0]             text_len;
+    logic [128-SA_ENTRY_W-8-LEN_W-1:0] reserved;
+  } hmac_setup_t;
 
   localparam logic [7:0] IP_PROTO_ESP = 8'd50;
   localparam logic [7:0] IP_PROTO_IPV4 = 8'd4;
@@ -98,6 +142,7 @@ package arr_esp_pkg;
     logic                     tunnel;
     logic                     esn;
     key_size_e                key_size;
+    auth_e                    auth;
     logic [31:0]              spi;
     logic [31:0]              salt;
     logic [63:0]              seq;

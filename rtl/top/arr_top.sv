@@ -577,6 +577,39 @@ module arr_top
       .sa_pka_unwrap_rsp      (sa_pka_unwrap_rsp)
   );
 
+  // HMAC states and hash cluster, ESP side, idle until the cluster is placed here
+  logic esp_sa_auth_rd_valid;
+  logic [SA_ENTRY_W-1:0] esp_sa_auth_rd_entry;
+  logic sa_esp_auth_valid;
+  sa_auth_t sa_esp_auth;
+  logic sa_esp_auth_error;
+  logic esp_hash_open_valid;
+  logic hash_esp_open_ready;
+  logic [arr_hash_pkg::CONTEXT_W-1:0] hash_esp_open_context;
+  arr_hash_pkg::hash_open_t esp_hash_open;
+  logic lane_hash_chunk_valid;
+  logic hash_lane_chunk_ready;
+  arr_hash_pkg::hash_chunk_t lane_hash_chunk;
+  logic [arr_hash_pkg::NUM_CONTEXTS-1:0] hash_lane_room;
+  logic hash_esp_result_valid;
+  logic esp_hash_result_ready;
+  arr_hash_pkg::hash_result_t hash_esp_result;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_hash_esp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sa_esp_auth_valid = 1'b0;
+  assign sa_esp_auth = '0;
+  assign sa_esp_auth_error = 1'b0;
+  assign hash_esp_open_ready = 1'b0;
+  assign hash_esp_open_context = '0;
+  assign hash_lane_chunk_ready = 1'b0;
+  assign hash_lane_room = '0;
+  assign hash_esp_result_valid = 1'b0;
+  assign hash_esp_result = '0;
+  assign unused_hash_esp = esp_sa_auth_rd_valid ^ (^esp_sa_auth_rd_entry) ^ esp_hash_open_valid ^
+      (^esp_hash_open) ^ lane_hash_chunk_valid ^ (^lane_hash_chunk) ^ esp_hash_result_ready;
+
   // ESP engine
   arr_esp #(
       .CHACHA_EN(CHACHA_EN)
@@ -625,21 +658,21 @@ module arr_top
       .dma_esp_hdr_data_valid(rd_data_valid[STREAM_HDR]),
       .esp_dma_hdr_data_ready(rd_data_ready[STREAM_HDR]),
       .dma_esp_hdr_data      (rd_data[STREAM_HDR]),
-      .esp_dma_rd_cmd_valid  (rd_cmd_valid[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_rd_cmd_ready  (rd_cmd_ready[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_rd_cmd        (rd_cmd[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_rd_data_valid (rd_data_valid[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_rd_data_ready (rd_data_ready[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_rd_data       (rd_data[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_wr_cmd_valid  (wr_cmd_valid[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_wr_cmd_ready  (wr_cmd_ready[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_wr_cmd        (wr_cmd[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_wr_data_valid (wr_data_valid[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_wr_data_ready (wr_data_ready[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_wr_data       (wr_data[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_wr_resp_valid (wr_resp_valid[STREAM_LANE2:STREAM_LANE0]),
-      .esp_dma_wr_resp_ready (wr_resp_ready[STREAM_LANE2:STREAM_LANE0]),
-      .dma_esp_wr_resp       (wr_resp[STREAM_LANE2:STREAM_LANE0]),
+      .esp_dma_rd_cmd_valid  ({rd_cmd_valid[STREAM_LANE3], rd_cmd_valid[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_rd_cmd_ready  ({rd_cmd_ready[STREAM_LANE3], rd_cmd_ready[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_rd_cmd        ({rd_cmd[STREAM_LANE3], rd_cmd[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_rd_data_valid ({rd_data_valid[STREAM_LANE3], rd_data_valid[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_rd_data_ready ({rd_data_ready[STREAM_LANE3], rd_data_ready[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_rd_data       ({rd_data[STREAM_LANE3], rd_data[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_wr_cmd_valid  ({wr_cmd_valid[STREAM_LANE3], wr_cmd_valid[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_wr_cmd_ready  ({wr_cmd_ready[STREAM_LANE3], wr_cmd_ready[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_wr_cmd        ({wr_cmd[STREAM_LANE3], wr_cmd[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_wr_data_valid ({wr_data_valid[STREAM_LANE3], wr_data_valid[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_wr_data_ready ({wr_data_ready[STREAM_LANE3], wr_data_ready[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_wr_data       ({wr_data[STREAM_LANE3], wr_data[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_wr_resp_valid ({wr_resp_valid[STREAM_LANE3], wr_resp_valid[STREAM_LANE2:STREAM_LANE0]}),
+      .esp_dma_wr_resp_ready ({wr_resp_ready[STREAM_LANE3], wr_resp_ready[STREAM_LANE2:STREAM_LANE0]}),
+      .dma_esp_wr_resp       ({wr_resp[STREAM_LANE3], wr_resp[STREAM_LANE2:STREAM_LANE0]}),
       .esp_sched_done_valid  (engine_sched_done_valid[DONE_SRC_ESP]),
       .sched_esp_done_ready  (sched_engine_done_ready[DONE_SRC_ESP]),
       .esp_sched_done        (engine_sched_done[DONE_SRC_ESP]),
@@ -647,7 +680,23 @@ module arr_top
       .host_esp_sa_irq_ready (host_esp_sa_irq_ready),
       .esp_host_sa_irq_sa    (esp_host_sa_irq_sa),
       .esp_host_err_valid    (unit_host_err_valid[ERR_SRC_ESP]),
-      .esp_host_err          (unit_host_err[ERR_SRC_ESP])
+      .esp_host_err          (unit_host_err[ERR_SRC_ESP]),
+      .esp_sa_auth_rd_valid  (esp_sa_auth_rd_valid),
+      .esp_sa_auth_rd_entry  (esp_sa_auth_rd_entry),
+      .sa_esp_auth_valid     (sa_esp_auth_valid),
+      .sa_esp_auth           (sa_esp_auth),
+      .sa_esp_auth_error     (sa_esp_auth_error),
+      .esp_hash_open_valid   (esp_hash_open_valid),
+      .hash_esp_open_ready   (hash_esp_open_ready),
+      .hash_esp_open_context (hash_esp_open_context),
+      .esp_hash_open         (esp_hash_open),
+      .lane_hash_chunk_valid (lane_hash_chunk_valid),
+      .hash_lane_chunk_ready (hash_lane_chunk_ready),
+      .lane_hash_chunk       (lane_hash_chunk),
+      .hash_lane_room        (hash_lane_room),
+      .hash_esp_result_valid (hash_esp_result_valid),
+      .esp_hash_result_ready (esp_hash_result_ready),
+      .hash_esp_result       (hash_esp_result)
   );
 
   // AES lanes

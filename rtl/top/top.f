@@ -3,6 +3,7 @@
 -f rtl/host/host.f
 -f rtl/sched/sched.f
 -f rtl/dma/dma.f
+-f rtl/hash/hash.f
 -f rtl/sa/sa.f
 -f rtl/pka/pka.f
 -f rtl/chacha/chacha.f

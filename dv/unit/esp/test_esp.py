@@ -15,7 +15,7 @@ TESTS = ["outbound_modes", "inbound_modes", "inbound_errors", "inbound_lifetimes
 def test_esp(testcase):
     sim.run(
         toplevel="arr_esp",
-        file_lists=["rtl/common/common.f", "rtl/chacha/chacha.f", "rtl/esp/esp.f"],
+        file_lists=["rtl/common/common.f", "rtl/chacha/chacha.f", "rtl/hash/hash.f", "rtl/esp/esp.f"],
         test_module="esp_tests",
         build_name="unit_esp",
         test_dir=HERE,
@@ -27,7 +27,7 @@ def test_esp(testcase):
 def test_replay():
     sim.run(
         toplevel="arr_esp",
-        file_lists=["rtl/common/common.f", "rtl/chacha/chacha.f", "rtl/esp/esp.f"],
+        file_lists=["rtl/common/common.f", "rtl/chacha/chacha.f", "rtl/hash/hash.f", "rtl/esp/esp.f"],
         test_module="replay_tests",
         build_name="unit_esp",
         test_dir=HERE,
@@ -42,7 +42,7 @@ if os.environ.get("ARR_LONG") == "1":
     def test_esp_with_lanes(testcase):
         sim.run(
             toplevel="esp_lane_tb",
-            file_lists=["rtl/common/common.f", "rtl/aes/aes.f", "rtl/chacha/chacha.f", "rtl/esp/esp.f"],
+            file_lists=["rtl/common/common.f", "rtl/aes/aes.f", "rtl/chacha/chacha.f", "rtl/hash/hash.f", "rtl/esp/esp.f"],
             extra_sources=[HERE / "esp_lane_tb.sv"],
             test_module="esp_tests",
             build_name="unit_esp_lanes",
