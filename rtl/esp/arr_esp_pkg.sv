@@ -35,8 +35,8 @@ package arr_esp_pkg;
     CLASS_HMAC   = CLASS_W'(2)
   } esp_class_e;
 
-  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. CBC stays
-  // refused until its framer joins the class.
+  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. CBC and CTR are
+  // refused until the class gets their AES paths.
   function automatic esp_class_e cipher_class(input cipher_e cipher, input bit chacha_en);
     if (chacha_en && cipher == CIPHER_CHACHA) begin
       return CLASS_CHACHA;
@@ -49,7 +49,7 @@ package arr_esp_pkg;
 
   function automatic bit cipher_supported(input cipher_e cipher, input bit chacha_en);
     return (cipher == CIPHER_AES_GCM) || (chacha_en && cipher == CIPHER_CHACHA) ||
-        (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR);
+        (cipher == CIPHER_NULL);
   endfunction
 
   function automatic bit cipher_hmac(input cipher_e cipher);

@@ -19,6 +19,9 @@ from esp_model import (
 )
 
 LANES = 2
+# DMA streams of the framers: the AES lanes, the ChaCha lane and the HMAC framer
+FRAMERS = 4
+FRAMER_HMAC = 3
 LANE_RTL = os.environ.get("ESP_LANE_RTL") == "1"
 SA_LATENCY = 3
 MEMORY_BYTES = 1 << 24
@@ -109,8 +112,8 @@ class Environment:
         lane_ready = ready if lane_pressure is None else 1.0 - lane_pressure
         self.memory = Memory(MEMORY_BYTES)
         self.hdr = ReadStream(self.memory, self.rng, read_latency, ready, ready)
-        self.reads = [ReadStream(self.memory, self.rng, read_latency, ready, ready) for _ in range(LANES)]
-        self.writes = [WriteStream(self.memory, self.rng, 10, ready) for _ in range(LANES)]
+        self.reads = [ReadStream(self.memory, self.rng, read_latency, ready, ready) for _ in range(FRAMERS)]
+        self.writes = [WriteStream(self.memory, self.rng, 10, ready) for _ in range(FRAMERS)]
         self.lanes = [LaneModel(self.rng, 12, lane_ready, lane_ready) for _ in range(LANES)]
         self.sas = {}
         self.pending_hits = []
@@ -130,13 +133,16 @@ class Environment:
         self.hit_valid = 0
         self.stopped = False
         self.arrays = {
-            "dma_esp_rd_data": PortArray(dut.dma_esp_rd_data, LANES, DMA_RD_BEAT.width),
-            "dma_esp_wr_resp": PortArray(dut.dma_esp_wr_resp, LANES, DMA_WR_RESP.width),
+            "dma_esp_rd_data": PortArray(dut.dma_esp_rd_data, FRAMERS, DMA_RD_BEAT.width),
+            "dma_esp_wr_resp": PortArray(dut.dma_esp_wr_resp, FRAMERS, DMA_WR_RESP.width),
             "sa_esp_keys": PortArray(dut.sa_esp_keys, LANES, SA_KEYS.width),
         }
-        self.bits = {name: PortArray(getattr(dut, name), LANES, 1) for name in (
+        self.bits = {name: PortArray(getattr(dut, name), FRAMERS, 1) for name in (
             "dma_esp_rd_cmd_ready", "dma_esp_rd_data_valid", "dma_esp_wr_cmd_ready",
-            "dma_esp_wr_data_ready", "dma_esp_wr_resp_valid", "sa_esp_key_valid")}
+            "dma_esp_wr_data_ready", "dma_esp_wr_resp_valid")}
+        self.bits["sa_esp_key_valid"] = PortArray(dut.sa_esp_key_valid, LANES, 1)
+        self.auth_port = hasattr(dut, "sa_esp_auth_valid")
+        self.auth_reads = []
         if not LANE_RTL:
             self.arrays["lane_esp_block"] = PortArray(dut.lane_esp_block, LANES, LANE_OUT.width)
             for name in ("lane_esp_ready", "lane_esp_valid"):
@@ -199,7 +205,7 @@ class Environment:
             if head is not None:
                 dut.sa_esp_hit.value = SA_HIT.pack(job=head.id, inbound=int(head.sa.inbound),
                                                    sa_index=head.sa.index, entry=head.sa.entry,
-                                                   cipher=1)
+                                                   cipher=getattr(head.sa, "cipher", 1))
 
             # SA state and key ports, fixed latency
             due = [read for read in self.state_reads if read[0] == cycle]
@@ -215,13 +221,19 @@ class Environment:
                 if due:
                     self.arrays["sa_esp_keys"].set(lane, due[0][1])
                 self.key_reads[lane] = [read for read in self.key_reads[lane] if read[0] > cycle]
+            if self.auth_port:
+                due = [read for read in self.auth_reads if read[0] == cycle]
+                dut.sa_esp_auth_valid.value = int(bool(due))
+                if due:
+                    dut.sa_esp_auth.value = due[0][1]
+                self.auth_reads = [read for read in self.auth_reads if read[0] > cycle]
 
             # DMA and lanes
             valid, beat = self.hdr.plan(cycle)
             dut.dma_esp_hdr_cmd_ready.value = self.hdr.cmd_ready
             dut.dma_esp_hdr_data_valid.value = valid
             dut.dma_esp_hdr_data.value = beat
-            for lane in range(LANES):
+            for lane in range(FRAMERS):
                 valid, beat = self.reads[lane].plan(cycle)
                 self.bits["dma_esp_rd_cmd_ready"].set(lane, self.reads[lane].cmd_ready)
                 self.bits["dma_esp_rd_data_valid"].set(lane, valid)
@@ -231,7 +243,7 @@ class Environment:
                 self.bits["dma_esp_wr_data_ready"].set(lane, self.writes[lane].data_ready)
                 self.bits["dma_esp_wr_resp_valid"].set(lane, valid)
                 self.arrays["dma_esp_wr_resp"].set(lane, response)
-                if not LANE_RTL:
+                if not LANE_RTL and lane < LANES:
                     valid, block = self.lanes[lane].plan(cycle)
                     self.bits["lane_esp_ready"].set(lane, self.lanes[lane].in_ready)
                     self.bits["lane_esp_valid"].set(lane, valid)
@@ -264,12 +276,15 @@ class Environment:
                 if get_array(dut.esp_sa_key_rd_valid, lane, 1):
                     sa = self.sas[get_array(dut.esp_sa_key_rd_entry, lane, 10)]
                     self.key_reads[lane].append((cycle + SA_LATENCY, sa.keys()))
+            if self.auth_port and int(dut.esp_sa_auth_rd_valid.value):
+                sa = self.sas[int(dut.esp_sa_auth_rd_entry.value)]
+                self.auth_reads.append((cycle + SA_LATENCY, sa.auth_states()))
             if int(dut.esp_dma_hdr_cmd_valid.value) and self.hdr.cmd_ready:
                 self.hdr.accept(cycle, DMA_CMD.unpack(int(dut.esp_dma_hdr_cmd.value)))
             if self.hdr.data_valid and int(dut.esp_dma_hdr_data_ready.value):
                 self.hdr.beats.popleft()
-            for lane in range(LANES):
-                read, write, model = self.reads[lane], self.writes[lane], self.lanes[lane]
+            for lane in range(FRAMERS):
+                read, write = self.reads[lane], self.writes[lane]
                 if get_array(dut.esp_dma_rd_cmd_valid, lane, 1) and read.cmd_ready:
                     read.accept(cycle, DMA_CMD.unpack(get_array(dut.esp_dma_rd_cmd, lane, DMA_CMD.width)))
                 if read.data_valid and get_array(dut.esp_dma_rd_data_ready, lane, 1):
@@ -281,8 +296,9 @@ class Environment:
                         get_array(dut.esp_dma_wr_data, lane, DMA_WR_BEAT.width)))
                 if write.resp_valid and get_array(dut.esp_dma_wr_resp_ready, lane, 1):
                     write.responses.popleft()
-                if LANE_RTL:
+                if LANE_RTL or lane >= LANES:
                     continue
+                model = self.lanes[lane]
                 if get_array(dut.esp_lane_valid, lane, 1) and model.in_ready:
                     model.accept(cycle, LANE_IN.unpack(get_array(dut.esp_lane_block, lane, LANE_IN.width)))
                 if model.out_valid and get_array(dut.esp_lane_ready, lane, 1):
@@ -348,7 +364,8 @@ class Environment:
     def check_models(self):
         for lane in range(LANES):
             assert not self.lanes[lane].errors, self.lanes[lane].errors[:5]
-            assert not self.writes[lane].errors, self.writes[lane].errors[:5]
+        for framer in range(FRAMERS):
+            assert not self.writes[framer].errors, self.writes[framer].errors[:5]
 
 
 async def start(dut, seed=1, pressure=0.0, read_latency=20, clock=True, lane_pressure=None):

@@ -35,6 +35,23 @@ def test_replay():
     )
 
 
+HMAC_TESTS = ["null_outbound", "null_inbound", "null_icv_errors", "refused_combinations", "null_rate"]
+
+
+# The HMAC class runs with the real hash cluster behind it
+@pytest.mark.parametrize("testcase", HMAC_TESTS)
+def test_esp_hmac(testcase):
+    sim.run(
+        toplevel="esp_hmac_tb",
+        file_lists=["rtl/common/common.f", "rtl/chacha/chacha.f", "rtl/hash/hash.f", "rtl/esp/esp.f"],
+        extra_sources=[HERE / "esp_hmac_tb.sv"],
+        test_module="hmac_tests",
+        build_name="unit_esp_hmac",
+        test_dir=HERE,
+        testcase=testcase,
+    )
+
+
 # The lane RTL takes minutes to build, so these runs join only the long stage (ARR_LONG=1)
 if os.environ.get("ARR_LONG") == "1":
 

@@ -1,0 +1,211 @@
+"""HMAC class tests: NULL encryption with each HMAC through the real hash cluster."""
+
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from scapy.all import raw
+
+import esp_model
+from esp_model import SA_KEYS, SA_PARAMS, ST_ICV_MISMATCH, ST_MALFORMED, ST_SUCCESS, Struct
+from esp_tests import (
+    Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
+)
+from model import hmac_esp, sha
+
+CIPHER_NULL, CIPHER_AES_GCM, CIPHER_AES_CBC, CIPHER_AES_CTR = 0, 1, 2, 3
+AUTHS = (1, 2, 3, 4)
+SA_AUTH = Struct(("inner_state", 512), ("outer_state", 512))
+
+
+class HmacSecurityAssociation(SecurityAssociationModel):
+    """An SA of the HMAC class, with the states that sa_add derives from its HMAC key."""
+
+    def __init__(self, entry, index, rng, inbound, tunnel, cipher, auth, esn=False,
+                 outer_ipv6=False, seq=0, **options):
+        super().__init__(entry, index, rng, inbound, tunnel, esn, 2, outer_ipv6, seq, **options)
+        self.cipher = cipher
+        self.auth = auth
+        info = hmac_esp.AUTHS[auth]
+        self.hmac_key = bytes(rng.getrandbits(8) for _ in range(info.key_bytes))
+        self.inner_state, self.outer_state = sha.hmac_states(info.alg, self.hmac_key)
+
+    def params(self):
+        fields = SA_PARAMS.unpack(super().params())
+        fields.update(cipher=self.cipher, auth=self.auth)
+        return SA_PARAMS.pack(fields)
+
+    def keys(self):
+        return SA_KEYS.pack(cipher_key=int.from_bytes(self.key.ljust(32, b"\0"), "big"))
+
+    def auth_states(self):
+        return SA_AUTH.pack(inner_state=int.from_bytes(self.inner_state, "big"),
+                            outer_state=int.from_bytes(self.outer_state, "big"))
+
+    def model(self):
+        return dict(cipher=self.cipher, auth=self.auth, key=self.key, salt=self.salt, spi=self.spi,
+                    hmac_key=self.hmac_key, tunnel=self.tunnel, outer_ipv6=self.outer_ipv6,
+                    template=raw(self.outer), esn=self.esn)
+
+
+def outbound_job(env, sa, packet):
+    seq = sa.expected_seq + 1
+    output = hmac_esp.encapsulate(sa.model(), raw(packet), seq)
+    assert len(output) == hmac_esp.outbound_length(sa.model(), raw(packet))
+    sa.expected_seq = seq
+    sa.expected_packets += 1
+    sa.expected_bytes += len(raw(packet))
+    job = Job(sa, raw(packet), expect=dict(status=ST_SUCCESS, output=output, info=seq & 0xFFFFFFFF))
+    return env.submit(job)
+
+
+def inbound_job(env, sa, packet, seq, corrupt=None):
+    """An inbound job whose packet comes from an outbound SA of the same keys. corrupt is a
+    byte offset from the end of the packet whose lowest bit is flipped."""
+    data = bytearray(hmac_esp.encapsulate(sa.model(), raw(packet), seq))
+    if corrupt is not None:
+        data[len(data) - corrupt] ^= 0x01
+    data = bytes(data)
+    result = hmac_esp.decapsulate(sa.model(), data, esp_model, high=seq >> 32)
+    expect = dict(status=result.status, info=seq & 0xFFFFFFFF)
+    if result.status == ST_SUCCESS:
+        # The whole decrypted text is written, trailer included, and out_len covers the packet
+        ip_len = 40 if data[0] >> 4 == 6 else (data[0] & 15) * 4
+        text_len = (len(data) - ip_len - hmac_esp.ESP_HEADER_BYTES - hmac_esp.IV_BYTES[sa.cipher]
+                    - hmac_esp.AUTHS[sa.auth].icv_bytes)
+        expect.update(output=result.output, write_limit=text_len if sa.tunnel else ip_len + text_len)
+    return env.submit(Job(sa, data, expect=expect))
+
+
+async def finish(env, jobs):
+    await env.wait_all(jobs)
+    for job in jobs:
+        check_job(env, job)
+    check_unpins(env, jobs)
+    env.check_models()
+
+
+def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False, seq=0):
+    sa = HmacSecurityAssociation(entry, 500 + entry, rng, inbound, tunnel, CIPHER_NULL, auth, esn,
+                                 outer_ipv6, seq)
+    return track(env.add_sa(sa))
+
+
+@cocotb.test()
+async def null_outbound(dut):
+    """NULL with every HMAC outbound, tunnel over IPv4 and IPv6 and transport, ESN on and off."""
+    env = await start(dut, seed=611)
+    rng = random.Random(11)
+    jobs = []
+    entry = 0
+    for auth in AUTHS:
+        for tunnel, outer_ipv6, version in ((True, False, 4), (True, True, 6), (False, False, 4),
+                                            (False, False, 6)):
+            for esn in (False, True):
+                seq = 0x1FFFFFFF0 if esn else 0x100
+                sa = hmac_sa(env, rng, entry, False, tunnel, auth, esn, outer_ipv6, seq)
+                entry += 1
+                for _ in range(2):
+                    length = rng.choice((0, rng.randrange(1, 1500)))
+                    jobs.append(outbound_job(env, sa, inner_packet(rng, version, length)))
+    await finish(env, jobs)
+    for sa in env.sas.values():
+        assert sa.state["seq"] == sa.expected_seq
+
+
+@cocotb.test()
+async def null_inbound(dut):
+    """NULL with every HMAC inbound, both modes, ESN on and off, random lengths."""
+    env = await start(dut, seed=622)
+    rng = random.Random(12)
+    jobs = []
+    entry = 0
+    for auth in AUTHS:
+        for tunnel, outer_ipv6, version in ((True, False, 4), (True, True, 6), (False, False, 4),
+                                            (False, False, 6)):
+            for esn in (False, True):
+                top = (5 << 32) + 100 if esn else 100
+                sa = hmac_sa(env, rng, entry, True, tunnel, auth, esn, outer_ipv6, top)
+                entry += 1
+                for index in range(2):
+                    length = rng.choice((0, rng.randrange(1, 1500)))
+                    jobs.append(inbound_job(env, sa, inner_packet(rng, version, length),
+                                            top + 1 + index))
+    await finish(env, jobs)
+
+
+@cocotb.test()
+async def null_icv_errors(dut):
+    """A one-bit error in every ICV byte position of every HMAC completes with ICV mismatch and
+    leaves the window unchanged."""
+    env = await start(dut, seed=633)
+    rng = random.Random(13)
+    jobs = []
+    for entry, auth in enumerate(AUTHS):
+        sa = hmac_sa(env, rng, entry, True, True, auth, seq=50)
+        icv_bytes = hmac_esp.AUTHS[auth].icv_bytes
+        for position in range(1, icv_bytes + 1):
+            job = inbound_job(env, sa, inner_packet(rng, 4, rng.randrange(20, 200)), 60 + position,
+                              corrupt=position)
+            assert job.expect["status"] == ST_ICV_MISMATCH
+            jobs.append(job)
+        # One good packet behind them moves the window
+        jobs.append(inbound_job(env, sa, inner_packet(rng, 4, 64), 200))
+    window_before = {sa.entry: sa.window for sa in env.sas.values()}
+    await finish(env, jobs)
+    for sa in env.sas.values():
+        assert sa.state["packets"] == 1, f"SA {sa.index}: {sa.state['packets']} packets counted"
+        assert sa.state["seq"] == 200
+        assert sa.window != window_before[sa.entry]
+
+
+@cocotb.test()
+async def refused_combinations(dut):
+    """CBC, CTR, an HMAC SA without an HMAC and an output that does not fit are refused with
+    malformed descriptor."""
+    env = await start(dut, seed=644)
+    rng = random.Random(14)
+    jobs = []
+    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 2), (CIPHER_AES_CTR, 2),
+                                            (CIPHER_NULL, 0), (CIPHER_NULL, 5))):
+        sa = HmacSecurityAssociation(entry, 700 + entry, rng, False, True, cipher, 2)
+        sa.auth = auth
+        track(env.add_sa(sa))
+        jobs.append(env.submit(Job(sa, raw(inner_packet(rng, 4, 100)),
+                                   expect=dict(status=ST_MALFORMED))))
+    sa = hmac_sa(env, rng, 8, False, True, 4)
+    packet = raw(inner_packet(rng, 4, 100))
+    fit = hmac_esp.outbound_length(sa.model(), packet)
+    jobs.append(env.submit(Job(sa, packet, dst_len=fit - 1, expect=dict(status=ST_MALFORMED))))
+    await finish(env, jobs)
+
+
+@cocotb.test()
+async def null_rate(dut):
+    """Outbound and inbound rate of 1,400-byte NULL with HMAC-SHA-256 tunnel packets and the
+    hash cores' busy fraction, reported and not checked against a target."""
+    env = await start(dut, seed=655)
+    rng = random.Random(15)
+    every_job = []
+    for inbound in (False, True):
+        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=0 if not inbound else 10)
+        jobs = []
+        for index in range(16):
+            packet = inner_packet(rng, 4, 1400)
+            if inbound:
+                jobs.append(inbound_job(env, sa, packet, 11 + index))
+            else:
+                jobs.append(outbound_job(env, sa, packet))
+        start_cycle = env.cycle
+        busy = 0
+        while any(job.done is None for job in jobs):
+            await RisingEdge(dut.clk)
+            busy += bin(int(dut.hash_core_busy.value)).count("1")
+            assert env.cycle - start_cycle < 200000, "rate run did not finish"
+        cycles = env.cycle - start_cycle
+        every_job += jobs
+        await finish(env, every_job)
+        rate = 16 * 1400 * 8 * 480e6 / cycles / 1e9
+        dut._log.info("%s NULL HMAC-SHA-256 1,400 bytes: %d cycles for 16 packets, %.2f Gb/s at 480 MHz, "
+                      "hash cores busy %.3f", "inbound" if inbound else "outbound", cycles, rate,
+                      busy / (8 * cycles))
