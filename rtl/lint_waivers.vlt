@@ -11,5 +11,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pka/arr_pka_pkg.sv"
 // The PKA's bound checkers use its reset in disable iff, which Verilator counts as a synchronous use of the net
 lint_off -rule SYNCASYNCNET -file "*rtl/pka/arr_pka_core.sv"
 lint_off -rule SYNCASYNCNET -file "*rtl/pka/arr_pka.sv"
-// The hash package sizes the whole cluster, and the ESP engine alone uses only its port types
-lint_off -rule UNUSEDPARAM -file "*rtl/hash/arr_hash_pkg.sv"

@@ -262,19 +262,20 @@ module arr_top
   assign esp_lane_cbc_read_slot = '0;
   assign esp_lane_cbc_data_ready = '1;
 
-  // Hash cluster. The ESP side stays idle until the ESP engine has an HMAC class.
+  // Hash cluster
   logic esp_hash_open_valid;
   arr_hash_pkg::hash_open_t esp_hash_open;
   logic lane_hash_chunk_valid;
   arr_hash_pkg::hash_chunk_t lane_hash_chunk;
   logic esp_hash_result_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic hash_esp_open_ready;
   logic [arr_hash_pkg::CONTEXT_W-1:0] hash_esp_open_context;
   logic hash_lane_chunk_ready;
   logic [arr_hash_pkg::NUM_CONTEXTS-1:0] hash_lane_room;
   logic hash_esp_result_valid;
   arr_hash_pkg::hash_result_t hash_esp_result;
+  // Busy flags are read by the testbench probe only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [arr_hash_pkg::NUM_CORES-1:0] hash_core_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic sa_hash_open_valid;
@@ -287,12 +288,6 @@ module arr_top
   logic hash_sa_result_valid;
   logic sa_hash_result_ready;
   arr_hash_pkg::hash_result_t hash_sa_result;
-
-  assign esp_hash_open_valid = 1'b0;
-  assign esp_hash_open = '0;
-  assign lane_hash_chunk_valid = 1'b0;
-  assign lane_hash_chunk = '0;
-  assign esp_hash_result_ready = 1'b1;
 
   logic esp_chacha_valid;
   logic chacha_esp_ready;
@@ -647,38 +642,20 @@ module arr_top
       .hash_core_busy       (hash_core_busy)
   );
 
-  // HMAC states and hash cluster, ESP side, idle until the cluster is placed here
+  // HMAC states of the SA cache, idle until arr_sa serves them
   logic esp_sa_auth_rd_valid;
   logic [SA_ENTRY_W-1:0] esp_sa_auth_rd_entry;
   logic sa_esp_auth_valid;
   sa_auth_t sa_esp_auth;
   logic sa_esp_auth_error;
-  logic esp_hash_open_valid;
-  logic hash_esp_open_ready;
-  logic [arr_hash_pkg::CONTEXT_W-1:0] hash_esp_open_context;
-  arr_hash_pkg::hash_open_t esp_hash_open;
-  logic lane_hash_chunk_valid;
-  logic hash_lane_chunk_ready;
-  arr_hash_pkg::hash_chunk_t lane_hash_chunk;
-  logic [arr_hash_pkg::NUM_CONTEXTS-1:0] hash_lane_room;
-  logic hash_esp_result_valid;
-  logic esp_hash_result_ready;
-  arr_hash_pkg::hash_result_t hash_esp_result;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_hash_esp;
+  logic unused_auth_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sa_esp_auth_valid = 1'b0;
   assign sa_esp_auth = '0;
   assign sa_esp_auth_error = 1'b0;
-  assign hash_esp_open_ready = 1'b0;
-  assign hash_esp_open_context = '0;
-  assign hash_lane_chunk_ready = 1'b0;
-  assign hash_lane_room = '0;
-  assign hash_esp_result_valid = 1'b0;
-  assign hash_esp_result = '0;
-  assign unused_hash_esp = esp_sa_auth_rd_valid ^ (^esp_sa_auth_rd_entry) ^ esp_hash_open_valid ^
-      (^esp_hash_open) ^ lane_hash_chunk_valid ^ (^lane_hash_chunk) ^ esp_hash_result_ready;
+  assign unused_auth_read = esp_sa_auth_rd_valid ^ (^esp_sa_auth_rd_entry);
 
   // ESP engine
   arr_esp #(
