@@ -392,6 +392,8 @@ PKA     6   read, write  64 beats     32 beats      PKA, key records, inputs and
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
+LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL and CTR with
+                                                    HMAC payload
 ======  ==  ===========  ===========  ============  =============================
 
 The PKA stream is tied off in ``arr_top`` when ``PKA_EN`` is 0, and LANE2 stays idle when
@@ -541,8 +543,8 @@ an RSA unwrap a fill takes roughly twice its usual time. The device key never le
 ESP engine
 ----------
 
-``arr_esp`` runs AES-GCM and ChaCha20-Poly1305 ESP in both directions, in tunnel and
-transport mode, with IPv4 and IPv6 headers.
+``arr_esp`` runs AES-GCM, ChaCha20-Poly1305 and NULL encryption with HMAC in both
+directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
@@ -557,12 +559,14 @@ Module                   Contents
 ``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
+``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
+                         chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
 ``arr_esp_packer``       joins byte chunks into dense 32-byte write beats
 =======================  =================================================================
 
 Every pinned hit first waits in the queue of its dispatch class (``esp_class_e`` in
-``arr_esp_pkg``: ``CLASS_GCM`` or ``CLASS_CHACHA``), picked by the cipher that the SA
+``arr_esp_pkg``: ``CLASS_GCM``, ``CLASS_CHACHA`` or ``CLASS_HMAC``), picked by the cipher that the SA
 cache puts in the hit. The class queues are RAM FIFOs with a place for every job, so the
 hit stream never stops on a busy class. A class is let into the shared header fetch,
 parse and dispatch only while it holds one of its 24 credits, and every credit stands for
@@ -642,6 +646,60 @@ exception, with the payload written first and the fixed-up IP header written las
 Header bytes, lane output and the ICV go through the byte packer, so the write stream
 carries dense beats only. Inbound the egress checks the padding and takes the next header
 as the plaintext passes. A job finishes when all its write responses are back.
+
+HMAC framer
+~~~~~~~~~~~
+
+NULL and AES-CTR jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
+DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair as for
+the lanes, built with ``HMAC`` set, with ``arr_esp_hmac`` in the place of the lane. The
+ingress sends a setup block in place of J0 (SA entry, HMAC and text length), the ESP header
+as associated data (SPI and low sequence word, and the IV for CTR), the data blocks, and a
+length block that carries the ESN high word when ESN is on. Outbound the data blocks have
+the trailer merged as for GCM. Inbound the ICV bytes follow the ciphertext as ordinary
+data, and ``arr_esp_hmac`` splits them off by the text length.
+
+``arr_esp_hmac`` gives each packet one of 16 slots, in packet order. The setup block reads
+the SA's HMAC states on the auth port and opens a hash context with them. The packet's
+chunks then go into the slot's own 128-entry queue, and its output beats into one queue
+of 1,024 beats shared by all slots, so the intake goes on to the next packet while the
+hash is still running. A pump takes one chunk per cycle, round-robin over the slots whose
+head chunk's context has room in the cluster (``hash_lane_room``). Without that check a
+chunk of a full context would wait in the cluster's port and hold up the chunks of every
+other packet behind it. Inbound the ICV bytes are collected in a 32-byte register and
+queued as one or two ICV chunks in front of the closing chunk. The closing chunk carries
+the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
+
+Results come back in any order and are filed by context into their slot. The output side
+sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
+(the compare result) or one or two tag beats outbound (12 to 32 ICV bytes), and frees the
+slot. The egress writes the ICV as the end of the packet's final burst. Inbound it takes
+the compare result into the same status order as GCM, so an ICV mismatch reaches the
+per-SA commit as a failed job and leaves the window alone.
+
+Dispatch works out the HMAC lengths from the GCM ones that the parse has already made,
+moved by the difference in overhead (8 header bytes, the IV and the ICV against GCM's 32).
+The sums are formed in the first check stage and compared with ``dst_len`` in the second,
+because the SA's HMAC is only known there. An SA whose ``auth`` is not one of the four
+HMACs is refused with malformed descriptor. The ingress shares the first lane's key port
+through an arbiter, as the ChaCha ingress does with the second, so CTR can read its AES
+key.
+
+The class has its own stream because its writes wait on the hash. A stream completes its
+write commands in order, so a packet whose ICV is late would hold up every write queued
+behind it. On a shared lane stream that would be GCM or ChaCha output, which the class
+split is meant to protect. The cost is one more pair of stream buffers (256 read beats,
+64 write beats) in the DMA.
+
+Known limits of this build:
+
+* AES-CTR and AES-CBC are refused with malformed descriptor. CTR needs the keystream from
+  an AES lane's block port, and CBC the lane's slots.
+* The egress writes the packets in order, so while the oldest packet's hash finishes the
+  later packets' output waits in the 1,024-beat queue. Writing all but the final burst
+  at once and the final burst when the ICV returns would remove that wait.
+* An uncorrectable error in the HMAC states (``sa_esp_auth_error``) is not turned into
+  uncorrectable memory error.
 
 AES lanes
 ---------
@@ -757,8 +815,8 @@ Hash cluster
 ------------
 
 ``arr_hash`` runs the SHA-1, SHA-256, SHA-384 and SHA-512 hashes of up to 32 packets at once
-on eight cores, in plain mode or as HMAC. It is built and tested as a unit and is not yet
-connected in ``arr_top``. A packet's hash in progress is a context. The ESP engine opens a
+on eight cores, in plain mode or as HMAC. Its ESP side serves the HMAC framer and its
+SA side the key engine. A packet's hash in progress is a context. The ESP engine opens a
 context, the producer (a CBC slot or the ESP ingress) streams the packet's authenticated
 bytes into it in chunks of up to 16 bytes, and the cluster returns one result per context.
 The producer never pads. The cluster appends the SHA padding from the total length when

@@ -808,7 +808,7 @@ is SPI and low sequence word (8 bytes) or, with ESN, SPI, high word and low word
 bytes). ChaCha20-Poly1305 (RFC 7634) uses the same nonce (salt and IV, 12 bytes), the same
 associated data and padding, and its 16-byte Poly1305 tag is the ICV. The record's ``out_len`` is the packet length and ``info`` the low sequence word.
 
-An SA with an HMAC (not accepted in this build) changes three things. The IV is 16 bytes
+An SA with an HMAC changes three things. The IV is 16 bytes
 for AES-CBC (the descriptor's ``iv``, or 16 bytes from the DRBG when ``IV_DRBG`` is set),
 8 bytes for AES-CTR (the 64-bit sequence number big-endian, with the counter block made
 of the salt, the IV and a 32-bit block counter starting at 1, as in RFC 3686) and absent
@@ -819,7 +819,9 @@ sent, RFC 4303 section 2.2.1), truncated to 12, 16, 24 or 32 bytes. For example,
 outbound AES-256-CBC tunnel packet with HMAC-SHA-256-128 and a 1,400-byte inner packet
 has 8 header bytes, a 16-byte IV, 1,408 bytes of ciphertext and a 16-byte ICV behind its
 outer header. Inbound HMAC jobs go through the same commit and the same check order as
-AES-GCM jobs.
+AES-GCM jobs, so an ICV mismatch leaves the window and the inbound counters unchanged. In
+this build the ESP engine runs NULL encryption with each of the four HMACs, and jobs on an
+AES-CBC or AES-CTR SA complete with malformed descriptor.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.
@@ -900,8 +902,7 @@ lifetime expired, and the top becomes 20.
 
 Jobs of different engine classes never wait for each other. AES-GCM jobs never wait
 behind ChaCha20-Poly1305 jobs or the reverse, and neither waits behind CBC, CTR or NULL
-jobs with HMAC (not in this build), which are interleaved per packet with their own
-windows and realignment state. Jobs of one class share that class's lanes, and the
+jobs with HMAC, whose hashes are interleaved per packet. Jobs of one class share that class's lanes, and the
 order between classes is free.
 
 Ordering

@@ -5,13 +5,14 @@ from collections import deque
 
 from cocotb.triggers import RisingEdge
 
-NUM_STREAMS = 10
+NUM_STREAMS = 11
 BEAT = 32
 STREAM_DESC, STREAM_HDR, STREAM_SA, STREAM_LANE0, STREAM_LANE1 = 0, 1, 2, 3, 4
 STREAM_LANE2, STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG = 5, 6, 7, 8, 9
-READ_STREAMS = [0, 1, 2, 3, 4, 5, 6]
-WRITE_STREAMS = [2, 3, 4, 5, 6, 7, 8, 9]
-SG_STREAMS = [1, 3, 4, 5]
+STREAM_LANE3 = 10
+READ_STREAMS = [0, 1, 2, 3, 4, 5, 6, 10]
+WRITE_STREAMS = [2, 3, 4, 5, 6, 7, 8, 9, 10]
+SG_STREAMS = [1, 3, 4, 5, 10]
 OKAY, SLVERR, DECERR = 0, 2, 3
 
 CMD_W = 116
