@@ -47,7 +47,12 @@ Testbench                   What it covers
                             padding failures, hard limits in flight, numbers 0, 2^32 - 1 and
                             2^64 - 1, the two commit findings of the replay model, anti-replay
                             off, and random traffic on six SAs, with the final top, bitmap and
-                            counters compared
+                            counters compared. ``hmac_tests`` runs the HMAC class against the
+                            real hash cluster (``esp_hmac_tb``): NULL with each HMAC in both
+                            directions and both modes, ESN on and off, payloads of 0 to 1,500
+                            bytes, a one-bit error in every ICV byte of each HMAC (ICV mismatch,
+                            packet not counted), the refused ciphers and HMACs, an output that
+                            does not fit, and the 1,400-byte rate with the cores' busy fraction
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a

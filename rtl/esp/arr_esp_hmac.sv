@@ -77,11 +77,13 @@ module arr_esp_hmac
     logic [LANE_PACKET_W-1:0] packet;
   } slot_info_t;
 
-  // Slots are taken at the intake and released at the output, both in packet order
+  // Slots are taken at the intake and released at the output, both in packet order. The
+  // intake slot moves on when the packet's closing chunk is queued.
   logic [SLOT_W-1:0] intake_slot;
   logic [SLOT_W-1:0] output_slot;
   logic [SLOT_W:0] slots_used;
   logic slot_take;
+  logic intake_done;
   logic slot_release;
 
   slot_info_t [SLOTS-1:0] slot_info;
@@ -96,7 +98,7 @@ module arr_esp_hmac
       output_slot <= '0;
       slots_used <= '0;
     end else begin
-      if (slot_take) begin
+      if (intake_done) begin
         intake_slot <= intake_slot + 1'b1;
       end
       if (slot_release) begin
@@ -206,6 +208,7 @@ module arr_esp_hmac
   end
 
   assign hmac_ingress_ready = block_take;
+  assign intake_done = (intake_state == INTAKE_CLOSE) && block_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

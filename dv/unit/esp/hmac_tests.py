@@ -186,11 +186,12 @@ async def null_rate(dut):
     hash cores' busy fraction, reported and not checked against a target."""
     env = await start(dut, seed=655)
     rng = random.Random(15)
+    PACKETS = 32
     every_job = []
     for inbound in (False, True):
         sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=0 if not inbound else 10)
         jobs = []
-        for index in range(16):
+        for index in range(PACKETS):
             packet = inner_packet(rng, 4, 1400)
             if inbound:
                 jobs.append(inbound_job(env, sa, packet, 11 + index))
@@ -205,7 +206,7 @@ async def null_rate(dut):
         cycles = env.cycle - start_cycle
         every_job += jobs
         await finish(env, every_job)
-        rate = 16 * 1400 * 8 * 480e6 / cycles / 1e9
-        dut._log.info("%s NULL HMAC-SHA-256 1,400 bytes: %d cycles for 16 packets, %.2f Gb/s at 480 MHz, "
-                      "hash cores busy %.3f", "inbound" if inbound else "outbound", cycles, rate,
-                      busy / (8 * cycles))
+        rate = PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
+        dut._log.info("%s NULL HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s at "
+                      "480 MHz, hash cores busy %.3f", "inbound" if inbound else "outbound", cycles,
+                      PACKETS, rate, busy / (8 * cycles))
