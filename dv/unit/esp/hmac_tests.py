@@ -15,6 +15,7 @@ from model import hmac_esp, sha
 
 CIPHER_NULL, CIPHER_AES_GCM, CIPHER_AES_CBC, CIPHER_AES_CTR = 0, 1, 2, 3
 AUTHS = (1, 2, 3, 4)
+RATE_PACKETS = 32
 SA_AUTH = Struct(("inner_state", 512), ("outer_state", 512))
 
 
@@ -186,12 +187,11 @@ async def null_rate(dut):
     hash cores' busy fraction, reported and not checked against a target."""
     env = await start(dut, seed=655)
     rng = random.Random(15)
-    PACKETS = 32
     every_job = []
     for inbound in (False, True):
         sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=0 if not inbound else 10)
         jobs = []
-        for index in range(PACKETS):
+        for index in range(RATE_PACKETS):
             packet = inner_packet(rng, 4, 1400)
             if inbound:
                 jobs.append(inbound_job(env, sa, packet, 11 + index))
@@ -206,7 +206,7 @@ async def null_rate(dut):
         cycles = env.cycle - start_cycle
         every_job += jobs
         await finish(env, every_job)
-        rate = PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
+        rate = RATE_PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
         dut._log.info("%s NULL HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s at "
                       "480 MHz, hash cores busy %.3f", "inbound" if inbound else "outbound", cycles,
-                      PACKETS, rate, busy / (8 * cycles))
+                      RATE_PACKETS, rate, busy / (8 * cycles))
