@@ -95,7 +95,10 @@ def parse_ip(packet):
 def encapsulate(sa, packet, seq):
     """ESP packet for packet under sa (dict of SA fields) with the 64-bit number seq."""
     from . import aead as chacha_model
+    from . import hmac_esp
 
+    if sa.get("auth"):
+        return hmac_esp.encapsulate(sa, packet, seq)
     if chacha_model.is_chacha(sa):
         return chacha_model.encapsulate(sa, packet, seq)
     low = seq & 0xFFFFFFFF
@@ -120,6 +123,10 @@ def encapsulate(sa, packet, seq):
 
 
 def outbound_length(sa, packet):
+    if sa.get("auth"):
+        from . import hmac_esp
+
+        return hmac_esp.outbound_length(sa, packet)
     header = (40 if sa["outer_ipv6"] else 20) if sa["tunnel"] else ip_header_length(packet)
     payload = len(packet) if sa["tunnel"] else len(packet) - header
     padded = payload + 2
@@ -140,7 +147,13 @@ def inbound_header(sa, packet, status_codes):
 
     The status is success when the packet parses and its SPI is the SA's."""
     header_length = ip_header_length(packet)
-    if header_length is None or len(packet) < header_length + ESP_HEADER_BYTES + IV_BYTES + ICV_BYTES + 2:
+    minimum = ESP_HEADER_BYTES + IV_BYTES + ICV_BYTES + 2
+    if sa.get("auth"):
+        from . import hmac_esp
+
+        minimum = (ESP_HEADER_BYTES + hmac_esp.IV_BYTES[sa["cipher"]] + 2
+                   + hmac_esp.AUTHS[sa["auth"]].icv_bytes)
+    if header_length is None or len(packet) < header_length + minimum:
         return status_codes.ST_MALFORMED, None
     version = packet[0] >> 4
     protocol = packet[9] if version == 4 else packet[6]
