@@ -219,17 +219,12 @@ module arr_top
   logic [NUM_LANES-1:0] sa_esp_key_valid;
   sa_keys_t [NUM_LANES-1:0] sa_esp_keys;
 
-  // HMAC states of cached SAs, not read until the ESP engine has an HMAC class
+  // HMAC states of cached SAs
   logic esp_sa_auth_rd_valid;
   logic [SA_ENTRY_W-1:0] esp_sa_auth_rd_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic sa_esp_auth_valid;
   sa_auth_t sa_esp_auth;
   logic sa_esp_auth_error;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign esp_sa_auth_rd_valid = 1'b0;
-  assign esp_sa_auth_rd_entry = '0;
 
   logic esp_sa_unpin_valid;
   logic [SA_ENTRY_W-1:0] esp_sa_unpin_entry;
@@ -658,21 +653,6 @@ module arr_top
       .hash_sa_result       (hash_sa_result),
       .hash_core_busy       (hash_core_busy)
   );
-
-  // HMAC states of the SA cache, idle until arr_sa serves them
-  logic esp_sa_auth_rd_valid;
-  logic [SA_ENTRY_W-1:0] esp_sa_auth_rd_entry;
-  logic sa_esp_auth_valid;
-  sa_auth_t sa_esp_auth;
-  logic sa_esp_auth_error;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_auth_read;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign sa_esp_auth_valid = 1'b0;
-  assign sa_esp_auth = '0;
-  assign sa_esp_auth_error = 1'b0;
-  assign unused_auth_read = esp_sa_auth_rd_valid ^ (^esp_sa_auth_rd_entry);
 
   // ESP engine
   arr_esp #(
