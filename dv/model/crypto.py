@@ -95,10 +95,7 @@ def parse_ip(packet):
 def encapsulate(sa, packet, seq):
     """ESP packet for packet under sa (dict of SA fields) with the 64-bit number seq."""
     from . import aead as chacha_model
-    from . import hmac_esp
 
-    if sa.get("auth"):
-        return hmac_esp.encapsulate(sa, packet, seq)
     if chacha_model.is_chacha(sa):
         return chacha_model.encapsulate(sa, packet, seq)
     low = seq & 0xFFFFFFFF
@@ -123,10 +120,6 @@ def encapsulate(sa, packet, seq):
 
 
 def outbound_length(sa, packet):
-    if sa.get("auth"):
-        from . import hmac_esp
-
-        return hmac_esp.outbound_length(sa, packet)
     header = (40 if sa["outer_ipv6"] else 20) if sa["tunnel"] else ip_header_length(packet)
     payload = len(packet) if sa["tunnel"] else len(packet) - header
     padded = payload + 2

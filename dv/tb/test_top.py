@@ -67,6 +67,7 @@ TOP_TESTS = {
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
+    "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm"],
     "top_spec_chacha": [
         "outbound_lengths",
         "inbound_lengths",
@@ -157,7 +158,8 @@ DEFAULT_ONLY |= {
 # These modules test an engine from the specification. Until the engine's sources are in the top
 # level's file list, the block refuses its jobs, so its cases are strict expected failures in the
 # builds that should run them (the reduced build leaves out the ChaCha lane and the PKA anyway).
-ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/", "top_spec_hmac": "/rtl/hash/"}
+ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/", "top_spec_hmac": "/rtl/hash/",
+                  "top_hmac_esp": "/rtl/hash/"}
 LEFT_OUT_OF_REDUCED = {"top_spec_chacha", "top_spec_pka"}
 TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
