@@ -130,6 +130,10 @@ class Scoreboard:
             return f"{where}: output is not an IP packet"
         seq = int.from_bytes(seen[header + 8 : header + 16], "big")
         low = int.from_bytes(seen[header + 4 : header + 8], "big")
+        sa = self.model.sas.get(expected.sa_index)
+        if sa is not None and sa.fields.cipher in (H.CIPHER_NULL, H.CIPHER_AES_CBC):
+            # No IV carries the number, so its high word is the model's
+            seq = ((expected.seq or 0) >> 32 << 32) | low
         if low != seq & 0xFFFFFFFF or record.info != low:
             return f"{where}: sequence fields disagree (IV 0x{seq:x}, header 0x{low:x}, info 0x{record.info:x})"
         if expected.exact_seq and seq != expected.seq:

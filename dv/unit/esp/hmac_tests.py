@@ -181,15 +181,12 @@ async def refused_combinations(dut):
     await finish(env, jobs)
 
 
-@cocotb.test()
-async def null_rate(dut):
-    """Outbound and inbound rate of 1,400-byte NULL with HMAC-SHA-256 tunnel packets and the
-    hash cores' busy fraction, reported and not checked against a target."""
-    env = await start(dut, seed=655)
-    rng = random.Random(15)
+async def measure_rate(dut, seed, pressure, read_latency, label):
+    env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency)
+    rng = random.Random(seed)
     every_job = []
     for inbound in (False, True):
-        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=0 if not inbound else 10)
+        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=10 if inbound else 0)
         jobs = []
         for index in range(RATE_PACKETS):
             packet = inner_packet(rng, 4, 1400)
@@ -207,6 +204,19 @@ async def null_rate(dut):
         every_job += jobs
         await finish(env, every_job)
         rate = RATE_PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
-        dut._log.info("%s NULL HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s at "
-                      "480 MHz, hash cores busy %.3f", "inbound" if inbound else "outbound", cycles,
-                      RATE_PACKETS, rate, busy / (8 * cycles))
+        dut._log.info("%s, %s NULL HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
+                      "at 480 MHz, hash cores busy %.3f", label, "inbound" if inbound else "outbound",
+                      cycles, RATE_PACKETS, rate, busy / (8 * cycles))
+
+
+@cocotb.test()
+async def null_rate(dut):
+    """Outbound and inbound rate of 1,400-byte NULL with HMAC-SHA-256 tunnel packets and the
+    hash cores' busy fraction, reported and not checked against a target."""
+    await measure_rate(dut, 655, 0.0, 20, "20-cycle reads")
+
+
+@cocotb.test()
+async def null_rate_memory_model(dut):
+    """The same with 200-cycle reads and 10% ready drops on every DMA stream."""
+    await measure_rate(dut, 656, 0.1, 200, "200-cycle reads, 10% drops")
