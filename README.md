@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. The hash cluster is built and tested as a unit but is not yet connected in `arr_top` (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM, ChaCha20-Poly1305 and NULL with HMAC ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. AES-CBC and AES-CTR with HMAC are not run yet (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -28,13 +28,13 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      |      arr_sa      |<-------------------------->|                 |
      +--+----------^----+                            |                 |
         | hit      | state, window, keys, unpin      |                 |
-     +--v----------+----+  HDR, LANE0, LANE1, LANE2  |                 |
+     +--v----------+----+  HDR, LANE0 to LANE3       |                 |
      |     arr_esp      |<-------------------------->|                 |
-     +--+-------+-----+-+                            +-----------------+
-        |       |     |
-  +-----v----+ +v---------+ +v------------+    not yet in arr_top: arr_hash
-  |aes_lane 0| |aes_lane 1| | chacha_lane |
-  +----------+ +----------+ +-------------+
+     +--+-------+-----+-+-------+                    +-----------------+
+        |       |     |         |
+  +-----v----+ +v---------+ +v------------+ +v-------+
+  |aes_lane 0| |aes_lane 1| | chacha_lane | |arr_hash|
+  +----------+ +----------+ +-------------+ +--------+
 ```
 
 The ESP engine, the DRBG and the PKA also take job parameters from the scheduler and return their results to it. The PKA's private key records are unwrapped by a server in `arr_sa` on the key store's AES core. The scheduler, DMA, SA cache, ESP engine, error manager and DRBG report errors to the host unit, which captures the first one. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
@@ -84,7 +84,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off), soft and hard lifetimes and the padding check
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
-- in the ESP engine, NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 on a dispatch class and DMA stream (LANE3) of its own, with up to 16 packets hashing at once on the hash cluster (shown by `dv/unit/esp` with the real cluster; at the top level it waits for the SA cache's HMAC state port, see Known issues)
+- NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 in both directions, on an ESP dispatch class and DMA stream (LANE3) of its own, with up to 16 packets hashing at once on the hash cluster
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
@@ -116,6 +116,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops | 22.99 Gb/s (7,483 cycles), hash cores 82.1% busy | `make test` (`dv/unit/esp`, `hmac_tests.null_rate`) |
 | Same, inbound | 23.24 Gb/s (7,402 cycles), hash cores 83.0% busy | `make test` (`dv/unit/esp`, `hmac_tests.null_rate`) |
+| Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 22.02 Gb/s (7,812 cycles, cores 78.6% busy) / 22.04 Gb/s (7,804 cycles, cores 78.7% busy) | `make test` (`dv/unit/esp`, `hmac_tests.null_rate_memory_model`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 587.7 bits per 10 cycles (128 packets in 24,395 cycles, 28.2 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
@@ -153,7 +154,7 @@ The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` 
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | missed by 0.11%: 99.89 Gb/s with IPv4 outer headers (55,109 cycles for 1,024 packets), 99.04 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`, whose `target1_rate` check is a strict expected failure). It was met at 100.05 Gb/s on the tree before the SA read-ahead and open-mark changes, see Known issues |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the ESP engine's HMAC class runs NULL only, and `sa_add` refuses HMAC SAs. NULL with HMAC-SHA-256 gives 22.99 Gb/s outbound and 23.24 Gb/s inbound in `dv/unit/esp` (32 packets, 20-cycle reads, not the target's memory model) |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the ESP engine's HMAC class runs NULL only, and `sa_add` refuses HMAC SAs. NULL with HMAC-SHA-256 gives 22.02 Gb/s outbound and 22.04 Gb/s inbound in `dv/unit/esp` with 200-cycle reads and 10% ready drops (32 packets on one SA, not measured at the top level over 64 rings) |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,187 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,461 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
@@ -244,7 +245,6 @@ Features not built or not connected:
 - Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
 - The ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor. CTR needs a keystream from an AES lane's block port, which has no plain counter mode outside a GCM packet, and CBC needs the framer to drive the lanes' CBC slots.
-- At the top level the HMAC class has not run. `arr_sa` has no HMAC state port yet, so `arr_top` ties the ESP engine's auth port off and an HMAC job would wait for its states. `dv/tb/top_hmac_esp.py` and the `top_spec_hmac` NULL cases wait for that port and for `sa_add` of HMAC SAs.
 - The HMAC egress writes packets in order, so while the oldest packet's hash finishes the output of the later ones waits in a 1,024-beat queue in `arr_esp_hmac`. Writing each packet's final burst separately when its ICV returns would let the egress go on. An uncorrectable error in the HMAC states (`sa_esp_auth_error`) is not yet turned into uncorrectable memory error.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
