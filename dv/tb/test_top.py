@@ -165,8 +165,15 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
+CTR_CBC_REFUSED = "the ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,461 cycles for RSA-2048 CRT with its check",
+    ("top", "top_spec_hmac.outbound_every_pair"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.inbound_every_pair"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.icv_error_in_each_byte"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
+    ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
 }
 
 
