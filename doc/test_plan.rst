@@ -192,6 +192,12 @@ Module                             Tests
                                    (AES-GCM with an HMAC, AES-CBC, AES-CTR or NULL without one,
                                    unknown codes), none of them reaching the table, and a GCM SA
                                    behind them carrying packets
+``top_hmac_esp``                   NULL with each HMAC in both directions, tunnel (IPv4 and IPv6
+                                   outer) and transport, ESN on and off, payloads of 0 to 1,500
+                                   bytes over scatter-gather on both sides, a one-bit error in every
+                                   ICV byte of each HMAC followed by the genuine packets of the same
+                                   numbers, and NULL rings beside GCM rings, against the HMAC model
+                                   of the specification tests
 ``top_spec_chacha``                ChaCha20-Poly1305 ESP from the specification alone: every payload
                                    length from 0 to 64 bytes and longer ones to 1,500 in both
                                    directions and modes over IPv4 and IPv6, ESN rollover, sequence
@@ -210,7 +216,9 @@ Module                             Tests
                                    alone: every pair in both directions and modes, CBC payloads of
                                    12 to 64 bytes over scatter-gather, a bad ICV byte in each
                                    position of the 32-byte and 12-byte ICVs, the ``sa_add`` rules,
-                                   and HMAC rings beside GCM rings
+                                   and HMAC rings beside GCM rings. Every case but the ``sa_add``
+                                   rules has a CTR or CBC SA, so they are strict expected failures
+                                   while the ESP engine refuses those ciphers
 ``top_chacha``                     ChaCha20-Poly1305 ``sa_add`` (and refusal of short keys), outbound
                                    in tunnel (IPv4 and IPv6 outer) and transport mode with ESN on and
                                    off at lengths around the block edges, inbound from scapy with an
