@@ -11,7 +11,6 @@ module arr_esp
   import arr_hash_pkg::hash_chunk_t;
   import arr_hash_pkg::hash_result_t;
   import arr_hash_pkg::CONTEXT_W;
-  import arr_hash_pkg::NUM_CONTEXTS;
 #(
     parameter int unsigned NUM_JOBS  = NUM_JOBS_MAX,
     parameter bit          CHACHA_EN = 1'b1
@@ -99,7 +98,7 @@ module arr_esp
     output logic                                              lane_hash_chunk_valid,
     input  logic                                              hash_lane_chunk_ready,
     output hash_chunk_t                                       lane_hash_chunk,
-    input  logic            [NUM_CONTEXTS-1:0]                hash_lane_room,
+    input  logic            [   CONTEXTS-1:0]                 hash_lane_room,
     input  logic                                              hash_esp_result_valid,
     output logic                                              esp_hash_result_ready,
     input  hash_result_t                                      hash_esp_result
@@ -337,8 +336,7 @@ module arr_esp
     );
 
     assign key_framer_valid[KEY_HMAC] = sa_esp_key_valid[KEY_HMAC] && owner_valid && !owner_hmac;
-    assign key_framer_valid[FRAMER_HMAC] = sa_esp_key_valid[KEY_HMAC] && owner_valid &&
-        owner_hmac;
+    assign key_framer_valid[FRAMER_HMAC] = sa_esp_key_valid[KEY_HMAC] && owner_valid && owner_hmac;
     assign key_framer_keys[KEY_HMAC] = sa_esp_keys[KEY_HMAC];
     assign key_framer_keys[FRAMER_HMAC] = sa_esp_keys[KEY_HMAC];
   end

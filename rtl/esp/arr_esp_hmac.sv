@@ -9,48 +9,48 @@ module arr_esp_hmac
   import arr_esp_pkg::*;
   import arr_hash_pkg::*;
 #(
-    parameter  int unsigned SLOTS       = 16,
-    parameter  int unsigned SLOT_DEPTH  = 128,
-    parameter  int unsigned DATA_DEPTH  = 1024,
-    localparam int unsigned SLOT_W      = $clog2(SLOTS),
+    parameter  int unsigned SLOTS        = 16,
+    parameter  int unsigned SLOT_DEPTH   = 128,
+    parameter  int unsigned DATA_DEPTH   = 1024,
+    localparam int unsigned SLOT_W       = $clog2(SLOTS),
     localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_DEPTH + 1),
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1)
 ) (
-    input  logic                             clk,
+    input  logic                            clk,
     // The bound checker uses rst_n in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                             rst_n,
+    input  logic                            rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                             ingress_hmac_valid,
-    output logic                             hmac_ingress_ready,
+    input  logic                            ingress_hmac_valid,
+    output logic                            hmac_ingress_ready,
     // Keys, counters and GHASH fields belong to the AES lane
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lane_in_t                         ingress_hmac_block,
+    input  lane_in_t                        ingress_hmac_block,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                             hmac_egress_valid,
-    input  logic                             egress_hmac_ready,
-    output lane_out_t                        hmac_egress_block,
-    output logic                             esp_sa_auth_rd_valid,
-    output logic        [  SA_ENTRY_W-1:0]   esp_sa_auth_rd_entry,
-    input  logic                             sa_esp_auth_valid,
-    input  sa_auth_t                         sa_esp_auth,
+    output logic                            hmac_egress_valid,
+    input  logic                            egress_hmac_ready,
+    output lane_out_t                       hmac_egress_block,
+    output logic                            esp_sa_auth_rd_valid,
+    output logic         [  SA_ENTRY_W-1:0] esp_sa_auth_rd_entry,
+    input  logic                            sa_esp_auth_valid,
+    input  sa_auth_t                        sa_esp_auth,
     // An error in the HMAC states is not yet reported by the framer
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                             sa_esp_auth_error,
+    input  logic                            sa_esp_auth_error,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                             esp_hash_open_valid,
-    input  logic                             hash_esp_open_ready,
-    input  logic        [   CONTEXT_W-1:0]   hash_esp_open_context,
-    output hash_open_t                       esp_hash_open,
-    output logic                             lane_hash_chunk_valid,
-    input  logic                             hash_lane_chunk_ready,
-    output hash_chunk_t                      lane_hash_chunk,
-    input  logic        [NUM_CONTEXTS-1:0]   hash_lane_room,
-    input  logic                             hash_esp_result_valid,
-    output logic                             esp_hash_result_ready,
+    output logic                            esp_hash_open_valid,
+    input  logic                            hash_esp_open_ready,
+    input  logic         [   CONTEXT_W-1:0] hash_esp_open_context,
+    output hash_open_t                      esp_hash_open,
+    output logic                            lane_hash_chunk_valid,
+    input  logic                            hash_lane_chunk_ready,
+    output hash_chunk_t                     lane_hash_chunk,
+    input  logic         [NUM_CONTEXTS-1:0] hash_lane_room,
+    input  logic                            hash_esp_result_valid,
+    output logic                            esp_hash_result_ready,
     // Only the first 32 digest bytes can be an ICV
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hash_result_t                     hash_esp_result
+    input  hash_result_t                    hash_esp_result
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -70,7 +70,7 @@ module arr_esp_hmac
     OUTPUT_TAG1
   } output_state_e;
 
-  // Per-slot packet record, written at the setup and the result
+  // Per-slot packet record, written when the context opens
   typedef struct packed {
     logic                     inbound;
     logic [5:0]               icv_len;
@@ -96,7 +96,7 @@ module arr_esp_hmac
     if (!rst_n) begin
       intake_slot <= '0;
       output_slot <= '0;
-      slots_used <= '0;
+      slots_used  <= '0;
     end else begin
       if (intake_done) begin
         intake_slot <= intake_slot + 1'b1;
@@ -152,8 +152,7 @@ module arr_esp_hmac
     text_bytes = (text_left >= LEN_W'(ingress_hmac_block.bytes)) ? ingress_hmac_block.bytes :
         5'(text_left);
     icv_count = ingress_hmac_block.bytes - text_bytes;
-    icv_part = (ingress_hmac_block.data << (8 * text_bytes)) &
-        ~({128{1'b1}} >> (8 * icv_count));
+    icv_part = (ingress_hmac_block.data << (8 * text_bytes)) & ~({128{1'b1}} >> (8 * icv_count));
     icv_next = icv | ({icv_part, 128'd0} >> (8 * icv_fill));
 
     chunk_word = '0;

@@ -10,25 +10,25 @@ module arr_esp_hmac_checker
     parameter int unsigned SLOT_COUNT_W = 8,
     parameter int unsigned DATA_COUNT_W = 11
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic        [SLOT_W:0]                    slots_used,
-    input logic        [ SLOTS-1:0][SLOT_COUNT_W-1:0] slot_count,
-    input logic        [DATA_COUNT_W-1:0]            data_count,
-    input logic        [ SLOTS-1:0]                  slot_result,
-    input logic        [SLOT_W-1:0]                  result_slot,
-    input logic                                      in_auth_wait,
-    input logic                                      sa_esp_auth_valid,
-    input logic                                      esp_hash_open_valid,
-    input logic                                      hash_esp_open_ready,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic        [        SLOT_W:0]                   slots_used,
+    input logic        [       SLOTS-1:0][SLOT_COUNT_W-1:0] slot_count,
+    input logic        [DATA_COUNT_W-1:0]                   data_count,
+    input logic        [       SLOTS-1:0]                   slot_result,
+    input logic        [      SLOT_W-1:0]                   result_slot,
+    input logic                                             in_auth_wait,
+    input logic                                             sa_esp_auth_valid,
+    input logic                                             esp_hash_open_valid,
+    input logic                                             hash_esp_open_ready,
     // Only the mode and algorithm are held for the check
     /* verilator lint_off UNUSEDSIGNAL */
-    input hash_open_t                                esp_hash_open,
+    input hash_open_t                                       esp_hash_open,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                      lane_hash_chunk_valid,
-    input logic                                      hash_lane_chunk_ready,
-    input hash_chunk_t                               lane_hash_chunk,
-    input logic                                      hash_esp_result_valid
+    input logic                                             lane_hash_chunk_valid,
+    input logic                                             hash_lane_chunk_ready,
+    input hash_chunk_t                                      lane_hash_chunk,
+    input logic                                             hash_esp_result_valid
 );
 
   assert_slots_bounded :
@@ -50,12 +50,18 @@ module arr_esp_hmac_checker
   assert_open_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       esp_hash_open_valid && !hash_esp_open_ready |=>
-      esp_hash_open_valid && $stable(esp_hash_open.mode) && $stable(esp_hash_open.alg));
+      esp_hash_open_valid && $stable(
+      esp_hash_open.mode
+  ) && $stable(
+      esp_hash_open.alg
+  ));
 
   assert_chunk_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_hash_chunk_valid && !hash_lane_chunk_ready |=>
-      lane_hash_chunk_valid && $stable(lane_hash_chunk));
+      lane_hash_chunk_valid && $stable(
+      lane_hash_chunk
+  ));
 
   // A result arrives once per slot, and only while the slot is taken
   assert_result_once :

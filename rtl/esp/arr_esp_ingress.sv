@@ -353,7 +353,7 @@ module arr_esp_ingress
         end
       end
       FEED_LEN: begin
-        block.op = LANE_OP_LEN;
+        block.op   = LANE_OP_LEN;
         block.last = 1'b1;
         if (HMAC) begin
           block.bytes = job.esn ? 5'd4 : 5'd0;

@@ -61,6 +61,9 @@ package arr_esp_pkg;
         (auth == AUTH_SHA512_256);
   endfunction
 
+  // Hash contexts of the cluster, one bit each in its room vector
+  localparam int unsigned CONTEXTS = arr_hash_pkg::NUM_CONTEXTS;
+
   // Truncated ICV of each HMAC (RFC 2404, RFC 4868)
   localparam int unsigned HMAC_ICV_MAX = 32;
 
@@ -80,9 +83,9 @@ package arr_esp_pkg;
 
   // Setup block of an HMAC packet, sent in the data field of its J0 block
   typedef struct packed {
-    logic [SA_ENTRY_W-1:0]        entry;
-    auth_e                        auth;
-    logic [LEN_W-1:0]             text_len;
+    logic [SA_ENTRY_W-1:0]             entry;
+    auth_e                             auth;
+    logic [LEN_W-1:0]                  text_len;
     logic [128-SA_ENTRY_W-8-LEN_W-1:0] reserved;
   } hmac_setup_t;
 
