@@ -698,8 +698,9 @@ Known limits of this build:
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
   at once and the final burst when the ICV returns would remove that wait.
-* An uncorrectable error in the HMAC states (``sa_esp_auth_error``) is not turned into
-  uncorrectable memory error.
+* A packet whose HMAC states fail their SECDED check (``sa_esp_auth_error``) runs on and
+  completes with uncorrectable memory error, but its output is still written, because the
+  egress has started the packet's write before the states arrive.
 
 AES lanes
 ---------

@@ -51,8 +51,10 @@ Testbench                   What it covers
                             real hash cluster (``esp_hmac_tb``): NULL with each HMAC in both
                             directions and both modes, ESN on and off, payloads of 0 to 1,500
                             bytes, a one-bit error in every ICV byte of each HMAC (ICV mismatch,
-                            packet not counted), the refused ciphers and HMACs, an output that
-                            does not fit, and the 1,400-byte rate with the cores' busy fraction
+                            packet not counted), HMAC states with an uncorrectable error, the
+                            refused ciphers and HMACs, an output that does not fit, and the
+                            1,400-byte rate with the cores' busy fraction, also under the
+                            200-cycle memory model with 10% ready drops
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a

@@ -462,6 +462,7 @@ module arr_esp
         .ingress_egress_job       (ingress_egress_job),
         .ingress_egress_packet    (ingress_egress_packet),
         .ingress_egress_read_error(ingress_egress_read_error),
+        .lane_egress_state_error  ('0),
         .lane_esp_valid           (lane_esp_valid[lane]),
         .esp_lane_ready           (esp_lane_ready[lane]),
         .lane_esp_block           (lane_esp_block[lane]),
@@ -547,6 +548,7 @@ module arr_esp
         .ingress_egress_job       (ingress_egress_job),
         .ingress_egress_packet    (ingress_egress_packet),
         .ingress_egress_read_error(ingress_egress_read_error),
+        .lane_egress_state_error  ('0),
         .lane_esp_valid           (chacha_esp_valid),
         .esp_lane_ready           (esp_chacha_ready),
         .lane_esp_block           (chacha_esp_block),
@@ -604,6 +606,7 @@ module arr_esp
     logic ingress_hmac_valid;
     logic hmac_ingress_ready;
     lane_in_t ingress_hmac_block;
+    logic [(1<<LANE_PACKET_W)-1:0] hmac_egress_state_error;
     logic hmac_egress_valid;
     logic egress_hmac_ready;
     lane_out_t hmac_egress_block;
@@ -646,30 +649,31 @@ module arr_esp
     );
 
     arr_esp_hmac hmac (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .ingress_hmac_valid   (ingress_hmac_valid),
-        .hmac_ingress_ready   (hmac_ingress_ready),
-        .ingress_hmac_block   (ingress_hmac_block),
-        .hmac_egress_valid    (hmac_egress_valid),
-        .egress_hmac_ready    (egress_hmac_ready),
-        .hmac_egress_block    (hmac_egress_block),
-        .esp_sa_auth_rd_valid (esp_sa_auth_rd_valid),
-        .esp_sa_auth_rd_entry (esp_sa_auth_rd_entry),
-        .sa_esp_auth_valid    (sa_esp_auth_valid),
-        .sa_esp_auth          (sa_esp_auth),
-        .sa_esp_auth_error    (sa_esp_auth_error),
-        .esp_hash_open_valid  (esp_hash_open_valid),
-        .hash_esp_open_ready  (hash_esp_open_ready),
-        .hash_esp_open_context(hash_esp_open_context),
-        .esp_hash_open        (esp_hash_open),
-        .lane_hash_chunk_valid(lane_hash_chunk_valid),
-        .hash_lane_chunk_ready(hash_lane_chunk_ready),
-        .lane_hash_chunk      (lane_hash_chunk),
-        .hash_lane_room       (hash_lane_room),
-        .hash_esp_result_valid(hash_esp_result_valid),
-        .esp_hash_result_ready(esp_hash_result_ready),
-        .hash_esp_result      (hash_esp_result)
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .ingress_hmac_valid     (ingress_hmac_valid),
+        .hmac_ingress_ready     (hmac_ingress_ready),
+        .ingress_hmac_block     (ingress_hmac_block),
+        .hmac_egress_state_error(hmac_egress_state_error),
+        .hmac_egress_valid      (hmac_egress_valid),
+        .egress_hmac_ready      (egress_hmac_ready),
+        .hmac_egress_block      (hmac_egress_block),
+        .esp_sa_auth_rd_valid   (esp_sa_auth_rd_valid),
+        .esp_sa_auth_rd_entry   (esp_sa_auth_rd_entry),
+        .sa_esp_auth_valid      (sa_esp_auth_valid),
+        .sa_esp_auth            (sa_esp_auth),
+        .sa_esp_auth_error      (sa_esp_auth_error),
+        .esp_hash_open_valid    (esp_hash_open_valid),
+        .hash_esp_open_ready    (hash_esp_open_ready),
+        .hash_esp_open_context  (hash_esp_open_context),
+        .esp_hash_open          (esp_hash_open),
+        .lane_hash_chunk_valid  (lane_hash_chunk_valid),
+        .hash_lane_chunk_ready  (hash_lane_chunk_ready),
+        .lane_hash_chunk        (lane_hash_chunk),
+        .hash_lane_room         (hash_lane_room),
+        .hash_esp_result_valid  (hash_esp_result_valid),
+        .esp_hash_result_ready  (esp_hash_result_ready),
+        .hash_esp_result        (hash_esp_result)
     );
 
     arr_esp_egress #(
@@ -682,6 +686,7 @@ module arr_esp
         .ingress_egress_job       (ingress_egress_job),
         .ingress_egress_packet    (ingress_egress_packet),
         .ingress_egress_read_error(ingress_egress_read_error),
+        .lane_egress_state_error  (hmac_egress_state_error),
         .lane_esp_valid           (hmac_egress_valid),
         .esp_lane_ready           (egress_hmac_ready),
         .lane_esp_block           (hmac_egress_block),

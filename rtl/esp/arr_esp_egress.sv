@@ -22,6 +22,10 @@ module arr_esp_egress
     input  esp_dispatched_t                          ingress_egress_job,
     input  logic            [     LANE_PACKET_W-1:0] ingress_egress_packet,
     input  logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error,
+    // Set only by the HMAC stage, whose SA states may fail their SECDED check
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            [(1<<LANE_PACKET_W)-1:0] lane_egress_state_error,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     lane_esp_valid,
     output logic                                     esp_lane_ready,
     input  lane_out_t                                lane_esp_block,
@@ -400,6 +404,8 @@ module arr_esp_egress
     resp_entry.done.src_len = job.src_len;
     if (ingress_egress_read_error[head.packet]) begin
       resp_entry.done.status = ST_BUS_ERROR;
+    end else if (HMAC && lane_egress_state_error[head.packet]) begin
+      resp_entry.done.status = ST_UNCORRECTABLE;
     end else if (job.hit.inbound && !icv_match) begin
       resp_entry.done.status = ST_ICV_MISMATCH;
     end else if (job.hit.inbound && !pad_ok) begin

@@ -16,41 +16,39 @@ module arr_esp_hmac
     localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_DEPTH + 1),
     localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1)
 ) (
-    input  logic                            clk,
+    input  logic                                  clk,
     // The bound checker uses rst_n in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                            rst_n,
+    input  logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                            ingress_hmac_valid,
-    output logic                            hmac_ingress_ready,
+    input  logic                                  ingress_hmac_valid,
+    output logic                                  hmac_ingress_ready,
     // Keys, counters and GHASH fields belong to the AES lane
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lane_in_t                        ingress_hmac_block,
+    input  lane_in_t                              ingress_hmac_block,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            hmac_egress_valid,
-    input  logic                            egress_hmac_ready,
-    output lane_out_t                       hmac_egress_block,
-    output logic                            esp_sa_auth_rd_valid,
-    output logic         [  SA_ENTRY_W-1:0] esp_sa_auth_rd_entry,
-    input  logic                            sa_esp_auth_valid,
-    input  sa_auth_t                        sa_esp_auth,
-    // An error in the HMAC states is not yet reported by the framer
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                            sa_esp_auth_error,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            esp_hash_open_valid,
-    input  logic                            hash_esp_open_ready,
-    input  logic         [   CONTEXT_W-1:0] hash_esp_open_context,
-    output hash_open_t                      esp_hash_open,
-    output logic                            lane_hash_chunk_valid,
-    input  logic                            hash_lane_chunk_ready,
-    output hash_chunk_t                     lane_hash_chunk,
-    input  logic         [NUM_CONTEXTS-1:0] hash_lane_room,
-    input  logic                            hash_esp_result_valid,
-    output logic                            esp_hash_result_ready,
+    output logic         [(1<<LANE_PACKET_W)-1:0] hmac_egress_state_error,
+    output logic                                  hmac_egress_valid,
+    input  logic                                  egress_hmac_ready,
+    output lane_out_t                             hmac_egress_block,
+    output logic                                  esp_sa_auth_rd_valid,
+    output logic         [        SA_ENTRY_W-1:0] esp_sa_auth_rd_entry,
+    input  logic                                  sa_esp_auth_valid,
+    input  sa_auth_t                              sa_esp_auth,
+    input  logic                                  sa_esp_auth_error,
+    output logic                                  esp_hash_open_valid,
+    input  logic                                  hash_esp_open_ready,
+    input  logic         [         CONTEXT_W-1:0] hash_esp_open_context,
+    output hash_open_t                            esp_hash_open,
+    output logic                                  lane_hash_chunk_valid,
+    input  logic                                  hash_lane_chunk_ready,
+    output hash_chunk_t                           lane_hash_chunk,
+    input  logic         [      NUM_CONTEXTS-1:0] hash_lane_room,
+    input  logic                                  hash_esp_result_valid,
+    output logic                                  esp_hash_result_ready,
     // Only the first 32 digest bytes can be an ICV
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hash_result_t                    hash_esp_result
+    input  hash_result_t                          hash_esp_result
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -279,6 +277,16 @@ module arr_esp_hmac
       text_left <= text_left - LEN_W'(text_bytes);
       icv <= icv_next;
       icv_fill <= icv_fill + 6'(icv_count);
+    end
+  end
+
+  // A packet whose states failed their check still runs, so the output stays in step, and the
+  // egress turns its status into uncorrectable memory error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hmac_egress_state_error <= '0;
+    end else if (intake_state == INTAKE_AUTH && sa_esp_auth_valid) begin
+      hmac_egress_state_error[packet] <= sa_esp_auth_error;
     end
   end
 

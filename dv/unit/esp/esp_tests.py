@@ -226,6 +226,7 @@ class Environment:
                 dut.sa_esp_auth_valid.value = int(bool(due))
                 if due:
                     dut.sa_esp_auth.value = due[0][1]
+                    dut.sa_esp_auth_error.value = due[0][2]
                 self.auth_reads = [read for read in self.auth_reads if read[0] > cycle]
 
             # DMA and lanes
@@ -278,7 +279,8 @@ class Environment:
                     self.key_reads[lane].append((cycle + SA_LATENCY, sa.keys()))
             if self.auth_port and int(dut.esp_sa_auth_rd_valid.value):
                 sa = self.sas[int(dut.esp_sa_auth_rd_entry.value)]
-                self.auth_reads.append((cycle + SA_LATENCY, sa.auth_states()))
+                self.auth_reads.append((cycle + SA_LATENCY, sa.auth_states(),
+                                        int(getattr(sa, "auth_error", False))))
             if int(dut.esp_dma_hdr_cmd_valid.value) and self.hdr.cmd_ready:
                 self.hdr.accept(cycle, DMA_CMD.unpack(int(dut.esp_dma_hdr_cmd.value)))
             if self.hdr.data_valid and int(dut.esp_dma_hdr_data_ready.value):

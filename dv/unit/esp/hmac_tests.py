@@ -8,6 +8,8 @@ from scapy.all import raw
 
 import esp_model
 from esp_model import SA_KEYS, SA_PARAMS, ST_ICV_MISMATCH, ST_MALFORMED, ST_SUCCESS, Struct
+
+ST_UNCORRECTABLE = 10
 from esp_tests import (
     Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
 )
@@ -158,6 +160,28 @@ async def null_icv_errors(dut):
         assert sa.state["packets"] == 1, f"SA {sa.index}: {sa.state['packets']} packets counted"
         assert sa.state["seq"] == 200
         assert sa.window != window_before[sa.entry]
+
+
+@cocotb.test()
+async def auth_state_error(dut):
+    """HMAC states that fail their SECDED check give uncorrectable memory error in both
+    directions, count no inbound packet, and leave the jobs of a sound SA alone."""
+    env = await start(dut, seed=645)
+    rng = random.Random(16)
+    jobs = []
+    for inbound in (False, True):
+        broken = hmac_sa(env, rng, 20 + inbound, inbound, True, 2, seq=30)
+        broken.auth_error = True
+        sound = hmac_sa(env, rng, 22 + inbound, inbound, True, 2, seq=30)
+        for index in range(3):
+            for sa in (broken, sound):
+                packet = inner_packet(rng, 4, rng.randrange(40, 600))
+                job = inbound_job(env, sa, packet, 31 + index) if inbound else outbound_job(env, sa, packet)
+                if sa is broken:
+                    job.expect = dict(status=ST_UNCORRECTABLE)
+                jobs.append(job)
+    await finish(env, jobs)
+    assert env.sas[21].state["packets"] == 0 and env.sas[23].state["packets"] == 3
 
 
 @cocotb.test()

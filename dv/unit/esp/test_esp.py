@@ -35,8 +35,8 @@ def test_replay():
     )
 
 
-HMAC_TESTS = ["null_outbound", "null_inbound", "null_icv_errors", "refused_combinations", "null_rate",
-              "null_rate_memory_model"]
+HMAC_TESTS = ["null_outbound", "null_inbound", "null_icv_errors", "refused_combinations", "auth_state_error",
+              "null_rate", "null_rate_memory_model"]
 
 
 # The HMAC class runs with the real hash cluster behind it

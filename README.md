@@ -245,7 +245,7 @@ Features not built or not connected:
 - Target 3 is missed after two attempts: 442,187 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,461 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
 - AES-CBC, AES-CTR and NULL encryption with HMAC are missing, and only AES-GCM and ChaCha20-Poly1305 SAs are accepted (the HMAC pairs of the interface specification are refused with malformed descriptor). The hash cluster they need is built and tested as a unit, with its abort and its SA port, and so is `arr_sa_hmac`, which computes an SA's HMAC states on that port, and the CBC slots of the AES lanes (their ports are tied off in `arr_top`). `arr_sa` does not instantiate `arr_sa_hmac` yet, the key store does not unwrap or seal the longer HMAC key material, and the ESP engine has no HMAC class, so target 2 is not measured.
 - The ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor. CTR needs a keystream from an AES lane's block port, which has no plain counter mode outside a GCM packet, and CBC needs the framer to drive the lanes' CBC slots.
-- The HMAC egress writes packets in order, so while the oldest packet's hash finishes the output of the later ones waits in a 1,024-beat queue in `arr_esp_hmac`. Writing each packet's final burst separately when its ICV returns would let the egress go on. An uncorrectable error in the HMAC states (`sa_esp_auth_error`) is not yet turned into uncorrectable memory error.
+- The HMAC egress writes packets in order, so while the oldest packet's hash finishes the output of the later ones waits in a 1,024-beat queue in `arr_esp_hmac`. Writing each packet's final burst separately when its ICV returns would let the egress go on. A packet whose HMAC states fail their SECDED check completes with uncorrectable memory error, but its output bytes are still written, against the specification's rule that such a job writes nothing.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
