@@ -177,6 +177,7 @@ KNOWN_FAILURES = {
 }
 
 
+
 def case_marks(build_name, module, testcase):
     folder = ENGINE_SOURCES.get(module)
     engine_expected = build_name == "top" or module not in LEFT_OUT_OF_REDUCED
