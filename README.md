@@ -93,7 +93,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and tested with packet traffic on its own testbench
+- the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and to the ESP engine's HMAC class
 
 ## Measured results
 
