@@ -140,7 +140,13 @@ def inbound_header(sa, packet, status_codes):
 
     The status is success when the packet parses and its SPI is the SA's."""
     header_length = ip_header_length(packet)
-    if header_length is None or len(packet) < header_length + ESP_HEADER_BYTES + IV_BYTES + ICV_BYTES + 2:
+    minimum = ESP_HEADER_BYTES + IV_BYTES + ICV_BYTES + 2
+    if sa.get("auth"):
+        from . import hmac_esp
+
+        minimum = (ESP_HEADER_BYTES + hmac_esp.IV_BYTES[sa["cipher"]] + 2
+                   + hmac_esp.AUTHS[sa["auth"]].icv_bytes)
+    if header_length is None or len(packet) < header_length + minimum:
         return status_codes.ST_MALFORMED, None
     version = packet[0] >> 4
     protocol = packet[9] if version == 4 else packet[6]

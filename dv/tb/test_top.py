@@ -75,6 +75,7 @@ TOP_TESTS = {
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
+    "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm"],
     "top_spec_chacha": [
         "outbound_lengths",
         "inbound_lengths",
@@ -206,27 +207,26 @@ DEFAULT_ONLY |= {
 # These modules test an engine from the specification. Until the engine's sources are in the top
 # level's file list, the block refuses its jobs, so its cases are strict expected failures in the
 # builds that should run them (the reduced build leaves out the ChaCha lane and the PKA anyway).
-ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/", "top_spec_hmac": "/rtl/hash/"}
+ENGINE_SOURCES = {"top_spec_chacha": "/rtl/chacha/", "top_spec_pka": "/rtl/pka/", "top_spec_hmac": "/rtl/hash/",
+                  "top_hmac_esp": "/rtl/hash/"}
 LEFT_OUT_OF_REDUCED = {"top_spec_chacha", "top_spec_pka"}
 TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
+CTR_CBC_REFUSED = "the ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: the ESP engine refuses jobs on AES-CBC SAs",
     ("top", "top_spec_status.injection_rules"): "found by the specification tests, see known issues",
+    ("top", "top_spec_hmac.outbound_every_pair"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.inbound_every_pair"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.icv_error_in_each_byte"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
+    ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
 }
 
-# The SA cache accepts HMAC SAs, but the ESP engine has no HMAC class yet, so dispatch refuses
-# every job on them with malformed descriptor
-NO_HMAC_CLASS = "the ESP engine has no HMAC class, so jobs on HMAC SAs complete with malformed descriptor"
-KNOWN_FAILURES |= {
-    (build_name, f"top_spec_hmac.{testcase}"): NO_HMAC_CLASS
-    for build_name in sim.TOP_BUILDS
-    for testcase in ("outbound_every_pair", "inbound_every_pair", "cbc_lengths_and_scatter_gather",
-                     "icv_error_in_each_byte", "hmac_beside_gcm")
-}
 
 
 def case_marks(build_name, module, testcase):

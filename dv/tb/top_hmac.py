@@ -18,16 +18,18 @@ AUTHS = {
 }
 
 
-class NoHmacClassModel(hmac_spec.HmacModel):
-    """The HMAC model for sa_add and the table record, with ESP jobs on HMAC SAs refused as
-    malformed before they change any state, because the ESP engine has no HMAC class yet."""
+class CtrCbcRefusedModel(hmac_spec.HmacModel):
+    """The HMAC model for sa_add and the table record, with ESP jobs on CTR and CBC SAs refused
+    as malformed before they change any state, because the ESP engine's HMAC class runs NULL
+    only."""
 
     def _esp(self, expected, desc, sa_base):
         sa_index = struct.unpack(layouts.ESP_FORMAT, desc)[4]
         sa = self.sas.get(sa_index)
-        if sa is not None and sa.valid and hmac_spec.is_hmac_pair(sa.fields.cipher, sa.fields.auth):
+        if (sa is not None and sa.valid and hmac_spec.is_hmac_pair(sa.fields.cipher, sa.fields.auth)
+                and sa.fields.cipher != H.CIPHER_NULL):
             expected.sa_index = sa_index
-            expected.note = "no HMAC class in the ESP engine"
+            expected.note = "CTR and CBC refused by the ESP engine"
             return expected
         return super()._esp(expected, desc, sa_base)
 
@@ -53,10 +55,10 @@ def staged(env, index, cipher, auth, key_bytes, material=None, **options):
 async def sa_add_algorithm_pairs(dut):
     """Every HMAC pair of the interface specification is added with its own key material, and
     its table record holds the sealed AES field and HMAC states of the model. Every pair outside
-    the table is refused. ESP jobs on the HMAC SAs are refused as malformed while the ESP engine
-    has no HMAC class, and a GCM SA added behind them still carries packets."""
+    the table is refused. ESP jobs on the CTR and CBC SAs are refused as malformed while the ESP
+    engine's HMAC class runs NULL only, and a GCM SA added behind them still carries packets."""
     env = await bring_up(dut, seed=131)
-    model = NoHmacClassModel(env.memory.read)
+    model = CtrCbcRefusedModel(env.memory.read)
     model.sa_base = env.model.sa_base
     model.chacha_enabled = env.model.chacha_enabled
     model.load_device_key(env.model.device_key)
@@ -101,7 +103,8 @@ async def sa_add_algorithm_pairs(dut):
     await env.doorbell(0)
     await env.wait_done()
 
-    # One job on each HMAC SA fills its entry and is refused at dispatch
+    # One job on each HMAC SA fills its entry, and those on CTR and CBC SAs are refused at
+    # dispatch
     jobs = []
     for fields in added:
         packet = inner_packet(env.rng, env.rng.randrange(40, 400))
@@ -109,7 +112,8 @@ async def sa_add_algorithm_pairs(dut):
             jobs.append(env.esp_in(0, fields.index, packet, slack=128))
         else:
             jobs.append(env.esp_out(0, fields.index, packet, slack=128))
-    assert all(job.status == H.ST_MALFORMED for job in jobs)
+    assert all(job.status == H.ST_MALFORMED for job, fields in zip(jobs, added)
+               if fields.cipher != H.CIPHER_NULL)
 
     good = sa_fields(env.rng, index)
     env.sa_add(0, good)

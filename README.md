@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. `sa_add` accepts AES-CBC, AES-CTR and NULL SAs with HMAC and computes their HMAC states on the hash cluster, but the ESP engine has no HMAC class yet, so jobs on those SAs are refused (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM, ChaCha20-Poly1305 and NULL with HMAC ESP in both directions with inbound anti-replay, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. `sa_add` also accepts AES-CBC and AES-CTR SAs with HMAC, but jobs on them are refused (see Known issues).
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -28,13 +28,13 @@ Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G S
      |      arr_sa      |<-------------------------->|                 |
      +--+----------^----+                            |                 |
         | hit      | state, window, keys, unpin      |                 |
-     +--v----------+----+  HDR, LANE0, LANE1, LANE2  |                 |
+     +--v----------+----+  HDR, LANE0 to LANE3       |                 |
      |     arr_esp      |<-------------------------->|                 |
-     +--+-------+-----+-+                            +-----------------+
-        |       |     |
-  +-----v----+ +v---------+ +v------------+    arr_hash: HMAC states for arr_sa
-  |aes_lane 0| |aes_lane 1| | chacha_lane |
-  +----------+ +----------+ +-------------+
+     +--+-------+-----+-+-------+                    +-----------------+
+        |       |     |         |
+  +-----v----+ +v---------+ +v------------+ +v-------+
+  |aes_lane 0| |aes_lane 1| | chacha_lane | |arr_hash|
+  +----------+ +----------+ +-------------+ +--------+
 ```
 
 The ESP engine, the DRBG and the PKA also take job parameters from the scheduler and return their results to it. The PKA's private key records are unwrapped by a server in `arr_sa` on the key store's AES core. The scheduler, DMA, SA cache, ESP engine, error manager and DRBG report errors to the host unit, which captures the first one. The design is described in the architecture document in `doc/`, and everything visible at the ports and in memory is specified in the interface specification there.
@@ -84,6 +84,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off), soft and hard lifetimes and the padding check
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
+- NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 in both directions, on an ESP dispatch class and DMA stream (LANE3) of its own, with up to 16 packets hashing at once on the hash cluster
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - SA records for AES-CBC, AES-CTR and NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 or HMAC-SHA-512-256: `sa_add` unwraps the longer key material, has the hash cluster compute the HMAC inner and outer states, and seals the AES field and the states; a fill opens them into the SA's own SECDED state RAM, read by the ESP engine on the auth port
@@ -94,7 +95,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, on-curve checks of every input and result, and the products of the point formulas paired on the two Montgomery lanes (shown by the PKA's own testbench, and at the top level by jobs that end before the ladder in `make test` and by whole jobs in the long stage, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
-- the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and tested with packet traffic on its own testbench
+- the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and to the ESP engine's HMAC class
 
 ## Measured results
 
@@ -116,6 +117,9 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | AES lane, one CBC encrypt packet in a slot (1,504 bytes), each output beat read when announced / only whole 4-beat reads | 29.00 / 29.35 cycles per block | `make test` (`dv/unit/aes`, `cbc_rate_one_packet`) |
 | AES lane, 28 CBC encrypt slots open with 1,504-byte packets, nothing else on the lane | 0.9225 blocks per cycle (2,632 blocks in 2,853 cycles, ceiling 28/29) | `make test` (`dv/unit/aes`, `cbc_rate_28_open`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
+| ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops | 22.99 Gb/s (7,483 cycles), hash cores 82.1% busy | `make test` (`dv/unit/esp`, `hmac_tests.null_rate`) |
+| Same, inbound | 23.24 Gb/s (7,402 cycles), hash cores 83.0% busy | `make test` (`dv/unit/esp`, `hmac_tests.null_rate`) |
+| Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 22.02 Gb/s (7,812 cycles, cores 78.6% busy) / 22.04 Gb/s (7,804 cycles, cores 78.7% busy) | `make test` (`dv/unit/esp`, `hmac_tests.null_rate_memory_model`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | SA key engine, request to result, HMAC SAs, with a model of the cluster's SA port answering in 5 to 120 cycles | `sa_add` 964 to 1,027 cycles (HMAC-SHA1-96), 1,025 to 1,112 (HMAC-SHA-256-128), 1,392 to 1,450 (HMAC-SHA-384-192), 1,592 to 1,638 (HMAC-SHA-512-256); fill 222 to 226 cycles with SHA-1 or SHA-256 states, 350 to 354 with SHA-384 or SHA-512 states | `make test` (`dv/unit/sa/test_sa.py::test_sa_hmac`, `sa_add_every_hmac_pair`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
@@ -154,7 +158,7 @@ The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` 
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met by 0.13%: 100.13 Gb/s with IPv4 outer headers (54,978 cycles for 1,024 packets), 99.26 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`), see Known issues |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: `sa_add` and fills of HMAC SAs run at the top level and the lanes' CBC slots are built and tested as a unit, but the ESP engine does not run AES-CBC, so the target 2 test (`make test`, `dv/tb/test_perf.py::test_perf_target2`) is a strict expected failure |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: the ESP engine's HMAC class runs NULL only, so the target 2 test (`make test`, `dv/tb/test_perf.py::test_perf_target2`) is a strict expected failure. NULL with HMAC-SHA-256 gives 22.02 Gb/s outbound and 22.04 Gb/s inbound in `dv/unit/esp` with 200-cycle reads and 10% ready drops (32 packets on one SA, not measured at the top level over 64 rings) |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 442,197 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 420,470 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
@@ -243,7 +247,8 @@ In `arr_esp`, the egress job FIFO and the read-wait FIFO carry the whole 1,160-b
 Features not built or not connected:
 
 - Target 3 is missed after two attempts: 442,197 cycles at the top level. The RSA-2048 CRT operation with its check takes 420,470 cycles on the PKA core (443,400 before the lane's narrow mode, which takes the top column off the multipliers). The two 1,024-bit halves take 1,299 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,400 cycles, both halves at once), the check about 22,800 and the rest about 9,300. Squarings still use the full product path, and a squaring path that skips the repeated a_i a_j products is the remaining fix. The other 21,700 cycles at the top level are mostly the key record's unwrap (1,080 serial AES blocks of about 17 cycles) and the two clears of the operand memory.
-- AES-CBC, AES-CTR and NULL encryption with HMAC do not run, because the ESP engine has no HMAC class. `sa_add` accepts every HMAC pair of the interface specification, the hash cluster computes the SA's HMAC states through `arr_sa_hmac`, and a fill installs the AES key and the states, which the auth port serves. Every job on such an SA is still refused with malformed descriptor at dispatch. The hash cluster's ESP side and the CBC slots of the AES lanes are tied off in `arr_top`, so target 2 is not measured. For the same reason five of the six `top_spec_hmac` cases (`outbound_every_pair`, `inbound_every_pair`, `cbc_lengths_and_scatter_gather`, `icv_error_in_each_byte`, `hmac_beside_gcm`) are strict expected failures in `dv/tb/test_top.py`, and `top_hmac.sa_add_algorithm_pairs` expects malformed descriptor for its jobs on HMAC SAs. `sa_add_rules` passes.
+- AES-CBC and AES-CTR with HMAC do not run. `sa_add` accepts every HMAC pair of the interface specification, the hash cluster computes the SA's HMAC states through `arr_sa_hmac`, and a fill installs the AES key and the states, which the auth port serves to the ESP engine. The engine's HMAC class runs NULL and refuses AES-CTR and AES-CBC jobs with malformed descriptor. CTR needs a keystream from an AES lane's block port, which has no plain counter mode outside a GCM packet, and CBC needs the framer to drive the lanes' CBC slots, whose ports are tied off in `arr_top`. For the same reason five of the six `top_spec_hmac` cases (`outbound_every_pair`, `inbound_every_pair`, `cbc_lengths_and_scatter_gather`, `icv_error_in_each_byte`, `hmac_beside_gcm`) are strict expected failures in `dv/tb/test_top.py`, and `top_hmac.sa_add_algorithm_pairs` expects malformed descriptor for its jobs on CTR and CBC SAs. `sa_add_rules` passes.
+- The HMAC egress writes packets in order, so while the oldest packet's hash finishes the output of the later ones waits in a 1,024-beat queue in `arr_esp_hmac`. Writing each packet's final burst separately when its ICV returns would let the egress go on. A packet whose HMAC states fail their SECDED check completes with uncorrectable memory error, but its output bytes are still written, against the specification's rule that such a job writes nothing.
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
