@@ -282,6 +282,7 @@ module arr_sa
       .tag_write_valid(tag_write_valid),
       .tag_write_entry(tag_write_entry),
       .tag_write_tag  (tag_write_tag),
+      .tag_cipher     (CIPHER_CODE_W'(install_params.cipher)),
       .poison_valid   (poison_valid),
       .poison_ready   (poison_ready),
       .poison_index   (poison_index),
@@ -605,24 +606,6 @@ module arr_sa
   assign engine_done_ready = done_ready;
   assign lookup_done_ready = done_ready && !engine_done_valid;
 
-  // Cipher of each entry, so the ESP can queue a hit by class before it reads the parameters.
-  // An entry is always installed before its first hit, so the table needs no reset.
-  localparam int unsigned CIPHER_CODE_W = 3;
-
-  logic [CIPHER_CODE_W-1:0] entry_cipher[SA_ENTRIES];
-  sa_hit_t lookup_hit_classed;
-
-  always_ff @(posedge clk) begin
-    if (install_valid && install_ready) begin
-      entry_cipher[install_entry] <= CIPHER_CODE_W'(install_params.cipher);
-    end
-  end
-
-  always_comb begin
-    lookup_hit_classed = lookup_hit;
-    lookup_hit_classed.cipher = cipher_e'(8'(entry_cipher[lookup_hit.entry]));
-  end
-
   // Port slices
   arr_reg_slice #(
       .T(sa_hit_t)
@@ -631,7 +614,7 @@ module arr_sa
       .rst_n    (rst_n),
       .in_valid (lookup_hit_valid),
       .in_ready (lookup_hit_ready),
-      .in_data  (lookup_hit_classed),
+      .in_data  (lookup_hit),
       .out_valid(sa_esp_hit_valid),
       .out_ready(esp_sa_hit_ready),
       .out_data (sa_esp_hit)

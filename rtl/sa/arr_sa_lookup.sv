@@ -10,48 +10,55 @@ module arr_sa_lookup
   import arr_pkg::*;
   import arr_sa_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       req_valid,
-    output logic                       req_ready,
-    input  sa_req_t                    req,
-    input  logic                       stop,
-    output logic                       hit_valid,
-    input  logic                       hit_ready,
-    output sa_hit_t                    hit,
-    output logic                       done_valid,
-    input  logic                       done_ready,
-    output job_done_t                  done,
-    input  logic                       unpin_valid,
-    input  logic      [SA_ENTRY_W-1:0] unpin_entry,
-    output logic                       miss_valid,
-    output sa_miss_t                   miss,
-    input  logic                       complete_valid,
-    input  logic      [    MISS_W-1:0] complete_id,
-    input  logic                       complete_replay,
-    input  logic                       tag_write_valid,
-    input  logic      [SA_ENTRY_W-1:0] tag_write_entry,
-    input  sa_tag_t                    tag_write_tag,
-    input  logic                       poison_valid,
-    output logic                       poison_ready,
-    input  logic      [  SA_IDX_W-1:0] poison_index,
-    input  logic                       poison_value,
-    input  logic      [SA_ENTRY_W-1:0] pin_query_entry,
-    output logic                       pin_query_zero,
-    output logic                       pins_all_zero,
-    output logic                       idle,
-    output logic                       poison_busy,
-    output logic                       repair_valid,
-    output logic      [SA_ENTRY_W-1:0] repair_entry,
-    input  logic                       repair_done,
-    output logic                       error_valid,
-    output logic      [  SA_IDX_W-1:0] error_sa
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          req_valid,
+    output logic                          req_ready,
+    input  sa_req_t                       req,
+    input  logic                          stop,
+    output logic                          hit_valid,
+    input  logic                          hit_ready,
+    output sa_hit_t                       hit,
+    output logic                          done_valid,
+    input  logic                          done_ready,
+    output job_done_t                     done,
+    input  logic                          unpin_valid,
+    input  logic      [   SA_ENTRY_W-1:0] unpin_entry,
+    output logic                          miss_valid,
+    output sa_miss_t                      miss,
+    input  logic                          complete_valid,
+    input  logic      [       MISS_W-1:0] complete_id,
+    input  logic                          complete_replay,
+    input  logic                          tag_write_valid,
+    input  logic      [   SA_ENTRY_W-1:0] tag_write_entry,
+    input  sa_tag_t                       tag_write_tag,
+    input  logic      [CIPHER_CODE_W-1:0] tag_cipher,
+    input  logic                          poison_valid,
+    output logic                          poison_ready,
+    input  logic      [     SA_IDX_W-1:0] poison_index,
+    input  logic                          poison_value,
+    input  logic      [   SA_ENTRY_W-1:0] pin_query_entry,
+    output logic                          pin_query_zero,
+    output logic                          pins_all_zero,
+    output logic                          idle,
+    output logic                          poison_busy,
+    output logic                          repair_valid,
+    output logic      [   SA_ENTRY_W-1:0] repair_entry,
+    input  logic                          repair_done,
+    output logic                          error_valid,
+    output logic      [     SA_IDX_W-1:0] error_sa
 );
 
   // FIFO occupancy and single-bit correction flags are not needed here
   /* verilator lint_off PINCONNECTEMPTY */
 
-  localparam int unsigned TAG_W = $bits(sa_tag_t);
+  // Each way's tag word also keeps the entry's cipher, so a hit is classed from this read
+  typedef struct packed {
+    logic [CIPHER_CODE_W-1:0] cipher;
+    sa_tag_t                  tag;
+  } tag_word_t;
+
+  localparam int unsigned TAG_W = $bits(tag_word_t);
   localparam int unsigned TAG_CODE_W = arr_secded_pkg::code_bits(TAG_W);
   localparam int unsigned PIN_W = JOB_W + 1;
 
@@ -95,13 +102,14 @@ module arr_sa_lookup
   logic [SA_SET_W-1:0] read_set;
   logic [SA_WAYS-1:0][TAG_CODE_W-1:0] tag_write_code;
   logic [SA_WAYS-1:0][TAG_CODE_W-1:0] tag_read_code;
-  sa_tag_t [SA_WAYS-1:0] tag_decoded;
+  tag_word_t tag_write_word;
+  tag_word_t [SA_WAYS-1:0] tag_decoded;
   logic [SA_WAYS-1:0] tag_double;
-  sa_tag_t [SA_WAYS-1:0] tag_view;
+  tag_word_t [SA_WAYS-1:0] tag_view;
   logic [SA_WAYS-1:0] tag_error;
   logic tag_write_prev_q;
   logic [SA_ENTRY_W-1:0] tag_write_prev_entry_q;
-  sa_tag_t tag_write_prev_tag_q;
+  tag_word_t tag_write_prev_word_q;
 
   logic poison_steal_q;
   logic poison_write_pending;
@@ -166,6 +174,7 @@ module arr_sa_lookup
 
   // Pins
   logic [PIN_W-1:0] pins_q[SA_ENTRIES];
+  logic [SA_ENTRIES-1:0] pins_zero;
   logic [PIN_W-1:0] total_pins_q;
   logic unpin_valid_q;
   logic [SA_ENTRY_W-1:0] unpin_entry_q;
@@ -226,11 +235,13 @@ module arr_sa_lookup
   assign read_set_valid = b_stay || a_take;
   assign read_set = b_stay ? set_of(b_q.req.sa_index) : set_of(a_req.req.sa_index);
 
+  assign tag_write_word = '{cipher: tag_cipher, tag: tag_write_tag};
+
   for (genvar way = 0; way < SA_WAYS; way++) begin : g_tag
     arr_secded_enc #(
         .DATA_W(TAG_W)
     ) encoder (
-        .data(tag_write_tag),
+        .data(tag_write_word),
         .code(tag_write_code[way])
     );
 
@@ -348,7 +359,7 @@ module arr_sa_lookup
       tag_view[way]  = tag_decoded[way];
       tag_error[way] = tag_double[way];
       if (tag_write_prev_q && tag_write_prev_entry_q == {b_set, WAY_W'(way)}) begin
-        tag_view[way]  = tag_write_prev_tag_q;
+        tag_view[way]  = tag_write_prev_word_q;
         tag_error[way] = 1'b0;
       end
     end
@@ -369,7 +380,7 @@ module arr_sa_lookup
   always_ff @(posedge clk) begin
     if (tag_write_valid) begin
       tag_write_prev_entry_q <= tag_write_entry;
-      tag_write_prev_tag_q   <= tag_write_tag;
+      tag_write_prev_word_q  <= tag_write_word;
     end
   end
 
@@ -402,8 +413,8 @@ module arr_sa_lookup
           end
         end
       end
-      way_match[way] = !tag_error[way] && tag_view[way].valid &&
-                       (tag_view[way].sa_index == b_q.req.sa_index);
+      way_match[way] = !tag_error[way] && tag_view[way].tag.valid &&
+                       (tag_view[way].tag.sa_index == b_q.req.sa_index);
       way_hit[way] = way_match[way] && !way_filling[way];
       way_candidate[way] = !way_reserved_other[way] && !tag_error[way] &&
                            (pins_q[{b_set, WAY_W'(way)}] == '0);
@@ -434,7 +445,7 @@ module arr_sa_lookup
       end
     end
     for (int way = SA_WAYS - 1; way >= 0; way--) begin
-      if (way_candidate[way] && !tag_view[way].valid) begin
+      if (way_candidate[way] && !tag_view[way].tag.valid) begin
         victim_way = WAY_W'(way);
       end
     end
@@ -511,7 +522,7 @@ module arr_sa_lookup
           inbound: (b_q.req.op == SA_OP_ESP_IN),
           sa_index: b_q.req.sa_index,
           entry: hit_entry,
-          cipher: CIPHER_NULL
+          cipher: cipher_e'(8'(tag_view[hit_way].cipher))
       };
   assign done_next = '{
           job: b_q.req.job,
@@ -636,8 +647,8 @@ module arr_sa_lookup
           record_addr: b_q.req.record_addr,
           has_way: allocate_has_way,
           entry: {b_set, allocate_way},
-          victim_valid: !is_command && tag_view[allocate_way].valid,
-          victim_sa: tag_view[allocate_way].sa_index
+          victim_valid: !is_command && tag_view[allocate_way].tag.valid,
+          victim_sa: tag_view[allocate_way].tag.sa_index
       };
     end
   end
@@ -673,8 +684,23 @@ module arr_sa_lookup
     end
   end
 
-  assign pin_query_zero = (pins_q[pin_query_entry] == '0);
-  assign pins_all_zero  = (total_pins_q == '0);
+  // The engine's pin query is answered from a flop, a cycle late. It asks only about a way
+  // its own entry has reserved, which takes no new pin, so a late zero is still true.
+  always_comb begin
+    for (int e = 0; e < SA_ENTRIES; e++) begin
+      pins_zero[e] = (pins_q[e] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_query_zero <= 1'b0;
+    end else begin
+      pin_query_zero <= pins_zero[pin_query_entry];
+    end
+  end
+
+  assign pins_all_zero = (total_pins_q == '0);
 
   // Outputs
   arr_fifo #(

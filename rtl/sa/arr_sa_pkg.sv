@@ -8,6 +8,7 @@ package arr_sa_pkg;
   localparam int unsigned VICTIM_ENTRIES = 8;
   localparam int unsigned VICTIM_W = 3;
   localparam int unsigned WAY_W = 2;
+  localparam int unsigned CIPHER_CODE_W = 3;
   localparam int unsigned WINDOW_BEATS = 4;
   localparam int unsigned WRITEBACK_BEATS = 5;
   localparam int unsigned WINDOW_ADDR_W = SA_ENTRY_W + 2;
