@@ -423,7 +423,10 @@ fill into when they replay.
 Module                  Contents
 ======================  ==================================================================
 ``arr_sa``              port registers, wiring, error reports
-``arr_sa_lookup``       tag and poison lookup, pin counts, miss table, parked requests
+``arr_sa_lookup``       lookup decision, pin counts, miss table, parked requests, scrub
+                        requests of the tags and the poison bitmap
+``arr_sa_tags``         four tag RAMs with SECDED, scrub read and write-back, injection
+``arr_sa_poison``       poison bitmap RAM, its update queue and read-modify-write
 ``arr_sa_engine``       sequencer for fills, SA commands, flush-all, zeroize, error repair
 ``arr_sa_fill_reads``   miss queue, record reads issued ahead of the engine
 ``arr_sa_evict``        eviction into the victim buffer, restore from it, repair reads
@@ -438,7 +441,8 @@ Module                  Contents
 ======================  ==================================================================
 
 The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
-table SA) in one cycle and decides in the next. One engine works the miss entries in
+table SA) in one cycle and decides in the next. Each tag word holds the valid bit, the SA
+index and the entry's cipher, so a hit leaves with its dispatch class from the same read. One engine works the miss entries in
 allocation order. A fill evicts the reserved way into the victim buffer, reads the first
 344 bytes of the table record, checks it, opens the sealed keys, sends the open mark for
 the record and installs the entry. Because the engine is the only writer of tags, entries
@@ -482,6 +486,36 @@ the AES-SIV table key. ``sa_add`` unwraps the RFC 5649 blob under the device key
 seals the key material under the table key. A fill opens the sealed blob. Both end by
 deriving H to H^4 and the AES decryption key. The blob formats are in the interface
 specification (SA records). Only AES-GCM SAs are accepted in this build.
+
+Tag and poison bitmap errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tags sit in four RAMs, one per way, because a tag write changes one way and the
+macros have no write mask. ``arr_sa_tags`` encodes the one write of a cycle once and
+steers it to its way, which is also where an armed injection flips its code bits. The
+poison bitmap holds one SECDED word per 64 SAs in ``arr_sa_poison``. An update takes the
+read port for one cycle, merges its bit in the next and writes the word in the third.
+
+A scrub request from the error manager goes to the store and to the lookup together, and
+each takes it when it is free. The lookup reads the tag of the requested entry and the
+poison word with the same number in one cycle in which it has no request of its own to
+read for, so a scrub never delays a lookup. A single-bit error is written back in the
+next cycle without a tag write or bitmap update, and it is dropped if the engine writes
+the same word first. The lookup reports only words with an error, and its results join
+the store's on the scrub result port, the store's first when both arrive together.
+
+An uncorrectable tag found by the scrubber takes the same repair as one found by a lookup.
+The engine reads the entry's state word, poisons the SA that word names when it is still
+readable and valid, and clears the tag. If the engine writes that tag before it gets to
+the repair (a fill installing into the way, or a command dropping it), the repair is
+dropped, because the new tag is good and the state word now belongs to the new SA.
+
+An uncorrectable poison word is reported with the table address of its first SA and
+rewritten with all 64 bits set. We cannot tell which of its SAs were poisoned, and
+treating all of them as poisoned is the only choice that never hands out a lost state.
+Software gets each SA back with ``sa_add``. An update that reads a lost word merges its
+bit into all ones for the same reason, so the rewrite is dropped when such an update
+writes the word first.
 
 HMAC key states
 ~~~~~~~~~~~~~~~
@@ -1785,5 +1819,4 @@ These parts of the architecture are not in this build:
   their own limits. Only the DMA's responses are watched, so an engine that stops
   without a lost AXI response is not timed out, and ring quiesce is not under the error
   manager's control,
-* scrubbing of the SA tags, the poison bitmap, the replay windows, the victim buffer and
-  the reorder memories.
+* scrubbing of the replay windows, the victim buffer and the reorder memories.

@@ -175,13 +175,19 @@ Memory  Name                 Next write
 2       SA state word        the next ESP state update, cache fill or ``sa_add``
 3       SA parameters        the next cache fill or ``sa_add``
 4       SA keys (lane 0)     the next cache fill or ``sa_add``
-5 - 10  reserved             numbered for the SA tags, poison bitmap, replay windows, reorder
-                             memory, victim buffer and HMAC states, which this build does not
-                             reach, so an injection armed for them stays armed
+5       SA tag               the next tag write of any way (cache fill, a way cleared by an SA
+                             command, zeroize or a repair)
+6       SA poison bitmap     the next poison bitmap word written (an SA poisoned, or cleared
+                             by ``sa_add``)
+7 - 10  reserved             numbered for the replay windows, reorder memory, victim buffer
+                             and HMAC states, which this build does not reach, so an
+                             injection armed for them stays armed
 ======  ===================  =================================================================
 
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each
-(121 bits for the descriptor word, 81 for the result word). The SA words are coded in
+(121 bits for the descriptor word, 81 for the result word), and so are the SA tag (26
+bits, of which bits 0 to 19 are data) and the poison bitmap word (72 bits, bits 0 to 63
+data). The other SA words are coded in
 64-bit chunks of 72 code bits, so bit ``72k + j`` is bit ``j`` of chunk ``k``, and bits
 0 to 63 of a chunk are data. Two bits in one chunk make an uncorrectable word, while
 two bits in different chunks make two corrected ones. A bit number past the end of the
@@ -194,7 +200,10 @@ With ``SCRUB_CFG.ENABLE`` set the scrubber reads one word every ``INTERVAL`` + 1
 or more, taking the job table and the SA cache in turn and each in index order from 0.
 A read waits for a cycle in which the memory has no other read. For the job table one
 scrub reads the slot's descriptor and result words, and for the SA cache one entry's
-state, parameters and both key copies.
+state, parameters and both key copies, together with the tag of the same entry and the
+poison bitmap word of the same index (word ``i`` holds the bits of SAs 64i to 64i + 63).
+The tag and the poison word are read in a cycle without a lookup, so under steady
+lookup traffic their read can wait until the traffic pauses.
 
 A single-bit error is corrected in place and counted in ``ECC_CORRECTED``. The
 corrected word is written in the next cycle without another write, and it is dropped
@@ -202,6 +211,8 @@ if the block writes the same word first, because that word is newer. An error in
 word the block rewrites between the scrub read and the check is not reported.
 
 An uncorrectable word is counted in ``ECC_UNCORRECTABLE`` and located in ``ECC_LAST``.
+In the SA cache the index is the entry for the state, parameters, keys and tag, and
+1024 plus the word number for the poison bitmap.
 One in the job table is also reported to the first-error capture (unit error manager,
 ``ERR_INFO`` job and ``ERR_ADDR`` the slot). The word is left as it is, and each later
 pass reports it again until the slot is next written. A job whose result word is
@@ -212,7 +223,14 @@ to the SA cache, which reports it (unit SA cache, ``ERR_ADDR`` the entry), inval
 the entry, and poisons its SA when the entry's state word is still readable and valid.
 Because every SA whose state has changed since its fill has ``open`` set in its host
 record, an entry lost with an unreadable state word is poisoned at its next fill (see
-SA records), so no outbound sequence number is reused.
+SA records), so no outbound sequence number is reused. An uncorrectable tag is handled
+the same way.
+
+An uncorrectable poison bitmap word has lost the poison bits of its 64 SAs. The SA cache
+reports it (unit SA cache, ``ERR_ADDR`` the table record of the word's first SA) and
+rewrites the word with every bit set, so every SA of the word fails its jobs with
+uncorrectable memory error until ``sa_add`` replaces it. A lookup that reads such a word
+before the scrubber does treats the SA as poisoned in the same way.
 
 After a reset the job table is filled with valid zero words in the first 256 cycles
 and the SA cache in its own initialization, and scrubbing of each memory starts after

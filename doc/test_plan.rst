@@ -52,7 +52,11 @@ Testbench                   What it covers
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a
                             ChaCha20-Poly1305 SA and its cipher in the hit, rekey,
-                            zeroize with pins, SECDED in tags and keys, the replay window read
+                            zeroize with pins, SECDED in tags and keys, scrubbing and injection
+                            of the tags and the poison bitmap (``sa_scrub_tests``: a corrected
+                            word written back, an uncorrectable tag repaired, a lost poison word
+                            reported and every SA of it poisoned until ``sa_add``, and scrubs
+                            beside misses and evictions), the replay window read
                             and written through the ESP port and carried by evictions and fills,
                             and the PKA unwrap port (``unwrap_tests``): records of 8 bytes to the
                             RSA-4096 record and a padded length against RFC 5649, a corrupted

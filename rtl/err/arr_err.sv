@@ -232,7 +232,7 @@ module arr_err
           ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_RESULT;
       err_sa_inject_valid <= inject_start &&
           host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] >= ECC_MEMORY_W'(MEM_SA_STATE) &&
-          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] <= ECC_MEMORY_W'(MEM_SA_KEYS);
+          host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] <= ECC_MEMORY_W'(MEM_SA_POISON);
     end
   end
 

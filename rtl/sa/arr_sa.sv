@@ -124,6 +124,14 @@ module arr_sa
   logic repair_done;
   logic lookup_error_valid;
   logic [SA_IDX_W-1:0] lookup_error_sa;
+  logic lookup_scrub_ready;
+  logic lookup_scrub_done;
+  scrub_result_t lookup_scrub_result;
+  logic lookup_inject_applied;
+  logic store_scrub_ready;
+  logic store_scrub_result_valid;
+  scrub_result_t store_scrub_result;
+  logic store_inject_applied;
   logic lookup_stop;
   logic engine_done_valid;
   logic engine_done_ready;
@@ -296,7 +304,17 @@ module arr_sa
       .repair_entry   (repair_entry),
       .repair_done    (repair_done),
       .error_valid    (lookup_error_valid),
-      .error_sa       (lookup_error_sa)
+      .error_sa       (lookup_error_sa),
+      .scrub_ready    (lookup_scrub_ready),
+      .scrub_valid    (err_sa_scrub_valid && store_scrub_ready),
+      .scrub_entry    (err_sa_scrub_addr[SA_ENTRY_W-1:0]),
+      .scrub_done     (lookup_scrub_done),
+      .scrub_taken    (!store_scrub_result_valid),
+      .scrub_result   (lookup_scrub_result),
+      .inject_valid   (err_sa_inject_valid),
+      .inject_memory  (err_sa_inject_memory),
+      .inject         (err_sa_inject),
+      .inject_applied (lookup_inject_applied)
   );
 
   arr_sa_engine #(
@@ -488,15 +506,15 @@ module arr_sa
       .store_error_entry     (store_error_entry),
       .sa_esp_state_error    (sa_esp_state_error),
       .scrub_enable          (!lookup_stop),
-      .scrub_ready           (sa_err_scrub_ready),
-      .scrub_valid           (err_sa_scrub_valid),
+      .scrub_ready           (store_scrub_ready),
+      .scrub_valid           (err_sa_scrub_valid && lookup_scrub_ready),
       .scrub_entry           (err_sa_scrub_addr[SA_ENTRY_W-1:0]),
-      .scrub_result_valid    (sa_err_scrub_result_valid),
-      .scrub_result          (sa_err_scrub_result),
+      .scrub_result_valid    (store_scrub_result_valid),
+      .scrub_result          (store_scrub_result),
       .inject_valid          (err_sa_inject_valid),
       .inject_memory         (err_sa_inject_memory),
       .inject                (err_sa_inject),
-      .inject_applied        (sa_err_inject_applied)
+      .inject_applied        (store_inject_applied)
   );
 
   arr_sa_keys keys (
@@ -697,6 +715,25 @@ module arr_sa
       .out_ready(wr_resp_ready),
       .out_data (wr_resp)
   );
+
+  // Scrub results of the store and the lookup share the port, the store first
+  assign sa_err_scrub_ready = store_scrub_ready && lookup_scrub_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_err_scrub_result_valid <= 1'b0;
+      sa_err_inject_applied <= 1'b0;
+    end else begin
+      sa_err_scrub_result_valid <= store_scrub_result_valid || lookup_scrub_done;
+      sa_err_inject_applied <= store_inject_applied || lookup_inject_applied;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_scrub_result_valid || lookup_scrub_done) begin
+      sa_err_scrub_result <= store_scrub_result_valid ? store_scrub_result : lookup_scrub_result;
+    end
+  end
 
   // The error port has no ready, so events leave one per cycle from a flop
   assign error_ready = 1'b1;

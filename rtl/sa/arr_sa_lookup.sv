@@ -10,43 +10,53 @@ module arr_sa_lookup
   import arr_pkg::*;
   import arr_sa_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          req_valid,
-    output logic                          req_ready,
-    input  sa_req_t                       req,
-    input  logic                          stop,
-    output logic                          hit_valid,
-    input  logic                          hit_ready,
-    output sa_hit_t                       hit,
-    output logic                          done_valid,
-    input  logic                          done_ready,
-    output job_done_t                     done,
-    input  logic                          unpin_valid,
-    input  logic      [   SA_ENTRY_W-1:0] unpin_entry,
-    output logic                          miss_valid,
-    output sa_miss_t                      miss,
-    input  logic                          complete_valid,
-    input  logic      [       MISS_W-1:0] complete_id,
-    input  logic                          complete_replay,
-    input  logic                          tag_write_valid,
-    input  logic      [   SA_ENTRY_W-1:0] tag_write_entry,
-    input  sa_tag_t                       tag_write_tag,
-    input  logic      [CIPHER_CODE_W-1:0] tag_cipher,
-    input  logic                          poison_valid,
-    output logic                          poison_ready,
-    input  logic      [     SA_IDX_W-1:0] poison_index,
-    input  logic                          poison_value,
-    input  logic      [   SA_ENTRY_W-1:0] pin_query_entry,
-    output logic                          pin_query_zero,
-    output logic                          pins_all_zero,
-    output logic                          idle,
-    output logic                          poison_busy,
-    output logic                          repair_valid,
-    output logic      [   SA_ENTRY_W-1:0] repair_entry,
-    input  logic                          repair_done,
-    output logic                          error_valid,
-    output logic      [     SA_IDX_W-1:0] error_sa
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              req_valid,
+    output logic                              req_ready,
+    input  sa_req_t                           req,
+    input  logic                              stop,
+    output logic                              hit_valid,
+    input  logic                              hit_ready,
+    output sa_hit_t                           hit,
+    output logic                              done_valid,
+    input  logic                              done_ready,
+    output job_done_t                         done,
+    input  logic                              unpin_valid,
+    input  logic          [   SA_ENTRY_W-1:0] unpin_entry,
+    output logic                              miss_valid,
+    output sa_miss_t                          miss,
+    input  logic                              complete_valid,
+    input  logic          [       MISS_W-1:0] complete_id,
+    input  logic                              complete_replay,
+    input  logic                              tag_write_valid,
+    input  logic          [   SA_ENTRY_W-1:0] tag_write_entry,
+    input  sa_tag_t                           tag_write_tag,
+    input  logic          [CIPHER_CODE_W-1:0] tag_cipher,
+    input  logic                              poison_valid,
+    output logic                              poison_ready,
+    input  logic          [     SA_IDX_W-1:0] poison_index,
+    input  logic                              poison_value,
+    input  logic          [   SA_ENTRY_W-1:0] pin_query_entry,
+    output logic                              pin_query_zero,
+    output logic                              pins_all_zero,
+    output logic                              idle,
+    output logic                              poison_busy,
+    output logic                              repair_valid,
+    output logic          [   SA_ENTRY_W-1:0] repair_entry,
+    input  logic                              repair_done,
+    output logic                              error_valid,
+    output logic          [     SA_IDX_W-1:0] error_sa,
+    output logic                              scrub_ready,
+    input  logic                              scrub_valid,
+    input  logic          [   SA_ENTRY_W-1:0] scrub_entry,
+    output logic                              scrub_done,
+    input  logic                              scrub_taken,
+    output scrub_result_t                     scrub_result,
+    input  logic                              inject_valid,
+    input  ecc_memory_e                       inject_memory,
+    input  ecc_inject_t                       inject,
+    output logic                              inject_applied
 );
 
   // FIFO occupancy and single-bit correction flags are not needed here
@@ -59,13 +69,8 @@ module arr_sa_lookup
   } tag_word_t;
 
   localparam int unsigned TAG_W = $bits(tag_word_t);
-  localparam int unsigned TAG_CODE_W = arr_secded_pkg::code_bits(TAG_W);
   localparam int unsigned PIN_W = JOB_W + 1;
-
-  typedef struct packed {
-    logic [SA_IDX_W-1:0] index;
-    logic                value;
-  } poison_update_t;
+  localparam int unsigned POISON_BIT_W = SA_IDX_W - POISON_WORD_ADDR_W;
 
   // Miss table
   logic [MISS_ENTRIES-1:0] entry_active_q;
@@ -100,8 +105,6 @@ module arr_sa_lookup
   // Tags and poison bitmap
   logic read_set_valid;
   logic [SA_SET_W-1:0] read_set;
-  logic [SA_WAYS-1:0][TAG_CODE_W-1:0] tag_write_code;
-  logic [SA_WAYS-1:0][TAG_CODE_W-1:0] tag_read_code;
   tag_word_t tag_write_word;
   tag_word_t [SA_WAYS-1:0] tag_decoded;
   logic [SA_WAYS-1:0] tag_double;
@@ -111,24 +114,34 @@ module arr_sa_lookup
   logic [SA_ENTRY_W-1:0] tag_write_prev_entry_q;
   tag_word_t tag_write_prev_word_q;
 
-  logic poison_steal_q;
-  logic poison_write_pending;
-  logic poison_written_q;
-  logic init_q;
-  logic [9:0] init_word_q;
-  logic poison_ram_write;
-  logic [9:0] poison_ram_addr;
-  logic poison_write_q;
-  logic [9:0] poison_word_addr;
-  logic [POISON_WORD_W-1:0] poison_read_word;
-  logic poison_double;
+  logic [POISON_WORD_ADDR_W-1:0] poison_read_addr;
+  logic [POISON_WORD_ADDR_W-1:0] b_poison_word;
+  logic poison_steal;
+  logic poison_init;
+  logic poison_pending;
   logic [POISON_WORD_W-1:0] poison_view;
-  logic [POISON_WORD_W-1:0] poison_write_word;
-  logic [9:0] poison_write_addr_q;
-  logic [POISON_WORD_W-1:0] poison_write_word_q;
-  logic poison_update_valid;
-  poison_update_t poison_update;
-  logic poison_update_pop;
+  logic poison_double;
+
+  // Scrub and injection
+  logic scrub_held_q;
+  logic [SA_ENTRY_W-1:0] scrub_entry_q;
+  logic scrub_issue;
+  logic tags_scrub_ready;
+  logic tags_scrub_done;
+  logic tags_scrub_single;
+  logic tags_scrub_double;
+  logic poison_scrub_ready;
+  logic poison_scrub_done;
+  logic poison_scrub_single;
+  logic poison_scrub_double;
+  logic tag_report_q;
+  logic poison_report_q;
+  scrub_result_t tag_report_result_q;
+  scrub_result_t poison_report_result_q;
+  logic scrub_repair_q;
+  logic [SA_ENTRY_W-1:0] scrub_repair_entry_q;
+  logic tags_inject_applied;
+  logic poison_inject_applied;
 
   // Decision
   logic [SA_SET_W-1:0] b_set;
@@ -171,6 +184,11 @@ module arr_sa_lookup
   job_done_t done_next;
   logic repair_valid_q;
   logic [SA_ENTRY_W-1:0] repair_entry_q;
+  logic lookup_repair;
+  logic [SA_ENTRY_W-1:0] lookup_repair_entry;
+  logic lookup_repair_live;
+  logic scrub_repair_live;
+  logic repair_cancel;
 
   // Pins
   logic [PIN_W-1:0] pins_q[SA_ENTRIES];
@@ -204,7 +222,7 @@ module arr_sa_lookup
   // run, because the victim ways it waits for are held by the entries being replayed.
   // Its SA has no miss in flight, so no replay can be of the same SA.
   assign b_yield = b_valid_q && !b_complete && !b_q.is_replay && replay_candidate && !hold_valid_q;
-  assign a_take = a_valid && (!b_valid_q || b_complete || b_yield) && !poison_steal_q && !init_q;
+  assign a_take = a_valid && (!b_valid_q || b_complete || b_yield) && !poison_steal && !poison_init;
   assign b_stay = b_valid_q && !b_complete && !(b_yield && a_take);
   assign req_ready = a_take && !replay_candidate && !hold_valid_q;
 
@@ -237,119 +255,58 @@ module arr_sa_lookup
 
   assign tag_write_word = '{cipher: tag_cipher, tag: tag_write_tag};
 
-  for (genvar way = 0; way < SA_WAYS; way++) begin : g_tag
-    arr_secded_enc #(
-        .DATA_W(TAG_W)
-    ) encoder (
-        .data(tag_write_word),
-        .code(tag_write_code[way])
-    );
-
-    arr_ram_1r1w #(
-        .WIDTH(TAG_CODE_W),
-        .DEPTH(SA_SETS)
-    ) tag_ram (
-        .clk         (clk),
-        .write_enable(tag_write_valid && (tag_write_entry[WAY_W-1:0] == WAY_W'(way))),
-        .write_addr  (tag_write_entry[SA_ENTRY_W-1:WAY_W]),
-        .write_data  (tag_write_code[way]),
-        .read_enable (read_set_valid),
-        .read_addr   (read_set),
-        .read_data   (tag_read_code[way])
-    );
-
-    arr_secded_dec #(
-        .DATA_W(TAG_W)
-    ) decoder (
-        .code        (tag_read_code[way]),
-        .data        (tag_decoded[way]),
-        .single_error(),
-        .double_error(tag_double[way])
-    );
-  end
+  arr_sa_tags #(
+      .DATA_W(TAG_W)
+  ) tags (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .read_enable        (read_set_valid),
+      .read_set           (read_set),
+      .read_data          (tag_decoded),
+      .read_double        (tag_double),
+      .write_valid        (tag_write_valid),
+      .write_entry        (tag_write_entry),
+      .write_data         (tag_write_word),
+      .scrub_ready        (tags_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_entry        (scrub_entry_q),
+      .scrub_result_valid (tags_scrub_done),
+      .scrub_result_single(tags_scrub_single),
+      .scrub_result_double(tags_scrub_double),
+      .inject_valid       (inject_valid && inject_memory == MEM_SA_TAGS),
+      .inject             (inject),
+      .inject_applied     (tags_inject_applied)
+  );
 
   // Poison bitmap, 64 SAs per word
-  assign poison_word_addr = poison_steal_q ? poison_update.index[15:6] :
-                            b_stay ? b_q.req.sa_index[15:6] : a_req.req.sa_index[15:6];
+  assign b_poison_word = b_q.req.sa_index[SA_IDX_W-1:POISON_BIT_W];
+  assign poison_read_addr = b_stay ? b_poison_word : a_req.req.sa_index[SA_IDX_W-1:POISON_BIT_W];
 
-  arr_sa_ecc_ram #(
-      .DATA_W(POISON_WORD_W),
-      .DEPTH (POISON_WORDS)
-  ) poison_ram (
-      .clk         (clk),
-      .write_enable(poison_ram_write),
-      .write_addr  (poison_ram_addr),
-      .write_data  (init_q ? '0 : poison_write_word_q),
-      .read_enable (read_set_valid || poison_steal_q),
-      .read_addr   (poison_word_addr),
-      .read_data   (poison_read_word),
-      .single_error(),
-      .double_error(poison_double)
+  arr_sa_poison poison (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .read_enable        (read_set_valid),
+      .read_addr          (poison_read_addr),
+      .view_addr          (b_poison_word),
+      .view_word          (poison_view),
+      .view_double        (poison_double),
+      .update_valid       (poison_valid),
+      .update_ready       (poison_ready),
+      .update_index       (poison_index),
+      .update_value       (poison_value),
+      .steal              (poison_steal),
+      .init               (poison_init),
+      .busy               (poison_pending),
+      .scrub_ready        (poison_scrub_ready),
+      .scrub_valid        (scrub_issue),
+      .scrub_addr         (POISON_WORD_ADDR_W'(scrub_entry_q)),
+      .scrub_result_valid (poison_scrub_done),
+      .scrub_result_single(poison_scrub_single),
+      .scrub_result_double(poison_scrub_double),
+      .inject_valid       (inject_valid && inject_memory == MEM_SA_POISON),
+      .inject             (inject),
+      .inject_applied     (poison_inject_applied)
   );
-
-  arr_fifo #(
-      .T    (poison_update_t),
-      .DEPTH(4)
-  ) poison_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (poison_valid),
-      .in_ready (poison_ready),
-      .in_data  ('{index: poison_index, value: poison_value}),
-      .out_valid(poison_update_valid),
-      .out_ready(poison_update_pop),
-      .out_data (poison_update),
-      .count    ()
-  );
-
-  // Read in one cycle, merge and write in the next
-  assign poison_update_pop = poison_write_pending;
-
-  // The bitmap comes up with random contents and is cleared word by word after reset
-
-  assign poison_ram_write  = poison_write_q || init_q;
-  assign poison_ram_addr   = init_q ? init_word_q : poison_write_addr_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_q <= 1'b1;
-      init_word_q <= '0;
-    end else if (init_q) begin
-      init_word_q <= init_word_q + 1'b1;
-      if (init_word_q == '1) begin
-        init_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poison_steal_q <= 1'b0;
-      poison_write_pending <= 1'b0;
-      poison_write_q <= 1'b0;
-      poison_written_q <= 1'b0;
-    end else begin
-      poison_steal_q <= poison_update_valid && !poison_steal_q && !poison_write_pending && !init_q;
-      poison_write_pending <= poison_steal_q;
-      poison_write_q <= poison_write_pending;
-      poison_written_q <= poison_write_q;
-    end
-  end
-
-  always_comb begin
-    poison_write_word = poison_read_word;
-    if (poison_write_q && poison_write_addr_q == poison_update.index[15:6]) begin
-      poison_write_word = poison_write_word_q;
-    end
-    poison_write_word[poison_update.index[5:0]] = poison_update.value;
-  end
-
-  always_ff @(posedge clk) begin
-    if (poison_write_pending) begin
-      poison_write_addr_q <= poison_update.index[15:6];
-      poison_write_word_q <= poison_write_word;
-    end
-  end
 
   // Stage B views with last cycle's writes folded in
   assign b_set = set_of(b_q.req.sa_index);
@@ -362,10 +319,6 @@ module arr_sa_lookup
         tag_view[way]  = tag_write_prev_word_q;
         tag_error[way] = 1'b0;
       end
-    end
-    poison_view = poison_read_word;
-    if (poison_written_q && poison_write_addr_q == b_q.req.sa_index[15:6]) begin
-      poison_view = poison_write_word_q;
     end
   end
 
@@ -470,7 +423,7 @@ module arr_sa_lookup
   assign is_flush_all = (b_q.req.op == SA_OP_FLUSH_ALL);
   assign is_command = (b_q.req.op == SA_OP_ADD) || (b_q.req.op == SA_OP_DELETE) ||
                       (b_q.req.op == SA_OP_FLUSH);
-  assign poisoned = poison_view[b_q.req.sa_index[5:0]] || poison_double;
+  assign poisoned = poison_view[b_q.req.sa_index[POISON_BIT_W-1:0]] || poison_double;
 
   // Decision
   always_comb begin
@@ -542,7 +495,7 @@ module arr_sa_lookup
       end else if (b_complete) begin
         b_valid_q <= 1'b0;
       end
-      b_fresh_q <= !poison_steal_q;
+      b_fresh_q <= !poison_steal;
     end
   end
 
@@ -734,38 +687,123 @@ module arr_sa_lookup
   );
 
   // A tag that cannot be decoded holds the pipeline until the engine has named and
-  // poisoned its SA from the state word and cleared the way
+  // poisoned its SA from the state word and cleared the way. A repair that waits while the
+  // engine writes that way is dropped, because the new tag replaces the damaged one and the
+  // state word then names the new SA, which must not be poisoned.
+  assign lookup_repair = b_valid_q && b_fresh_q && (tag_error != '0);
+  assign repair_cancel = repair_valid_q && !repair_done && tag_write_valid &&
+                         tag_write_entry == repair_entry_q;
+
+  always_comb begin
+    lookup_repair_entry = {b_set, WAY_W'(0)};
+    for (int way = SA_WAYS - 1; way >= 0; way--) begin
+      if (tag_error[way]) begin
+        lookup_repair_entry = {b_set, WAY_W'(way)};
+      end
+    end
+  end
+
+  assign lookup_repair_live = lookup_repair &&
+                              !(tag_write_valid && tag_write_entry == lookup_repair_entry);
+  assign scrub_repair_live = scrub_repair_q &&
+                             !(tag_write_valid && tag_write_entry == scrub_repair_entry_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       repair_valid_q <= 1'b0;
       error_valid <= 1'b0;
     end else begin
-      error_valid <= do_done && poison_double;
-      if (repair_done) begin
+      error_valid <= (do_done && poison_double) || (poison_scrub_done && poison_scrub_double);
+      if (repair_done || repair_cancel) begin
         repair_valid_q <= 1'b0;
-      end else if (!repair_valid_q && b_valid_q && b_fresh_q && (tag_error != '0)) begin
+      end else if (!repair_valid_q && (lookup_repair_live || scrub_repair_live)) begin
         repair_valid_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!repair_valid_q && b_valid_q && b_fresh_q && (tag_error != '0)) begin
-      for (int way = SA_WAYS - 1; way >= 0; way--) begin
-        if (tag_error[way]) begin
-          repair_entry_q <= {b_set, WAY_W'(way)};
-        end
-      end
+    if (!repair_valid_q && lookup_repair_live) begin
+      repair_entry_q <= lookup_repair_entry;
+    end else if (!repair_valid_q && scrub_repair_live) begin
+      repair_entry_q <= scrub_repair_entry_q;
     end
     if (do_done) begin
       error_sa <= b_q.req.sa_index;
+    end else if (poison_scrub_done) begin
+      error_sa <= {scrub_entry_q, POISON_BIT_W'(0)};
     end
   end
 
-  assign poison_busy = poison_update_valid || poison_steal_q || poison_write_pending || poison_write_q;
+  // Scrub: the tag of one way and one poison word per request, read in a cycle without a
+  // lookup. Only words with an error are reported, the tag first.
+  assign scrub_ready = !scrub_held_q;
+  assign scrub_issue = scrub_held_q && !stop && !b_valid_q && !hold_valid_q && !replay_valid &&
+                       !req_valid && !poison_steal && !poison_init && tags_scrub_ready &&
+                       poison_scrub_ready && !tag_report_q && !poison_report_q && !scrub_repair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_held_q <= 1'b0;
+      tag_report_q <= 1'b0;
+      poison_report_q <= 1'b0;
+      scrub_repair_q <= 1'b0;
+      inject_applied <= 1'b0;
+    end else begin
+      if (scrub_valid && scrub_ready) begin
+        scrub_held_q <= 1'b1;
+      end else if (scrub_issue) begin
+        scrub_held_q <= 1'b0;
+      end
+
+      if (tags_scrub_done) begin
+        tag_report_q <= tags_scrub_single || tags_scrub_double;
+      end else if (scrub_done && scrub_taken && tag_report_q) begin
+        tag_report_q <= 1'b0;
+      end
+      if (poison_scrub_done) begin
+        poison_report_q <= poison_scrub_single || poison_scrub_double;
+      end else if (scrub_done && scrub_taken && !tag_report_q) begin
+        poison_report_q <= 1'b0;
+      end
+
+      if (tags_scrub_done && tags_scrub_double) begin
+        scrub_repair_q <= 1'b1;
+      end else if (!scrub_repair_live || (!repair_valid_q && !lookup_repair_live)) begin
+        scrub_repair_q <= 1'b0;
+      end
+
+      inject_applied <= tags_inject_applied || poison_inject_applied;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_valid && scrub_ready) begin
+      scrub_entry_q <= scrub_entry;
+    end
+    if (tags_scrub_done) begin
+      tag_report_result_q <= '{
+          addr: SCRUB_ADDR_W'(scrub_entry_q),
+          corrected: tags_scrub_single,
+          uncorrectable: tags_scrub_double
+      };
+      scrub_repair_entry_q <= scrub_entry_q;
+    end
+    if (poison_scrub_done) begin
+      poison_report_result_q <= '{
+          addr: SCRUB_ADDR_W'({1'b1, scrub_entry_q}),
+          corrected: poison_scrub_single,
+          uncorrectable: poison_scrub_double
+      };
+    end
+  end
+
+  assign scrub_done = tag_report_q || poison_report_q;
+  assign scrub_result = tag_report_q ? tag_report_result_q : poison_report_result_q;
+
+  assign poison_busy = poison_pending;
   assign repair_valid = repair_valid_q;
   assign repair_entry = repair_entry_q;
-  assign idle = !b_valid_q && !init_q && (entry_active_q == '0) && !replay_valid && !poison_update_valid &&
-                !poison_steal_q && !poison_write_pending && !poison_write_q;
+  assign idle = !b_valid_q && !poison_init && (entry_active_q == '0) && !replay_valid && !poison_pending;
 
 endmodule

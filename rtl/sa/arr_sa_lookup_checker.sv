@@ -18,7 +18,11 @@ module arr_sa_lookup_checker
     input logic                    hit_reserved_filling,
     input logic [MISS_ENTRIES-1:0] lock_match,
     input logic                    replay_end,
-    input logic                    replay_park_empty
+    input logic                    replay_park_empty,
+    input logic                    scrub_issue,
+    input logic                    read_set_valid,
+    input logic                    scrub_done,
+    input logic                    scrub_error
 );
 
   assert_one_action :
@@ -47,6 +51,14 @@ module arr_sa_lookup_checker
   assert_replay_drained :
   assert property (@(posedge clk) disable iff (!rst_n) replay_end |-> replay_park_empty);
 
+  // A scrub read never takes the RAMs from a lookup
+  assert_scrub_in_idle_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_issue |-> !read_set_valid);
+
+  // Only words with an error are reported
+  assert_scrub_reports_error :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_done |-> scrub_error);
+
 endmodule
 
 bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
@@ -65,5 +77,9 @@ bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
     .hit_reserved_filling(way_filling[hit_way]),
     .lock_match          (lock_match),
     .replay_end          (replay_end),
-    .replay_park_empty   (!park_out_valid[replay_id])
+    .replay_park_empty   (!park_out_valid[replay_id]),
+    .scrub_issue         (scrub_issue),
+    .read_set_valid      (read_set_valid),
+    .scrub_done          (scrub_done),
+    .scrub_error         (scrub_result.corrected || scrub_result.uncorrectable)
 );

@@ -14,6 +14,7 @@ package arr_sa_pkg;
   localparam int unsigned WINDOW_ADDR_W = SA_ENTRY_W + 2;
   localparam int unsigned POISON_WORDS = 1024;
   localparam int unsigned POISON_WORD_W = 64;
+  localparam int unsigned POISON_WORD_ADDR_W = $clog2(POISON_WORDS);
 
   // Bytes read by a fill (up to the end of the sealed blob) and by sa_add
   localparam int unsigned FILL_READ_BYTES = 344;

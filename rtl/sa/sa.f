@@ -4,6 +4,8 @@ rtl/sa/arr_sa_gf_mul.sv
 rtl/sa/arr_sa_keys.sv
 rtl/sa/arr_sa_unwrap.sv
 rtl/sa/arr_sa_store.sv
+rtl/sa/arr_sa_tags.sv
+rtl/sa/arr_sa_poison.sv
 rtl/sa/arr_sa_lookup.sv
 rtl/sa/arr_sa_victim.sv
 rtl/sa/arr_sa_record.sv
@@ -16,6 +18,7 @@ rtl/sa/arr_sa_engine.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv
 rtl/sa/arr_sa_lookup_checker.sv
+rtl/sa/arr_sa_tags_checker.sv
 rtl/sa/arr_sa_unwrap_checker.sv
 rtl/sa/arr_sa_fill_reads_checker.sv
 rtl/sa/arr_sa_mark_wait_checker.sv

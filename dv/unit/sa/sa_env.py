@@ -23,6 +23,8 @@ ST_BUS_ERROR = 7
 ST_MALFORMED = 8
 ST_UNCORRECTABLE = 10
 UNIT_SA = 3
+MEM_SA_STATE, MEM_SA_TAGS, MEM_SA_POISON = 2, 5, 6
+POISON_SCRUB_BASE = 1024
 
 FLAG_VALID, FLAG_INBOUND, FLAG_TUNNEL, FLAG_ESN = 1, 2, 4, 8
 STATE_OPEN, STATE_POISONED, STATE_SOFT = 1, 2, 4
@@ -53,6 +55,8 @@ CMD = [("job", 8), ("slot", 5), ("sg_count", 5), ("addr", 64), ("offset", 17), (
 RD_BEAT = [("data", 256), ("bytes", 6), ("last", 1), ("error", 1), ("job", 8), ("slot", 5)]
 WR_BEAT = [("data", 256), ("bytes", 6), ("last", 1)]
 WR_RESP = [("job", 8), ("slot", 5), ("error", 1)]
+SCRUB_RESULT = [("addr", 16), ("corrected", 1), ("uncorrectable", 1)]
+INJECT = [("first", 11), ("second_valid", 1), ("second", 11)]
 STATE = [("seq", 64), ("bytes", 64), ("packets", 64), ("soft_fired", 1)]
 PARAMS = [
     ("inbound", 1), ("tunnel", 1), ("esn", 1), ("replay_enable", 1), ("outer_ipv6", 1),
@@ -583,6 +587,24 @@ class ErrorMonitor:
                 self.events.append(unpack(ERR, int(self.dut.sa_host_err.value)))
 
 
+class ScrubMonitor:
+    def __init__(self, dut):
+        self.dut = dut
+        self.results = []
+        self.applied = 0
+
+    def start(self):
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            if int(self.dut.sa_err_scrub_result_valid.value):
+                self.results.append(unpack(SCRUB_RESULT, int(self.dut.sa_err_scrub_result.value)))
+            if int(self.dut.sa_err_inject_applied.value):
+                self.applied += 1
+
+
 class Bench:
     def __init__(self, dut, seed, read_latency=(20, 60), unpin_delay=(5, 40)):
         self.dut = dut
@@ -594,6 +616,7 @@ class Bench:
         self.esp = Esp(dut, self.rng, self.expect, unpin_delay)
         self.sched.hit_jobs = self.esp.hit_jobs
         self.errors = ErrorMonitor(dut)
+        self.scrubs = ScrubMonitor(dut)
 
     async def reset(self):
         dut = self.dut
@@ -620,6 +643,7 @@ class Bench:
         self.sched.start()
         self.esp.start()
         self.errors.start()
+        self.scrubs.start()
         await ClockCycles(dut.clk, 2)
 
     async def reset_again(self, cycles=4):
@@ -646,6 +670,43 @@ class Bench:
             if int(dut.sa_host_key_loaded.value):
                 return
         raise AssertionError("device key never reported loaded")
+
+    async def scrub(self, entry, limit=2000):
+        """One scrub request, as the error manager sends it, held until it is taken."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.err_sa_scrub_valid.value = 1
+        dut.err_sa_scrub_addr.value = entry
+        for _ in range(limit):
+            taken = int(dut.sa_err_scrub_ready.value)
+            await FallingEdge(dut.clk)
+            if taken:
+                break
+        else:
+            raise AssertionError(f"scrub of {entry} never taken")
+        dut.err_sa_scrub_valid.value = 0
+
+    async def scrub_results(self, entry, cycles=200):
+        """Scrub one entry and return the error results that arrive within a number of cycles.
+        The store also reports its clean words, which are left out."""
+        start = len(self.scrubs.results)
+        await self.scrub(entry)
+        await ClockCycles(self.dut.clk, cycles)
+        return [r for r in self.scrubs.results[start:] if r["corrected"] or r["uncorrectable"]]
+
+    async def inject(self, memory, first, second=None):
+        """Arm a one- or two-bit flip of the next write to a memory, once the clearing walks
+        after reset are over."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        while int(dut.lookup_stop.value) or int(dut.lookup.poison_init.value):
+            await FallingEdge(dut.clk)
+        dut.err_sa_inject_valid.value = 1
+        dut.err_sa_inject_memory.value = memory
+        dut.err_sa_inject.value = pack(INJECT, {"first": first, "second_valid": int(second is not None),
+                                                 "second": second or 0})
+        await FallingEdge(dut.clk)
+        dut.err_sa_inject_valid.value = 0
 
     def add_table_sa(self, record):
         self.memory.put_record(record.index, record.table_record(self.device_key))
@@ -674,7 +735,7 @@ class Bench:
     def dump(self):
         dut = self.dut
         names = ["engine.step_q", "engine.job_q", "lookup.b_valid_q", "lookup.b_fresh_q", "lookup.entry_active_q",
-                 "lookup.entry_filling_q", "lookup.replay_valid", "lookup.tag_error", "lookup.init_q",
+                 "lookup.entry_filling_q", "lookup.replay_valid", "lookup.tag_error", "lookup.poison_init",
                  "keys.step_q", "keys.loaded_q", "victim.write_q", "victim.slot_used_q", "lookup.req_valid",
                  "lookup.stop", "lookup.do_allocate", "lookup.victim_found", "lookup.free_found", "lookup.locked"]
         for name in names:

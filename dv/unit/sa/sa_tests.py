@@ -494,7 +494,7 @@ async def ecc_tag_and_keys(dut):
     await bench.drain_pins()
     entry = bench.esp.hit_jobs[first]["entry"]
     way, set_index = entry & 3, entry >> 2
-    tag_ram = getattr(dut.lookup, "g_tag[%d]" % way).tag_ram.gen_flops.memory[set_index]
+    tag_ram = getattr(dut.lookup.tags, "g_way[%d]" % way).tag_ram.gen_flops.memory[set_index]
     tag_ram.value = int(tag_ram.value) ^ (1 << 5)
     keys_ram = dut.store.g_keys[0].keys_ram.ram.gen_flops.memory[entry]
     keys_ram.value = int(keys_ram.value) ^ (1 << 100)

@@ -46,3 +46,14 @@ def test_sa_unwrap():
         build_name="unit_sa/sa",
         test_dir=HERE,
     )
+
+
+def test_sa_scrub():
+    sim.run(
+        toplevel="arr_sa",
+        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        test_module="sa_scrub_tests",
+        build_name="unit_sa/sa",
+        test_dir=HERE,
+        testcase=os.environ.get("ARR_SA_TEST"),
+    )

@@ -1,0 +1,163 @@
+"""Scrubbing and error injection of the SA tags and the poison bitmap."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from sa_env import (
+    MEM_SA_POISON, MEM_SA_TAGS, OP_ADD, OP_DELETE, OP_ESP_OUT, POISON_SCRUB_BASE, STAGE_BASE, ST_SUCCESS,
+    ST_UNCORRECTABLE, TABLE_BASE, UNIT_SA, Bench, SaRecord,
+)
+from sa_tests import same_set
+
+
+async def fill(bench, index):
+    job = bench.sched.submit(OP_ESP_OUT, index)
+    await bench.wait_quiet([job])
+    assert job in bench.esp.hit_jobs, bench.sched.done.get(job)
+    await bench.drain_pins()
+    return bench.esp.hit_jobs[job]["entry"]
+
+
+async def run_job(bench, index):
+    job = bench.sched.submit(OP_ESP_OUT, index)
+    await bench.wait_quiet([job])
+    await bench.drain_pins()
+    return ST_SUCCESS if job in bench.esp.hit_jobs else bench.sched.done.get(job)
+
+
+async def sa_add(bench, record, stage):
+    bench.memory.write(stage, record.staged_record(bench.device_key))
+    add = bench.sched.submit(OP_ADD, record.index, stage)
+    await bench.wait_quiet([add], limit=20000)
+    assert bench.sched.done.get(add) == ST_SUCCESS
+    bench.model(record)
+
+
+async def wait_applied(bench, count):
+    for _ in range(2000):
+        await FallingEdge(bench.dut.clk)
+        if bench.scrubs.applied >= count:
+            return
+    raise AssertionError("injection never applied")
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def tag_scrub(dut):
+    """A single-bit flip in a tag is corrected by the scrubber in place and reported once. A
+    double-bit flip is reported as uncorrectable, and the repair clears the way without
+    poisoning anything, because the dropped entry holds no state."""
+    bench = Bench(dut, seed=21)
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(40, 2)
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+
+    await bench.inject(MEM_SA_TAGS, 4)
+    entry = await fill(bench, indices[0])
+    assert bench.scrubs.applied == 1
+    assert await run_job(bench, indices[0]) == ST_SUCCESS
+    assert await bench.scrub_results(entry) == [{"addr": entry, "corrected": 1, "uncorrectable": 0}]
+    assert await bench.scrub_results(entry) == [], "the corrected tag was not written back"
+
+    # The drop of sa_delete writes the damaged tag
+    await bench.inject(MEM_SA_TAGS, 1, 17)
+    delete = bench.sched.submit(OP_DELETE, indices[0])
+    await bench.wait_quiet([delete])
+    assert bench.sched.done.get(delete) == ST_SUCCESS
+    await wait_applied(bench, 2)
+    events = len(bench.errors.events)
+    assert await bench.scrub_results(entry) == [{"addr": entry, "corrected": 0, "uncorrectable": 1}]
+    assert [e["code"] for e in bench.errors.events[events:]] == [ST_UNCORRECTABLE]
+    assert await bench.scrub_results(entry) == [], "the repair did not clear the tag"
+
+    # The set still fills, and no SA was poisoned by the repair
+    assert await run_job(bench, indices[1]) == ST_SUCCESS
+    assert await run_job(bench, indices[1]) == ST_SUCCESS
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def poison_scrub(dut):
+    """A single-bit flip in a poison bitmap word is corrected and reported. A double-bit flip
+    is reported with the word's first SA, every SA of the word is then treated as
+    poisoned, and an sa_add clears its own SA again."""
+    bench = Bench(dut, seed=22)
+    await bench.reset()
+    await bench.load_key()
+    first, second, other = SaRecord(4097), SaRecord(4098), SaRecord(300)
+    word = first.index >> 6
+    assert second.index >> 6 == word and other.index >> 6 != word
+    bench.add_table_sa(other)
+
+    await bench.inject(MEM_SA_POISON, 10)
+    await sa_add(bench, first, STAGE_BASE)
+    await wait_applied(bench, 1)
+    assert await bench.scrub_results(word) == [
+        {"addr": POISON_SCRUB_BASE + word, "corrected": 1, "uncorrectable": 0}]
+    assert await bench.scrub_results(word) == []
+    assert await run_job(bench, first.index) == ST_SUCCESS
+
+    await bench.inject(MEM_SA_POISON, 3, 70)
+    await sa_add(bench, second, STAGE_BASE + 0x1000)
+    await wait_applied(bench, 2)
+    events = len(bench.errors.events)
+    assert await bench.scrub_results(word) == [
+        {"addr": POISON_SCRUB_BASE + word, "corrected": 0, "uncorrectable": 1}]
+    reported = bench.errors.events[events:]
+    assert [(e["unit"], e["code"]) for e in reported] == [(UNIT_SA, ST_UNCORRECTABLE)]
+    assert reported[0]["addr"] == TABLE_BASE + (word << 6) * 512
+    assert await bench.scrub_results(word) == [], "the lost word was not rewritten"
+
+    # Every SA of the word is poisoned, cached or not, and other words are untouched
+    assert await run_job(bench, first.index) == ST_UNCORRECTABLE
+    assert await run_job(bench, second.index) == ST_UNCORRECTABLE
+    assert await run_job(bench, other.index) == ST_SUCCESS
+
+    await sa_add(bench, first, STAGE_BASE + 0x2000)
+    assert await run_job(bench, first.index) == ST_SUCCESS
+    assert await run_job(bench, second.index) == ST_UNCORRECTABLE
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def scrub_under_traffic(dut):
+    """The scrubber walks every entry while misses, evictions and hits run in a few sets. It
+    reports nothing on clean memories, every request is taken, and the jobs are not
+    disturbed. A tag flip injected during the traffic is corrected at most once."""
+    bench = Bench(dut, seed=23, read_latency=(10, 30), unpin_delay=(2, 10))
+    await bench.reset()
+    await bench.load_key()
+    indices = [i for s in (5, 6, 7) for i in same_set(s, 6)]
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+
+    walked = 0
+    running = True
+
+    async def walk():
+        nonlocal walked
+        while running:
+            await bench.scrub(walked % 1024, limit=100000)
+            walked += 1
+
+    cocotb.start_soon(walk())
+    rng = bench.rng
+    jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(100)]
+    await ClockCycles(dut.clk, 200)
+    await bench.inject(MEM_SA_TAGS, 9)
+    jobs += [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(100)]
+    await bench.wait_quiet(jobs, limit=60000)
+    await bench.drain_pins()
+    during = walked
+    while walked < during + 1024:
+        await ClockCycles(dut.clk, 16)
+    running = False
+    await ClockCycles(dut.clk, 50)
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+    assert during > 0, "no scrub was taken during the traffic"
+    results = [r for r in bench.scrubs.results if r["corrected"] or r["uncorrectable"]]
+    assert all(not r["uncorrectable"] for r in results), results
+    assert len(results) <= 1 and all(r["addr"] < 1024 for r in results), results
+    dut._log.info("scrub: %d requests during traffic, results %s", during, results)

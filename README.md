@@ -86,7 +86,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
-- an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters and keys, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
+- an error manager with per-status completion counts, bit-error injection into the job table and the SA state, parameters, keys, tags and poison bitmap, and SECDED scrubbing of those memories, and an SA state error flag that fails the job that read a bad entry
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, and on-curve checks of every input and result (shown by the PKA's own testbench; at the top level only in the long stage, see Known issues)
@@ -243,21 +243,22 @@ Features not built or not connected:
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
-- Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The SA tags, poison bitmap, replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters and keys are not reached by injection from the top-level tests.
+- Only the DMA's responses are watched. The engines have no watchdogs of their own (ESP lanes, SA fills and commands, DRBG), so an engine that stops without a lost AXI response is not timed out, and ring quiesce is not under the error manager's control. The replay windows, victim buffer and reorder memories are not scrubbed, and the SA parameters, keys, tags and poison bitmap are not reached by injection from the top-level tests.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 
 Weaknesses found and left:
 
 - Target 1 is missed by 0.11%. The IPv4 run takes 55,109 cycles for 1,024 packets (99.89 Gb/s), 88 cycles more than on the merge before the SA read-ahead, victim restore and open-mark wait joined (55,021 cycles, 100.05 Gb/s, found by running `dv/tb/test_perf.py` on each merge of this build). The SA working set is warm before the measured window, so the cause is a shift in the hit path's timing rather than fills, and it has not been found. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. Coalescing completion records across rings would save about 1.9% of W.
 - A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
-- The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
+- The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, so an uncorrectable tag of a clean entry poisons its SA as well (the brief of the scrubber asks only for dirty ones). An uncorrectable state, parameter or key word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA. A damaged tag's repair is dropped when the tag is rewritten first.
+- The scrubber reads an SA tag and poison word only in a cycle in which the lookup has no request, so under lookup traffic without a pause (a request waiting on every cycle, or one stalled in the decision stage) that read waits, and with it the SA cache's scrub port. The unit test `scrub_under_traffic` took 469 requests during 200 jobs, and no bound has been shown.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed. A fill's window beats wait whenever the ESP writes the window in the same cycle, and no bound on that wait has been shown.
 - Mutant row m39 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
-- The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
+- The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty.
 - ECC is slow: a P-256 sign job takes about 1.38 million cycles (2.9 ms at 480 MHz) and a verify about 2.68 million. An ECC job runs on one Montgomery lane, whose 14-cycle minimum row leaves it mostly idle at 5 words, and every product is followed by an adder pass that brings it below p. The specification sets no ECC figure. Running independent products on both lanes and keeping products lazily reduced where only another product reads them are the obvious next steps.
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
 - `arr_pka_job.sv` is about 620 lines of logic with the ECC decode and layouts, just past the house limit of about 600.
