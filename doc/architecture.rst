@@ -487,6 +487,30 @@ seals the key material under the table key. A fill opens the sealed blob. Both e
 deriving H to H^4 and the AES decryption key. The blob formats are in the interface
 specification (SA records). Only AES-GCM SAs are accepted in this build.
 
+Lookup timing
+~~~~~~~~~~~~~
+
+The decision stage runs from the tag and poison RAM outputs to the read address of the
+next cycle, because a request that cannot be decided reads its set again and the next
+request reads only when it is. On that loop sit the tag decode (a 26-bit SECDED code,
+about 8 gate levels to the corrected tag), the 16-bit SA compare, the choice between
+park, command, hit and miss, and the stage A take, about 25 levels in all. The miss
+table search works on flops and runs beside the decode. The pin counts of the set's four
+ways come from a 256-way mux of flops steered by stage B's own register, and the victim
+choice behind them is about as deep as the tag path.
+
+The poison bit is deeper, because its 72-bit code is decoded and one of 64 bits is then
+picked (about 17 levels). We keep it off the loop. A job completes only when the done
+queue and its hit or miss path can both take it, and the poison bit then picks which of
+them does, so it reaches only the pin counts, the miss table and the queues, which all
+end in flops. The cost is that a job can wait a cycle for the queue it does not use. A
+replayed miss that turns out poisoned also holds back its entry's next replay for one
+cycle, because stage A holds back any entry that might be re-armed.
+
+The engine's pin query (``pin_query_entry`` to ``pin_query_zero``) is answered from a
+flop a cycle later. The engine asks only about a way that its own miss entry has
+reserved, and such a way takes no new pin, so a zero that is a cycle old is still true.
+
 Tag and poison bitmap errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -169,6 +169,10 @@ module arr_sa_lookup
   logic do_hit;
   logic do_allocate;
   logic rearm;
+  logic rearm_early;
+  logic b_decide;
+  logic b_allocates;
+  logic job_ready;
   logic [MISS_W-1:0] allocate_id;
   logic allocate_has_way;
   logic [WAY_W-1:0] allocate_way;
@@ -201,7 +205,7 @@ module arr_sa_lookup
 
   // Stage A: replays of a completed entry go ahead of new requests
   assign replay_candidate = replay_valid && (entry_self_q[replay_id] || park_out_valid[replay_id]) &&
-                            !(rearm && replay_id == b_q.replay_id);
+                            !(rearm_early && replay_id == b_q.replay_id);
 
   always_comb begin
     a_req   = '{is_replay: 1'b0, replay_id: '0, req: req};
@@ -425,7 +429,13 @@ module arr_sa_lookup
                       (b_q.req.op == SA_OP_FLUSH);
   assign poisoned = poison_view[b_q.req.sa_index[POISON_BIT_W-1:0]] || poison_double;
 
-  // Decision
+  // Decision. The poison bit comes out of the deepest decode, so whether the request
+  // completes must not wait for it: a job completes once the done queue and its hit or
+  // miss path can both take it, and the bit only picks which of them does.
+  assign b_decide = b_valid_q && b_fresh_q && (tag_error == '0);
+  assign job_ready = done_fifo_ready &&
+                     (hit_any ? hit_fifo_ready : ((free_found || b_q.is_replay) && victim_found));
+
   always_comb begin
     do_park = 1'b0;
     do_done = 1'b0;
@@ -433,34 +443,42 @@ module arr_sa_lookup
     do_allocate = 1'b0;
     allocate_has_way = 1'b0;
     allocate_way = victim_way;
-    if (b_valid_q && b_fresh_q && (tag_error == '0)) begin
+    b_complete = 1'b0;
+    b_allocates = 1'b0;
+    if (b_decide) begin
       if (is_flush_all) begin
-        do_allocate = free_found || b_q.is_replay;
+        b_complete  = free_found || b_q.is_replay;
+        b_allocates = 1'b1;
+        do_allocate = b_complete;
       end else if (locked) begin
-        do_park = park_in_ready[lock_id];
+        b_complete = park_in_ready[lock_id];
+        do_park = b_complete;
       end else if (is_command) begin
-        do_allocate = (free_found || b_q.is_replay) && (hit_any || victim_found);
+        b_complete = (free_found || b_q.is_replay) && (hit_any || victim_found);
+        b_allocates = 1'b1;
+        do_allocate = b_complete;
         allocate_has_way = hit_any;
         allocate_way = hit_way;
-      end else if (poisoned) begin
-        do_done = done_fifo_ready;
-      end else if (hit_any) begin
-        do_hit = hit_fifo_ready;
       end else begin
-        do_allocate = (free_found || b_q.is_replay) && victim_found;
+        b_complete = job_ready;
+        b_allocates = !hit_any;
+        do_done = job_ready && poisoned;
+        do_hit = job_ready && !poisoned && hit_any;
+        do_allocate = job_ready && !poisoned && !hit_any;
         allocate_has_way = 1'b1;
       end
     end
   end
 
+  // Stage A holds back the entry that may be re-armed. A replayed miss that turns out
+  // poisoned is not re-armed after all, which costs that entry one replay cycle.
+  assign rearm_early = b_complete && b_allocates && b_q.is_replay;
   assign rearm = do_allocate && b_q.is_replay;
 
   // A command on an SA that is not cached still reserves a victim way, which the engine
   // never sees. Jobs parked behind it replay into that way, because every other way of
   // the set can be held by entries waiting behind it in the replay queue.
   assign reserve_way = (is_command && !hit_any) ? victim_way : allocate_way;
-
-  assign b_complete = do_park || do_done || do_hit || do_allocate;
 
   always_comb begin
     park_push = '0;

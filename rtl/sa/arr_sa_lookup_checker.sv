@@ -9,6 +9,7 @@ module arr_sa_lookup_checker
     input logic                    do_done,
     input logic                    do_hit,
     input logic                    do_allocate,
+    input logic                    b_complete,
     input logic                    free_found,
     input logic                    rearm,
     input logic                    rearm_entry_active,
@@ -29,6 +30,11 @@ module arr_sa_lookup_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {do_park, do_done, do_hit, do_allocate}
   ));
+
+  // The completion computed without the poison bit matches the action taken
+  assert_complete_is_action :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_complete == (do_park || do_done || do_hit || do_allocate));
 
   assert_allocate_free :
   assert property (@(posedge clk) disable iff (!rst_n) do_allocate && !rearm |-> free_found);
@@ -68,6 +74,7 @@ bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
     .do_done             (do_done),
     .do_hit              (do_hit),
     .do_allocate         (do_allocate),
+    .b_complete          (b_complete),
     .free_found          (free_found),
     .rearm               (rearm),
     .rearm_entry_active  (entry_active_q[b_q.replay_id]),
