@@ -161,3 +161,61 @@ async def scrub_under_traffic(dut):
     assert all(not r["uncorrectable"] for r in results), results
     assert len(results) <= 1 and all(r["addr"] < 1024 for r in results), results
     dut._log.info("scrub: %d requests during traffic, results %s", during, results)
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def repair_dropped_when_way_refilled(dut):
+    """A fill evicts a way and the drop writes a damaged tag. The scrubber finds it while the
+    fill waits for its record, and the repair it asks for is dropped when the fill installs
+    into that way, so the new SA is not poisoned."""
+    bench = Bench(dut, seed=24, read_latency=(300, 300))
+    await bench.reset()
+    await bench.load_key()
+    indices = same_set(60, 5)
+    for index in indices:
+        bench.add_table_sa(SaRecord(index))
+    for index in indices[:4]:
+        await fill(bench, index)
+
+    await bench.inject(MEM_SA_TAGS, 1, 17)
+    newcomer = bench.sched.submit(OP_ESP_OUT, indices[4])
+    await wait_applied(bench, 1)
+    found = []
+    for way in range(4):
+        found += await bench.scrub_results(60 * 4 + way, cycles=20)
+    assert [r["uncorrectable"] for r in found] == [1], found
+    await bench.wait_quiet([newcomer], limit=20000)
+    assert newcomer in bench.esp.hit_jobs, bench.sched.done.get(newcomer)
+    assert bench.esp.hit_jobs[newcomer]["entry"] == found[0]["addr"]
+    await bench.drain_pins()
+    assert await run_job(bench, indices[4]) == ST_SUCCESS
+    assert [e for e in bench.errors.events if e["code"] == ST_UNCORRECTABLE] == []
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def poison_word_lost_before_scrub(dut):
+    """A lookup that reads a lost poison word fails its job and reports it. An update that
+    merges into the word starts from all ones, so the other SAs of the word stay poisoned."""
+    bench = Bench(dut, seed=25)
+    await bench.reset()
+    await bench.load_key()
+    first, second = SaRecord(8193), SaRecord(8200)
+    word = first.index >> 6
+    assert second.index >> 6 == word
+    bench.add_table_sa(second)
+
+    await bench.inject(MEM_SA_POISON, 0, 40)
+    await sa_add(bench, first, STAGE_BASE)
+    await wait_applied(bench, 1)
+    events = len(bench.errors.events)
+    assert await run_job(bench, second.index) == ST_UNCORRECTABLE
+    reported = bench.errors.events[events:]
+    assert [(e["unit"], e["code"], e["addr"]) for e in reported] == [
+        (UNIT_SA, ST_UNCORRECTABLE, TABLE_BASE + second.index * 512)]
+
+    await sa_add(bench, first, STAGE_BASE + 0x1000)
+    assert await run_job(bench, first.index) == ST_SUCCESS
+    assert await run_job(bench, second.index) == ST_UNCORRECTABLE
+    assert await bench.scrub_results(word) == [], "the merged word was not written clean"
+    bench.check_clean()
