@@ -374,7 +374,7 @@ module arr_sa_lookup
                        (tag_view[way].tag.sa_index == b_q.req.sa_index);
       way_hit[way] = way_match[way] && !way_filling[way];
       way_candidate[way] = !way_reserved_other[way] && !tag_error[way] &&
-                           (pins_q[{b_set, WAY_W'(way)}] == '0);
+                           pins_zero[{b_set, WAY_W'(way)}];
     end
   end
 
