@@ -495,9 +495,11 @@ next cycle, because a request that cannot be decided reads its set again and the
 request reads only when it is. On that loop sit the tag decode (a 26-bit SECDED code,
 about 8 gate levels to the corrected tag), the 16-bit SA compare, the choice between
 park, command, hit and miss, and the stage A take, about 25 levels in all. The miss
-table search works on flops and runs beside the decode. The pin counts of the set's four
-ways come from a 256-way mux of flops steered by stage B's own register, and the victim
-choice behind them is about as deep as the tag path.
+table search works on flops and runs beside the decode. Whether each of the set's four
+ways is unpinned comes from a 256-way mux of per-entry zero flags, steered by stage B's
+own register, and the victim choice behind it is about as deep as the tag path. By this
+count the loop fits the 2,083 ps cycle at the slow corner, so we kept the decision in one
+stage. The estimate and the state of its synthesis are in the README.
 
 The poison bit is deeper, because its 72-bit code is decoded and one of 64 bits is then
 picked (about 17 levels). We keep it off the loop. A job completes only when the done
