@@ -102,6 +102,8 @@
 /* ARR_REG_ECC_LAST fields */
 #define ARR_ECC_LAST_INDEX_MASK        0x0000FFFFu
 #define ARR_ECC_LAST_IN_SA             (1u << 16)
+/* SA cache indices from here up name poison bitmap words (index - base), below it cache entries */
+#define ARR_ECC_LAST_SA_POISON_BASE    1024u
 #define ARR_ECC_LAST_VALID             (1u << 31)
 
 /* ARR_REG_WDOG_DMA fields, the limit in ticks of 64 cycles (0 turns the watchdog off) */
