@@ -252,7 +252,7 @@ Weaknesses found and left:
 - Target 1 is missed by 0.11%. The IPv4 run takes 55,109 cycles for 1,024 packets (99.89 Gb/s), 88 cycles more than on the merge before the SA read-ahead, victim restore and open-mark wait joined (55,021 cycles, 100.05 Gb/s, found by running `dv/tb/test_perf.py` on each merge of this build). The SA working set is warm before the measured window, so the cause is a shift in the hit path's timing rather than fills, and it has not been found. The run is bound by the W channel, where each packet writes 47.4 beats on average: 46.5 packet beats (the test places outputs at random byte offsets, which adds a beat to about half the packets) and close to one completion beat, since records of 64 rings with one job each per round seldom share a write (1,024 records took 908 writes). W carries a beat on 97.7% of the cycles it may, and most of the rest is the pipeline fill before the first output. Coalescing completion records across rings would save about 1.9% of W.
 - A double-bit error in the lane 0 key copy is found by the key read and the SA is poisoned, but the job that read the key is not failed: it runs with the corrupted key and can complete with success. The key port has no error flag yet.
 - The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, so an uncorrectable tag of a clean entry poisons its SA as well (the brief of the scrubber asks only for dirty ones). An uncorrectable state, parameter or key word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA. A damaged tag's repair is dropped when the tag is rewritten first.
-- The scrubber reads an SA tag and poison word only in a cycle in which the lookup has no request, so under lookup traffic without a pause (a request waiting on every cycle, or one stalled in the decision stage) that read waits, and with it the SA cache's scrub port. The unit test `scrub_under_traffic` took 469 requests during 200 jobs, and no bound has been shown.
+- The scrubber reads an SA tag and poison word only in a cycle in which the lookup has no request, so under lookup traffic without a pause (a request waiting on every cycle, or one stalled in the decision stage) that read waits, and with it the SA cache's scrub port and the job table's scrubbing, which takes turns with it. At the target 1 rate the lookup sees one request about every 54 cycles. The unit test `scrub_under_traffic` took 469 requests during 200 jobs, and no bound has been shown.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed. A fill's window beats wait whenever the ESP writes the window in the same cycle, and no bound on that wait has been shown.
