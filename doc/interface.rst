@@ -184,6 +184,10 @@ Memory  Name                 Next write
                              injection armed for them stays armed
 ======  ===================  =================================================================
 
+The SA cache clears its tags and its poison bitmap after every reset by writing them (about
+1,024 cycles), and those writes count, so an injection into memory 5 or 6 that is armed in
+that time is taken by one of them.
+
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each
 (121 bits for the descriptor word, 81 for the result word), and so are the SA tag (26
 bits, of which bits 0 to 19 are data) and the poison bitmap word (72 bits, bits 0 to 63
