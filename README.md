@@ -188,7 +188,7 @@ Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfil
 | `arr_drbg` before the write-beat slice, at the end of synthesis | 65,222 | −469 ps, `arr_aes_iter` round (`decrypt_q` to `block_out`) | −892 ps, port to port (`host_drbg_zeroize` to `drbg_dma_wr_data_valid`), 320 failing endpoints | same command, run before the change |
 | `arr_err`, after the floorplan repair | 4,881, no memory over 4,096 bits | +1,302 ps | +178 ps on an input (`sched_err_scrub_ready`), +694 ps on an output | `make synth UNIT=arr_err` |
 | `arr_dma` | not finished | | | `make synth UNIT=arr_dma` was stopped by a 40-minute time-out in the ABC mapping step, after 32 modules |
-| `arr_sa_lookup` with the registered pin query, the cipher in the tag words, tag and poison scrubbing, and the decision that does not wait for the poison bit | not finished | | | `make synth UNIT=arr_sa_lookup` on a machine with a load average of 15 to 60. A run on the lookup with the registered pin query alone was stopped by its 90-minute time-out in ABC's mapping of the module itself, and a run on this lookup was still in that step when the session ended (see Known issues) |
+| `arr_sa_lookup` with the registered pin query, the cipher in the tag words, tag and poison scrubbing, and the decision that does not wait for the poison bit, after the floorplan repair | 122,584 (24 fakeregfile macros) | +76 ps, the decision loop (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to the output `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` (about 130 minutes on a machine with a load average of 15 to 60) |
 
 The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. A port-to-port path cannot meet the 60% budgets at both ends, so in `arr_drbg` the zeroize input must be registered, or the outputs it reaches (`entropy_ready` among them) must come from flops. The internal figure is the real failure. The iterative AES core (`arr_aes_iter`, shared with the SA key engine) does a whole round in one cycle and misses by about 450 ps at the slow corner before any repair. The floorplan step's repair of the fixed `arr_drbg` was stopped before it finished, so no figure after repair is given.
 
@@ -267,7 +267,7 @@ Weaknesses found and left:
 - SIV openings do not yet follow one another without idle cycles. The engine keeps one fill's record at a time, so the next fill's eviction, restore and record checks run after the previous opening instead of during it, and a fill whose SA is still in the victim buffer, or is evicted by a miss in front of it, is not read ahead. In the thrash test the key engine is busy 68.1% of the time (150.3 cycles per opening, 221 cycles per fill), and the cache refills 2.18 million SAs a second rather than the few million the plan assumes.
 - The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
-- `arr_sa_lookup` has not been synthesized to the end since its pin query was registered, the cipher moved into the tag words and the decision stopped waiting for the poison bit. The earlier run (−1,006.6 ps, TNS −1,647 ps) failed only on the port-to-port pin query path, which now ends in a flop. The register-to-register decision has still not been timed by a tool. By logic depth its loop (the tag RAM output through the 26-bit SECDED decode, the 16-bit SA compare, the choice of action and stage A's take, to the next read address) is about 25 gate levels. At 40 to 60 ps a level at the slow corner (NAND2 and XOR2 of the ASAP7 SS library at moderate load), plus the macro's 218 ps read and 50 ps setup, that is about 1.3 to 1.8 ns against 2,083 ps, so the decision was kept in one cycle and not split. The poison bit, about 17 levels deeper than the tag, was taken off that loop. This is an estimate, not a timing result. The record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed either.
+- `arr_sa_lookup` meets 480 MHz inside by only 76 ps up to floorplan, before placement and wires. The worst internal path is the decision loop, from a tag RAM's read data through the 26-bit SECDED decode, the SA compare and the choice of action to the next read address, as the logic depth predicted (about 25 gate levels). Its ports fail the 60% budgets only through `req_ready`, which is combinational from that decision (−588 ps from the tag RAM, −559 ps from `stop`). In `arr_sa` it ends in the request slice's flops, so it is judged there, and `arr_sa` has not been synthesized. The pin query, which failed by 1,006.6 ps in the earlier run, now ends in a flop. If placement takes the 76 ps, the tag compare can be done on the raw code with the SECDED check beside it, which takes about six levels off the loop. The record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.0 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
