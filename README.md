@@ -188,7 +188,7 @@ Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfil
 | `arr_drbg` before the write-beat slice, at the end of synthesis | 65,222 | −469 ps, `arr_aes_iter` round (`decrypt_q` to `block_out`) | −892 ps, port to port (`host_drbg_zeroize` to `drbg_dma_wr_data_valid`), 320 failing endpoints | same command, run before the change |
 | `arr_err`, after the floorplan repair | 4,881, no memory over 4,096 bits | +1,302 ps | +178 ps on an input (`sched_err_scrub_ready`), +694 ps on an output | `make synth UNIT=arr_err` |
 | `arr_dma` | not finished | | | `make synth UNIT=arr_dma` was stopped by a 40-minute time-out in the ABC mapping step, after 32 modules |
-| `arr_sa_lookup` with the registered pin query, the cipher in the tag words, tag and poison scrubbing, and the decision that does not wait for the poison bit, after the floorplan repair | 122,584 (24 fakeregfile macros) | +76 ps, the decision loop (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to the output `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` (about 130 minutes on a machine with a load average of 15 to 60) |
+| `arr_sa_lookup` with the registered pin query, the cipher in the tag words, tag and poison scrubbing, and the decision that does not wait for the poison bit, after the floorplan repair | 122,584 (24 fakeregfile macros) | +76 ps, the decision loop (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to the output `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` (about 70 minutes on a machine with a load average of 15 to 60) |
 
 The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. A port-to-port path cannot meet the 60% budgets at both ends, so in `arr_drbg` the zeroize input must be registered, or the outputs it reaches (`entropy_ready` among them) must come from flops. The internal figure is the real failure. The iterative AES core (`arr_aes_iter`, shared with the SA key engine) does a whole round in one cycle and misses by about 450 ps at the slow corner before any repair. The floorplan step's repair of the fixed `arr_drbg` was stopped before it finished, so no figure after repair is given.
 
