@@ -430,7 +430,10 @@ fill into when they replay.
 Module                  Contents
 ======================  ==================================================================
 ``arr_sa``              port registers, wiring, error reports
-``arr_sa_lookup``       tag and poison lookup, pin counts, miss table, parked requests
+``arr_sa_lookup``       lookup decision, pin counts, miss table, parked requests, scrub
+                        requests of the tags and the poison bitmap
+``arr_sa_tags``         four tag RAMs with SECDED, scrub read and write-back, injection
+``arr_sa_poison``       poison bitmap RAM, its update queue and read-modify-write
 ``arr_sa_engine``       sequencer for fills, SA commands, flush-all, zeroize, error repair
 ``arr_sa_fill_reads``   miss queue, record reads issued ahead of the engine
 ``arr_sa_evict``        eviction into the victim buffer, restore from it, repair reads
@@ -447,7 +450,8 @@ Module                  Contents
 ======================  ==================================================================
 
 The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
-table SA) in one cycle and decides in the next. One engine works the miss entries in
+table SA) in one cycle and decides in the next. Each tag word holds the valid bit, the SA
+index and the entry's cipher, so a hit leaves with its dispatch class from the same read. One engine works the miss entries in
 allocation order. A fill evicts the reserved way into the victim buffer, reads the first
 472 bytes of the table record, checks it, opens the sealed keys, sends the open mark for
 the record and installs the entry. The read length is that of an HMAC SA's record for every
@@ -499,6 +503,62 @@ semiblock counter, so a longer blob only adds steps. For example, an HMAC-SHA-51
 ``sa_add`` unwraps 12 semiblocks in 72 AES operations and seals 10 blocks in 21, and its
 fill opens them in 21, against 24, 5 and 5 for an AES-GCM SA. Zeroize clears the engine's
 copy of the last key material along with the device and table keys.
+
+Lookup timing
+~~~~~~~~~~~~~
+
+The decision stage runs from the tag and poison RAM outputs to the read address of the
+next cycle, because a request that cannot be decided reads its set again and the next
+request reads only when it is. On that loop sit the tag decode (a 26-bit SECDED code,
+about 8 gate levels to the corrected tag), the 16-bit SA compare, the choice between
+park, command, hit and miss, and the stage A take, about 25 levels in all. The miss
+table search works on flops and runs beside the decode. Whether each of the set's four
+ways is unpinned comes from a 256-way mux of per-entry zero flags, steered by stage B's
+own register, and the victim choice behind it is about as deep as the tag path. The
+synthesis run up to floorplan meets the 2,083 ps cycle on this loop with 76 ps to spare
+at the slow corner, so we kept the decision in one stage.
+
+The poison bit is deeper, because its 72-bit code is decoded and one of 64 bits is then
+picked (about 17 levels). We keep it off the loop. A job completes only when the done
+queue and its hit or miss path can both take it, and the poison bit then picks which of
+them does, so it reaches only the pin counts, the miss table and the queues, which all
+end in flops. The cost is that a job can wait a cycle for the queue it does not use. A
+replayed miss that turns out poisoned also holds back its entry's next replay for one
+cycle, because stage A holds back any entry that might be re-armed.
+
+The engine's pin query (``pin_query_entry`` to ``pin_query_zero``) is answered from a
+flop a cycle later. The engine asks only about a way that its own miss entry has
+reserved, and such a way takes no new pin, so a zero that is a cycle old is still true.
+
+Tag and poison bitmap errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tags sit in four RAMs, one per way, because a tag write changes one way and the
+macros have no write mask. ``arr_sa_tags`` encodes the one write of a cycle once and
+steers it to its way, which is also where an armed injection flips its code bits. The
+poison bitmap holds one SECDED word per 64 SAs in ``arr_sa_poison``. An update takes the
+read port for one cycle, merges its bit in the next and writes the word in the third.
+
+A scrub request from the error manager goes to the store and to the lookup together, and
+each takes it when it is free. The lookup reads the tag of the requested entry and the
+poison word with the same number in one cycle in which it has no request of its own to
+read for, so a scrub never delays a lookup. A single-bit error is written back in the
+next cycle without a tag write or bitmap update, and it is dropped if the engine writes
+the same word first. The lookup reports only words with an error, and its results join
+the store's on the scrub result port, the store's first when both arrive together.
+
+An uncorrectable tag found by the scrubber takes the same repair as one found by a lookup.
+The engine reads the entry's state word, poisons the SA that word names when it is still
+readable and valid, and clears the tag. If the engine writes that tag before it gets to
+the repair (a fill installing into the way, or a command dropping it), the repair is
+dropped, because the new tag is good and the state word now belongs to the new SA.
+
+An uncorrectable poison word is reported with the table address of its first SA and
+rewritten with all 64 bits set. We cannot tell which of its SAs were poisoned, and
+treating all of them as poisoned is the only choice that never hands out a lost state.
+Software gets each SA back with ``sa_add``. An update that reads a lost word merges its
+bit into all ones for the same reason, so the rewrite is dropped when such an update
+writes the word first.
 
 HMAC key states
 ~~~~~~~~~~~~~~~
@@ -2057,6 +2117,5 @@ These parts of the architecture are not in this build:
   as a unit but not yet connected, and the CBC slots of the lanes are not built,
 * a way to tell a unit to drop a timed-out job. The slot waits for the unit's own done,
   so a unit that never answers keeps its slot until a soft reset,
-* scrubbing and injection of the SA tags and the poison bitmap, and SECDED on the
-  reorder memories (the per-ring lists in ``arr_sched_reorder`` are flops without a
-  check).
+* SECDED on the reorder memories (the per-ring lists in ``arr_sched_reorder`` are flops
+  without a check).

@@ -117,6 +117,8 @@
 #define ARR_ECC_LAST_IN_SA             (1u << 16)
 #define ARR_ECC_LAST_MEMORY_SHIFT      27
 #define ARR_ECC_LAST_MEMORY_MASK       0x78000000u
+/* SA cache indices from here up name poison bitmap words (index - base), below it cache entries */
+#define ARR_ECC_LAST_SA_POISON_BASE    1024u
 #define ARR_ECC_LAST_VALID             (1u << 31)
 
 /* ARR_REG_WDOG_DMA fields, the limit in ticks of 64 cycles (0 turns the watchdog off) */

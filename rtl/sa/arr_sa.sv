@@ -143,6 +143,14 @@ module arr_sa
   logic repair_done;
   logic lookup_error_valid;
   logic [SA_IDX_W-1:0] lookup_error_sa;
+  logic lookup_scrub_ready;
+  logic lookup_scrub_done;
+  scrub_result_t lookup_scrub_result;
+  logic lookup_inject_applied;
+  logic store_scrub_ready;
+  logic store_scrub_result_valid;
+  scrub_result_t store_scrub_result;
+  logic store_inject_applied;
   logic lookup_stop;
   logic engine_done_valid;
   logic engine_done_ready;
@@ -173,7 +181,6 @@ module arr_sa
   logic [AXI_DATA_W-1:0] window_result;
   logic window_result_error;
   logic store_error_valid;
-  logic store_inject_applied;
   logic victim_inject_applied;
   logic [VICTIM_W+2:0] victim_scrub_word;
   logic victim_scrub_single;
@@ -319,6 +326,7 @@ module arr_sa
       .tag_write_valid(tag_write_valid),
       .tag_write_entry(tag_write_entry),
       .tag_write_tag  (tag_write_tag),
+      .tag_cipher     (CIPHER_CODE_W'(install_params.cipher)),
       .poison_valid   (poison_valid),
       .poison_ready   (poison_ready),
       .poison_index   (poison_index),
@@ -332,7 +340,17 @@ module arr_sa
       .repair_entry   (repair_entry),
       .repair_done    (repair_done),
       .error_valid    (lookup_error_valid),
-      .error_sa       (lookup_error_sa)
+      .error_sa       (lookup_error_sa),
+      .scrub_ready    (lookup_scrub_ready),
+      .scrub_valid    (err_sa_scrub_valid && store_scrub_ready),
+      .scrub_entry    (err_sa_scrub_addr[SA_ENTRY_W-1:0]),
+      .scrub_done     (lookup_scrub_done),
+      .scrub_taken    (!store_scrub_result_valid),
+      .scrub_result   (lookup_scrub_result),
+      .inject_valid   (err_sa_inject_valid),
+      .inject_memory  (err_sa_inject_memory),
+      .inject         (err_sa_inject),
+      .inject_applied (lookup_inject_applied)
   );
 
   arr_sa_engine #(
@@ -535,11 +553,11 @@ module arr_sa
       .store_error_entry     (store_error_entry),
       .sa_esp_state_error    (sa_esp_state_error),
       .scrub_enable          (!lookup_stop),
-      .scrub_ready           (sa_err_scrub_ready),
-      .scrub_valid           (err_sa_scrub_valid),
+      .scrub_ready           (store_scrub_ready),
+      .scrub_valid           (err_sa_scrub_valid && lookup_scrub_ready),
       .scrub_entry           (err_sa_scrub_addr[SA_ENTRY_W-1:0]),
-      .scrub_result_valid    (sa_err_scrub_result_valid),
-      .scrub_result          (sa_err_scrub_result),
+      .scrub_result_valid    (store_scrub_result_valid),
+      .scrub_result          (store_scrub_result),
       .inject_valid          (err_sa_inject_valid),
       .inject_memory         (err_sa_inject_memory),
       .inject                (err_sa_inject),
@@ -689,7 +707,6 @@ module arr_sa
       .inject_applied (victim_inject_applied)
   );
 
-  assign sa_err_inject_applied = store_inject_applied || victim_inject_applied;
   assign sa_err_victim_result = '{
           memory: MEM_VICTIM,
           addr: SCRUB_ADDR_W'(victim_scrub_word),
@@ -705,24 +722,6 @@ module arr_sa
   assign engine_done_ready = done_ready;
   assign lookup_done_ready = done_ready && !engine_done_valid;
 
-  // Cipher of each entry, so the ESP can queue a hit by class before it reads the parameters.
-  // An entry is always installed before its first hit, so the table needs no reset.
-  localparam int unsigned CIPHER_CODE_W = 3;
-
-  logic [CIPHER_CODE_W-1:0] entry_cipher[SA_ENTRIES];
-  sa_hit_t lookup_hit_classed;
-
-  always_ff @(posedge clk) begin
-    if (install_valid && install_ready) begin
-      entry_cipher[install_entry] <= CIPHER_CODE_W'(install_params.cipher);
-    end
-  end
-
-  always_comb begin
-    lookup_hit_classed = lookup_hit;
-    lookup_hit_classed.cipher = cipher_e'(8'(entry_cipher[lookup_hit.entry]));
-  end
-
   // Port slices
   arr_reg_slice #(
       .T(sa_hit_t)
@@ -731,7 +730,7 @@ module arr_sa
       .rst_n    (rst_n),
       .in_valid (lookup_hit_valid),
       .in_ready (lookup_hit_ready),
-      .in_data  (lookup_hit_classed),
+      .in_data  (lookup_hit),
       .out_valid(sa_esp_hit_valid),
       .out_ready(esp_sa_hit_ready),
       .out_data (sa_esp_hit)
@@ -814,6 +813,26 @@ module arr_sa
       .out_ready(wr_resp_ready),
       .out_data (wr_resp)
   );
+
+  // Scrub results of the store and the lookup share the port, the store first
+  assign sa_err_scrub_ready = store_scrub_ready && lookup_scrub_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sa_err_scrub_result_valid <= 1'b0;
+      sa_err_inject_applied <= 1'b0;
+    end else begin
+      sa_err_scrub_result_valid <= store_scrub_result_valid || lookup_scrub_done;
+      sa_err_inject_applied <= store_inject_applied || lookup_inject_applied ||
+                               victim_inject_applied;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_scrub_result_valid || lookup_scrub_done) begin
+      sa_err_scrub_result <= store_scrub_result_valid ? store_scrub_result : lookup_scrub_result;
+    end
+  end
 
   // The error port has no ready, so events leave one per cycle from a flop
   assign error_ready = 1'b1;

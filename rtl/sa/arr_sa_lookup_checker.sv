@@ -9,6 +9,7 @@ module arr_sa_lookup_checker
     input logic                    do_done,
     input logic                    do_hit,
     input logic                    do_allocate,
+    input logic                    b_complete,
     input logic                    free_found,
     input logic                    rearm,
     input logic                    rearm_entry_active,
@@ -18,13 +19,22 @@ module arr_sa_lookup_checker
     input logic                    hit_reserved_filling,
     input logic [MISS_ENTRIES-1:0] lock_match,
     input logic                    replay_end,
-    input logic                    replay_park_empty
+    input logic                    replay_park_empty,
+    input logic                    scrub_issue,
+    input logic                    read_set_valid,
+    input logic                    scrub_done,
+    input logic                    scrub_error
 );
 
   assert_one_action :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {do_park, do_done, do_hit, do_allocate}
   ));
+
+  // The completion computed without the poison bit matches the action taken
+  assert_complete_is_action :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_complete == (do_park || do_done || do_hit || do_allocate));
 
   assert_allocate_free :
   assert property (@(posedge clk) disable iff (!rst_n) do_allocate && !rearm |-> free_found);
@@ -47,6 +57,14 @@ module arr_sa_lookup_checker
   assert_replay_drained :
   assert property (@(posedge clk) disable iff (!rst_n) replay_end |-> replay_park_empty);
 
+  // A scrub read never takes the RAMs from a lookup
+  assert_scrub_in_idle_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_issue |-> !read_set_valid);
+
+  // Only words with an error are reported
+  assert_scrub_reports_error :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_done |-> scrub_error);
+
 endmodule
 
 bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
@@ -56,6 +74,7 @@ bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
     .do_done             (do_done),
     .do_hit              (do_hit),
     .do_allocate         (do_allocate),
+    .b_complete          (b_complete),
     .free_found          (free_found),
     .rearm               (rearm),
     .rearm_entry_active  (entry_active_q[b_q.replay_id]),
@@ -65,5 +84,9 @@ bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
     .hit_reserved_filling(way_filling[hit_way]),
     .lock_match          (lock_match),
     .replay_end          (replay_end),
-    .replay_park_empty   (!park_out_valid[replay_id])
+    .replay_park_empty   (!park_out_valid[replay_id]),
+    .scrub_issue         (scrub_issue),
+    .read_set_valid      (read_set_valid),
+    .scrub_done          (scrub_done),
+    .scrub_error         (scrub_result.corrected || scrub_result.uncorrectable)
 );

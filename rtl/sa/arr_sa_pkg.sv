@@ -8,11 +8,13 @@ package arr_sa_pkg;
   localparam int unsigned VICTIM_ENTRIES = 8;
   localparam int unsigned VICTIM_W = 3;
   localparam int unsigned WAY_W = 2;
+  localparam int unsigned CIPHER_CODE_W = 3;
   localparam int unsigned WINDOW_BEATS = 4;
   localparam int unsigned WRITEBACK_BEATS = 5;
   localparam int unsigned WINDOW_ADDR_W = SA_ENTRY_W + 2;
   localparam int unsigned POISON_WORDS = 1024;
   localparam int unsigned POISON_WORD_W = 64;
+  localparam int unsigned POISON_WORD_ADDR_W = $clog2(POISON_WORDS);
 
   // Bytes read by a fill and by sa_add, up to the end of the longest sealed or wrapped blob.
   // A fill cannot know its SA's algorithms before the record arrives, so every fill reads

@@ -88,7 +88,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - SA records for AES-CBC, AES-CTR and NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 or HMAC-SHA-512-256: `sa_add` unwraps the longer key material, has the hash cluster compute the HMAC inner and outer states, and seals the AES field and the states; a fill opens them into the SA's own SECDED state RAM, read by the ESP engine on the auth port
-- an error manager with per-status completion counts, bit-error injection into the job table, the SA state, parameters, keys, HMAC states and replay windows and the victim buffer, SECDED scrubbing of those memories with the memory of the last uncorrectable word in `ECC_LAST`, and error flags on the SA state and key ports that fail the job that read a bad entry or key
+- an error manager with per-status completion counts, bit-error injection into the job table, the SA state, parameters, keys, HMAC states, tags, poison bitmap and replay windows and the victim buffer, SECDED scrubbing of those memories with the memory of the last uncorrectable word in `ECC_LAST`, and error flags on the SA state and key ports that fail the job that read a bad entry or key
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - engine watchdogs in the scheduler's job table with a limit per class (SA lookups and commands, ESP lanes from the SA hit on, PKA, DRBG, and the hash cluster once it is connected), which complete an overdue job once with timeout in ring order, drop the engine's late done and keep the slot until then, and report the engine, ring and job to the first-error capture, as DMA timeouts and fault-check failures now also do
 - ring halts (a failed completion write or an uncorrectable descriptor word) shown per ring with their cause in the error manager until the ring's reset, and timed-out jobs kept in their ring's in-flight count until their engine lets go, so a ring reset waits for them
@@ -196,6 +196,7 @@ Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfil
 | `arr_drbg` before the write-beat slice, at the end of synthesis | 65,222 | −469 ps, `arr_aes_iter` round (`decrypt_q` to `block_out`) | −892 ps, port to port (`host_drbg_zeroize` to `drbg_dma_wr_data_valid`), 320 failing endpoints | same command, run before the change |
 | `arr_err`, after the floorplan repair | 4,881, no memory over 4,096 bits | +1,302 ps | +178 ps on an input (`sched_err_scrub_ready`), +694 ps on an output | `make synth UNIT=arr_err` |
 | `arr_dma` | not finished | | | `make synth UNIT=arr_dma` was stopped by a 40-minute time-out in the ABC mapping step, after 32 modules |
+| `arr_sa_lookup` with the registered pin query, the cipher in the tag words, tag and poison scrubbing, and the decision that does not wait for the poison bit, after the floorplan repair | 122,584 (24 fakeregfile macros) | +76 ps, the decision loop (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to the output `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` (about 70 minutes on a machine with a load average of 15 to 60) |
 
 The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. A port-to-port path cannot meet the 60% budgets at both ends, so in `arr_drbg` the zeroize input must be registered, or the outputs it reaches (`entropy_ready` among them) must come from flops. The internal figure is the real failure. The iterative AES core (`arr_aes_iter`, shared with the SA key engine) does a whole round in one cycle and misses by about 450 ps at the slow corner before any repair. The floorplan step's repair of the fixed `arr_drbg` was stopped before it finished, so no figure after repair is given.
 
@@ -213,7 +214,7 @@ The runs below came before the macro mapping, with memories over 4,096 bits cut 
 | `arr_chacha_poly_mul` (Poly1305 multiplier), same conditions | 146,187 cells, worst slack +110 ps on an output path | `make synth UNIT=arr_chacha_poly_mul UNIT_F=rtl/chacha/chacha_syn.f` |
 | `arr_pka_mul64`, same conditions | 28,601 cells, worst slack +464 ps | `make synth UNIT=arr_pka_mul64 UNIT_F=rtl/pka/mul64.f` |
 | `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst slack +54 ps on the operand read address leaving the lane (its accumulator RAM is cut to one row, as the flow does for large memories) | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
-| `arr_sa_lookup`, same conditions | 117,626 cells, worst slack −1,006.6 ps on the port-to-port pin query path (see Known issues) | `make synth UNIT=arr_sa_lookup` |
+| `arr_sa_lookup`, same conditions, before its pin query was registered | 117,626 cells, worst slack −1,006.6 ps on the port-to-port pin query path (see Known issues) | `make synth UNIT=arr_sa_lookup` |
 
 ### What makes arr_host and arr_esp large
 
@@ -252,7 +253,7 @@ Features not built or not connected:
 - The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job overwrites them, and zeroize does not clear the buffer. No port reads it.
 - A CBC slot yields a 64-byte hash block about every 117 cycles when its output window is read in whole 4-beat bursts, not every 112 cycles as the target 2 budget in the architecture assumes (a 29-cycle slot loop, and 3 cycles per window waiting for the first read). Target 2 is not measured yet, so its effect is unknown.
 - The DRBG's random words reach a buffer for the PKA and one for CBC IVs, but the CBC IV path is not built, so CBC IVs cannot come from the DRBG.
-- The SA tags and poison bitmap are not scrubbed or reached by injection, and the reorder lists in `arr_sched_reorder` are flops without SECDED, so injection memories 5, 6 and 8 stay armed. The SA parameters are not reached by injection from the top-level tests.
+- The reorder lists in `arr_sched_reorder` are flops without SECDED, so injection memory 8 stays armed. The SA parameters are not reached by injection from the top-level tests.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset.
 - The halt decision stays in the completion writer, which must act on the ring's very next batch. The error manager mirrors it for software and does not stop or reset rings itself.
 - The SA cache hands hits to the ESP engine in lookup order, so a fill that is late holds up the ESP jobs of every ring behind it, and those can time out under the SA limit too. The top-level SA test therefore posts the other ring's jobs only after the timeout.
@@ -265,14 +266,15 @@ Weaknesses found and left:
 - The target 1 result depends on where its window falls in the memory model's ready drops, which are drawn once per cycle from a seeded generator. The 88 cycles that the run lost when the SA read-ahead joined (55,021 cycles before, 55,109 after) came from there and not from the design. The read-ahead shortened the warm-up by about 29,700 cycles, so the window met 5,560 W-ready drops instead of 5,476 (recomputed from the generator), while the beats, the fill (766 and 767 cycles) and the queued records at the end (60 in both) stayed the same. So a change that moves the start of the window by many thousand cycles can move the result by about a hundred cycles either way.
 - A job whose key read is uncorrectable still writes an output buffer of the job's length, computed from a zero key over zero text, before it completes with uncorrectable memory error. An outbound job of that kind has already taken its sequence number and byte count at dispatch, so the SA's numbers have a gap (the SA is poisoned anyway).
 - A victim buffer write-back that reads an uncorrectable beat still writes that beat to the table record, and the SA is poisoned. The scrubber only counts and locates a bad victim buffer word, and the top-level test does not force the scrubber to find one before a write-back reads it.
-- The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, and an uncorrectable word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA.
+- The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, so an uncorrectable tag of a clean entry poisons its SA as well (the brief of the scrubber asks only for dirty ones). An uncorrectable state, parameter or key word found by the scrubber in an entry that is refilled before the SA engine repairs it poisons the new SA. A damaged tag's repair is dropped when the tag is rewritten first.
+- The scrubber reads an SA tag and poison word only in a cycle in which the lookup has no request, so under lookup traffic without a pause (a request waiting on every cycle, or one stalled in the decision stage) that read waits, and with it the SA cache's scrub port and the job table's scrubbing, which takes turns with it. At the target 1 rate the lookup sees one request about every 54 cycles. The unit test `scrub_under_traffic` took 469 requests during 200 jobs, and no bound has been shown.
 - An uncorrectable job-table word stays in its slot until the slot is written again, so the scrubber reports it on every pass until then. A job whose result word later fails its check is recorded as uncorrectable but stays counted under its engine's status.
 - The inbound commit takes one job of an SA every two cycles, because the state pipeline never issues one SA entry in consecutive cycles. Commits of different SAs go one per cycle.
 - The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed. A fill's window beats wait whenever the ESP writes the window in the same cycle, and no bound on that wait has been shown.
 - Mutant row m39 (a stray write to the successor field of an SA's current tail, which is never read before a real link overwrites it) is waived on that argument. Its eqy run did not finish in 15 minutes.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths.
 - The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair, the class queues under ChaCha load and the shared key port are exercised only by the top-level tests (`top_chacha`).
-- The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty. The SA cache's per-entry cipher table (1,024 x 3 bits) is in flops and is read combinationally on the hit path, which has not been timed.
+- The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues, which stay empty.
 - ECC jobs are still long. A P-256 sign job takes 826,288 cycles (1.7 ms at 480 MHz) and a verify 1,572,724 (`make test`, `dv/unit/pka/test_pka.py::test_pka_ecc_jobs`), down from 1,380,012 and 2,679,817 when every product ran on lane 0 and every adder operation read one word a cycle. A ladder step is now 2,311 cycles, about half of it in seven product pairs and half in adder passes. A pair takes about 92 cycles, because the lane's 14-cycle minimum row (the quotient loop through two multiplier latencies) is far longer than the five columns of a P-256 row, and every product is still followed by an adder pass that brings it below p, since the adder's modular operations need reduced inputs. Interleaving two products on one lane, and an adder that takes one lazily reduced input, are the next steps. The specification sets no ECC figure.
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
 - Each P-256 ECC job test simulates 0.8 to 1.6 million cycles (3.5 to 7 minutes each with six workers while the shared machine ran at a load of about 50), and they run as separate pytest cases so that they spread over the workers.
@@ -281,7 +283,7 @@ Weaknesses found and left:
 - `arr_sa.sv` is about 650 lines past its port list, nearly all of it instance connections and port slices, above the house limit of about 600 lines of logic.
 - The DMA lets the SA stream have two reads and two writes outstanding (its control-stream cap), so at the top level only two record reads overlap, and a held write-back response leaves room for one more SA write behind it.
 - A refilled SA's jobs start only when its open mark is acknowledged, and on the SA stream's one AXI ID that response comes after every earlier write-back response. A miss on an SA whose write-back response is held is restored from the victim buffer and has its keys opened at once, but its jobs still wait for the held response.
-- `arr_sa_lookup` misses timing up to floorplan by 1,006.6 ps (TNS −1,647 ps). The worst path is the engine's pin query, which runs combinationally from `pin_query_entry` through the 1,024-entry pin-count mux to `pin_query_zero`, so with 60% of the cycle given to each port it cannot close. It must be registered on one side. The report lists only that path, so the slack of the register-to-register lookup decision (tag compare, miss-table search, pin counts and victim choice in one cycle) was not read out, and the decision has not been split. Synthesis took about 70 minutes on a shared machine, most of it in ABC, and the tag and poison RAMs are cut to one row as the flow does. The new record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed.
+- `arr_sa_lookup` meets 480 MHz inside by only 76 ps up to floorplan, before placement and wires. The worst internal path is the decision loop, from a tag RAM's read data through the 26-bit SECDED decode, the SA compare and the choice of action to the next read address, as the logic depth predicted (about 25 gate levels). Its ports fail the 60% budgets only through `req_ready`, which is combinational from that decision (−588 ps from the tag RAM, −559 ps from `stop`). In `arr_sa` it ends in the request slice's flops, so it is judged there, and `arr_sa` has not been synthesized. The pin query, which failed by 1,006.6 ps in the earlier run, now ends in a flop. If placement takes the 76 ps, the tag compare can be done on the raw code with the SECDED check beside it, which takes about six levels off the loop. The record-read path (`arr_sa_fill_reads`, a queue entry mux, the read-ahead checks and a 64-bit table address add in one cycle) has not been timed.
 - Host fetch makes one decision at a time and each takes 5 cycles, so fetch is limited to one burst per 5 cycles (0.2 descriptors per cycle when every burst holds one descriptor). Target 1 needs about 0.02.
 - At most one completion-queue write is in flight per ring, so a single ring retires at most four records per write round trip. One ring fed alone with the target 1 packets still runs at 101.00 Gb/s.
 - After a read bus error the DMA still issues up to 2 bursts that were already queued for that command. Their data is returned poisoned.
