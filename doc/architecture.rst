@@ -2054,8 +2054,8 @@ done arbiter is the one place where a timeout and a late done can be ordered.
 
 Each slot keeps an armed bit, its class and the 16-bit tick count at which it was
 stamped. The stamp is taken at the handshake that hands the job to its class: the SA
-lookup stream, the PKA and DRBG job ports, and the hash hook (tied off until the hash
-cluster is connected). An ESP job is stamped again, with class ESP, when the SA cache's
+lookup stream, and the PKA and DRBG job ports. The hash hook stays tied off, because
+HMAC jobs run in the ESP engine's HMAC class and are timed with the ESP jobs. An ESP job is stamped again, with class ESP, when the SA cache's
 hit for it is taken by the ESP engine, so SA time and lane time have separate limits.
 Hits leave the SA cache in lookup order, so a late fill keeps every ESP job behind it in
 the SA class too, and with a small ``WDOG_SA`` those jobs time out as well.
@@ -2109,12 +2109,10 @@ Not built yet
 
 These parts of the architecture are not in this build:
 
-* ECC with ECDSA and ECDH in the PKA, so ``pk_ecdsa`` and ``pk_ecdh`` complete with
-  malformed descriptor,
 * the CBC IV consumer of the DRBG's random words, so CBC IVs cannot come from the DRBG,
-* AES-CBC, AES-CTR and NULL encryption with HMAC (staged SA records with a cipher other
-  than AES-GCM and ChaCha20-Poly1305 are rejected as malformed). The hash cluster they need is built and tested
-  as a unit but not yet connected, and the CBC slots of the lanes are not built,
+* AES-CBC and AES-CTR with HMAC in the ESP engine. ``sa_add`` and fills accept them and
+  NULL with HMAC runs, but the HMAC class refuses jobs on AES-CBC and AES-CTR SAs with
+  malformed descriptor, and the CBC slots of the lanes are built but not driven,
 * a way to tell a unit to drop a timed-out job. The slot waits for the unit's own done,
   so a unit that never answers keeps its slot until a soft reset,
 * SECDED on the reorder memories (the per-ring lists in ``arr_sched_reorder`` are flops
