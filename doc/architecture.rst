@@ -1968,32 +1968,32 @@ write-back failed on the bus or on a bad beat (``wb_ecc_error``), so that an
 ``err_sa_inject_*``) arm one RAM, which inverts the chosen code bits of the owner's next
 write and pulses ``inject_applied``.
 
-==========================  ============  ==============================================
-Port                        Direction     Meaning
-==========================  ============  ==============================================
-``host_err_reg_req_*``      host to err   register address entering the host pipeline
-``err_host_reg_read_data``  err to host   read data, one cycle later
-``host_err_reg_write_*``    host to err   register write with merged data
-``sched_err_done_*``        sched to err  every job's status, once
-``*_scrub_valid/ready``     err to unit   scrub request and index
-``*_scrub_result*``         unit to err   corrected or uncorrectable, with the index
-                                          and memory
-``*_inject*``               err to unit   arm an injection, and its ``inject_applied``
-``err_dma_wdog_*``          err to dma    watchdog tick every 64 cycles and the limit
-``dma_err_timeout_*``       dma to err    job whose burst timed out
-``err_sched_timeout_*``     err to sched  the same job, one cycle later
-``err_sched_wdog_*``        err to sched  engine watchdog tick every 1,024 cycles and the
-                                          five class limits
-``sched_err_*timeout*``     sched to err  an engine timeout taken, and timeout reports
-                                          (DMA or engine) with the job's ring
-``sched_err_wdog_held``     sched to err  timed-out jobs still held by their engine
-``sched_err_fault_report*`` sched to err  fault-check failure with unit, ring and job
-``sched_err_halt_*``        sched to err  a ring halted, and whether its descriptor word
-                                          was lost
-``host_err_ring_clear_*``   host to err   a ring reset completing
-``err_host_err*``           err to host   uncorrectable job-table word, a timeout or a
-                                          fault-check failure, for the capture
-==========================  ============  ==============================================
+=============================  ============  ==============================================
+Port                           Direction     Meaning
+=============================  ============  ==============================================
+``host_err_reg_req_*``         host to err   register address entering the host pipeline
+``err_host_reg_read_data``     err to host   read data, one cycle later
+``host_err_reg_write_*``       host to err   register write with merged data
+``sched_err_done_*``           sched to err  every job's status, once
+``*_scrub_valid/ready``        err to unit   scrub request and index
+``*_scrub_result*``            unit to err   corrected or uncorrectable, with the index
+                                             and memory
+``*_inject*``                  err to unit   arm an injection, and its ``inject_applied``
+``err_dma_wdog_*``             err to dma    watchdog tick every 64 cycles and the limit
+``dma_err_timeout_*``          dma to err    job whose burst timed out
+``err_sched_timeout_*``        err to sched  the same job, one cycle later
+``err_sched_wdog_*``           err to sched  engine watchdog tick every 1,024 cycles and the
+                                             five class limits
+``sched_err_*timeout*``        sched to err  an engine timeout taken, and timeout reports
+                                             (DMA or engine) with the job's ring
+``sched_err_wdog_held``        sched to err  timed-out jobs still held by their engine
+``sched_err_fault_report*``    sched to err  fault-check failure with unit, ring and job
+``sched_err_halt_*``           sched to err  a ring halted, and whether its descriptor word
+                                             was lost
+``host_err_ring_clear_*``      host to err   a ring reset completing
+``err_host_err*``              err to host   uncorrectable job-table word, a timeout or a
+                                             fault-check failure, for the capture
+=============================  ============  ==============================================
 
 A bus error is contained in its job. The DMA keeps the stream in step with poisoned
 beats, the ESP engine marks the job when a poisoned beat reaches its ingress and completes
