@@ -110,7 +110,8 @@ TOP_TESTS = {
     ],
     "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
                 "target3_rsa2048"],
-    "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
+    "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode",
+                    "ecdh_p256_keygen_whole"],
     "top_chacha": [
         "chacha_sa_add",
         "chacha_outbound_modes",

@@ -1,4 +1,4 @@
-"""ECC jobs at the top level that end before the ladder."""
+"""ECC jobs at the top level: many that end before the ladder, and one whole P-256 key generation."""
 
 import cocotb
 from cryptography.hazmat.primitives.asymmetric import ec
@@ -6,8 +6,8 @@ from cryptography.hazmat.primitives.asymmetric import ec
 from axi_mem import SLVERR
 from model import pk
 from model.header import H
-from top_spec_pka import (PK_RING, assert_statuses, ecc_job, ecc_key, instantiate_drbg, package_signature,
-                          pka_env, run)
+from top_spec_pka import (ECC_STALL, PK_RING, assert_statuses, ecc_job, ecc_key, instantiate_drbg,
+                          package_signature, pka_env, run)
 
 
 def off_curve_point(env, curve):
@@ -136,4 +136,18 @@ async def ecc_unwrap_and_decode(dut):
     ]
     assert_statuses(jobs[-2:], [H.ST_BUS_ERROR] * 2)
     await run(env)
+    env.finish()
+
+
+# One whole ladder at the top level, about 790,000 cycles, so it is started first in make test
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def ecdh_p256_keygen_whole(dut):
+    env = await pka_env(dut, seed=424)
+    await instantiate_drbg(env)
+    curve = pk.P256
+    _, private, _, (qx, qy) = ecc_key(env, curve)
+    job = ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, [])
+    assert_statuses([job], [H.ST_SUCCESS])
+    assert job.output == pk.be(qx, curve) + pk.be(qy, curve)
+    await run(env, stall_cycles=ECC_STALL)
     env.finish()
