@@ -7,7 +7,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 # on the PKA's own testbench (1.3 to 2.7 million cycles each, verify the longest), then the
 # top-level RSA and throughput runs of the default build
 SLOW_CASES = [
-    "test_top.py::test_top[top-top_pka_ecc.ecdh_p256_keygen_whole]",
     "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256]",
     "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
     "test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]",

@@ -110,8 +110,7 @@ TOP_TESTS = {
     ],
     "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
                 "target3_rsa2048"],
-    "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode",
-                    "ecdh_p256_keygen_whole"],
+    "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
     "top_chacha": [
         "chacha_sa_add",
         "chacha_outbound_modes",
@@ -155,7 +154,8 @@ TOP_TESTS = {
 # RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder (about 0.8 to 3
 # million cycles, which the top-level model runs at roughly 1,600 cycles a second) join only the long
 # stage. The P-256 jobs run in make test on the PKA's own testbench, and ECC jobs that end before the
-# ladder in top_pka_ecc.
+# ladder in top_pka_ecc. One whole P-256 key generation takes about 11 minutes at the top level,
+# which the 2-core CI budget cannot take on top of make test and the mutants.
 if os.environ.get("ARR_LONG") == "1":
     TOP_TESTS["top_pka"].append("rsa_long_sizes")
     TOP_TESTS["top_spec_pka"] += [
@@ -166,6 +166,7 @@ if os.environ.get("ARR_LONG") == "1":
         "ecdsa_p384",
         "ecdh_p384",
     ]
+    TOP_TESTS["top_pka_ecc"].append("ecdh_p256_keygen_whole")
 
 # The throughput targets are figures of the shipped default build, and the two eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the
