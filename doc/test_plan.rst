@@ -53,7 +53,7 @@ Testbench                   What it covers
                             padding failures, hard limits in flight, numbers 0, 2^32 - 1 and
                             2^64 - 1, the two commit findings of the replay model, anti-replay
                             off, and random traffic on six SAs, with the final top, bitmap and
-                            counters compared. ``hmac_tests`` runs the HMAC class against the
+                            counters compared. ``esp_hmac_tests`` runs the HMAC class against the
                             real hash cluster (``esp_hmac_tb``): NULL with each HMAC in both
                             directions and both modes, ESN on and off, payloads of 0 to 1,500
                             bytes, a one-bit error in every ICV byte of each HMAC (ICV mismatch,

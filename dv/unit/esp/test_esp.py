@@ -46,7 +46,7 @@ def test_esp_hmac(testcase):
         toplevel="esp_hmac_tb",
         file_lists=["rtl/common/common.f", "rtl/chacha/chacha.f", "rtl/hash/hash.f", "rtl/esp/esp.f"],
         extra_sources=[HERE / "esp_hmac_tb.sv"],
-        test_module="hmac_tests",
+        test_module="esp_hmac_tests",
         build_name="unit_esp_hmac",
         test_dir=HERE,
         testcase=testcase,

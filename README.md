@@ -117,9 +117,9 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | AES lane, one CBC encrypt packet in a slot (1,504 bytes), each output beat read when announced / only whole 4-beat reads | 29.00 / 29.35 cycles per block | `make test` (`dv/unit/aes`, `cbc_rate_one_packet`) |
 | AES lane, 28 CBC encrypt slots open with 1,504-byte packets, nothing else on the lane | 0.9225 blocks per cycle (2,632 blocks in 2,853 cycles, ceiling 28/29) | `make test` (`dv/unit/aes`, `cbc_rate_28_open`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
-| ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops | 22.99 Gb/s (7,483 cycles), hash cores 82.1% busy | `make test` (`dv/unit/esp`, `hmac_tests.null_rate`) |
-| Same, inbound | 23.24 Gb/s (7,402 cycles), hash cores 83.0% busy | `make test` (`dv/unit/esp`, `hmac_tests.null_rate`) |
-| Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 22.02 Gb/s (7,812 cycles, cores 78.6% busy) / 22.04 Gb/s (7,804 cycles, cores 78.7% busy) | `make test` (`dv/unit/esp`, `hmac_tests.null_rate_memory_model`) |
+| ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops | 22.99 Gb/s (7,483 cycles), hash cores 82.1% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`) |
+| Same, inbound | 23.24 Gb/s (7,402 cycles), hash cores 83.0% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`) |
+| Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 22.02 Gb/s (7,812 cycles, cores 78.6% busy) / 22.04 Gb/s (7,804 cycles, cores 78.7% busy) | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate_memory_model`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | SA key engine, request to result, HMAC SAs, with a model of the cluster's SA port answering in 5 to 120 cycles | `sa_add` 964 to 1,027 cycles (HMAC-SHA1-96), 1,025 to 1,112 (HMAC-SHA-256-128), 1,392 to 1,450 (HMAC-SHA-384-192), 1,592 to 1,638 (HMAC-SHA-512-256); fill 222 to 226 cycles with SHA-1 or SHA-256 states, 350 to 354 with SHA-384 or SHA-512 states | `make test` (`dv/unit/sa/test_sa.py::test_sa_hmac`, `sa_add_every_hmac_pair`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
