@@ -62,7 +62,7 @@ def test_sa_unwrap():
 def test_sa_scrub():
     sim.run(
         toplevel="arr_sa",
-        file_lists=["rtl/common/common.f", "rtl/sa/sa.f"],
+        file_lists=["rtl/common/common.f", "rtl/hash/hash.f", "rtl/sa/sa.f"],
         test_module="sa_scrub_tests",
         build_name="unit_sa/sa",
         test_dir=HERE,
