@@ -302,4 +302,4 @@ Weaknesses found and left:
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`), because a P-256 job still takes 0.8 to 1.6 million cycles and the top-level model runs about 1,600 cycles a second. In `make test` the whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path through the scheduler's PKA class, the unwrap server and the random-word buffer with jobs that end before the ladder (off-curve points, scalars and signature values out of range, failed unwraps, jobs without random words, refused curves and sizes, read errors). The long-stage ECC cases were started once on this build (`ARR_LONG=1`, two workers at `nice -n 10`, the shared machine at a load of 15 to 55). `ecc_rules_and_errors` failed after 67 minutes at the stall check of its second run, which waited with the RSA limit of 400,000 cycles between records while two P-256 key generations (788,154 cycles each on the unit) were still in flight. That run now allows `ECC_STALL`, but the case has not been repeated, and because it stopped before `env.finish()` its records were not all compared with the model. `ecdsa_p256`, `ecdh_p256`, `ecdsa_p384` and `ecdh_p384` had not finished when the session ended and were stopped, so those five cases have no result on this build. One whole P-256 key generation at the top level, `top_pka_ecc.ecdh_p256_keygen_whole` (`ARR_LONG=1`), passed on the final tree with its public key equal to the cryptography package's: 1,584,791 ns simulated (about 760,000 cycles) in 664 s of wall time. It stays out of `make test` because the 2-core CI budget cannot take 11 more minutes.
 - The top-level tests do not yet cover double-bit errors in the SA tags and parameters seen from the ports. The unit testbenches cover these.
 - `ARR_LONG=1` `dv/unit/esp` `test_esp_with_lanes` (the ESP engine with real lanes, outside `make test`) runs again now that its testbench passes the state and key error flags through: 9 of its 10 cases pass, and `reset_mid_traffic` fails because it expects every ready output low in reset, while this testbench builds the engine with `CHACHA_EN=0`, where the absent ChaCha framer's `esp_dma_rd_data_ready` is tied high so that its stream drains.
-- `.ci/run` took 30 min 8 s on a fresh clone with an empty HOME on 8 cores (10,440 CPU-seconds: 16 min for `make test` with 273 passed and 8 expected failures, 10 min for the 70 mutant rows), so it is just over the 30-minute aim. Two mutant rows whose lines had been rewritten left the table after that run, and the run was not repeated. The 2-core time was not measured. From the CPU-seconds it should be about 90 to 100 minutes, inside the 120-minute limit but with little to spare, and that is an estimate. The slowest cases are the top-level RSA-1024 and target 3 runs, target 1 and target 4, and the PKA's P-256 job tests. Since that run, `make test` hands out cases one at a time with those slowest cases first (`dv/conftest.py`), so that no worker takes a run of consecutive cases while others go idle, and the mutant runner starts the rows of slow nodes first and the other rows by turns. Neither `make test` nor the mutant table has been timed again, on 8 or on 2 cores, because the machine was shared under a load of 35 to 60 at the time.
+- `.ci/run` took 32 min 55 s on a fresh clone with an empty HOME on 8 cores (13,510 CPU-seconds: 18 min of `make test` with 329 passed and 10 strict expected failures after the model builds, and 10.6 min for the 83 mutant rows, of which 80 were killed, 1 is the known equivalent and 2 are waived), so it is about 3 minutes over the 30-minute aim. The 2-core time has not been measured. From the CPU-seconds it would be close to 115 minutes, which leaves almost nothing of the 120-minute limit, and that is an estimate. Running the reduced build's top-level cases only where the build parameters matter, and trimming the longest top-level cases, are the obvious ways to win time back. `make test` hands out cases one at a time with the slowest first (`dv/conftest.py`), and the mutant runner starts the rows of slow nodes first.
