@@ -3,8 +3,9 @@
 // example X+Y and X+Y-N. A second pass copies the candidate chosen by the final carry and
 // borrow to D. When X, Y and N of a modular operation sit in three different banks, or X is
 // Y and N sits apart, the first pass reads a word of each every cycle on its own ports, and
-// otherwise it reads one word a cycle in turn. Both passes always run to the end, so the
-// time depends only on the word count and the operand placement.
+// otherwise it reads one word a cycle in turn. Copies and constants read only X, one word a
+// cycle. Both passes always run to the end, so the time depends only on the word count and
+// the operand placement.
 module arr_pka_addsub
   import arr_pka_pkg::*;
 (
@@ -48,12 +49,16 @@ module arr_pka_addsub
   logic choose_second;
   logic wide;
   logic same;
+  logic modular;
+  logic single;
 
   // Read width, from the held command
   assign same = (cmd_q.x == cmd_q.y);
-  assign wide = (cmd_q.op == ADD_OP_MODADD || cmd_q.op == ADD_OP_MODSUB || cmd_q.op == ADD_OP_CMP)
-      && cmd_q.x.bank != cmd_q.n.bank && (same || (cmd_q.x.bank != cmd_q.y.bank
-      && cmd_q.y.bank != cmd_q.n.bank));
+  assign modular = (cmd_q.op == ADD_OP_MODADD || cmd_q.op == ADD_OP_MODSUB
+      || cmd_q.op == ADD_OP_CMP);
+  assign single = (cmd_q.op == ADD_OP_COPY || cmd_q.op == ADD_OP_CONST);
+  assign wide = single || (modular && cmd_q.x.bank != cmd_q.n.bank && (same
+      || (cmd_q.x.bank != cmd_q.y.bank && cmd_q.y.bank != cmd_q.n.bank)));
 
   // Pass control
   assign cmd_ready = (state == STATE_IDLE);
@@ -119,11 +124,11 @@ module arr_pka_addsub
 
   always_comb begin
     mem_read_y = '0;
-    mem_read_y.valid = scan_read && wide && !same;
+    mem_read_y.valid = scan_read && wide && !same && !single;
     mem_read_y.addr = cmd_q.y;
     mem_read_y.addr.offset = cmd_q.y.offset + BANK_ADDR_W'(word);
     mem_read_n = '0;
-    mem_read_n.valid = scan_read && wide;
+    mem_read_n.valid = scan_read && wide && !single;
     mem_read_n.addr = cmd_q.n;
     mem_read_n.addr.offset = cmd_q.n.offset + BANK_ADDR_W'(word);
   end
@@ -201,24 +206,26 @@ module arr_pka_addsub
       && !n_landing && !y_landing && !x_landing && !wide_landing && !wide_second;
 
   // First stage: X with Y
-  logic [  WORD_W:0] first_sum;
-  logic [  WORD_W:0] second_sum;
+  logic [WORD_W:0] first_sum;
+  logic [WORD_W:0] second_sum;
   logic [WORD_W-1:0] x_value;
   logic [WORD_W-1:0] y_operand;
   logic [WORD_W-1:0] x_operand;
   logic [WORD_W-1:0] n_operand;
+  logic [WORD_COUNT_W-1:0] landing_word;
 
-  assign x_value   = wide ? mem_data : x_word;
+  assign x_value = wide ? mem_data : x_word;
   assign n_operand = wide ? n_word : mem_data;
+  assign landing_word = wide ? read_word : word_y;
 
   always_comb begin
-    x_operand = (word_y < cmd_q.source_words) ? x_word : '0;
+    x_operand = (landing_word < cmd_q.source_words) ? x_value : '0;
     y_operand = (wide && !same) ? mem_data_y : mem_data;
     case (cmd_q.op)
       ADD_OP_MODADD: first_sum = {1'b0, x_value} + {1'b0, y_operand} + (WORD_W + 1)'(first_carry);
       ADD_OP_MODSUB, ADD_OP_CMP:
       first_sum = {1'b0, x_value} - {1'b0, y_operand} - (WORD_W + 1)'(first_carry);
-      ADD_OP_CONST: first_sum = (word_y == '0) ? (WORD_W + 1)'(cmd_q.imm) : '0;
+      ADD_OP_CONST: first_sum = (landing_word == '0) ? (WORD_W + 1)'(cmd_q.imm) : '0;
       ADD_OP_SHR1: begin
         if (word_y == cmd_q.words - 1'b1) begin
           first_sum = {2'b0, x_word[WORD_W-1:1]};

@@ -26,10 +26,12 @@ package arr_pka_ucode_pkg;
   localparam operand_t Q_INVERSE = '{bank: FACTOR0, slot: 4'd2};
   localparam operand_t MODULUS_R2 = '{bank: FACTOR0, slot: 4'd3};
   localparam operand_t ONE_SIDE1 = '{bank: '{side: 1'b1, kind: KIND_FACTOR}, slot: 4'd1};
+  localparam operand_t TABLE_ONE_SIDE1 = '{bank: '{side: 1'b1, kind: KIND_TABLE}, slot: 4'd0};
 
   // Working values
   localparam operand_t X0 = '{bank: WORK0, slot: 4'd0};
   localparam operand_t X1 = '{bank: WORK0, slot: 4'd1};
+  localparam operand_t X0_SIDE1 = '{bank: WORK1, slot: 4'd0};
   localparam operand_t HALF_RESULT = '{bank: WORK0, slot: 4'd2};
   localparam operand_t Q_HALF_RESULT = '{bank: WORK1, slot: 4'd2};
   localparam operand_t TEMP_A = '{bank: WORK0, slot: 4'd3};
@@ -348,13 +350,13 @@ package arr_pka_ucode_pkg;
 
   // Routine entries and labels
   localparam logic [PC_W-1:0] RSA_CRT = 9'd0;
-  localparam logic [PC_W-1:0] CRT_WINDOW_END = 9'd35;
-  localparam logic [PC_W-1:0] CRT_MALFORMED = 9'd55;
-  localparam logic [PC_W-1:0] CRT_FAULT = 9'd56;
-  localparam logic [PC_W-1:0] RSA_PUBLIC = 9'd57;
-  localparam logic [PC_W-1:0] POWER_PUBLIC = 9'd64;
-  localparam logic [PC_W-1:0] POWER_SKIP = 9'd74;
-  localparam logic [PC_W-1:0] POWER_END = 9'd75;
+  localparam logic [PC_W-1:0] CRT_WINDOW_END = 9'd36;
+  localparam logic [PC_W-1:0] CRT_MALFORMED = 9'd54;
+  localparam logic [PC_W-1:0] CRT_FAULT = 9'd55;
+  localparam logic [PC_W-1:0] RSA_PUBLIC = 9'd56;
+  localparam logic [PC_W-1:0] POWER_PUBLIC = 9'd63;
+  localparam logic [PC_W-1:0] POWER_SKIP = 9'd73;
+  localparam logic [PC_W-1:0] POWER_END = 9'd74;
   localparam logic [PC_W-1:0] MODMUL = 9'd78;
   localparam logic [PC_W-1:0] TEST_FLOW = 9'd80;
   localparam logic [PC_W-1:0] TEST_ADD_TWO = 9'd114;
@@ -364,6 +366,7 @@ package arr_pka_ucode_pkg;
   localparam logic [PC_W-1:0] TEST_CALL_OVERFLOW = 9'd136;
   localparam logic [PC_W-1:0] TEST_RETURN_EMPTY = 9'd137;
   localparam logic [PC_W-1:0] TEST_ADDER = 9'd140;
+  localparam logic [PC_W-1:0] TEST_COPY = 9'd148;
   localparam logic [PC_W-1:0] EC_MALFORMED = 9'd160;
   localparam logic [PC_W-1:0] EC_FAULT = 9'd161;
   localparam logic [PC_W-1:0] EC_INVALID = 9'd162;
@@ -466,14 +469,20 @@ package arr_pka_ucode_pkg;
       9'd137: return RET;
 
       // Adder and shifter on X0 and X1 below PRIME; the status tells whether X0 < X1
-      9'd140:  return adder(OP_MODADD, X0, X1, PRIME, TEMP_A, SIZE_HALF);
-      9'd141:  return adder(OP_MODSUB, X0, X1, PRIME, TEMP_B, SIZE_HALF);
-      9'd142:  return adder(OP_SHL1, X0, X0, X0, TEMP_C, SIZE_HALF);
-      9'd143:  return adder(OP_SHR1, X0, X0, X0, TEMP_D, SIZE_HALF);
-      9'd144:  return adder(OP_CMP, X0, X1, PRIME, TEMP_A, SIZE_HALF);
-      9'd145:  return branch(COND_LESS, 9'd147);
-      9'd146:  return halt(HALT_OK);
-      9'd147:  return halt(HALT_MALFORMED);
+      9'd140: return adder(OP_MODADD, X0, X1, PRIME, TEMP_A, SIZE_HALF);
+      9'd141: return adder(OP_MODSUB, X0, X1, PRIME, TEMP_B, SIZE_HALF);
+      9'd142: return adder(OP_SHL1, X0, X0, X0, TEMP_C, SIZE_HALF);
+      9'd143: return adder(OP_SHR1, X0, X0, X0, TEMP_D, SIZE_HALF);
+      9'd144: return adder(OP_CMP, X0, X1, PRIME, TEMP_A, SIZE_HALF);
+      9'd145: return branch(COND_LESS, 9'd147);
+      9'd146: return halt(HALT_OK);
+      9'd147: return halt(HALT_MALFORMED);
+
+      // Copies and a constant, from X0 and table entry 2, over longer and shorter sizes
+      9'd148:  return copy(X0, SIZE_HALF, TEMP_A, SIZE_FULL_WIDE);
+      9'd149:  return copy(table_entry(2), SIZE_HALF_LAZY, TEMP_B, SIZE_HALF_LAZY);
+      9'd150:  return constant(8'd77, TEMP_C, SIZE_FULL);
+      9'd151:  return halt(HALT_OK);
       default: return halt(HALT_FAULT);
     endcase
   endfunction
@@ -894,79 +903,79 @@ package arr_pka_ucode_pkg;
       9'd18: return table_step(13);
       9'd19: return table_step(14);
       9'd20: return table_step(15);
-      9'd21: return square(table_entry(0), X0);
+      9'd21: return copy(table_entry(0), SIZE_HALF_LAZY, X0, SIZE_HALF_LAZY);
+      9'd22: return copy(TABLE_ONE_SIDE1, SIZE_HALF_LAZY, X0_SIDE1, SIZE_HALF_LAZY);
 
       // Fixed 4-bit windows over every exponent word, two windows a pass
-      9'd22: return exponent_op(OP_EXPINIT, EXPONENT, SIZE_HALF, 1'b1);
-      9'd23: return loop(COUNT_SIZE, 8'd0, SIZE_HALF, CRT_WINDOW_END);
-      9'd24: return exponent_op(OP_EXPLOAD, EXPONENT, SIZE_HALF, 1'b1);
-      9'd25: return loop(COUNT_IMM, 8'd8, SIZE_HALF, CRT_WINDOW_END);
-      9'd26: return square(X0, X1);
-      9'd27: return square(X1, X0);
-      9'd28: return square(X0, X1);
-      9'd29: return square(X1, X0);
-      9'd30: return mul_window(X0, PRIME, X1, SIZE_HALF_LAZY);
-      9'd31: return square(X1, X0);
-      9'd32: return square(X0, X1);
-      9'd33: return square(X1, X0);
-      9'd34: return square(X0, X1);
-      9'd35: return mul_window(X1, PRIME, X0, SIZE_HALF_LAZY);
+      9'd23: return exponent_op(OP_EXPINIT, EXPONENT, SIZE_HALF, 1'b1);
+      9'd24: return loop(COUNT_SIZE, 8'd0, SIZE_HALF, CRT_WINDOW_END);
+      9'd25: return exponent_op(OP_EXPLOAD, EXPONENT, SIZE_HALF, 1'b1);
+      9'd26: return loop(COUNT_IMM, 8'd8, SIZE_HALF, CRT_WINDOW_END);
+      9'd27: return square(X0, X1);
+      9'd28: return square(X1, X0);
+      9'd29: return square(X0, X1);
+      9'd30: return square(X1, X0);
+      9'd31: return mul_window(X0, PRIME, X1, SIZE_HALF_LAZY);
+      9'd32: return square(X1, X0);
+      9'd33: return square(X0, X1);
+      9'd34: return square(X1, X0);
+      9'd35: return square(X0, X1);
+      9'd36: return mul_window(X1, PRIME, X0, SIZE_HALF_LAZY);
 
       // Out of the Montgomery domain: m1 and m2, at most p and q
-      9'd36: return mul(X0, ONE, PRIME, HALF_RESULT, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
+      9'd37: return mul(X0, ONE, PRIME, HALF_RESULT, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
 
       // h = (m1 - m2) qInv mod p, brought below p
-      9'd37:
+      9'd38:
       return mul(Q_HALF_RESULT, PRIME_R2, PRIME, TEMP_A, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
-      9'd38: return mul(TEMP_A, ONE, PRIME, TEMP_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
-      9'd39: return adder(OP_MODSUB, HALF_RESULT, TEMP_B, PRIME, TEMP_A, SIZE_HALF_LAZY);
-      9'd40: return mul(TEMP_A, Q_INVERSE, PRIME, TEMP_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
-      9'd41: return mul(TEMP_B, PRIME_R2, PRIME, TEMP_A, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
-      9'd42: return mul(TEMP_A, PRIME_R2, PRIME, TEMP_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
-      9'd43: return mul(TEMP_B, ONE, PRIME, TEMP_A, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
+      9'd39: return mul(TEMP_A, ONE, PRIME, TEMP_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
+      9'd40: return adder(OP_MODSUB, HALF_RESULT, TEMP_B, PRIME, TEMP_A, SIZE_HALF_LAZY);
+      9'd41: return mul(TEMP_A, Q_INVERSE, PRIME, TEMP_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
+      9'd42: return mul(TEMP_B, PRIME_R2, PRIME, TEMP_A, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
+      9'd43: return mul(TEMP_A, PRIME_R2, PRIME, TEMP_B, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
+      9'd44: return mul(TEMP_B, ONE, PRIME, TEMP_A, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b0);
 
-      // m = m2 + h q, which is below n
-      9'd44: return copy(TEMP_A, SIZE_HALF_LAZY, TEMP_C, SIZE_FULL_LAZY);
-      9'd45: return mul(TEMP_C, MODULUS_R2, MODULUS, TEMP_A, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd46: return mul(TEMP_A, MODULUS_R2, MODULUS, TEMP_B, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd47: return mul(TEMP_B, Q_PRIME, MODULUS, TEMP_A, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd48: return mul(TEMP_A, ONE, MODULUS, TEMP_B, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd49: return copy(Q_HALF_RESULT, SIZE_HALF_LAZY, TEMP_C, SIZE_FULL_LAZY);
-      9'd50: return adder(OP_MODADD, TEMP_B, TEMP_C, MODULUS, RESULT, SIZE_FULL_LAZY);
+      // m = m2 + h q, which is below n. The product of h below p and q R_f below 2n is h q
+      // exactly, because it is below n + 1 and only h = 0 makes it a multiple of n.
+      9'd45: return copy(TEMP_A, SIZE_HALF_LAZY, TEMP_C, SIZE_FULL_LAZY);
+      9'd46: return mul(Q_PRIME, MODULUS_R2, MODULUS, TEMP_A, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
+      9'd47: return mul(TEMP_C, TEMP_A, MODULUS, TEMP_B, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
+      9'd48: return copy(Q_HALF_RESULT, SIZE_HALF_LAZY, TEMP_C, SIZE_FULL_LAZY);
+      9'd49: return adder(OP_MODADD, TEMP_B, TEMP_C, MODULUS, RESULT, SIZE_FULL_LAZY);
 
       // Check: RESULT^e mod n must give the input back
-      9'd51: return call(POWER_PUBLIC);
-      9'd52: return adder(OP_CMP, X1, INPUT, MODULUS, TEMP_A, SIZE_FULL_LAZY);
-      9'd53: return branch(COND_NOT_EQUAL, CRT_FAULT);
-      9'd54: return halt(HALT_OK);
-      9'd55: return halt(HALT_MALFORMED);
-      9'd56: return halt(HALT_FAULT);
+      9'd50: return call(POWER_PUBLIC);
+      9'd51: return adder(OP_CMP, X1, INPUT, MODULUS, TEMP_A, SIZE_FULL_LAZY);
+      9'd52: return branch(COND_NOT_EQUAL, CRT_FAULT);
+      9'd53: return halt(HALT_OK);
+      9'd54: return halt(HALT_MALFORMED);
+      9'd55: return halt(HALT_FAULT);
 
       // RSA public operation: RESULT = INPUT^e mod n
-      9'd57: return adder(OP_CMP, INPUT, MODULUS, MODULUS, TEMP_A, SIZE_FULL);
-      9'd58: return branch(COND_NOT_LESS, CRT_MALFORMED);
-      9'd59: return constant(8'd1, ONE, SIZE_FULL_LAZY);
-      9'd60: return copy(INPUT, SIZE_FULL, RESULT, SIZE_FULL_LAZY);
-      9'd61: return call(POWER_PUBLIC);
-      9'd62: return copy(X1, SIZE_FULL_LAZY, RESULT, SIZE_FULL_LAZY);
-      9'd63: return halt(HALT_OK);
+      9'd56: return adder(OP_CMP, INPUT, MODULUS, MODULUS, TEMP_A, SIZE_FULL);
+      9'd57: return branch(COND_NOT_LESS, CRT_MALFORMED);
+      9'd58: return constant(8'd1, ONE, SIZE_FULL_LAZY);
+      9'd59: return copy(INPUT, SIZE_FULL, RESULT, SIZE_FULL_LAZY);
+      9'd60: return call(POWER_PUBLIC);
+      9'd61: return copy(X1, SIZE_FULL_LAZY, RESULT, SIZE_FULL_LAZY);
+      9'd62: return halt(HALT_OK);
 
       // X1 = RESULT^e mod n by square and multiply over the public exponent
-      9'd64:
+      9'd63:
       return mul(RESULT, MODULUS_R2, MODULUS, BASE_MONT, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd65: return exponent_op(OP_EXPINIT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd66: return exponent_op(OP_EXPLOAD, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd67: return exponent_op(OP_EXPNORM, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd68: return copy(BASE_MONT, SIZE_FULL_LAZY, X0, SIZE_FULL_LAZY);
-      9'd69: return loop(COUNT_EXP_BITS, 8'd0, SIZE_ONE, POWER_END);
-      9'd70: return mul(X0, X0, MODULUS, X1, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd71: return branch(COND_EXP_CLEAR, POWER_SKIP);
-      9'd72: return mul(X1, BASE_MONT, MODULUS, X0, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd73: return branch(COND_ALWAYS, POWER_END);
-      9'd74: return copy(X1, SIZE_FULL_LAZY, X0, SIZE_FULL_LAZY);
-      9'd75: return exponent_op(OP_EXPSHIFT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd76: return mul(X0, ONE, MODULUS, X1, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
-      9'd77: return RET;
+      9'd64: return exponent_op(OP_EXPINIT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd65: return exponent_op(OP_EXPLOAD, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd66: return exponent_op(OP_EXPNORM, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd67: return copy(BASE_MONT, SIZE_FULL_LAZY, X0, SIZE_FULL_LAZY);
+      9'd68: return loop(COUNT_EXP_BITS, 8'd0, SIZE_ONE, POWER_END);
+      9'd69: return mul(X0, X0, MODULUS, X1, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
+      9'd70: return branch(COND_EXP_CLEAR, POWER_SKIP);
+      9'd71: return mul(X1, BASE_MONT, MODULUS, X0, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
+      9'd72: return branch(COND_ALWAYS, POWER_END);
+      9'd73: return copy(X1, SIZE_FULL_LAZY, X0, SIZE_FULL_LAZY);
+      9'd74: return exponent_op(OP_EXPSHIFT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd75: return mul(X0, ONE, MODULUS, X1, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
+      9'd76: return RET;
 
       // One Montgomery product on both sides, for the multiplier tests:
       // X1 = X0 * TEMP_A * 2^(-64 rows) mod PRIME

@@ -4,9 +4,9 @@ import random
 
 import cocotb
 
-from pka_env import (HALT_FAULT, HALT_MALFORMED, HALT_OK, MODMUL, MODULUS, TEST_ADDER,
-                     TEST_CALL_OVERFLOW, TEST_FLOW, TEST_LOOP_OVERFLOW, TEST_RETURN_EMPTY, WORK,
-                     PkaCore)
+from pka_env import (HALT_FAULT, HALT_MALFORMED, HALT_OK, MODMUL, MODULUS, TABLE, TEST_ADDER,
+                     TEST_CALL_OVERFLOW, TEST_COPY, TEST_FLOW, TEST_LOOP_OVERFLOW,
+                     TEST_RETURN_EMPTY, WORK, PkaCore)
 
 # Slots of arr_pka_ucode_pkg
 X0, X1, TEMP_A, TEMP_B, TEMP_C, COUNTER, TEMP_D = 0, 1, 3, 4, 7, 8, 9
@@ -142,3 +142,36 @@ async def adder_operations(dut):
         assert await core.read_value(0, WORK, TEMP_B, words) == (x - y) % n
         assert await core.read_value(0, WORK, TEMP_C, words) == (x << 1) & mask
         assert await core.read_value(0, WORK, TEMP_D, words) == x >> 1
+
+
+@cocotb.test()
+async def adder_copy_and_constant(dut):
+    """Copies zero-extend their source and stop at their size, a constant has zeros above it,
+    and each takes one read a word."""
+    rng = random.Random(23)
+    core = PkaCore(dut, 4, 5, 4)
+    await core.reset()
+    half = 4
+    slot_words = 1 << 5
+    for _ in range(3):
+        junk = {slot: rng.getrandbits(64 * slot_words) for slot in (TEMP_A, TEMP_B, TEMP_C)}
+        for slot, value in junk.items():
+            await core.write_slot(0, WORK, slot, value)
+        x = rng.getrandbits(64 * half)
+        entry = rng.getrandbits(64 * (half + 1))
+        await core.write_slot(0, WORK, X0, x | (rng.getrandbits(64) << (64 * half)))
+        await core.write_slot(0, TABLE, 2, entry)
+        status, error, cycles = await core.run(TEST_COPY)
+        assert (status, error) == (HALT_OK, 0)
+
+        def kept(slot, words, value):
+            high = junk[slot] >> (64 * words) << (64 * words)
+            return high | value
+
+        assert await core.read_value(0, WORK, TEMP_A, slot_words) == kept(TEMP_A, 2 * half + 2, x)
+        assert await core.read_value(0, WORK, TEMP_B, slot_words) == kept(TEMP_B, half + 1, entry)
+        assert await core.read_value(0, WORK, TEMP_C, slot_words) == kept(TEMP_C, 2 * half, 77)
+        # One read a word in the first pass and one write a word in the second, plus a few
+        # cycles of pipeline and issue per operation
+        words = (2 * half + 2) + (half + 1) + 2 * half
+        assert cycles <= 2 * words + 8 * 3 + 4, f"{cycles} cycles"
