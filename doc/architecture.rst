@@ -1445,8 +1445,9 @@ and borrow to D. The adder has three read ports. For a modular add, subtract or 
 whose X, Y and N sit in three different banks (or X is Y and N sits apart), the first pass
 reads a word of each every cycle, forms X+Y as the words land and the corrected word a
 cycle later. Otherwise it reads X, Y and N of a word in turn over three cycles, as the
-shifts, copies and constants always do. Both passes always run, so the time depends only
-on the word count and the operand placement, never on the data.
+shifts always do. A copy or a constant reads only X, one word a cycle, so a copy of w words
+takes about 2w cycles. Both passes always run, so the time depends only on the word count
+and the operand placement, never on the data.
 
 Compare sets the equal and less flags for branches. Copy zero-extends a value to a longer
 size, and constant writes a small value with zeros above it.
@@ -1605,7 +1606,10 @@ to 4,096, and an ECC size must be the curve's own. It then clears every bank (1,
 cycles, all banks at once), reads the key record from ``key_addr`` and the input from
 ``src_addr`` on the PKA stream, and starts the routine. On success it writes the result
 to ``dst_addr``. It clears the banks again before the completion, whatever the outcome, so
-no key material outlives the job.
+no key material outlives the job. For an RSA job the key read goes out when the first clear
+starts, and the front end holds back the key words (the unwrap port's responses, or the
+read beats of a public record) until the clear has finished. The clear then hides behind
+the read latency and the unwrap. An ECC job clears first and then loads its curve.
 
 A private key record (interface specification, RSA jobs) is wrapped with AES Key Wrap
 under the device key. Its blob goes word by word to the key store's AES core on the
@@ -1648,6 +1652,8 @@ Test                                Checks
                                     from loops, a loop in a called routine, calls four deep, branches
 ``sequencer_stack_limits``          loop and call stack overflow and return underflow stop with error
 ``adder_operations``                modular add and subtract, shifts, compare flags
+``adder_copy_and_constant``         copies that zero-extend or stop short of the slot, a constant,
+                                    nothing written past the size, one read a word
 ``rsa_crt_1024``                    RSA-1024 CRT with check against pow(c, d, n), edge messages
 ``rsa_crt_timing_independent``      same cycle count for very different dp of one size
 ``rsa_crt_fault_and_malformed``     a wrong dp gives fault, c = n gives malformed

@@ -3,6 +3,8 @@
 // (through the key store's unwrap port when it is private) and the input on the PKA stream,
 // takes the job's random words, starts the routine and, on success, writes the result. The
 // memory is cleared again before the job completes, so no key material outlives the job.
+// An RSA job sends its key read while the first clear runs and holds the key words back
+// until the clear has finished, so the clear hides behind the read latency and the unwrap.
 module arr_pka_job
   import arr_pkg::*;
   import arr_pka_pkg::*;
@@ -111,6 +113,7 @@ module arr_pka_job
   logic [2:0] table_shift;
   status_e status;
   logic cleared;
+  logic front_clearing;
   logic [COUNT_W-1:0] key_words;
   logic [COUNT_W-1:0] sent_words;
   logic [3:0] segment_index;
@@ -169,13 +172,28 @@ module arr_pka_job
       status <= ST_SUCCESS;
       clear_count <= '0;
       cleared <= 1'b1;
+      front_clearing <= 1'b0;
       random_waiting <= 1'b0;
     end else begin
+      if (front_clearing) begin
+        clear_count <= clear_count + 1'b1;
+        if (clear_count == COUNT_W'(BANK_DEPTH - 1)) begin
+          front_clearing <= 1'b0;
+        end
+      end
+
       case (state)
         STATE_IDLE: begin
           if (job_valid) begin
             status <= job_supported ? ST_SUCCESS : ST_MALFORMED;
-            state <= job_supported ? STATE_CLEAR_FRONT : STATE_DONE;
+            if (!job_supported) begin
+              state <= STATE_DONE;
+            end else if (plan.ecc) begin
+              state <= STATE_CLEAR_FRONT;
+            end else begin
+              state <= STATE_KEY_CMD;
+              front_clearing <= 1'b1;
+            end
             clear_count <= '0;
             cleared <= !job_supported;
           end
@@ -303,7 +321,8 @@ module arr_pka_job
           && (status == ST_SUCCESS || status == ST_KEY_UNWRAP_FAIL)) begin
         status <= ST_BUS_ERROR;
       end
-      if (unwrap_rsp_valid && unwrap_rsp.last && unwrap_rsp.fail && status == ST_SUCCESS) begin
+      if (unwrap_rsp_valid && unwrap_rsp_ready && unwrap_rsp.last && unwrap_rsp.fail
+          && status == ST_SUCCESS) begin
         status <= ST_KEY_UNWRAP_FAIL;
       end
     end
@@ -315,7 +334,7 @@ module arr_pka_job
   assign curve_p384 = p384;
   assign random_start = (state == STATE_RANDOM) && !random_waiting && (status == ST_SUCCESS)
       && (random_count != '0);
-  assign clear_valid = (state == STATE_CLEAR_FRONT) || (state == STATE_CLEAR_BACK);
+  assign clear_valid = (state == STATE_CLEAR_FRONT) || (state == STATE_CLEAR_BACK) || front_clearing;
   assign clear_offset = BANK_ADDR_W'(clear_count);
 
   // Read commands: the key record, then the input
@@ -372,12 +391,12 @@ module arr_pka_job
   assign unwrap_req_valid = (state == STATE_KEY_DATA) && private_key && word_valid;
   assign unwrap_req.data  = word;
   assign unwrap_req.last  = rd_last_word;
-  assign unwrap_rsp_ready = (state == STATE_KEY_DATA) && private_key;
+  assign unwrap_rsp_ready = (state == STATE_KEY_DATA) && private_key && !front_clearing;
 
   always_comb begin
     case (state)
-      STATE_KEY_DATA: word_ready = private_key ? unwrap_req_ready : 1'b1;
-      STATE_INPUT_DATA: word_ready = 1'b1;
+      STATE_KEY_DATA: word_ready = private_key ? unwrap_req_ready : !front_clearing;
+      STATE_INPUT_DATA: word_ready = !front_clearing;
       default: word_ready = 1'b0;
     endcase
   end
@@ -411,7 +430,7 @@ module arr_pka_job
 
   assign segment_end = (segment_word == segment_words - 1'b1);
   assign key_done = (state == STATE_KEY_DATA) && (private_key ?
-      (unwrap_rsp_valid && unwrap_rsp.last) : (word_taken && rd_last_word));
+      (unwrap_rsp_valid && unwrap_rsp_ready && unwrap_rsp.last) : (word_taken && rd_last_word));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,6 +3,7 @@ module arr_pka_mem_checker
   import arr_pka_pkg::*;
 (
     input logic       clk,
+    input logic       rst_n,
     input mem_read_t  read       [NUM_READERS],
     input mem_write_t write      [NUM_WRITERS],
     input logic       clear_valid
@@ -33,10 +34,10 @@ module arr_pka_mem_checker
   endfunction
 
   assert_one_reader_per_bank :
-  assert property (@(posedge clk) !read_conflict(read));
+  assert property (@(posedge clk) disable iff (!rst_n) !read_conflict(read));
 
   assert_one_writer_per_bank :
-  assert property (@(posedge clk) !write_conflict(write));
+  assert property (@(posedge clk) disable iff (!rst_n) !write_conflict(write));
 
   function automatic logic any_write(input mem_write_t requests[NUM_WRITERS]);
     for (int i = 0; i < NUM_WRITERS; i++) begin
@@ -48,12 +49,14 @@ module arr_pka_mem_checker
   endfunction
 
   assert_clear_alone :
-  assert property (@(posedge clk) clear_valid |-> !any_write(write));
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> !any_write(write));
 
 endmodule
 
-bind arr_pka_mem arr_pka_mem_checker checker_inst (
+// Bound to the core, whose reset the memory itself does not take
+bind arr_pka_core arr_pka_mem_checker memory_checker (
     .clk(clk),
+    .rst_n(rst_n),
     .read(read),
     .write(write),
     .clear_valid(clear_valid)
