@@ -1418,12 +1418,23 @@ that product's last issue, which is after the next product's early prologue. The
 asserts that both top words are in range.
 
 At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
-CRT operation with its check takes 420,470 cycles (``ARR_LONG=1``,
+CRT operation with its check takes 416,790 cycles (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
-target 3. The two halves take 1,299 products each at 17 rows of 17 cycles plus the prologue (about
-388,400 cycles, side by side on the two lanes), the check about 22,800 and the rest about
-9,300. A squaring still costs a full product, and a squaring path that drops the repeated
-a_i a_j products is what is left to reach the target.
+target 3. The two halves take 1,298 products each at 17 rows of 17 cycles plus the
+prologue (about 388,100 cycles, side by side on the two lanes), the check about 21,800 and
+the rest about 6,900.
+
+A squaring still costs a full product. Dropping its repeated a_i a_j products alone saves
+nothing in this lane, because every row visits every column for its m_i n_j products, so
+a row stays as long as before. The freed multiplier slots have to carry reduction products
+instead. A pass would take two rows (m_i and m_(i+1), shifting by two words), with one
+cycle for a low column, where only the two m n products fall, and two cycles for a high
+column, where the doubled a_i a_j and a_(i+1) a_(j-1) join them. At 1,024 bits the pass
+over rows i and i+1 takes about 33 - i cycles, so a squaring takes about 225 cycles
+instead of 289, and the two halves would take about 323,000 cycles. It needs a two-word
+quotient formed ahead of each pass (three products), a column stage that sums a column
+over two cycles, a doubled 129-bit product term and the two-word shift. This path is not
+built.
 
 The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
 a four-level carry-save tree that packs the products into seven rows and compresses them

@@ -218,7 +218,7 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 CTR_CBC_REFUSED = "the ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor"
 KNOWN_FAILURES = {
-    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
+    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 416,790 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: the ESP engine refuses jobs on AES-CBC SAs",
     ("top", "top_spec_status.injection_rules"): "found by the specification tests, see known issues",
     ("top", "top_spec_hmac.outbound_every_pair"): CTR_CBC_REFUSED,
