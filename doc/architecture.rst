@@ -1570,9 +1570,10 @@ P-256 (cycles)                 point add    doubling     add + double    ECDSA s
 =============================  ===========  ===========  ==============  ===============
 one lane, narrow adder         2,159        1,861        4,020           1,380,012
 paired products, wide adder    1,233        1,078        2,311           826,288
+one-word-a-cycle copies        1,233        1,078        2,311           824,182
 =============================  ===========  ===========  ==============  ===============
 
-Both rows come from ``dv/unit/pka`` (``point_add_and_double`` and ``ecdsa_sign_p256``).
+All rows come from ``dv/unit/pka`` (``point_add_and_double`` and ``ecdsa_sign_p256``).
 A product pair takes about 92 cycles, because the 14-cycle row of the quotient loop, not
 the five issued columns, sets the row time at h+1 = 5 words. Two products interleaved on
 one lane, or a shorter quotient loop, are what would shorten it further.
