@@ -662,8 +662,8 @@ an RSA unwrap a fill takes roughly twice its usual time. The device key never le
 ESP engine
 ----------
 
-``arr_esp`` runs AES-GCM, ChaCha20-Poly1305 and NULL encryption with HMAC in both
-directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
+``arr_esp`` runs AES-GCM, ChaCha20-Poly1305, and NULL and AES-CTR encryption with HMAC in
+both directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
@@ -678,6 +678,7 @@ Module                   Contents
 ``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
+``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR blocks to the lanes' HMAC port
 ``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
                          chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -771,8 +772,9 @@ HMAC framer
 
 NULL and AES-CTR jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
 DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair as for
-the lanes, built with ``HMAC`` set, with ``arr_esp_hmac`` in the place of the lane. The
-ingress sends a setup block in place of J0 (SA entry, HMAC and text length), the ESP header
+the lanes, built with ``HMAC`` set, with ``arr_esp_hmac_aes`` and ``arr_esp_hmac`` in the
+place of the lane. The ingress sends a setup block in place of J0 (SA entry, HMAC, cipher
+and text length), the ESP header
 as associated data (SPI and low sequence word, and the IV for CTR), the data blocks, and a
 length block that carries the ESN high word when ESN is on. Outbound the data blocks have
 the trailer merged as for GCM. Inbound the ICV bytes follow the ciphertext as ordinary
@@ -788,6 +790,19 @@ chunk of a full context would wait in the cluster's port and hold up the chunks 
 other packet behind it. Inbound the ICV bytes are collected in a 32-byte register and
 queued as one or two ICV chunks in front of the closing chunk. The closing chunk carries
 the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
+
+``arr_esp_hmac_aes`` sits between the ingress and ``arr_esp_hmac``. Every block waits in a
+64-entry pass queue in stream order. The data blocks of a CTR packet also go to the HMAC
+port of an AES lane (lane 0 if it has a free input cycle, else lane 1) with the counter
+block of RFC 3686, and their results wait in a 64-entry result queue. A block is sent only
+when the result queue has room for it and every other result still in the lanes, because
+the port returns results a fixed 30 cycles later with no handshake. Both lanes take the
+same time and at most one block is sent per cycle, so results arrive in the order they
+were sent and pair with the head of the pass queue. Outbound the ciphertext from the lane
+is hashed and written. Inbound the ciphertext as read is hashed and the plaintext from the
+lane is written, so ``arr_esp_hmac`` gets the hashed block and the written text side by
+side. The ICV bytes of an inbound packet are taken from the block as read. NULL blocks
+pass the queue with no lane cycle.
 
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
@@ -812,8 +827,8 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* AES-CTR and AES-CBC are refused with malformed descriptor. CTR needs the keystream from
-  an AES lane's block port, and CBC the lane's slots.
+* AES-CBC is refused with malformed descriptor. Decrypt needs the HMAC port to take
+  ``LANE_OP_CBC_DEC`` blocks with the decrypt key, and encrypt needs the lane's slots.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
   at once and the final burst when the ICV returns would remove that wait.
@@ -844,6 +859,23 @@ come with a packet's first block and wait in a 16-entry queue until that block l
 the last round.
 
 Only one GCM packet can be open in a lane at a time.
+
+The HMAC port takes the CTR blocks of the HMAC framer (``LANE_OP_DATA``, key and counter
+block with each block) in cycles when neither the block stream nor a CBC slot enters the
+pipeline. Such a block bypasses GHASH and the output FIFO and leaves on
+``lane_esp_hmac_block`` exactly 30 cycles (``HMAC_PORT_LATENCY``) after it was taken. It
+uses no output credit, so the port never changes which cycles the block stream is taken
+in, and a GCM job never waits behind an HMAC job.
+
+=========================  =====  ==============  =========================================
+Port                       Dir    Type            Meaning
+=========================  =====  ==============  =========================================
+``esp_lane_hmac_valid``    in     bit             a CTR block is offered
+``lane_esp_hmac_ready``    out    bit             the input cycle is free (from flops)
+``esp_lane_hmac_block``    in     ``lane_in_t``   op, bytes, data, counter, key, key size
+``lane_esp_hmac_valid``    out    bit             result of the block taken 30 cycles ago
+``lane_esp_hmac_block``    out    ``lane_out_t``  bytes, data (text XOR keystream), packet
+=========================  =====  ==============  =========================================
 
 CBC in the lane
 ~~~~~~~~~~~~~~~

@@ -44,7 +44,10 @@ Testbench                   What it covers
                             blocks, 28 packets open under read back-pressure with slots reopened
                             the cycle after they close, CBC decrypt streaming at one block per
                             cycle, GCM and CBC decrypt on the stream beside 28 encrypting slots,
-                            reset with slots open, and the encrypt rate alone and with 28 open
+                            reset with slots open, and the encrypt rate alone and with 28 open.
+                            CTR blocks on the HMAC port, offered every cycle beside a GCM
+                            stream, against the cryptography AES with their fixed latency, and
+                            the GCM stream taken in the same cycles as without them
 ``dv/unit/esp``             outbound and inbound GCM in tunnel and transport mode against scapy,
                             ESN, lifetimes, sequence exhaustion, ICV and padding errors, malformed
                             packets, bus errors, throughput. ``replay_tests`` checks the inbound
@@ -54,10 +57,12 @@ Testbench                   What it covers
                             2^64 - 1, the two commit findings of the replay model, anti-replay
                             off, and random traffic on six SAs, with the final top, bitmap and
                             counters compared. ``esp_hmac_tests`` runs the HMAC class against the
-                            real hash cluster (``esp_hmac_tb``): NULL with each HMAC in both
+                            real hash cluster (``esp_hmac_tb``) and a model of the lanes' HMAC
+                            port: NULL and AES-CTR (every key size) with each HMAC in both
                             directions and both modes, ESN on and off, payloads of 0 to 1,500
                             bytes, a one-bit error in every ICV byte of each HMAC (ICV mismatch,
-                            packet not counted), HMAC states with an uncorrectable error, the
+                            packet not counted), CTR packets with a flipped ICV or ciphertext
+                            bit, HMAC states with an uncorrectable error, the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
                             200-cycle memory model with 10% ready drops
@@ -253,7 +258,9 @@ Module                             Tests
                                    bytes over scatter-gather on both sides, a one-bit error in every
                                    ICV byte of each HMAC followed by the genuine packets of the same
                                    numbers, and NULL rings beside GCM rings, against the HMAC model
-                                   of the specification tests
+                                   of the specification tests. AES-CTR with each HMAC and key size
+                                   in both directions and modes, ESN on and off, a one-bit ICV error
+                                   on each inbound SA, beside a GCM ring
 ``top_spec_chacha``                ChaCha20-Poly1305 ESP from the specification alone: every payload
                                    length from 0 to 64 bytes and longer ones to 1,500 in both
                                    directions and modes over IPv4 and IPv6, ESN rollover, sequence

@@ -75,7 +75,7 @@ TOP_TESTS = {
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
-    "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm"],
+    "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm", "ctr_every_hmac"],
     "top_spec_chacha": [
         "outbound_lengths",
         "inbound_lengths",

@@ -1,4 +1,5 @@
-"""NULL encryption with HMAC at the top level, against the HMAC job-level model and scapy."""
+"""NULL and AES-CTR encryption with HMAC at the top level, against the HMAC job-level model and
+scapy."""
 
 import cocotb
 
@@ -97,4 +98,42 @@ async def null_beside_gcm(dut):
         jobs.append(env.esp_in(3, 7304, crypto.encapsulate(gcm_in.as_dict(), inner_packet(rng, size), seq)))
     expect_all(jobs)
     await run(env, rings)
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ctr_every_hmac(dut):
+    """AES-CTR with each HMAC both ways, tunnel and transport, IPv4 and IPv6, ESN on and off,
+    every key size, a one-bit ICV error on each inbound SA, and AES-GCM on another ring."""
+    rings = (0, 1, 2, 3)
+    env = await hmac_env(dut, seed=714, rings=rings)
+    rng = env.rng
+    outbound, inbound = [], []
+    for offset, auth in enumerate(AUTHS):
+        options = dict(tunnel=offset % 2 == 0, outer_ipv6=offset == 2, esn=offset % 3 == 1,
+                       key_bytes=(16, 24, 32, 32)[offset])
+        outbound.append(hmac_sa(rng, 7401 + offset, hmac_spec.CIPHER_CTR, auth, **options))
+        inbound.append(hmac_sa(rng, 7411 + offset, hmac_spec.CIPHER_CTR, auth, inbound=True,
+                               replay=True, **options))
+    gcm_out = sa_fields(rng, 7421, esn=True)
+    expect_all(await add_hmac_sas(env, 0, outbound + inbound))
+    await add_sas(env, 0, [gcm_out])
+
+    jobs, forged = [], []
+    for out_sa, in_sa in zip(outbound, inbound):
+        for seq, length in enumerate((0, rng.randrange(1, 64), rng.randrange(64, 1501)), start=1):
+            packet = ip_packet(rng, rng.choice((4, 6)), length)
+            jobs.append(esp_job(env, 1, H.OP_ESP_OUT, out_sa.index, packet))
+            packet = ip_packet(rng, rng.choice((4, 6)), length)
+            scapy_agrees(in_sa, packet, seq)
+            jobs.append(esp_job(env, 2, H.OP_ESP_IN, in_sa.index, peer(in_sa, packet, seq)))
+        icv = hmac_spec.AUTHS[in_sa.auth][2]
+        packet = bytearray(peer(in_sa, inner_packet(rng, 200), 4))
+        packet[len(packet) - 1 - rng.randrange(icv)] ^= 1 << rng.randrange(8)
+        forged.append(esp_job(env, 2, H.OP_ESP_IN, in_sa.index, bytes(packet)))
+    for _ in range(8):
+        jobs.append(env.esp_out(3, 7421, inner_packet(rng, rng.randrange(64, 1501)), slack=128))
+    expect_all(jobs)
+    expect_all(forged, H.ST_ICV_MISMATCH)
+    await run(env, rings[1:])
     env.finish()

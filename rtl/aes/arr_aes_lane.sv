@@ -4,6 +4,8 @@
 // leave from the GHASH fold a fixed number of cycles after the length block, and data beats are
 // delayed by the same amount so that each tag follows its packet's last data beat. CBC encrypt
 // packets run in the slots beside the pipeline and share its input cycles with the block stream.
+// The HMAC port takes counter-mode blocks of the HMAC framer only in cycles that neither the stream
+// nor a slot uses, and returns each result a fixed HMAC_PORT_LATENCY cycles later with no handshake.
 module arr_aes_lane (
     input  logic                                         clk,
     // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
@@ -17,6 +19,11 @@ module arr_aes_lane (
     output logic                                         lane_esp_valid,
     input  logic                                         esp_lane_ready,
     output arr_pkg::lane_out_t                           lane_esp_block,
+    input  logic                                         esp_lane_hmac_valid,
+    output logic                                         lane_esp_hmac_ready,
+    input  arr_pkg::lane_in_t                            esp_lane_hmac_block,
+    output logic                                         lane_esp_hmac_valid,
+    output arr_pkg::lane_out_t                           lane_esp_hmac_block,
     input  logic                                         esp_lane_cbc_open_valid,
     output logic                                         lane_esp_cbc_open_ready,
     input  arr_pkg::cbc_open_t                           esp_lane_cbc_open,
@@ -100,8 +107,9 @@ module arr_aes_lane (
       .lane_cbc_exit_data       (cipher_state)
   );
 
-  // Block into the pipeline, from the stream or a slot
+  // Block into the pipeline, from the stream, a slot or the HMAC port
   logic stream_accept;
+  logic hmac_accept;
   logic block_accept;
   lane_in_t lane_block;
   logic block_has_output;
@@ -109,12 +117,25 @@ module arr_aes_lane (
   logic block_is_cbc;
 
   assign stream_accept = esp_lane_valid && lane_esp_ready;
-  assign block_accept = stream_accept || cbc_lane_issue_valid;
-  assign lane_block = cbc_lane_issue_valid ? cbc_lane_block : esp_lane_block;
+  assign lane_esp_hmac_ready = !stream_accept && !cbc_lane_issue_valid;
+  assign hmac_accept = esp_lane_hmac_valid && lane_esp_hmac_ready;
+  assign block_accept = stream_accept || cbc_lane_issue_valid || hmac_accept;
+
+  // The select uses only flop outputs, so the HMAC valid stays off the wide mux
+  always_comb begin
+    if (cbc_lane_issue_valid) begin
+      lane_block = cbc_lane_block;
+    end else if (stream_accept) begin
+      lane_block = esp_lane_block;
+    end else begin
+      lane_block = esp_lane_hmac_block;
+    end
+  end
+
   assign block_is_cbc = (lane_block.op == LANE_OP_CBC_ENC) || (lane_block.op == LANE_OP_CBC_DEC);
   assign block_is_cipher = block_is_cbc || (lane_block.op == LANE_OP_J0) ||
       (lane_block.op == LANE_OP_DATA);
-  assign block_has_output = !cbc_lane_issue_valid && (block_is_cbc ||
+  assign block_has_output = stream_accept && (block_is_cbc ||
       (lane_block.op == LANE_OP_DATA) || (lane_block.op == LANE_OP_LEN));
 
   // Input stage
@@ -124,12 +145,13 @@ module arr_aes_lane (
 
   always_comb begin
     block_s0_next.side.op = lane_block.op;
-    block_s0_next.side.first = lane_block.first;
+    block_s0_next.side.first = lane_block.first && !hmac_accept;
     block_s0_next.side.last = lane_block.last;
     block_s0_next.side.inbound = lane_block.inbound;
     block_s0_next.side.bytes = lane_block.bytes;
     block_s0_next.side.packet = lane_block.packet;
     block_s0_next.side.from_slot = cbc_lane_issue_valid;
+    block_s0_next.side.hmac = hmac_accept;
     block_s0_next.side.slot = cbc_lane_slot;
     block_s0_next.side.index = cbc_lane_index;
     block_s0_next.key_size = lane_block.key_size;
@@ -260,9 +282,9 @@ module arr_aes_lane (
       finish_packet <= cipher_side.packet;
       unique case (cipher_side.op)
         LANE_OP_DATA: begin
-          finish_beat_valid <= 1'b1;
+          finish_beat_valid <= !cipher_side.hmac;
           finish_beat.data <= ctr_output;
-          finish_hash <= 1'b1;
+          finish_hash <= !cipher_side.hmac;
           finish_block <= cipher_side.inbound ? cipher_side.data & cipher_mask : ctr_output;
         end
         LANE_OP_CBC_ENC: begin
@@ -278,6 +300,26 @@ module arr_aes_lane (
         default: begin
         end
       endcase
+    end
+  end
+
+  // HMAC port results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_esp_hmac_valid <= 1'b0;
+    end else begin
+      lane_esp_hmac_valid <= round_valid[ROUND_MAX] && cipher_side.hmac;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (round_valid[ROUND_MAX] && cipher_side.hmac) begin
+      lane_esp_hmac_block.tag_beat <= 1'b0;
+      lane_esp_hmac_block.icv_match <= 1'b0;
+      lane_esp_hmac_block.last <= cipher_side.last;
+      lane_esp_hmac_block.bytes <= cipher_side.bytes;
+      lane_esp_hmac_block.data <= ctr_output;
+      lane_esp_hmac_block.packet <= cipher_side.packet;
     end
   end
 

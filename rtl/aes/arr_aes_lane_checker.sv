@@ -25,7 +25,9 @@ module arr_aes_lane_checker #(
     input logic                              cbc_lane_issue_valid,
     input logic                              lane_cbc_exit_valid,
     input logic                              finish_beat_valid,
-    input logic                              finish_valid
+    input logic                              finish_valid,
+    input logic                              hmac_accept,
+    input logic                              lane_esp_hmac_valid
 );
 
   // Reset
@@ -89,6 +91,15 @@ module arr_aes_lane_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_exit_last_cycle |-> finish_valid && !finish_beat_valid);
 
+  // HMAC port blocks use free input cycles only and come back after a fixed time
+  assert_hmac_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hmac_accept |-> !stream_accept && !cbc_lane_issue_valid);
+
+  assert_hmac_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hmac_accept |-> ##(arr_aes_pkg::HMAC_PORT_LATENCY) lane_esp_hmac_valid);
+
   // H power queue
   assert_powers_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,5 +136,7 @@ bind arr_aes_lane arr_aes_lane_checker #(
     .cbc_lane_issue_valid(cbc_lane_issue_valid),
     .lane_cbc_exit_valid (lane_cbc_exit_valid),
     .finish_beat_valid   (finish_beat_valid),
-    .finish_valid        (finish_valid)
+    .finish_valid        (finish_valid),
+    .hmac_accept         (hmac_accept),
+    .lane_esp_hmac_valid (lane_esp_hmac_valid)
 );

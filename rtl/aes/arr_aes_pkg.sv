@@ -8,6 +8,9 @@ package arr_aes_pkg;
   localparam int unsigned POWERS_DEPTH = 16;
   localparam int unsigned CBC_INDEX_W = $clog2(2 * CBC_WINDOW_BEATS);
 
+  // Cycles from a block taken on the HMAC port to its result beat
+  localparam int unsigned HMAC_PORT_LATENCY = 2 * ROUND_MAX + 2;
+
   // Per-block fields that ride beside the cipher state
   typedef struct packed {
     lane_op_e                 op;
@@ -18,6 +21,7 @@ package arr_aes_pkg;
     logic [127:0]             data;
     logic [LANE_PACKET_W-1:0] packet;
     logic                     from_slot;
+    logic                     hmac;
     logic [CBC_SLOT_W-1:0]    slot;
     logic [CBC_INDEX_W-1:0]   index;
   } lane_side_t;

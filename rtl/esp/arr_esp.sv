@@ -52,6 +52,11 @@ module arr_esp
     input  logic            [  NUM_LANES-1:0]                 lane_esp_valid,
     output logic            [  NUM_LANES-1:0]                 esp_lane_ready,
     input  lane_out_t       [  NUM_LANES-1:0]                 lane_esp_block,
+    output logic            [  NUM_LANES-1:0]                 esp_lane_hmac_valid,
+    input  logic            [  NUM_LANES-1:0]                 lane_esp_hmac_ready,
+    output lane_in_t                                          esp_lane_hmac_block,
+    input  logic            [  NUM_LANES-1:0]                 lane_esp_hmac_valid,
+    input  lane_out_t       [  NUM_LANES-1:0]                 lane_esp_hmac_block,
     output logic                                              esp_chacha_valid,
     input  logic                                              chacha_esp_ready,
     output chacha_lane_in_t                                   esp_chacha_block,
@@ -621,9 +626,13 @@ module arr_esp
     logic [LANE_PACKET_W-1:0] ingress_egress_packet;
     logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
     logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error;
+    logic ingress_aes_valid;
+    logic aes_ingress_ready;
+    lane_in_t ingress_aes_block;
     logic ingress_hmac_valid;
     logic hmac_ingress_ready;
     lane_in_t ingress_hmac_block;
+    logic [127:0] ingress_hmac_text;
     logic [(1<<LANE_PACKET_W)-1:0] hmac_egress_state_error;
     logic hmac_egress_valid;
     logic egress_hmac_ready;
@@ -657,9 +666,9 @@ module arr_esp
         .sa_esp_key_valid            (key_framer_valid[FRAMER_HMAC]),
         .sa_esp_keys                 (key_framer_keys[FRAMER_HMAC]),
         .sa_esp_key_error            (key_framer_error[FRAMER_HMAC]),
-        .esp_lane_valid              (ingress_hmac_valid),
-        .lane_esp_ready              (hmac_ingress_ready),
-        .esp_lane_block              (ingress_hmac_block),
+        .esp_lane_valid              (ingress_aes_valid),
+        .lane_esp_ready              (aes_ingress_ready),
+        .esp_lane_block              (ingress_aes_block),
         .ingress_egress_valid        (ingress_egress_valid),
         .egress_ingress_ready        (egress_ingress_ready),
         .ingress_egress_job          (ingress_egress_job),
@@ -668,12 +677,30 @@ module arr_esp
         .ingress_egress_key_error    (ingress_egress_key_error)
     );
 
+    arr_esp_hmac_aes aes (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .ingress_aes_valid  (ingress_aes_valid),
+        .aes_ingress_ready  (aes_ingress_ready),
+        .ingress_aes_block  (ingress_aes_block),
+        .esp_lane_hmac_valid(esp_lane_hmac_valid),
+        .lane_esp_hmac_ready(lane_esp_hmac_ready),
+        .esp_lane_hmac_block(esp_lane_hmac_block),
+        .lane_esp_hmac_valid(lane_esp_hmac_valid),
+        .lane_esp_hmac_block(lane_esp_hmac_block),
+        .aes_hmac_valid     (ingress_hmac_valid),
+        .hmac_aes_ready     (hmac_ingress_ready),
+        .aes_hmac_block     (ingress_hmac_block),
+        .aes_hmac_text      (ingress_hmac_text)
+    );
+
     arr_esp_hmac hmac (
         .clk                    (clk),
         .rst_n                  (rst_n),
         .ingress_hmac_valid     (ingress_hmac_valid),
         .hmac_ingress_ready     (hmac_ingress_ready),
         .ingress_hmac_block     (ingress_hmac_block),
+        .ingress_hmac_text      (ingress_hmac_text),
         .hmac_egress_state_error(hmac_egress_state_error),
         .hmac_egress_valid      (hmac_egress_valid),
         .egress_hmac_ready      (egress_hmac_ready),

@@ -27,6 +27,7 @@ module arr_esp_hmac
     /* verilator lint_off UNUSEDSIGNAL */
     input  lane_in_t                              ingress_hmac_block,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [                 127:0] ingress_hmac_text,
     output logic         [(1<<LANE_PACKET_W)-1:0] hmac_egress_state_error,
     output logic                                  hmac_egress_valid,
     input  logic                                  egress_hmac_ready,
@@ -119,7 +120,7 @@ module arr_esp_hmac
   logic [HMAC_ICV_MAX*8-1:0] icv;
   logic [5:0] icv_fill;
   logic [5:0] icv_len;
-  // Only the entry, algorithm and length of the setup block are used
+  // Only the entry, algorithm and length of the setup block are used here
   /* verilator lint_off UNUSEDSIGNAL */
   hmac_setup_t block_setup;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -161,7 +162,7 @@ module arr_esp_hmac
     data_beat = '0;
     data_beat.packet = packet;
     data_beat.bytes = text_bytes;
-    data_beat.data = ingress_hmac_block.data;
+    data_beat.data = ingress_hmac_text;
     data_beat.last = (text_left == LEN_W'(text_bytes));
     chunk_push = 1'b0;
     data_push = 1'b0;

@@ -334,6 +334,7 @@ module arr_esp_ingress
           block.data = hmac_setup_t'{
               entry: job.hit.entry,
               auth: job.auth,
+              cipher: job.hit.cipher,
               text_len: job.text_len,
               reserved: '0
           };

@@ -35,8 +35,8 @@ package arr_esp_pkg;
     CLASS_HMAC   = CLASS_W'(2)
   } esp_class_e;
 
-  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. CBC and CTR are
-  // refused until the class gets their AES paths.
+  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. CBC is refused
+  // until the class gets its AES path.
   function automatic esp_class_e cipher_class(input cipher_e cipher, input bit chacha_en);
     if (chacha_en && cipher == CIPHER_CHACHA) begin
       return CLASS_CHACHA;
@@ -49,7 +49,7 @@ package arr_esp_pkg;
 
   function automatic bit cipher_supported(input cipher_e cipher, input bit chacha_en);
     return (cipher == CIPHER_AES_GCM) || (chacha_en && cipher == CIPHER_CHACHA) ||
-        (cipher == CIPHER_NULL);
+        (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR);
   endfunction
 
   function automatic bit cipher_hmac(input cipher_e cipher);
@@ -83,10 +83,11 @@ package arr_esp_pkg;
 
   // Setup block of an HMAC packet, sent in the data field of its J0 block
   typedef struct packed {
-    logic [SA_ENTRY_W-1:0]             entry;
-    auth_e                             auth;
-    logic [LEN_W-1:0]                  text_len;
-    logic [128-SA_ENTRY_W-8-LEN_W-1:0] reserved;
+    logic [SA_ENTRY_W-1:0]              entry;
+    auth_e                              auth;
+    cipher_e                            cipher;
+    logic [LEN_W-1:0]                   text_len;
+    logic [128-SA_ENTRY_W-16-LEN_W-1:0] reserved;
   } hmac_setup_t;
 
   localparam logic [7:0] IP_PROTO_ESP = 8'd50;

@@ -240,6 +240,11 @@ module arr_top
   logic [NUM_LANES-1:0] lane_esp_valid;
   logic [NUM_LANES-1:0] esp_lane_ready;
   lane_out_t [NUM_LANES-1:0] lane_esp_block;
+  logic [NUM_LANES-1:0] esp_lane_hmac_valid;
+  logic [NUM_LANES-1:0] lane_esp_hmac_ready;
+  lane_in_t esp_lane_hmac_block;
+  logic [NUM_LANES-1:0] lane_esp_hmac_valid;
+  lane_out_t [NUM_LANES-1:0] lane_esp_hmac_block;
 
   // CBC encrypt slots of each lane, idle until the ESP engine drives them
   logic [NUM_LANES-1:0] esp_lane_cbc_open_valid;
@@ -746,6 +751,11 @@ module arr_top
       .lane_esp_valid        (lane_esp_valid),
       .esp_lane_ready        (esp_lane_ready),
       .lane_esp_block        (lane_esp_block),
+      .esp_lane_hmac_valid   (esp_lane_hmac_valid),
+      .lane_esp_hmac_ready   (lane_esp_hmac_ready),
+      .esp_lane_hmac_block   (esp_lane_hmac_block),
+      .lane_esp_hmac_valid   (lane_esp_hmac_valid),
+      .lane_esp_hmac_block   (lane_esp_hmac_block),
       .esp_chacha_valid      (esp_chacha_valid),
       .chacha_esp_ready      (chacha_esp_ready),
       .esp_chacha_block      (esp_chacha_block),
@@ -810,6 +820,11 @@ module arr_top
         .lane_esp_valid           (lane_esp_valid[lane]),
         .esp_lane_ready           (esp_lane_ready[lane]),
         .lane_esp_block           (lane_esp_block[lane]),
+        .esp_lane_hmac_valid      (esp_lane_hmac_valid[lane]),
+        .lane_esp_hmac_ready      (lane_esp_hmac_ready[lane]),
+        .esp_lane_hmac_block      (esp_lane_hmac_block),
+        .lane_esp_hmac_valid      (lane_esp_hmac_valid[lane]),
+        .lane_esp_hmac_block      (lane_esp_hmac_block[lane]),
         .esp_lane_cbc_open_valid  (esp_lane_cbc_open_valid[lane]),
         .lane_esp_cbc_open_ready  (lane_esp_cbc_open_ready[lane]),
         .esp_lane_cbc_open        (esp_lane_cbc_open[lane]),

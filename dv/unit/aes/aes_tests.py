@@ -5,15 +5,19 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from aes_model import (
+    KEY_SIZE_CODE,
     LANE_IN_FIELDS,
     LANE_OUT_FIELDS,
     OP_DATA,
     OP_LEN,
     Packet,
+    aes_ecb,
+    block_int,
     cbc_chain,
+    key_field,
     pack,
     unpack,
 )
@@ -27,6 +31,8 @@ async def start(dut):
     dut.esp_lane_valid.value = 0
     dut.esp_lane_block.value = 0
     dut.esp_lane_ready.value = 0
+    dut.esp_lane_hmac_valid.value = 0
+    dut.esp_lane_hmac_block.value = 0
     for name in ("esp_lane_cbc_open_valid", "esp_lane_cbc_open", "esp_lane_cbc_write_valid",
                  "esp_lane_cbc_write", "esp_lane_cbc_read_valid", "esp_lane_cbc_read_slot",
                  "esp_lane_cbc_data_ready"):
@@ -270,3 +276,103 @@ async def throughput_1400(dut):
         with open(results, "w") as handle:
             handle.write(f"blocks {len(accept_cycles)} cycles {span} rate {rate:.4f}\n")
     assert rate >= 0.99, f"lane sustained only {rate:.4f} blocks per cycle"
+
+
+HMAC_PORT_LATENCY = 30
+
+
+def hmac_port_block(rng, index):
+    """A counter-mode block of the HMAC framer and the result the lane must return for it."""
+    key = rng.randbytes(rng.choice(KEY_LENGTHS))
+    counter = rng.randbytes(16)
+    count = rng.randint(1, 16)
+    data = rng.randbytes(count)
+    stream = aes_ecb(key, counter)
+    result = bytes(a ^ b for a, b in zip(data, stream))
+    block = dict(op=OP_DATA, first=int(rng.random() < 0.3), last=int(rng.random() < 0.2),
+                 bytes=count, data=block_int(data), counter=int.from_bytes(counter, "big"),
+                 key=key_field(key), key_size=KEY_SIZE_CODE[len(key)], packet=index % 16)
+    beat = dict(tag_beat=0, last=block["last"], bytes=count, data=block_int(result), icv_match=0,
+                packet=index % 16)
+    return block, beat
+
+
+async def run_with_hmac_port(dut, blocks, expected_count, seed, hmac_blocks, hmac_rate):
+    """run_stream with the HMAC port offered a block at hmac_rate of the cycles. Returns the
+    stream beats and accept cycles and the HMAC port (accept cycle, block) and (cycle, beat)."""
+    rng = random.Random(seed)
+    side = random.Random(seed + 1)
+    words = [pack(LANE_IN_FIELDS, block) for block in blocks]
+    received, accept_cycles, taken, results = [], [], [], []
+    index, holding, cycle, offered = 0, False, 0, 0
+    limit = 20 * (len(blocks) + expected_count + len(hmac_blocks)) + 500
+    while (index < len(words) or len(received) < expected_count or offered < len(hmac_blocks)
+           or len(results) < len(taken)):
+        await FallingEdge(dut.clk)
+        cycle += 1
+        assert cycle < limit, f"stalled: {index} blocks in, {len(received)} beats out"
+        if int(dut.lane_esp_hmac_valid.value):
+            results.append((cycle, unpack(LANE_OUT_FIELDS, int(dut.lane_esp_hmac_block.value))))
+        if index < len(words):
+            dut.esp_lane_valid.value = 1
+            dut.esp_lane_block.value = words[index]
+            holding = True
+        else:
+            dut.esp_lane_valid.value = 0
+        stream_taken = holding and int(dut.lane_esp_ready.value)
+        if stream_taken:
+            accept_cycles.append(cycle)
+            index += 1
+            holding = False
+        offer = offered < len(hmac_blocks) and side.random() < hmac_rate
+        dut.esp_lane_hmac_valid.value = int(offer)
+        if offer:
+            dut.esp_lane_hmac_block.value = pack(LANE_IN_FIELDS, hmac_blocks[offered])
+        take = rng.random() < 0.8
+        dut.esp_lane_ready.value = int(take)
+        if take and int(dut.lane_esp_valid.value):
+            received.append(unpack(LANE_OUT_FIELDS, int(dut.lane_esp_block.value)))
+        # Ready of the HMAC port follows the inputs of this cycle
+        await Timer(100, unit="ps")
+        if offer and int(dut.lane_esp_hmac_ready.value):
+            assert not stream_taken, "HMAC port block taken in a stream cycle"
+            taken.append((cycle, offered))
+            offered += 1
+    dut.esp_lane_valid.value = 0
+    dut.esp_lane_hmac_valid.value = 0
+    await FallingEdge(dut.clk)
+    dut.esp_lane_ready.value = 1
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+        assert not int(dut.lane_esp_valid.value), "extra output beat"
+        assert not int(dut.lane_esp_hmac_valid.value), "extra HMAC port beat"
+    return received, accept_cycles, taken, results
+
+
+@cocotb.test()
+async def hmac_port_beside_gcm(dut):
+    """Counter-mode blocks on the HMAC port, offered every cycle beside a GCM stream, come back
+    exactly HMAC_PORT_LATENCY cycles later with the keystream of cryptography's AES applied, and
+    the GCM stream is taken in the same cycles and gives the same beats as without them."""
+    await start(dut)
+    rng = random.Random(808)
+    packets = [random_packet(rng, i, length=rng.randint(1, 900)) for i in range(12)]
+    blocks, expected = stream_of(packets)
+    hmac_pairs = [hmac_port_block(rng, i) for i in range(600)]
+    hmac_blocks = [block for block, _ in hmac_pairs]
+
+    alone, alone_cycles, _, _ = await run_with_hmac_port(dut, blocks, len(expected), 81, [], 0.0)
+    check_beats(alone, expected)
+    received, accept_cycles, taken, results = await run_with_hmac_port(
+        dut, blocks, len(expected), 81, hmac_blocks, 1.0)
+    check_beats(received, expected)
+    assert accept_cycles == alone_cycles, "the GCM stream was taken in other cycles beside the HMAC port"
+
+    assert len(taken) == len(hmac_blocks) and len(results) == len(taken)
+    for (accept, block_index), (cycle, beat) in zip(taken, results):
+        assert cycle - accept == HMAC_PORT_LATENCY, \
+            f"HMAC block {block_index}: result after {cycle - accept} cycles"
+        assert beat == hmac_pairs[block_index][1], \
+            f"HMAC block {block_index}: got {fmt(beat)}, expected {fmt(hmac_pairs[block_index][1])}"
+    dut._log.info("HMAC port: %d blocks in %d cycles beside %d stream blocks", len(taken),
+                  taken[-1][0] - taken[0][0] + 1, len(blocks))

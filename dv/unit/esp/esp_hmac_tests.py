@@ -1,4 +1,5 @@
-"""HMAC class tests: NULL encryption with each HMAC through the real hash cluster."""
+"""HMAC class tests: NULL and AES-CTR encryption with each HMAC through the real hash cluster,
+with a model of the AES lanes' HMAC port."""
 
 import random
 
@@ -25,8 +26,9 @@ class HmacSecurityAssociation(SecurityAssociationModel):
     """An SA of the HMAC class, with the states that sa_add derives from its HMAC key."""
 
     def __init__(self, entry, index, rng, inbound, tunnel, cipher, auth, esn=False,
-                 outer_ipv6=False, seq=0, **options):
-        super().__init__(entry, index, rng, inbound, tunnel, esn, 2, outer_ipv6, seq, **options)
+                 outer_ipv6=False, seq=0, key_size=2, **options):
+        super().__init__(entry, index, rng, inbound, tunnel, esn, key_size, outer_ipv6, seq,
+                         **options)
         self.cipher = cipher
         self.auth = auth
         info = hmac_esp.AUTHS[auth]
@@ -88,10 +90,57 @@ async def finish(env, jobs):
     env.check_models()
 
 
-def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False, seq=0):
-    sa = HmacSecurityAssociation(entry, 500 + entry, rng, inbound, tunnel, CIPHER_NULL, auth, esn,
-                                 outer_ipv6, seq)
+def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False, seq=0,
+            cipher=CIPHER_NULL, key_size=2):
+    sa = HmacSecurityAssociation(entry, 500 + entry, rng, inbound, tunnel, cipher, auth, esn,
+                                 outer_ipv6, seq, key_size)
     return track(env.add_sa(sa))
+
+
+MODES = ((True, False, 4), (True, True, 6), (False, False, 4), (False, False, 6))
+
+
+async def outbound_sweep(dut, seed, cipher):
+    """Every HMAC outbound, tunnel over IPv4 and IPv6 and transport, ESN on and off."""
+    env = await start(dut, seed=seed, lane_pressure=0.3)
+    rng = random.Random(seed)
+    jobs = []
+    entry = 0
+    for auth in AUTHS:
+        for tunnel, outer_ipv6, version in MODES:
+            for esn in (False, True):
+                seq = 0x1FFFFFFF0 if esn else 0x100
+                sa = hmac_sa(env, rng, entry, False, tunnel, auth, esn, outer_ipv6, seq, cipher,
+                             entry % 3)
+                entry += 1
+                for _ in range(2):
+                    length = rng.choice((0, rng.randrange(1, 1500)))
+                    jobs.append(outbound_job(env, sa, inner_packet(rng, version, length)))
+    await finish(env, jobs)
+    for sa in env.sas.values():
+        assert sa.state["seq"] == sa.expected_seq
+    return env
+
+
+async def inbound_sweep(dut, seed, cipher):
+    """Every HMAC inbound, both modes, ESN on and off, random lengths."""
+    env = await start(dut, seed=seed, lane_pressure=0.3)
+    rng = random.Random(seed)
+    jobs = []
+    entry = 0
+    for auth in AUTHS:
+        for tunnel, outer_ipv6, version in MODES:
+            for esn in (False, True):
+                top = (5 << 32) + 100 if esn else 100
+                sa = hmac_sa(env, rng, entry, True, tunnel, auth, esn, outer_ipv6, top, cipher,
+                             entry % 3)
+                entry += 1
+                for index in range(2):
+                    length = rng.choice((0, rng.randrange(1, 1500)))
+                    jobs.append(inbound_job(env, sa, inner_packet(rng, version, length),
+                                            top + 1 + index))
+    await finish(env, jobs)
+    return env
 
 
 @cocotb.test()
@@ -163,6 +212,47 @@ async def null_icv_errors(dut):
 
 
 @cocotb.test()
+async def ctr_outbound(dut):
+    """AES-CTR with every HMAC and key size outbound, both modes, ESN on and off, against
+    scapy, with the lanes' HMAC port busy in 30% of the cycles."""
+    env = await outbound_sweep(dut, 671, CIPHER_AES_CTR)
+    assert env.hmac_port.taken > 0
+
+
+@cocotb.test()
+async def ctr_inbound(dut):
+    """AES-CTR with every HMAC and key size inbound against scapy's packets."""
+    env = await inbound_sweep(dut, 672, CIPHER_AES_CTR)
+    assert env.hmac_port.taken > 0
+
+
+@cocotb.test()
+async def ctr_icv_errors(dut):
+    """AES-CTR packets with one flipped bit in the ICV or in the ciphertext complete with ICV
+    mismatch and leave the window and the packet count alone, beside NULL packets."""
+    env = await start(dut, seed=673, lane_pressure=0.3)
+    rng = random.Random(17)
+    jobs = []
+    for entry, auth in enumerate(AUTHS):
+        sa = hmac_sa(env, rng, entry, True, entry % 2 == 0, auth, seq=50, cipher=CIPHER_AES_CTR,
+                     key_size=entry % 3)
+        icv_bytes = hmac_esp.AUTHS[auth].icv_bytes
+        for position in (1, icv_bytes // 2, icv_bytes, icv_bytes + 1, icv_bytes + 40):
+            job = inbound_job(env, sa, inner_packet(rng, 4, rng.randrange(60, 300)),
+                              60 + position, corrupt=position)
+            assert job.expect["status"] == ST_ICV_MISMATCH
+            jobs.append(job)
+        jobs.append(inbound_job(env, sa, inner_packet(rng, 6, 100), 200))
+        null_sa = hmac_sa(env, rng, 10 + entry, True, True, auth, seq=50)
+        jobs.append(inbound_job(env, null_sa, inner_packet(rng, 4, 100), 51))
+    await finish(env, jobs)
+    for entry in range(len(AUTHS)):
+        sa = env.sas[entry]
+        assert sa.state["packets"] == 1, f"SA {sa.index}: {sa.state['packets']} packets counted"
+        assert sa.state["seq"] == 200
+
+
+@cocotb.test()
 async def auth_state_error(dut):
     """HMAC states that fail their SECDED check give uncorrectable memory error in both
     directions, count no inbound packet, and leave the jobs of a sound SA alone."""
@@ -186,12 +276,12 @@ async def auth_state_error(dut):
 
 @cocotb.test()
 async def refused_combinations(dut):
-    """CBC, CTR, an HMAC SA without an HMAC and an output that does not fit are refused with
+    """CBC, an HMAC SA without an HMAC and an output that does not fit are refused with
     malformed descriptor."""
     env = await start(dut, seed=644)
     rng = random.Random(14)
     jobs = []
-    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 2), (CIPHER_AES_CTR, 2),
+    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 2), (CIPHER_AES_CTR, 0),
                                             (CIPHER_NULL, 0), (CIPHER_NULL, 5))):
         sa = HmacSecurityAssociation(entry, 700 + entry, rng, False, True, cipher, 2)
         sa.auth = auth

@@ -66,6 +66,11 @@ module esp_lane_tb
   logic [NUM_LANES-1:0] lane_esp_valid;
   logic [NUM_LANES-1:0] esp_lane_ready;
   lane_out_t [NUM_LANES-1:0] lane_esp_block;
+  logic [NUM_LANES-1:0] esp_lane_hmac_valid;
+  logic [NUM_LANES-1:0] lane_esp_hmac_ready;
+  lane_in_t esp_lane_hmac_block;
+  logic [NUM_LANES-1:0] lane_esp_hmac_valid;
+  lane_out_t [NUM_LANES-1:0] lane_esp_hmac_block;
 
   arr_esp #(
       .CHACHA_EN(1'b0)
@@ -103,6 +108,11 @@ module esp_lane_tb
       .lane_esp_valid(lane_esp_valid),
       .esp_lane_ready(esp_lane_ready),
       .lane_esp_block(lane_esp_block),
+      .esp_lane_hmac_valid(esp_lane_hmac_valid),
+      .lane_esp_hmac_ready(lane_esp_hmac_ready),
+      .esp_lane_hmac_block(esp_lane_hmac_block),
+      .lane_esp_hmac_valid(lane_esp_hmac_valid),
+      .lane_esp_hmac_block(lane_esp_hmac_block),
       .esp_chacha_valid(),
       .chacha_esp_ready(1'b0),
       .esp_chacha_block(),
@@ -150,6 +160,11 @@ module esp_lane_tb
         .lane_esp_valid(lane_esp_valid[lane]),
         .esp_lane_ready(esp_lane_ready[lane]),
         .lane_esp_block(lane_esp_block[lane]),
+        .esp_lane_hmac_valid(esp_lane_hmac_valid[lane]),
+        .lane_esp_hmac_ready(lane_esp_hmac_ready[lane]),
+        .esp_lane_hmac_block(esp_lane_hmac_block),
+        .lane_esp_hmac_valid(lane_esp_hmac_valid[lane]),
+        .lane_esp_hmac_block(lane_esp_hmac_block[lane]),
         .esp_lane_cbc_open_valid(1'b0),
         .esp_lane_cbc_open('0),
         .esp_lane_cbc_write_valid(1'b0),

@@ -179,6 +179,42 @@ class LaneModel:
         return self.out_valid, (self.output[0][1] if self.output else 0)
 
 
+class HmacPortModel:
+    """The HMAC port of the AES lanes: a counter-mode block taken in a free input cycle comes
+    back a fixed number of cycles later with no handshake, as the lane description states."""
+
+    LATENCY = 30
+
+    def __init__(self, rng, lanes, ready_rate=1.0):
+        self.rng = rng
+        self.ready_rate = ready_rate
+        self.ready = [0] * lanes
+        self.results = [deque() for _ in range(lanes)]
+        self.taken = 0
+        self.errors = []
+
+    def plan(self, cycle):
+        """Ready bits and, per lane, the result due in this cycle or None."""
+        self.ready = [int(self.rng.random() < self.ready_rate) for _ in self.results]
+        due = []
+        for queue in self.results:
+            due.append(queue.popleft()[1] if queue and queue[0][0] == cycle else None)
+        return due
+
+    def accept(self, cycle, lane, block):
+        if not self.ready[lane]:
+            self.errors.append(f"block put into lane {lane} in a cycle without ready")
+        if block["op"] != LANE_OP_DATA or not 1 <= block["bytes"] <= 16:
+            self.errors.append(f"HMAC port block op {block['op']} of {block['bytes']} bytes")
+        key = block["key"].to_bytes(32, "big")[: KEY_BYTES[block["key_size"]]]
+        stream = int.from_bytes(aes_block(key, block["counter"].to_bytes(16, "big")), "big")
+        keep = ((1 << (8 * block["bytes"])) - 1) << (8 * (16 - block["bytes"]))
+        result = LANE_OUT.pack(last=block["last"], bytes=block["bytes"],
+                               data=(block["data"] ^ stream) & keep, packet=block["packet"])
+        self.results[lane].append((cycle + self.LATENCY, result))
+        self.taken += 1
+
+
 class Memory:
     """Flat byte memory with address ranges that answer with bus errors."""
 

@@ -14,7 +14,8 @@ from scapy.layers.ipsec import ESP, SecurityAssociation
 from esp_model import (
     DMA_CMD, DMA_RD_BEAT, DMA_WR_BEAT, DMA_WR_RESP, ESP_JOB, JOB_DONE, KEY_BYTES, LANE_IN,
     LANE_OUT, SA_HIT, SA_KEYS, SA_PARAMS, SA_STATE, ST_BAD_PADDING, ST_BUS_ERROR,
-    ST_ICV_MISMATCH, ST_LIFETIME_EXPIRED, ST_MALFORMED, ST_SEQ_EXHAUSTED, ST_SUCCESS, LaneModel,
+    ST_ICV_MISMATCH, ST_LIFETIME_EXPIRED, ST_MALFORMED, ST_SEQ_EXHAUSTED, ST_SUCCESS, HmacPortModel,
+    LaneModel,
     Memory, PortArray, ReadStream, WriteStream, aes_block, get_array, gf_multiply,
 )
 
@@ -147,6 +148,14 @@ class Environment:
             self.arrays["lane_esp_block"] = PortArray(dut.lane_esp_block, LANES, LANE_OUT.width)
             for name in ("lane_esp_ready", "lane_esp_valid"):
                 self.bits[name] = PortArray(getattr(dut, name), LANES, 1)
+        # The lanes' HMAC port, busy in the cycles that GCM traffic would take
+        self.hmac_port = None
+        if hasattr(dut, "lane_esp_hmac_ready"):
+            self.hmac_port = HmacPortModel(random.Random(seed + 1), LANES, lane_ready)
+            self.arrays["lane_esp_hmac_block"] = PortArray(dut.lane_esp_hmac_block, LANES,
+                                                           LANE_OUT.width)
+            for name in ("lane_esp_hmac_ready", "lane_esp_hmac_valid"):
+                self.bits[name] = PortArray(getattr(dut, name), LANES, 1)
 
     def add_sa(self, sa):
         self.sas[sa.entry] = sa
@@ -249,6 +258,12 @@ class Environment:
                     self.bits["lane_esp_ready"].set(lane, self.lanes[lane].in_ready)
                     self.bits["lane_esp_valid"].set(lane, valid)
                     self.arrays["lane_esp_block"].set(lane, block)
+            if self.hmac_port is not None:
+                due = self.hmac_port.plan(cycle)
+                for lane in range(LANES):
+                    self.bits["lane_esp_hmac_ready"].set(lane, self.hmac_port.ready[lane])
+                    self.bits["lane_esp_hmac_valid"].set(lane, int(due[lane] is not None))
+                    self.arrays["lane_esp_hmac_block"].set(lane, due[lane] or 0)
             for port in list(self.arrays.values()) + list(self.bits.values()):
                 port.drive()
             done_ready = int(self.rng.random() < self.done_ready_rate)
@@ -305,6 +320,10 @@ class Environment:
                     model.accept(cycle, LANE_IN.unpack(get_array(dut.esp_lane_block, lane, LANE_IN.width)))
                 if model.out_valid and get_array(dut.esp_lane_ready, lane, 1):
                     model.output.popleft()
+            if self.hmac_port is not None:
+                for lane in range(LANES):
+                    if get_array(dut.esp_lane_hmac_valid, lane, 1):
+                        self.hmac_port.accept(cycle, lane, LANE_IN.unpack(int(dut.esp_lane_hmac_block.value)))
             if int(dut.esp_sched_done_valid.value) and done_ready:
                 record = JOB_DONE.unpack(int(dut.esp_sched_done.value))
                 job = self.jobs.get(record["job"])
@@ -368,6 +387,8 @@ class Environment:
             assert not self.lanes[lane].errors, self.lanes[lane].errors[:5]
         for framer in range(FRAMERS):
             assert not self.writes[framer].errors, self.writes[framer].errors[:5]
+        if self.hmac_port is not None:
+            assert not self.hmac_port.errors, self.hmac_port.errors[:5]
 
 
 async def start(dut, seed=1, pressure=0.0, read_latency=20, clock=True, lane_pressure=None):

@@ -36,7 +36,7 @@ def test_replay():
 
 
 HMAC_TESTS = ["null_outbound", "null_inbound", "null_icv_errors", "refused_combinations", "auth_state_error",
-              "null_rate", "null_rate_memory_model"]
+              "null_rate", "null_rate_memory_model", "ctr_outbound", "ctr_inbound", "ctr_icv_errors"]
 
 
 # The HMAC class runs with the real hash cluster behind it
