@@ -663,7 +663,7 @@ ESP engine
 ----------
 
 ``arr_esp`` runs AES-GCM, ChaCha20-Poly1305, and NULL and AES-CTR encryption with HMAC in
-both directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
+both directions, and AES-CBC with HMAC inbound, in tunnel and transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
@@ -678,7 +678,8 @@ Module                   Contents
 ``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
-``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR blocks to the lanes' HMAC port
+``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR and CBC decrypt blocks to the
+                         lanes' HMAC port
 ``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
                          chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -770,7 +771,7 @@ as the plaintext passes. A job finishes when all its write responses are back.
 HMAC framer
 ~~~~~~~~~~~
 
-NULL and AES-CTR jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
+NULL, AES-CTR and AES-CBC jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
 DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair as for
 the lanes, built with ``HMAC`` set, with ``arr_esp_hmac_aes`` and ``arr_esp_hmac`` in the
 place of the lane. The ingress sends a setup block in place of J0 (SA entry, HMAC, cipher
@@ -804,6 +805,13 @@ lane is written, so ``arr_esp_hmac`` gets the hashed block and the written text 
 side. The ICV bytes of an inbound packet are taken from the block as read. NULL blocks
 pass the queue with no lane cycle.
 
+Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
+schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
+and the ingress sends the first 16 stream bytes as associated data, which is also where
+the HMAC needs them. The AES pass keeps the last block it took, so each ciphertext block
+goes to the lane with the block before it (the IV for the first) as its chaining value.
+The egress checks the padding over the decrypted trailer as for NULL, after the ICV.
+
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
 (the compare result) or one or two tag beats outbound (12 to 32 ICV bytes), and frees the
@@ -827,8 +835,8 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* AES-CBC is refused with malformed descriptor. Decrypt needs the HMAC port to take
-  ``LANE_OP_CBC_DEC`` blocks with the decrypt key, and encrypt needs the lane's slots.
+* Outbound AES-CBC is refused with malformed descriptor. It needs the lanes' CBC slots,
+  their window bursts on the LANE3 stream and the IV from the descriptor or the DRBG.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
   at once and the final burst when the ICV returns would remove that wait.
@@ -860,8 +868,8 @@ the last round.
 
 Only one GCM packet can be open in a lane at a time.
 
-The HMAC port takes the CTR blocks of the HMAC framer (``LANE_OP_DATA``, key and counter
-block with each block) in cycles when neither the block stream nor a CBC slot enters the
+The HMAC port takes the CTR blocks (``LANE_OP_DATA``, with the counter block) and the CBC
+decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer in cycles when neither the block stream nor a CBC slot enters the
 pipeline. Such a block bypasses GHASH and the output FIFO and leaves on
 ``lane_esp_hmac_block`` exactly 30 cycles (``HMAC_PORT_LATENCY``) after it was taken. It
 uses no output credit, so the port never changes which cycles the block stream is taken
@@ -870,11 +878,11 @@ in, and a GCM job never waits behind an HMAC job.
 =========================  =====  ==============  =========================================
 Port                       Dir    Type            Meaning
 =========================  =====  ==============  =========================================
-``esp_lane_hmac_valid``    in     bit             a CTR block is offered
+``esp_lane_hmac_valid``    in     bit             a CTR or CBC decrypt block is offered
 ``lane_esp_hmac_ready``    out    bit             the input cycle is free (from flops)
 ``esp_lane_hmac_block``    in     ``lane_in_t``   op, bytes, data, counter, key, key size
 ``lane_esp_hmac_valid``    out    bit             result of the block taken 30 cycles ago
-``lane_esp_hmac_block``    out    ``lane_out_t``  bytes, data (text XOR keystream), packet
+``lane_esp_hmac_block``    out    ``lane_out_t``  bytes, data (the CTR or CBC result), packet
 =========================  =====  ==============  =========================================
 
 CBC in the lane

@@ -166,8 +166,8 @@ Further cases from the plan
 ---------------------------
 
 These cases were found by reading the revised plan. Cases A, B and C have been fixed in
-the design and are covered by the tests named. Case D is fixed for AES-CTR, and its CBC
-part is written into the specification and the test plan.
+the design and are covered by the tests named. Case D is fixed for AES-CTR and inbound
+AES-CBC, and its outbound CBC part is written into the specification and the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -221,12 +221,12 @@ part is written into the specification and the test plan.
      - Streaming HMAC jobs get interleaved per-packet slots with their own windows and
        realignment state, and a dispatch class of their own, apart from GCM. The hash side
        is built: 32 interleaved contexts with their own block buffers, tested in
-       ``dv/unit/hash`` (``interleaved_contexts_backpressure``). The HMAC class runs NULL
-       and AES-CTR. Its CTR blocks enter a lane only in input cycles that GCM does not use
-       and only when their results have room, so the lane never stalls on them. CBC is not
-       built yet.
-     - fixed for CTR, specified for CBC
+       ``dv/unit/hash`` (``interleaved_contexts_backpressure``). The HMAC class runs NULL,
+       AES-CTR and inbound AES-CBC. Its CTR and CBC decrypt blocks enter a lane only in
+       input cycles that GCM does not use and only when their results have room, so the lane
+       never stalls on them. Outbound CBC is not built yet.
+     - fixed for CTR and inbound CBC, specified for outbound CBC
      - ``hmac_port_beside_gcm`` in ``dv/unit/aes`` (the GCM stream is taken in the same
        cycles with and without CTR blocks offered every cycle),
-       ``top_hmac_esp.ctr_every_hmac`` (CTR beside GCM). Target 2 inbound waits for CBC
-       (planned)
+       ``top_hmac_esp.ctr_every_hmac`` and ``cbc_inbound_every_hmac`` (beside GCM).
+       Target 2 waits for outbound CBC (planned)

@@ -960,9 +960,11 @@ sent, RFC 4303 section 2.2.1), truncated to 12, 16, 24 or 32 bytes. For example,
 outbound AES-256-CBC tunnel packet with HMAC-SHA-256-128 and a 1,400-byte inner packet
 has 8 header bytes, a 16-byte IV, 1,408 bytes of ciphertext and a 16-byte ICV behind its
 outer header. Inbound HMAC jobs go through the same commit and the same check order as
-AES-GCM jobs, so an ICV mismatch leaves the window and the inbound counters unchanged. In
-this build the ESP engine runs NULL and AES-CTR encryption with each of the four HMACs, and
-jobs on an AES-CBC SA complete with malformed descriptor.
+AES-GCM jobs, so an ICV mismatch leaves the window and the inbound counters unchanged. An
+inbound AES-CBC packet whose ciphertext is not a whole number of 16-byte blocks is malformed
+descriptor. In this build the ESP engine runs NULL and AES-CTR encryption with each of the
+four HMACs in both directions and AES-CBC inbound, and outbound jobs on an AES-CBC SA
+complete with malformed descriptor.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.

@@ -62,7 +62,9 @@ Testbench                   What it covers
                             directions and both modes, ESN on and off, payloads of 0 to 1,500
                             bytes, a one-bit error in every ICV byte of each HMAC (ICV mismatch,
                             packet not counted), CTR packets with a flipped ICV or ciphertext
-                            bit, HMAC states with an uncorrectable error, the
+                            bit, inbound CBC with each HMAC and key size, and CBC packets with a
+                            flipped ICV or ciphertext bit, a wrong pad length under a good ICV
+                            and a ciphertext of part blocks, HMAC states with an uncorrectable error, the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
                             200-cycle memory model with 10% ready drops
@@ -260,7 +262,8 @@ Module                             Tests
                                    numbers, and NULL rings beside GCM rings, against the HMAC model
                                    of the specification tests. AES-CTR with each HMAC and key size
                                    in both directions and modes, ESN on and off, a one-bit ICV error
-                                   on each inbound SA, beside a GCM ring
+                                   on each inbound SA, beside a GCM ring, and the same for inbound
+                                   AES-CBC
 ``top_spec_chacha``                ChaCha20-Poly1305 ESP from the specification alone: every payload
                                    length from 0 to 64 bytes and longer ones to 1,500 in both
                                    directions and modes over IPv4 and IPv6, ESN rollover, sequence
@@ -279,9 +282,8 @@ Module                             Tests
                                    alone: every pair in both directions and modes, CBC payloads of
                                    12 to 64 bytes over scatter-gather, a bad ICV byte in each
                                    position of the 32-byte and 12-byte ICVs, the ``sa_add`` rules,
-                                   and HMAC rings beside GCM rings. Every case but the ``sa_add``
-                                   rules has a CTR or CBC SA, so they are strict expected failures
-                                   while the ESP engine refuses those ciphers
+                                   and HMAC rings beside GCM rings. The cases with outbound CBC jobs
+                                   are strict expected failures while the ESP engine refuses them
 ``top_chacha``                     ChaCha20-Poly1305 ``sa_add`` (and refusal of short keys), outbound
                                    in tunnel (IPv4 and IPv6 outer) and transport mode with ESN on and
                                    off at lengths around the block edges, inbound from scapy with an

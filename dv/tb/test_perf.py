@@ -32,9 +32,9 @@ def test_perf_target1():
     )
 
 
-# Target 2 on the same model. AES-CBC with HMAC is not built yet, so the block refuses the
-# run's sa_add and the case ends within a few thousand cycles.
-@pytest.mark.xfail(strict=True, reason="target 2: AES-CBC with HMAC is not built, sa_add refuses the HMAC pairs")
+# Target 2 on the same model. Outbound AES-CBC with HMAC is not built yet, so the block
+# completes the run's outbound jobs with malformed descriptor.
+@pytest.mark.xfail(strict=True, reason="target 2: outbound AES-CBC with HMAC is not built, its jobs complete with malformed descriptor")
 def test_perf_target2():
     sim.run(
         toplevel="arr_top",

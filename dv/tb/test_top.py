@@ -75,7 +75,8 @@ TOP_TESTS = {
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
     "top_hmac": ["sa_add_algorithm_pairs"],
-    "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm", "ctr_every_hmac"],
+    "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm", "ctr_every_hmac",
+                     "cbc_inbound_every_hmac"],
     "top_spec_chacha": [
         "outbound_lengths",
         "inbound_lengths",
@@ -216,17 +217,15 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
-CTR_CBC_REFUSED = "the ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor"
+CBC_OUT_REFUSED = "the ESP engine's HMAC class refuses outbound AES-CBC jobs with malformed descriptor"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
-    ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: the ESP engine refuses jobs on AES-CBC SAs",
+    ("top", "top_spec_status.cbc_hmac_statuses"): "outbound AES-CBC with HMAC is not built: the ESP engine refuses its jobs",
     ("top", "top_spec_status.injection_rules"): "found by the specification tests, see known issues",
-    ("top", "top_spec_hmac.outbound_every_pair"): CTR_CBC_REFUSED,
-    ("top", "top_spec_hmac.inbound_every_pair"): CTR_CBC_REFUSED,
-    ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CTR_CBC_REFUSED,
-    ("top", "top_spec_hmac.icv_error_in_each_byte"): CTR_CBC_REFUSED,
-    ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
-    ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
+    ("top", "top_spec_hmac.outbound_every_pair"): CBC_OUT_REFUSED,
+    ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CBC_OUT_REFUSED,
+    ("top", "top_spec_hmac.hmac_beside_gcm"): CBC_OUT_REFUSED,
+    ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CBC_OUT_REFUSED,
 }
 
 

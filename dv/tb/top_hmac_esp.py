@@ -1,5 +1,5 @@
-"""NULL and AES-CTR encryption with HMAC at the top level, against the HMAC job-level model and
-scapy."""
+"""NULL, AES-CTR and inbound AES-CBC encryption with HMAC at the top level, against the HMAC
+job-level model and scapy."""
 
 import cocotb
 
@@ -133,6 +133,41 @@ async def ctr_every_hmac(dut):
         forged.append(esp_job(env, 2, H.OP_ESP_IN, in_sa.index, bytes(packet)))
     for _ in range(8):
         jobs.append(env.esp_out(3, 7421, inner_packet(rng, rng.randrange(64, 1501)), slack=128))
+    expect_all(jobs)
+    expect_all(forged, H.ST_ICV_MISMATCH)
+    await run(env, rings[1:])
+    env.finish()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def cbc_inbound_every_hmac(dut):
+    """Inbound AES-CBC with each HMAC, tunnel and transport, IPv4 and IPv6, ESN on and off,
+    every key size, a one-bit ICV error on each SA, beside AES-GCM on another ring."""
+    rings = (0, 1, 2)
+    env = await hmac_env(dut, seed=715, rings=rings)
+    rng = env.rng
+    sa_list = []
+    for offset, auth in enumerate(AUTHS):
+        sa_list.append(hmac_sa(rng, 7501 + offset, hmac_spec.CIPHER_CBC, auth, inbound=True,
+                               replay=True, tunnel=offset % 2 == 0, outer_ipv6=offset == 2,
+                               esn=offset % 3 == 1, key_bytes=(16, 24, 32, 32)[offset]))
+    gcm_in = sa_fields(rng, 7511, inbound=True, replay=True)
+    expect_all(await add_hmac_sas(env, 0, sa_list))
+    await add_sas(env, 0, [gcm_in])
+
+    jobs, forged = [], []
+    for fields in sa_list:
+        for seq, length in enumerate((0, rng.randrange(1, 64), rng.randrange(64, 1501)), start=1):
+            packet = ip_packet(rng, rng.choice((4, 6)), length)
+            jobs.append(esp_job(env, 1, H.OP_ESP_IN, fields.index,
+                                peer(fields, packet, seq, rng.randbytes(16))))
+        icv = hmac_spec.AUTHS[fields.auth][2]
+        packet = bytearray(peer(fields, inner_packet(rng, 200), 4, rng.randbytes(16)))
+        packet[len(packet) - 1 - rng.randrange(icv)] ^= 1 << rng.randrange(8)
+        forged.append(esp_job(env, 1, H.OP_ESP_IN, fields.index, bytes(packet)))
+    for seq in range(1, 9):
+        packet = crypto.encapsulate(gcm_in.as_dict(), inner_packet(rng, rng.randrange(64, 1501)), seq)
+        jobs.append(env.esp_in(2, 7511, packet))
     expect_all(jobs)
     expect_all(forged, H.ST_ICV_MISMATCH)
     await run(env, rings[1:])

@@ -4,8 +4,8 @@
 // leave from the GHASH fold a fixed number of cycles after the length block, and data beats are
 // delayed by the same amount so that each tag follows its packet's last data beat. CBC encrypt
 // packets run in the slots beside the pipeline and share its input cycles with the block stream.
-// The HMAC port takes counter-mode blocks of the HMAC framer only in cycles that neither the stream
-// nor a slot uses, and returns each result a fixed HMAC_PORT_LATENCY cycles later with no handshake.
+// The HMAC port takes CTR and CBC decrypt blocks of the HMAC framer only in cycles that neither
+// the stream nor a slot uses, and returns each result a fixed HMAC_PORT_LATENCY cycles later with no handshake.
 module arr_aes_lane (
     input  logic                                         clk,
     // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
@@ -291,7 +291,7 @@ module arr_aes_lane (
           finish_beat_valid <= !cipher_side.from_slot;
         end
         LANE_OP_CBC_DEC: begin
-          finish_beat_valid <= 1'b1;
+          finish_beat_valid <= !cipher_side.hmac;
           finish_beat.data  <= cipher_state ^ cipher_side.data;
         end
         LANE_OP_AAD, LANE_OP_LEN: begin
@@ -318,7 +318,8 @@ module arr_aes_lane (
       lane_esp_hmac_block.icv_match <= 1'b0;
       lane_esp_hmac_block.last <= cipher_side.last;
       lane_esp_hmac_block.bytes <= cipher_side.bytes;
-      lane_esp_hmac_block.data <= ctr_output;
+      lane_esp_hmac_block.data <= (cipher_side.op == LANE_OP_CBC_DEC) ?
+          cipher_state ^ cipher_side.data : ctr_output;
       lane_esp_hmac_block.packet <= cipher_side.packet;
     end
   end

@@ -196,7 +196,8 @@ module arr_esp_dispatch
     logic                        hmac;
     logic                        hmac_auth_bad;
     auth_e                       auth;
-    logic [3:0]                  iv_len;
+    logic [4:0]                  iv_len;
+    logic                        cbc;
     logic [5:0]                  icv_len;
     logic [LEN_W:0]              hmac_text_len;
     logic [LEN_W:0]              hmac_out_len;
@@ -254,6 +255,7 @@ module arr_esp_dispatch
     checked.hmac_auth_bad = !auth_valid(sa_esp_params.auth);
     checked.auth = sa_esp_params.auth;
     checked.iv_len = cipher_iv_bytes(sa_esp_params.cipher);
+    checked.cbc = (sa_esp_params.cipher == CIPHER_AES_CBC);
     checked.icv_len = auth_icv_bytes(sa_esp_params.auth);
     hmac_overhead = 7'(ESP_HDR_BYTES) + 7'(checked.iv_len) + 7'(checked.icv_len);
     hmac_delta = hmac_overhead - 7'(ESP_HDR_IV_BYTES + ICV_BYTES);
@@ -269,6 +271,7 @@ module arr_esp_dispatch
     end
     checked.malformed = mode_bad || !mode_fit || (op_s4.hit.inbound != sa_esp_params.inbound) ||
         !cipher_supported(sa_esp_params.cipher, CHACHA_EN) ||
+        (sa_esp_params.cipher == CIPHER_AES_CBC && !op_s4.hit.inbound) ||
         (sa_esp_params.cipher != op_s4.hit.cipher) ||
         (op_s4.hit.inbound && op_s4.spi != sa_esp_params.spi);
     checked.exhausted = sa_esp_params.esn ? (&state_current.seq) :
@@ -327,6 +330,9 @@ module arr_esp_dispatch
                                     checked_s5.hmac_text_len < (LEN_W + 1)'(MIN_CIPHERTEXT));
     hmac_long = checked_s5.hmac_out_len[LEN_W] || checked_s5.hmac_out_len[LEN_W-1] ||
         (checked_s5.hmac_out_len[LEN_W-1:0] > op.dst_len);
+    // CBC ciphertext comes in whole blocks
+    hmac_short = hmac_short || (op.hit.inbound && checked_s5.cbc &&
+                                checked_s5.hmac_text_len[3:0] != '0);
     hmac_malformed = checked_s5.hmac && (checked_s5.hmac_auth_bad || hmac_short || hmac_long);
 
     outbound = !op.hit.inbound && !op.commit;
@@ -463,8 +469,11 @@ module arr_esp_dispatch
       record.ip_len = op.ip_len;
       record.frame_len = op.ip_len;
       if (checked_s5.hmac) begin
-        record.read_offset = LEN_W'(op.ip_len) + LEN_W'(ESP_HDR_BYTES) + LEN_W'(checked_s5.iv_len);
-        record.read_len = checked_s5.hmac_text_len[LEN_W-1:0] + LEN_W'(checked_s5.icv_len);
+        // The CBC IV is read with the ciphertext, because the parse keeps only 8 IV bytes
+        record.read_offset = LEN_W'(op.ip_len) + LEN_W'(ESP_HDR_BYTES) +
+            (checked_s5.cbc ? '0 : LEN_W'(checked_s5.iv_len));
+        record.read_len = checked_s5.hmac_text_len[LEN_W-1:0] + LEN_W'(checked_s5.icv_len) +
+            (checked_s5.cbc ? LEN_W'(checked_s5.iv_len) : '0);
         record.payload_len = checked_s5.hmac_text_len[LEN_W-1:0];
         record.text_len = checked_s5.hmac_text_len[LEN_W-1:0];
         record.out_len = op.commit ? LEN_W'(op.commit_out_len) :

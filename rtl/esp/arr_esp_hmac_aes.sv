@@ -1,6 +1,8 @@
 // AES pass of the HMAC framer, between its ingress and the HMAC stage. Every block of the
-// stream waits in the pass queue in order, and the data blocks of an AES-CTR packet also go
-// to the HMAC port of whichever AES lane has a free input cycle. A block goes to a lane only
+// stream waits in the pass queue in order, and the data blocks of an AES-CTR or inbound AES-CBC
+// packet also go to the HMAC port of whichever AES lane has a free input cycle. A CBC block
+// takes the block before it (the IV, sent as associated data, for the first) as its chaining
+// value. A block goes to a lane only
 // when the result queue has room for every result still in the lanes, because the port has
 // no handshake on its return side. The lanes take the same fixed time, so results come back
 // in issue order and pair with the pass queue head.
@@ -8,8 +10,9 @@ module arr_esp_hmac_aes
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 64,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned RESERVE_W = COUNT_W + 1
 ) (
     input  logic                      clk,
     // The bound checker uses rst_n in disable iff, which Verilator counts as a synchronous use
@@ -45,6 +48,8 @@ module arr_esp_hmac_aes
 
   // Packet cipher, taken from the setup block
   logic packet_cipher;
+  logic packet_cbc;
+  logic [127:0] chain;
   // Only the cipher of the setup block is read here
   /* verilator lint_off UNUSEDSIGNAL */
   hmac_setup_t block_setup;
@@ -55,8 +60,17 @@ module arr_esp_hmac_aes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       packet_cipher <= 1'b0;
-    end else if (ingress_aes_valid && aes_ingress_ready && ingress_aes_block.op == LANE_OP_J0) begin
-      packet_cipher <= (block_setup.cipher == CIPHER_AES_CTR);
+      packet_cbc <= 1'b0;
+    end else if (aes_ingress_ready && ingress_aes_block.op == LANE_OP_J0) begin
+      packet_cipher <= (block_setup.cipher == CIPHER_AES_CTR) ||
+          (block_setup.cipher == CIPHER_AES_CBC);
+      packet_cbc <= (block_setup.cipher == CIPHER_AES_CBC);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aes_ingress_ready) begin
+      chain <= ingress_aes_block.data;
     end
   end
 
@@ -64,6 +78,7 @@ module arr_esp_hmac_aes
   logic [COUNT_W-1:0] pass_count;
   logic [COUNT_W-1:0] result_count;
   logic [COUNT_W-1:0] in_flight;
+  logic [RESERVE_W-1:0] reserved;
   logic block_cipher;
   logic pass_room;
   logic result_room;
@@ -74,8 +89,8 @@ module arr_esp_hmac_aes
 
   assign block_cipher = packet_cipher && (ingress_aes_block.op == LANE_OP_DATA);
   assign pass_room = (pass_count < COUNT_W'(DEPTH - 1));
-  assign result_room = ((COUNT_W + 1)'(in_flight) + (COUNT_W + 1)'(result_count)) <
-      (COUNT_W + 1)'(DEPTH - 1);
+  assign reserved = RESERVE_W'(in_flight) + RESERVE_W'(result_count);
+  assign result_room = (reserved < RESERVE_W'(DEPTH - 1));
   assign lane_free = |lane_esp_hmac_ready;
   assign aes_ingress_ready = ingress_aes_valid && pass_room &&
       (!block_cipher || (result_room && lane_free));
@@ -92,7 +107,13 @@ module arr_esp_hmac_aes
     end
   end
 
-  assign esp_lane_hmac_block = ingress_aes_block;
+  always_comb begin
+    esp_lane_hmac_block = ingress_aes_block;
+    if (packet_cbc) begin
+      esp_lane_hmac_block.op = LANE_OP_CBC_DEC;
+      esp_lane_hmac_block.counter = chain;
+    end
+  end
 
   // At most one lane answers in a cycle, because at most one block is issued in a cycle
   always_comb begin

@@ -35,10 +35,7 @@ module arr_esp_ingress
     output logic                                     esp_sa_key_rd_valid,
     output logic            [        SA_ENTRY_W-1:0] esp_sa_key_rd_entry,
     input  logic                                     sa_esp_key_valid,
-    // The decryption key schedule is only used by CBC
-    /* verilator lint_off UNUSEDSIGNAL */
     input  sa_keys_t                                 sa_esp_keys,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     sa_esp_key_error,
     output logic                                     esp_lane_valid,
     input  logic                                     lane_esp_ready,
@@ -53,6 +50,7 @@ module arr_esp_ingress
 
   typedef struct packed {
     logic [255:0] cipher_key;
+    logic [255:0] decrypt_key;
     logic [127:0] hash_h1;
     logic [127:0] hash_h2;
     logic [127:0] hash_h3;
@@ -199,6 +197,7 @@ module arr_esp_ingress
       .in_data(lane_keys_t
 '{
           cipher_key: sa_esp_keys.cipher_key,
+          decrypt_key: sa_esp_keys.decrypt_key,
           hash_h1: sa_esp_keys.hash_h1,
           hash_h2: sa_esp_keys.hash_h2,
           hash_h3: sa_esp_keys.hash_h3,
@@ -246,6 +245,8 @@ module arr_esp_ingress
   logic lane_in_ready;
   logic [(1<<LANE_PACKET_W)-1:0] read_error;
   logic [(1<<LANE_PACKET_W)-1:0] key_error;
+  logic iv_pending;
+  logic cbc_inbound;
 
   logic start;
   logic data_needed;
@@ -262,6 +263,9 @@ module arr_esp_ingress
   logic block_valid;
   logic consume;
   lane_in_t block;
+
+  // An inbound CBC packet of the HMAC framer reads its IV as the first stream block
+  assign cbc_inbound = HMAC && job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
 
   assign start = (feed_state == FEED_J0) && feed_valid && keys_valid && egress_ingress_ready &&
       lane_in_ready;
@@ -314,7 +318,7 @@ module arr_esp_ingress
     block.inbound = job.hit.inbound;
     block.key_size = job.key_size;
     if (!keys.error) begin
-      block.key = keys.cipher_key;
+      block.key = cbc_inbound ? keys.decrypt_key : keys.cipher_key;
       block.hash_h1 = keys.hash_h1;
       block.hash_h2 = keys.hash_h2;
       block.hash_h3 = keys.hash_h3;
@@ -344,7 +348,7 @@ module arr_esp_ingress
       FEED_AAD: begin
         block.op = LANE_OP_AAD;
         if (HMAC) begin
-          block.bytes = 5'(ESP_HDR_BYTES) + ((job.hit.cipher == CIPHER_NULL) ? 5'd0 : 5'd8);
+          block.bytes = 5'(ESP_HDR_BYTES) + ((job.hit.cipher == CIPHER_AES_CTR) ? 5'd8 : 5'd0);
           block.data  = {job.spi, job.seq[31:0], job.iv};
         end else if (job.esn) begin
           block.bytes = 5'd12;
@@ -356,7 +360,7 @@ module arr_esp_ingress
         block_valid = lane_in_ready;
       end
       FEED_DATA: begin
-        block.op = LANE_OP_DATA;
+        block.op = iv_pending ? LANE_OP_AAD : LANE_OP_DATA;
         block.last = (text_left <= LEN_W'(16));
         block.bytes = block_bytes;
         block.data = swap_block(text_le);
@@ -443,6 +447,10 @@ module arr_esp_ingress
       icv <= '0;
       icv_fill <= '0;
       block_counter <= HMAC ? 32'd1 : 32'd2;
+      iv_pending <= cbc_inbound;
+    end
+    if (feed_state == FEED_DATA && consume) begin
+      iv_pending <= 1'b0;
     end
     if (feed_state == FEED_DATA && (block_valid || consume)) begin
       text_left <= text_left - LEN_W'(block_bytes);

@@ -35,13 +35,17 @@ package arr_esp_pkg;
     CLASS_HMAC   = CLASS_W'(2)
   } esp_class_e;
 
-  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. CBC is refused
-  // until the class gets its AES path.
+  function automatic bit cipher_hmac(input cipher_e cipher);
+    return (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR) || (cipher == CIPHER_AES_CBC);
+  endfunction
+
+  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. Dispatch also
+  // refuses outbound CBC, which needs the lanes' CBC slots.
   function automatic esp_class_e cipher_class(input cipher_e cipher, input bit chacha_en);
     if (chacha_en && cipher == CIPHER_CHACHA) begin
       return CLASS_CHACHA;
     end
-    if (cipher == CIPHER_NULL || cipher == CIPHER_AES_CTR) begin
+    if (cipher_hmac(cipher)) begin
       return CLASS_HMAC;
     end
     return CLASS_GCM;
@@ -49,12 +53,9 @@ package arr_esp_pkg;
 
   function automatic bit cipher_supported(input cipher_e cipher, input bit chacha_en);
     return (cipher == CIPHER_AES_GCM) || (chacha_en && cipher == CIPHER_CHACHA) ||
-        (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR);
+        cipher_hmac(cipher);
   endfunction
 
-  function automatic bit cipher_hmac(input cipher_e cipher);
-    return (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR);
-  endfunction
 
   function automatic bit auth_valid(input auth_e auth);
     return (auth == AUTH_SHA1_96) || (auth == AUTH_SHA256_128) || (auth == AUTH_SHA384_192) ||
@@ -76,9 +77,13 @@ package arr_esp_pkg;
     endcase
   endfunction
 
-  // NULL carries no IV, CTR the 8-byte sequence number (RFC 3686)
-  function automatic logic [3:0] cipher_iv_bytes(input cipher_e cipher);
-    return (cipher == CIPHER_NULL) ? 4'd0 : 4'd8;
+  // NULL carries no IV, CTR the 8-byte sequence number (RFC 3686) and CBC a whole block
+  function automatic logic [4:0] cipher_iv_bytes(input cipher_e cipher);
+    unique case (cipher)
+      CIPHER_NULL:    return 5'd0;
+      CIPHER_AES_CBC: return 5'd16;
+      default:        return 5'd8;
+    endcase
   endfunction
 
   // Setup block of an HMAC packet, sent in the data field of its J0 block

@@ -11,6 +11,7 @@ rtl/esp/arr_esp_commit_checker.sv
 rtl/esp/arr_esp_packer.sv
 rtl/esp/arr_esp_ingress.sv
 rtl/esp/arr_esp_hmac_aes.sv
+rtl/esp/arr_esp_hmac_aes_checker.sv
 rtl/esp/arr_esp_hmac.sv
 rtl/esp/arr_esp_hmac_checker.sv
 rtl/esp/arr_esp_egress.sv

@@ -1,20 +1,24 @@
-"""HMAC class tests: NULL and AES-CTR encryption with each HMAC through the real hash cluster,
-with a model of the AES lanes' HMAC port."""
+"""HMAC class tests: NULL, AES-CTR and inbound AES-CBC encryption with each HMAC through the
+real hash cluster, with a model of the AES lanes' HMAC port."""
 
+import hmac
 import random
+import struct
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from scapy.all import raw
 
 import esp_model
-from esp_model import SA_KEYS, SA_PARAMS, ST_ICV_MISMATCH, ST_MALFORMED, ST_SUCCESS, Struct
+from esp_model import (SA_KEYS, SA_PARAMS, ST_BAD_PADDING, ST_ICV_MISMATCH, ST_MALFORMED,
+                       ST_SUCCESS, Struct, decrypt_key)
 
 ST_UNCORRECTABLE = 10
 from esp_tests import (
     Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
 )
-from model import hmac_esp, sha
+from model import crypto, hmac_esp, sha
 
 CIPHER_NULL, CIPHER_AES_GCM, CIPHER_AES_CBC, CIPHER_AES_CTR = 0, 1, 2, 3
 AUTHS = (1, 2, 3, 4)
@@ -34,6 +38,7 @@ class HmacSecurityAssociation(SecurityAssociationModel):
         info = hmac_esp.AUTHS[auth]
         self.hmac_key = bytes(rng.getrandbits(8) for _ in range(info.key_bytes))
         self.inner_state, self.outer_state = sha.hmac_states(info.alg, self.hmac_key)
+        self.iv_source = random.Random(index)
 
     def params(self):
         fields = SA_PARAMS.unpack(super().params())
@@ -41,7 +46,8 @@ class HmacSecurityAssociation(SecurityAssociationModel):
         return SA_PARAMS.pack(fields)
 
     def keys(self):
-        return SA_KEYS.pack(cipher_key=int.from_bytes(self.key.ljust(32, b"\0"), "big"))
+        return SA_KEYS.pack(cipher_key=int.from_bytes(self.key.ljust(32, b"\0"), "big"),
+                            decrypt_key=decrypt_key(self.key))
 
     def auth_states(self):
         return SA_AUTH.pack(inner_state=int.from_bytes(self.inner_state, "big"),
@@ -67,7 +73,8 @@ def outbound_job(env, sa, packet):
 def inbound_job(env, sa, packet, seq, corrupt=None):
     """An inbound job whose packet comes from an outbound SA of the same keys. corrupt is a
     byte offset from the end of the packet whose lowest bit is flipped."""
-    data = bytearray(hmac_esp.encapsulate(sa.model(), raw(packet), seq))
+    iv = sa.iv_source.randbytes(16) if sa.cipher == CIPHER_AES_CBC else None
+    data = bytearray(hmac_esp.encapsulate(sa.model(), raw(packet), seq, iv))
     if corrupt is not None:
         data[len(data) - corrupt] ^= 0x01
     data = bytes(data)
@@ -94,6 +101,8 @@ def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False,
             cipher=CIPHER_NULL, key_size=2):
     sa = HmacSecurityAssociation(entry, 500 + entry, rng, inbound, tunnel, cipher, auth, esn,
                                  outer_ipv6, seq, key_size)
+    if env.hmac_port is not None:
+        env.hmac_port.decrypt_keys[(decrypt_key(sa.key), key_size)] = sa.key
     return track(env.add_sa(sa))
 
 
@@ -253,6 +262,73 @@ async def ctr_icv_errors(dut):
 
 
 @cocotb.test()
+async def cbc_inbound(dut):
+    """Inbound AES-CBC with every HMAC and key size, both modes, ESN on and off, against scapy's
+    packets, with the lanes' HMAC port busy in 30% of the cycles."""
+    env = await inbound_sweep(dut, 681, CIPHER_AES_CBC)
+    assert env.hmac_port.taken > 0
+
+
+def repadded(sa, data, pad_length):
+    """data with its decrypted trailer's pad length byte replaced and the ICV made again, so
+    that only the padding is wrong."""
+    info = hmac_esp.AUTHS[sa.auth]
+    header = crypto.ip_header_length(data)
+    esp = data[header:]
+    iv, body = esp[8:24], esp[24: len(esp) - info.icv_bytes]
+    plain = bytearray(Cipher(algorithms.AES(sa.key), modes.CBC(iv)).decryptor().update(body))
+    plain[-2] = pad_length
+    body = Cipher(algorithms.AES(sa.key), modes.CBC(iv)).encryptor().update(bytes(plain))
+    esp = esp[:24] + body
+    seq_high = sa.state["seq"] >> 32 if sa.esn else None
+    signed = esp + (struct.pack("!I", seq_high) if seq_high is not None else b"")
+    icv = hmac.new(sa.hmac_key, signed, sha.NAMES[info.alg]).digest()[: info.icv_bytes]
+    return data[:header] + esp + icv
+
+
+@cocotb.test()
+async def cbc_inbound_errors(dut):
+    """Inbound AES-CBC with a flipped ICV or ciphertext bit (ICV mismatch), a wrong pad length
+    under a good ICV (bad padding) and a ciphertext that is not whole blocks (malformed
+    descriptor). None of them moves the window or counts, outbound CBC is refused, and NULL and
+    CTR packets pass beside them."""
+    env = await start(dut, seed=682, lane_pressure=0.3)
+    rng = random.Random(18)
+    jobs = []
+    for entry, auth in enumerate(AUTHS):
+        sa = hmac_sa(env, rng, entry, True, entry % 2 == 0, auth, esn=entry == 1, seq=50,
+                     cipher=CIPHER_AES_CBC, key_size=entry % 3)
+        icv_bytes = hmac_esp.AUTHS[auth].icv_bytes
+        for position in (1, icv_bytes, icv_bytes + 1, icv_bytes + 33):
+            job = inbound_job(env, sa, inner_packet(rng, 4, rng.randrange(60, 300)), 60 + position,
+                              corrupt=position)
+            assert job.expect["status"] == ST_ICV_MISMATCH
+            jobs.append(job)
+        genuine = hmac_esp.encapsulate(sa.model(), raw(inner_packet(rng, 4, 90)), 150,
+                                       sa.iv_source.randbytes(16))
+        for pad_length in (200, 0x11):
+            data = repadded(sa, genuine, pad_length)
+            result = hmac_esp.decapsulate(sa.model(), data, esp_model, high=0)
+            assert result.status == ST_BAD_PADDING
+            jobs.append(env.submit(Job(sa, data, expect=dict(status=ST_BAD_PADDING, info=150))))
+        short = genuine[:-hmac_esp.AUTHS[auth].icv_bytes - 5] + genuine[-hmac_esp.AUTHS[auth].icv_bytes:]
+        jobs.append(env.submit(Job(sa, short, expect=dict(status=ST_MALFORMED))))
+        jobs.append(inbound_job(env, sa, inner_packet(rng, 6, 100), 200))
+    outbound = hmac_sa(env, rng, 9, False, True, 2, cipher=CIPHER_AES_CBC)
+    jobs.append(env.submit(Job(outbound, raw(inner_packet(rng, 4, 100)),
+                               expect=dict(status=ST_MALFORMED))))
+    # NULL and CTR packets between them
+    for cipher in (CIPHER_NULL, CIPHER_AES_CTR):
+        other = hmac_sa(env, rng, 10 + cipher, True, True, 2, seq=50, cipher=cipher, key_size=1)
+        jobs.append(inbound_job(env, other, inner_packet(rng, 4, 300), 51))
+    await finish(env, jobs)
+    for entry in range(len(AUTHS)):
+        sa = env.sas[entry]
+        assert sa.state["packets"] == 1, f"SA {sa.index}: {sa.state['packets']} packets counted"
+        assert sa.state["seq"] == 200
+
+
+@cocotb.test()
 async def auth_state_error(dut):
     """HMAC states that fail their SECDED check give uncorrectable memory error in both
     directions, count no inbound packet, and leave the jobs of a sound SA alone."""
@@ -276,7 +352,7 @@ async def auth_state_error(dut):
 
 @cocotb.test()
 async def refused_combinations(dut):
-    """CBC, an HMAC SA without an HMAC and an output that does not fit are refused with
+    """Outbound CBC, an HMAC SA without an HMAC and an output that does not fit are refused with
     malformed descriptor."""
     env = await start(dut, seed=644)
     rng = random.Random(14)

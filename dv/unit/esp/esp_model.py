@@ -66,6 +66,7 @@ LANE_OUT = Struct(("tag_beat", 1), ("last", 1), ("bytes", 5), ("data", 128), ("i
 JOB_DONE = Struct(("job", 8), ("status", 8), ("soft_lifetime", 1), ("out_len", 32), ("info", 32))
 
 LANE_OP_J0, LANE_OP_AAD, LANE_OP_DATA, LANE_OP_LEN = 0, 1, 2, 3
+LANE_OP_CBC_DEC = 5
 KEY_BYTES = {0: 16, 1: 24, 2: 32}
 
 ST_SUCCESS = 0
@@ -97,6 +98,48 @@ class PortArray:
         for index, value in enumerate(self.values):
             packed |= (value & ((1 << self.width) - 1)) << (index * self.width)
         self.signal.value = packed
+
+
+def _sbox():
+    box = []
+    for value in range(256):
+        inverse = next((other for other in range(1, 256) if _gf8(value, other) == 1), 0)
+        result = inverse
+        for shift in range(1, 5):
+            result ^= ((inverse << shift) | (inverse >> (8 - shift))) & 0xFF
+        box.append(result ^ 0x63)
+    return box
+
+
+def _gf8(a, b):
+    product = 0
+    while b:
+        if b & 1:
+            product ^= a
+        a = ((a << 1) ^ (0x1B if a & 0x80 else 0)) & 0xFF
+        b >>= 1
+    return product
+
+
+SBOX = _sbox()
+
+
+def decrypt_key(key):
+    """The last Nk words of the FIPS-197 key schedule, left-aligned in 256 bits."""
+    nk = len(key) // 4
+    words = [list(key[4 * i: 4 * i + 4]) for i in range(nk)]
+    rcon = 1
+    for i in range(nk, 4 * (nk + 7)):
+        temp = list(words[i - 1])
+        if i % nk == 0:
+            temp = [SBOX[b] for b in temp[1:] + temp[:1]]
+            temp[0] ^= rcon
+            rcon = _gf8(rcon, 2)
+        elif nk > 6 and i % nk == 4:
+            temp = [SBOX[b] for b in temp]
+        words.append([a ^ b for a, b in zip(words[i - nk], temp)])
+    value = int.from_bytes(bytes(sum(words[-nk:], [])), "big")
+    return value << (256 - 32 * nk)
 
 
 def aes_block(key, block):
@@ -192,6 +235,8 @@ class HmacPortModel:
         self.results = [deque() for _ in range(lanes)]
         self.taken = 0
         self.errors = []
+        # CBC blocks carry the decrypt key schedule, which maps back to the cipher key here
+        self.decrypt_keys = {}
 
     def plan(self, cycle):
         """Ready bits and, per lane, the result due in this cycle or None."""
@@ -204,13 +249,23 @@ class HmacPortModel:
     def accept(self, cycle, lane, block):
         if not self.ready[lane]:
             self.errors.append(f"block put into lane {lane} in a cycle without ready")
-        if block["op"] != LANE_OP_DATA or not 1 <= block["bytes"] <= 16:
+        if block["op"] not in (LANE_OP_DATA, LANE_OP_CBC_DEC) or not 1 <= block["bytes"] <= 16:
             self.errors.append(f"HMAC port block op {block['op']} of {block['bytes']} bytes")
-        key = block["key"].to_bytes(32, "big")[: KEY_BYTES[block["key_size"]]]
-        stream = int.from_bytes(aes_block(key, block["counter"].to_bytes(16, "big")), "big")
-        keep = ((1 << (8 * block["bytes"])) - 1) << (8 * (16 - block["bytes"]))
-        result = LANE_OUT.pack(last=block["last"], bytes=block["bytes"],
-                               data=(block["data"] ^ stream) & keep, packet=block["packet"])
+        if block["op"] == LANE_OP_CBC_DEC:
+            key = self.decrypt_keys.get((block["key"], block["key_size"]))
+            if key is None:
+                self.errors.append("CBC block without the decrypt key of a known SA")
+                return
+            decryptor = Cipher(algorithms.AES(key), modes.ECB()).decryptor()
+            plain = int.from_bytes(decryptor.update(block["data"].to_bytes(16, "big")), "big")
+            data = plain ^ block["counter"]
+        else:
+            key = block["key"].to_bytes(32, "big")[: KEY_BYTES[block["key_size"]]]
+            stream = int.from_bytes(aes_block(key, block["counter"].to_bytes(16, "big")), "big")
+            keep = ((1 << (8 * block["bytes"])) - 1) << (8 * (16 - block["bytes"]))
+            data = (block["data"] ^ stream) & keep
+        result = LANE_OUT.pack(last=block["last"], bytes=block["bytes"], data=data,
+                               packet=block["packet"])
         self.results[lane].append((cycle + self.LATENCY, result))
         self.taken += 1
 
