@@ -111,6 +111,7 @@ TESTS = {
     "rtl/esp/arr_esp_packer.sv": ("dv/unit/esp/test_esp.py::test_esp[outbound_modes]", "-"),
     "rtl/esp/arr_esp_replay.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/esp/arr_esp_commit.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
+    "rtl/esp/arr_esp_hmac_aes.sv": ("dv/unit/esp/test_esp.py::test_esp_hmac[cbc_inbound_errors]", "-"),
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
