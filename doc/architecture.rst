@@ -397,8 +397,8 @@ PKA     6   read, write  64 beats     32 beats      PKA, key records, inputs and
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
-LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL and CTR with
-                                                    HMAC payload
+LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL, CTR and CBC
+                                                    with HMAC payload
 ======  ==  ===========  ===========  ============  =============================
 
 The PKA stream is tied off in ``arr_top`` when ``PKA_EN`` is 0, and LANE2 stays idle when

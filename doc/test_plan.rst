@@ -64,10 +64,12 @@ Testbench                   What it covers
                             packet not counted), CTR packets with a flipped ICV or ciphertext
                             bit, inbound CBC with each HMAC and key size, and CBC packets with a
                             flipped ICV or ciphertext bit, a wrong pad length under a good ICV
-                            and a ciphertext of part blocks, HMAC states with an uncorrectable error, the
+                            and a ciphertext of part blocks, CBC output held until the AES pass
+                            is full, HMAC states with an uncorrectable error, the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
-                            200-cycle memory model with 10% ready drops
+                            200-cycle memory model with 10% ready drops, and there also for
+                            inbound AES-256-CBC
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a

@@ -6,7 +6,7 @@ import random
 import struct
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from scapy.all import raw
 
@@ -16,7 +16,7 @@ from esp_model import (SA_KEYS, SA_PARAMS, ST_BAD_PADDING, ST_ICV_MISMATCH, ST_M
 
 ST_UNCORRECTABLE = 10
 from esp_tests import (
-    Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
+    FRAMER_HMAC, Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
 )
 from model import crypto, hmac_esp, sha
 
@@ -329,6 +329,22 @@ async def cbc_inbound_errors(dut):
 
 
 @cocotb.test()
+async def cbc_inbound_held_output(dut):
+    """Inbound AES-CBC packets whose output writes are held until the HMAC stage and the AES
+    pass behind it are full, so the result queue reaches its reservation limit, and then let
+    go. Every packet must still be right."""
+    env = await start(dut, seed=684, lane_pressure=0.0)
+    rng = random.Random(19)
+    sa = hmac_sa(env, rng, 0, True, True, 2, seq=10, cipher=CIPHER_AES_CBC)
+    env.writes[FRAMER_HMAC].ready_rate = 0.0
+    jobs = [inbound_job(env, sa, inner_packet(rng, 4, 1400), 11 + index) for index in range(24)]
+    await ClockCycles(dut.clk, 8000)
+    assert all(job.done is None for job in jobs), "a job finished while its writes were held"
+    env.writes[FRAMER_HMAC].ready_rate = 1.0
+    await finish(env, jobs)
+
+
+@cocotb.test()
 async def auth_state_error(dut):
     """HMAC states that fail their SECDED check give uncorrectable memory error in both
     directions, count no inbound packet, and leave the jobs of a sound SA alone."""
@@ -371,12 +387,15 @@ async def refused_combinations(dut):
     await finish(env, jobs)
 
 
-async def measure_rate(dut, seed, pressure, read_latency, label):
-    env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency)
+async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_NULL,
+                       directions=(False, True)):
+    env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency,
+                      lane_pressure=0.0)
     rng = random.Random(seed)
     every_job = []
-    for inbound in (False, True):
-        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=10 if inbound else 0)
+    for inbound in directions:
+        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=10 if inbound else 0,
+                     cipher=cipher)
         jobs = []
         for index in range(RATE_PACKETS):
             packet = inner_packet(rng, 4, 1400)
@@ -394,9 +413,10 @@ async def measure_rate(dut, seed, pressure, read_latency, label):
         every_job += jobs
         await finish(env, every_job)
         rate = RATE_PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
-        dut._log.info("%s, %s NULL HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
+        dut._log.info("%s, %s %s HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
                       "at 480 MHz, hash cores busy %.3f", label, "inbound" if inbound else "outbound",
-                      cycles, RATE_PACKETS, rate, busy / (8 * cycles))
+                      {CIPHER_NULL: "NULL", CIPHER_AES_CBC: "AES-256-CBC"}[cipher], cycles,
+                      RATE_PACKETS, rate, busy / (8 * cycles))
 
 
 @cocotb.test()
@@ -410,3 +430,10 @@ async def null_rate(dut):
 async def null_rate_memory_model(dut):
     """The same with 200-cycle reads and 10% ready drops on every DMA stream."""
     await measure_rate(dut, 656, 0.1, 200, "200-cycle reads, 10% drops")
+
+
+@cocotb.test()
+async def cbc_inbound_rate_memory_model(dut):
+    """Inbound AES-256-CBC with HMAC-SHA-256 at 1,400 bytes under the same memory model, with
+    the lanes' HMAC port free in every cycle, reported and not checked against a target."""
+    await measure_rate(dut, 657, 0.1, 200, "200-cycle reads, 10% drops", CIPHER_AES_CBC, (True,))
