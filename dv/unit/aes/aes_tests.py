@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from aes_model import (
     KEY_SIZE_CODE,
+    OP_CBC_DEC,
     LANE_IN_FIELDS,
     LANE_OUT_FIELDS,
     OP_DATA,
@@ -17,6 +18,7 @@ from aes_model import (
     aes_ecb,
     block_int,
     cbc_chain,
+    decrypt_key,
     key_field,
     pack,
     unpack,
@@ -282,9 +284,18 @@ HMAC_PORT_LATENCY = 30
 
 
 def hmac_port_block(rng, index):
-    """A counter-mode block of the HMAC framer and the result the lane must return for it."""
+    """A CTR or CBC decrypt block of the HMAC framer and the result the lane must return."""
     key = rng.randbytes(rng.choice(KEY_LENGTHS))
     counter = rng.randbytes(16)
+    if rng.random() < 0.3:
+        data = rng.randbytes(16)
+        plain = bytes(a ^ b for a, b in zip(aes_ecb(key, data, decrypt=True), counter))
+        block = dict(op=OP_CBC_DEC, bytes=16, data=block_int(data),
+                     counter=int.from_bytes(counter, "big"), key=decrypt_key(key),
+                     key_size=KEY_SIZE_CODE[len(key)], packet=index % 16)
+        beat = dict(tag_beat=0, last=0, bytes=16, data=block_int(plain), icv_match=0,
+                    packet=index % 16)
+        return block, beat
     count = rng.randint(1, 16)
     data = rng.randbytes(count)
     stream = aes_ecb(key, counter)
@@ -351,8 +362,8 @@ async def run_with_hmac_port(dut, blocks, expected_count, seed, hmac_blocks, hma
 
 @cocotb.test()
 async def hmac_port_beside_gcm(dut):
-    """Counter-mode blocks on the HMAC port, offered every cycle beside a GCM stream, come back
-    exactly HMAC_PORT_LATENCY cycles later with the keystream of cryptography's AES applied, and
+    """CTR and CBC decrypt blocks on the HMAC port, offered every cycle beside a GCM stream, come
+    back exactly HMAC_PORT_LATENCY cycles later with cryptography's AES result, and
     the GCM stream is taken in the same cycles and gives the same beats as without them."""
     await start(dut)
     rng = random.Random(808)
