@@ -771,13 +771,12 @@ as the plaintext passes. A job finishes when all its write responses are back.
 HMAC framer
 ~~~~~~~~~~~
 
-NULL, AES-CTR and AES-CBC jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
-DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair as for
-the lanes, built with ``HMAC`` set, with ``arr_esp_hmac_aes`` and ``arr_esp_hmac`` in the
-place of the lane. The ingress sends a setup block in place of J0 (SA entry, HMAC, cipher
-and text length), the ESP header
-as associated data (SPI and low sequence word, and the IV for CTR), the data blocks, and a
-length block that carries the ESN high word when ESN is on. Outbound the data blocks have
+NULL, AES-CTR and AES-CBC jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on
+their own DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair
+as for the lanes, built with ``HMAC`` set, with ``arr_esp_hmac_aes`` and ``arr_esp_hmac`` in
+the place of the lane. The ingress sends a setup block in place of J0 (SA entry, HMAC,
+cipher and text length), the ESP header as associated data (SPI and low sequence word, and
+the IV for CTR), the data blocks, and a length block that carries the ESN high word when ESN is on. Outbound the data blocks have
 the trailer merged as for GCM. Inbound the ICV bytes follow the ciphertext as ordinary
 data, and ``arr_esp_hmac`` splits them off by the text length.
 
@@ -824,8 +823,8 @@ moved by the difference in overhead (8 header bytes, the IV and the ICV against 
 The sums are formed in the first check stage and compared with ``dst_len`` in the second,
 because the SA's HMAC is only known there. An SA whose ``auth`` is not one of the four
 HMACs is refused with malformed descriptor. The ingress shares the first lane's key port
-through an arbiter, as the ChaCha ingress does with the second, so CTR can read its AES
-key.
+through an arbiter, as the ChaCha ingress does with the second, so CTR and CBC can read
+their AES keys.
 
 The class has its own stream because its writes wait on the hash. A stream completes its
 write commands in order, so a packet whose ICV is late would hold up every write queued
@@ -839,7 +838,10 @@ Known limits of this build:
   their window bursts on the LANE3 stream and the IV from the descriptor or the DRBG.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
-  at once and the final burst when the ICV returns would remove that wait.
+  at once and the final burst when the ICV returns would remove that wait. With the
+  200-cycle memory model and 10% ready drops, 1,400-byte packets with HMAC-SHA-256 reach
+  21.8 Gb/s (NULL outbound), 22.0 Gb/s (NULL inbound) and 21.6 Gb/s (AES-256-CBC inbound)
+  in ``dv/unit/esp``, with the hash cores 78%, 79% and 77% busy.
 * A packet whose HMAC states fail their SECDED check (``sa_esp_auth_error``) runs on and
   completes with uncorrectable memory error, but its output is still written, because the
   egress has started the packet's write before the states arrive.
