@@ -397,8 +397,8 @@ PKA     6   read, write  64 beats     32 beats      PKA, key records, inputs and
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
-LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL and CTR with
-                                                    HMAC payload
+LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL, CTR and CBC
+                                                    with HMAC payload
 ======  ==  ===========  ===========  ============  =============================
 
 The PKA stream is tied off in ``arr_top`` when ``PKA_EN`` is 0, and LANE2 stays idle when
@@ -662,8 +662,8 @@ an RSA unwrap a fill takes roughly twice its usual time. The device key never le
 ESP engine
 ----------
 
-``arr_esp`` runs AES-GCM, ChaCha20-Poly1305 and NULL encryption with HMAC in both
-directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
+``arr_esp`` runs AES-GCM, ChaCha20-Poly1305, and NULL and AES-CTR encryption with HMAC in
+both directions, and AES-CBC with HMAC inbound, in tunnel and transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
@@ -678,6 +678,8 @@ Module                   Contents
 ``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
+``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR and CBC decrypt blocks to the
+                         lanes' HMAC port
 ``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
                          chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -769,12 +771,12 @@ as the plaintext passes. A job finishes when all its write responses are back.
 HMAC framer
 ~~~~~~~~~~~
 
-NULL and AES-CTR jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
-DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair as for
-the lanes, built with ``HMAC`` set, with ``arr_esp_hmac`` in the place of the lane. The
-ingress sends a setup block in place of J0 (SA entry, HMAC and text length), the ESP header
-as associated data (SPI and low sequence word, and the IV for CTR), the data blocks, and a
-length block that carries the ESN high word when ESN is on. Outbound the data blocks have
+NULL, AES-CTR and AES-CBC jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on
+their own DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair
+as for the lanes, built with ``HMAC`` set, with ``arr_esp_hmac_aes`` and ``arr_esp_hmac`` in
+the place of the lane. The ingress sends a setup block in place of J0 (SA entry, HMAC,
+cipher and text length), the ESP header as associated data (SPI and low sequence word, and
+the IV for CTR), the data blocks, and a length block that carries the ESN high word when ESN is on. Outbound the data blocks have
 the trailer merged as for GCM. Inbound the ICV bytes follow the ciphertext as ordinary
 data, and ``arr_esp_hmac`` splits them off by the text length.
 
@@ -789,6 +791,26 @@ other packet behind it. Inbound the ICV bytes are collected in a 32-byte registe
 queued as one or two ICV chunks in front of the closing chunk. The closing chunk carries
 the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
 
+``arr_esp_hmac_aes`` sits between the ingress and ``arr_esp_hmac``. Every block waits in a
+64-entry pass queue in stream order. The data blocks of a CTR packet also go to the HMAC
+port of an AES lane (lane 0 if it has a free input cycle, else lane 1) with the counter
+block of RFC 3686, and their results wait in a 64-entry result queue. A block is sent only
+when the result queue has room for it and every other result still in the lanes, because
+the port returns results a fixed 30 cycles later with no handshake. Both lanes take the
+same time and at most one block is sent per cycle, so results arrive in the order they
+were sent and pair with the head of the pass queue. Outbound the ciphertext from the lane
+is hashed and written. Inbound the ciphertext as read is hashed and the plaintext from the
+lane is written, so ``arr_esp_hmac`` gets the hashed block and the written text side by
+side. The ICV bytes of an inbound packet are taken from the block as read. NULL blocks
+pass the queue with no lane cycle.
+
+Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
+schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
+and the ingress sends the first 16 stream bytes as associated data, which is also where
+the HMAC needs them. The AES pass keeps the last block it took, so each ciphertext block
+goes to the lane with the block before it (the IV for the first) as its chaining value.
+The egress checks the padding over the decrypted trailer as for NULL, after the ICV.
+
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
 (the compare result) or one or two tag beats outbound (12 to 32 ICV bytes), and frees the
@@ -801,8 +823,8 @@ moved by the difference in overhead (8 header bytes, the IV and the ICV against 
 The sums are formed in the first check stage and compared with ``dst_len`` in the second,
 because the SA's HMAC is only known there. An SA whose ``auth`` is not one of the four
 HMACs is refused with malformed descriptor. The ingress shares the first lane's key port
-through an arbiter, as the ChaCha ingress does with the second, so CTR can read its AES
-key.
+through an arbiter, as the ChaCha ingress does with the second, so CTR and CBC can read
+their AES keys.
 
 The class has its own stream because its writes wait on the hash. A stream completes its
 write commands in order, so a packet whose ICV is late would hold up every write queued
@@ -812,11 +834,14 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* AES-CTR and AES-CBC are refused with malformed descriptor. CTR needs the keystream from
-  an AES lane's block port, and CBC the lane's slots.
+* Outbound AES-CBC is refused with malformed descriptor. It needs the lanes' CBC slots,
+  their window bursts on the LANE3 stream and the IV from the descriptor or the DRBG.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
-  at once and the final burst when the ICV returns would remove that wait.
+  at once and the final burst when the ICV returns would remove that wait. With the
+  200-cycle memory model and 10% ready drops, 1,400-byte packets with HMAC-SHA-256 reach
+  21.8 Gb/s (NULL outbound), 22.0 Gb/s (NULL inbound) and 21.6 Gb/s (AES-256-CBC inbound)
+  in ``dv/unit/esp``, with the hash cores 78%, 79% and 77% busy.
 * A packet whose HMAC states fail their SECDED check (``sa_esp_auth_error``) runs on and
   completes with uncorrectable memory error, but its output is still written, because the
   egress has started the packet's write before the states arrive.
@@ -844,6 +869,23 @@ come with a packet's first block and wait in a 16-entry queue until that block l
 the last round.
 
 Only one GCM packet can be open in a lane at a time.
+
+The HMAC port takes the CTR blocks (``LANE_OP_DATA``, with the counter block) and the CBC
+decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer in cycles when neither the block stream nor a CBC slot enters the
+pipeline. Such a block bypasses GHASH and the output FIFO and leaves on
+``lane_esp_hmac_block`` exactly 30 cycles (``HMAC_PORT_LATENCY``) after it was taken. It
+uses no output credit, so the port never changes which cycles the block stream is taken
+in, and a GCM job never waits behind an HMAC job.
+
+=========================  =====  ==============  =========================================
+Port                       Dir    Type            Meaning
+=========================  =====  ==============  =========================================
+``esp_lane_hmac_valid``    in     bit             a CTR or CBC decrypt block is offered
+``lane_esp_hmac_ready``    out    bit             the input cycle is free (from flops)
+``esp_lane_hmac_block``    in     ``lane_in_t``   op, bytes, data, counter, key, key size
+``lane_esp_hmac_valid``    out    bit             result of the block taken 30 cycles ago
+``lane_esp_hmac_block``    out    ``lane_out_t``  bytes, data (the CTR or CBC result), packet
+=========================  =====  ==============  =========================================
 
 CBC in the lane
 ~~~~~~~~~~~~~~~

@@ -1,19 +1,24 @@
-"""HMAC class tests: NULL encryption with each HMAC through the real hash cluster."""
+"""HMAC class tests: NULL, AES-CTR and inbound AES-CBC encryption with each HMAC through the
+real hash cluster, with a model of the AES lanes' HMAC port."""
 
+import hmac
 import random
+import struct
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from scapy.all import raw
 
 import esp_model
-from esp_model import SA_KEYS, SA_PARAMS, ST_ICV_MISMATCH, ST_MALFORMED, ST_SUCCESS, Struct
+from esp_model import (SA_KEYS, SA_PARAMS, ST_BAD_PADDING, ST_ICV_MISMATCH, ST_MALFORMED,
+                       ST_SUCCESS, Struct, decrypt_key)
 
 ST_UNCORRECTABLE = 10
 from esp_tests import (
-    Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
+    FRAMER_HMAC, Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
 )
-from model import hmac_esp, sha
+from model import crypto, hmac_esp, sha
 
 CIPHER_NULL, CIPHER_AES_GCM, CIPHER_AES_CBC, CIPHER_AES_CTR = 0, 1, 2, 3
 AUTHS = (1, 2, 3, 4)
@@ -25,13 +30,15 @@ class HmacSecurityAssociation(SecurityAssociationModel):
     """An SA of the HMAC class, with the states that sa_add derives from its HMAC key."""
 
     def __init__(self, entry, index, rng, inbound, tunnel, cipher, auth, esn=False,
-                 outer_ipv6=False, seq=0, **options):
-        super().__init__(entry, index, rng, inbound, tunnel, esn, 2, outer_ipv6, seq, **options)
+                 outer_ipv6=False, seq=0, key_size=2, **options):
+        super().__init__(entry, index, rng, inbound, tunnel, esn, key_size, outer_ipv6, seq,
+                         **options)
         self.cipher = cipher
         self.auth = auth
         info = hmac_esp.AUTHS[auth]
         self.hmac_key = bytes(rng.getrandbits(8) for _ in range(info.key_bytes))
         self.inner_state, self.outer_state = sha.hmac_states(info.alg, self.hmac_key)
+        self.iv_source = random.Random(index)
 
     def params(self):
         fields = SA_PARAMS.unpack(super().params())
@@ -39,7 +46,8 @@ class HmacSecurityAssociation(SecurityAssociationModel):
         return SA_PARAMS.pack(fields)
 
     def keys(self):
-        return SA_KEYS.pack(cipher_key=int.from_bytes(self.key.ljust(32, b"\0"), "big"))
+        return SA_KEYS.pack(cipher_key=int.from_bytes(self.key.ljust(32, b"\0"), "big"),
+                            decrypt_key=decrypt_key(self.key))
 
     def auth_states(self):
         return SA_AUTH.pack(inner_state=int.from_bytes(self.inner_state, "big"),
@@ -65,7 +73,8 @@ def outbound_job(env, sa, packet):
 def inbound_job(env, sa, packet, seq, corrupt=None):
     """An inbound job whose packet comes from an outbound SA of the same keys. corrupt is a
     byte offset from the end of the packet whose lowest bit is flipped."""
-    data = bytearray(hmac_esp.encapsulate(sa.model(), raw(packet), seq))
+    iv = sa.iv_source.randbytes(16) if sa.cipher == CIPHER_AES_CBC else None
+    data = bytearray(hmac_esp.encapsulate(sa.model(), raw(packet), seq, iv))
     if corrupt is not None:
         data[len(data) - corrupt] ^= 0x01
     data = bytes(data)
@@ -88,10 +97,59 @@ async def finish(env, jobs):
     env.check_models()
 
 
-def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False, seq=0):
-    sa = HmacSecurityAssociation(entry, 500 + entry, rng, inbound, tunnel, CIPHER_NULL, auth, esn,
-                                 outer_ipv6, seq)
+def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False, seq=0,
+            cipher=CIPHER_NULL, key_size=2):
+    sa = HmacSecurityAssociation(entry, 500 + entry, rng, inbound, tunnel, cipher, auth, esn,
+                                 outer_ipv6, seq, key_size)
+    if env.hmac_port is not None:
+        env.hmac_port.decrypt_keys[(decrypt_key(sa.key), key_size)] = sa.key
     return track(env.add_sa(sa))
+
+
+MODES = ((True, False, 4), (True, True, 6), (False, False, 4), (False, False, 6))
+
+
+async def outbound_sweep(dut, seed, cipher):
+    """Every HMAC outbound, tunnel over IPv4 and IPv6 and transport, ESN on and off."""
+    env = await start(dut, seed=seed, lane_pressure=0.3)
+    rng = random.Random(seed)
+    jobs = []
+    entry = 0
+    for auth in AUTHS:
+        for tunnel, outer_ipv6, version in MODES:
+            for esn in (False, True):
+                seq = 0x1FFFFFFF0 if esn else 0x100
+                sa = hmac_sa(env, rng, entry, False, tunnel, auth, esn, outer_ipv6, seq, cipher,
+                             entry % 3)
+                entry += 1
+                for _ in range(2):
+                    length = rng.choice((0, rng.randrange(1, 1500)))
+                    jobs.append(outbound_job(env, sa, inner_packet(rng, version, length)))
+    await finish(env, jobs)
+    for sa in env.sas.values():
+        assert sa.state["seq"] == sa.expected_seq
+    return env
+
+
+async def inbound_sweep(dut, seed, cipher):
+    """Every HMAC inbound, both modes, ESN on and off, random lengths."""
+    env = await start(dut, seed=seed, lane_pressure=0.3)
+    rng = random.Random(seed)
+    jobs = []
+    entry = 0
+    for auth in AUTHS:
+        for tunnel, outer_ipv6, version in MODES:
+            for esn in (False, True):
+                top = (5 << 32) + 100 if esn else 100
+                sa = hmac_sa(env, rng, entry, True, tunnel, auth, esn, outer_ipv6, top, cipher,
+                             entry % 3)
+                entry += 1
+                for index in range(2):
+                    length = rng.choice((0, rng.randrange(1, 1500)))
+                    jobs.append(inbound_job(env, sa, inner_packet(rng, version, length),
+                                            top + 1 + index))
+    await finish(env, jobs)
+    return env
 
 
 @cocotb.test()
@@ -163,6 +221,130 @@ async def null_icv_errors(dut):
 
 
 @cocotb.test()
+async def ctr_outbound(dut):
+    """AES-CTR with every HMAC and key size outbound, both modes, ESN on and off, against
+    scapy, with the lanes' HMAC port busy in 30% of the cycles."""
+    env = await outbound_sweep(dut, 671, CIPHER_AES_CTR)
+    assert env.hmac_port.taken > 0
+
+
+@cocotb.test()
+async def ctr_inbound(dut):
+    """AES-CTR with every HMAC and key size inbound against scapy's packets."""
+    env = await inbound_sweep(dut, 672, CIPHER_AES_CTR)
+    assert env.hmac_port.taken > 0
+
+
+@cocotb.test()
+async def ctr_icv_errors(dut):
+    """AES-CTR packets with one flipped bit in the ICV or in the ciphertext complete with ICV
+    mismatch and leave the window and the packet count alone, beside NULL packets."""
+    env = await start(dut, seed=673, lane_pressure=0.3)
+    rng = random.Random(17)
+    jobs = []
+    for entry, auth in enumerate(AUTHS):
+        sa = hmac_sa(env, rng, entry, True, entry % 2 == 0, auth, seq=50, cipher=CIPHER_AES_CTR,
+                     key_size=entry % 3)
+        icv_bytes = hmac_esp.AUTHS[auth].icv_bytes
+        for position in (1, icv_bytes // 2, icv_bytes, icv_bytes + 1, icv_bytes + 40):
+            job = inbound_job(env, sa, inner_packet(rng, 4, rng.randrange(60, 300)),
+                              60 + position, corrupt=position)
+            assert job.expect["status"] == ST_ICV_MISMATCH
+            jobs.append(job)
+        jobs.append(inbound_job(env, sa, inner_packet(rng, 6, 100), 200))
+        null_sa = hmac_sa(env, rng, 10 + entry, True, True, auth, seq=50)
+        jobs.append(inbound_job(env, null_sa, inner_packet(rng, 4, 100), 51))
+    await finish(env, jobs)
+    for entry in range(len(AUTHS)):
+        sa = env.sas[entry]
+        assert sa.state["packets"] == 1, f"SA {sa.index}: {sa.state['packets']} packets counted"
+        assert sa.state["seq"] == 200
+
+
+@cocotb.test()
+async def cbc_inbound(dut):
+    """Inbound AES-CBC with every HMAC and key size, both modes, ESN on and off, against scapy's
+    packets, with the lanes' HMAC port busy in 30% of the cycles."""
+    env = await inbound_sweep(dut, 681, CIPHER_AES_CBC)
+    assert env.hmac_port.taken > 0
+
+
+def repadded(sa, data, pad_length):
+    """data with its decrypted trailer's pad length byte replaced and the ICV made again, so
+    that only the padding is wrong."""
+    info = hmac_esp.AUTHS[sa.auth]
+    header = crypto.ip_header_length(data)
+    esp = data[header:]
+    iv, body = esp[8:24], esp[24: len(esp) - info.icv_bytes]
+    plain = bytearray(Cipher(algorithms.AES(sa.key), modes.CBC(iv)).decryptor().update(body))
+    plain[-2] = pad_length
+    body = Cipher(algorithms.AES(sa.key), modes.CBC(iv)).encryptor().update(bytes(plain))
+    esp = esp[:24] + body
+    seq_high = sa.state["seq"] >> 32 if sa.esn else None
+    signed = esp + (struct.pack("!I", seq_high) if seq_high is not None else b"")
+    icv = hmac.new(sa.hmac_key, signed, sha.NAMES[info.alg]).digest()[: info.icv_bytes]
+    return data[:header] + esp + icv
+
+
+@cocotb.test()
+async def cbc_inbound_errors(dut):
+    """Inbound AES-CBC with a flipped ICV or ciphertext bit (ICV mismatch), a wrong pad length
+    under a good ICV (bad padding) and a ciphertext that is not whole blocks (malformed
+    descriptor). None of them moves the window or counts, outbound CBC is refused, and NULL and
+    CTR packets pass beside them."""
+    env = await start(dut, seed=682, lane_pressure=0.3)
+    rng = random.Random(18)
+    jobs = []
+    for entry, auth in enumerate(AUTHS):
+        sa = hmac_sa(env, rng, entry, True, entry % 2 == 0, auth, esn=entry == 1, seq=50,
+                     cipher=CIPHER_AES_CBC, key_size=entry % 3)
+        icv_bytes = hmac_esp.AUTHS[auth].icv_bytes
+        for position in (1, icv_bytes, icv_bytes + 1, icv_bytes + 33):
+            job = inbound_job(env, sa, inner_packet(rng, 4, rng.randrange(60, 300)), 60 + position,
+                              corrupt=position)
+            assert job.expect["status"] == ST_ICV_MISMATCH
+            jobs.append(job)
+        genuine = hmac_esp.encapsulate(sa.model(), raw(inner_packet(rng, 4, 90)), 150,
+                                       sa.iv_source.randbytes(16))
+        for pad_length in (200, 0x11):
+            data = repadded(sa, genuine, pad_length)
+            result = hmac_esp.decapsulate(sa.model(), data, esp_model, high=0)
+            assert result.status == ST_BAD_PADDING
+            jobs.append(env.submit(Job(sa, data, expect=dict(status=ST_BAD_PADDING, info=150))))
+        short = genuine[:-hmac_esp.AUTHS[auth].icv_bytes - 5] + genuine[-hmac_esp.AUTHS[auth].icv_bytes:]
+        jobs.append(env.submit(Job(sa, short, expect=dict(status=ST_MALFORMED))))
+        jobs.append(inbound_job(env, sa, inner_packet(rng, 6, 100), 200))
+    outbound = hmac_sa(env, rng, 9, False, True, 2, cipher=CIPHER_AES_CBC)
+    jobs.append(env.submit(Job(outbound, raw(inner_packet(rng, 4, 100)),
+                               expect=dict(status=ST_MALFORMED))))
+    # NULL and CTR packets between them
+    for cipher in (CIPHER_NULL, CIPHER_AES_CTR):
+        other = hmac_sa(env, rng, 10 + cipher, True, True, 2, seq=50, cipher=cipher, key_size=1)
+        jobs.append(inbound_job(env, other, inner_packet(rng, 4, 300), 51))
+    await finish(env, jobs)
+    for entry in range(len(AUTHS)):
+        sa = env.sas[entry]
+        assert sa.state["packets"] == 1, f"SA {sa.index}: {sa.state['packets']} packets counted"
+        assert sa.state["seq"] == 200
+
+
+@cocotb.test()
+async def cbc_inbound_held_output(dut):
+    """Inbound AES-CBC packets whose output writes are held until the HMAC stage and the AES
+    pass behind it are full, so the result queue reaches its reservation limit, and then let
+    go. Every packet must still be right."""
+    env = await start(dut, seed=684, lane_pressure=0.0)
+    rng = random.Random(19)
+    sa = hmac_sa(env, rng, 0, True, True, 2, seq=10, cipher=CIPHER_AES_CBC)
+    env.writes[FRAMER_HMAC].ready_rate = 0.0
+    jobs = [inbound_job(env, sa, inner_packet(rng, 4, 1400), 11 + index) for index in range(24)]
+    await ClockCycles(dut.clk, 8000)
+    assert all(job.done is None for job in jobs), "a job finished while its writes were held"
+    env.writes[FRAMER_HMAC].ready_rate = 1.0
+    await finish(env, jobs)
+
+
+@cocotb.test()
 async def auth_state_error(dut):
     """HMAC states that fail their SECDED check give uncorrectable memory error in both
     directions, count no inbound packet, and leave the jobs of a sound SA alone."""
@@ -186,12 +368,12 @@ async def auth_state_error(dut):
 
 @cocotb.test()
 async def refused_combinations(dut):
-    """CBC, CTR, an HMAC SA without an HMAC and an output that does not fit are refused with
+    """Outbound CBC, an HMAC SA without an HMAC and an output that does not fit are refused with
     malformed descriptor."""
     env = await start(dut, seed=644)
     rng = random.Random(14)
     jobs = []
-    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 2), (CIPHER_AES_CTR, 2),
+    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 2), (CIPHER_AES_CTR, 0),
                                             (CIPHER_NULL, 0), (CIPHER_NULL, 5))):
         sa = HmacSecurityAssociation(entry, 700 + entry, rng, False, True, cipher, 2)
         sa.auth = auth
@@ -205,12 +387,15 @@ async def refused_combinations(dut):
     await finish(env, jobs)
 
 
-async def measure_rate(dut, seed, pressure, read_latency, label):
-    env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency)
+async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_NULL,
+                       directions=(False, True)):
+    env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency,
+                      lane_pressure=0.0)
     rng = random.Random(seed)
     every_job = []
-    for inbound in (False, True):
-        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=10 if inbound else 0)
+    for inbound in directions:
+        sa = hmac_sa(env, rng, 10 + inbound, inbound, True, 2, seq=10 if inbound else 0,
+                     cipher=cipher)
         jobs = []
         for index in range(RATE_PACKETS):
             packet = inner_packet(rng, 4, 1400)
@@ -228,9 +413,10 @@ async def measure_rate(dut, seed, pressure, read_latency, label):
         every_job += jobs
         await finish(env, every_job)
         rate = RATE_PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
-        dut._log.info("%s, %s NULL HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
+        dut._log.info("%s, %s %s HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
                       "at 480 MHz, hash cores busy %.3f", label, "inbound" if inbound else "outbound",
-                      cycles, RATE_PACKETS, rate, busy / (8 * cycles))
+                      {CIPHER_NULL: "NULL", CIPHER_AES_CBC: "AES-256-CBC"}[cipher], cycles,
+                      RATE_PACKETS, rate, busy / (8 * cycles))
 
 
 @cocotb.test()
@@ -244,3 +430,10 @@ async def null_rate(dut):
 async def null_rate_memory_model(dut):
     """The same with 200-cycle reads and 10% ready drops on every DMA stream."""
     await measure_rate(dut, 656, 0.1, 200, "200-cycle reads, 10% drops")
+
+
+@cocotb.test()
+async def cbc_inbound_rate_memory_model(dut):
+    """Inbound AES-256-CBC with HMAC-SHA-256 at 1,400 bytes under the same memory model, with
+    the lanes' HMAC port free in every cycle, reported and not checked against a target."""
+    await measure_rate(dut, 657, 0.1, 200, "200-cycle reads, 10% drops", CIPHER_AES_CBC, (True,))
