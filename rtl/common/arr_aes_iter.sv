@@ -1,9 +1,11 @@
 // Iterative AES core, one round per cycle
 //
 // The core runs one AES block at a time, encrypting or decrypting with a 128, 192 or
-// 256-bit key, and expands the key schedule on the fly four words per round. Decryption
-// starts from the last Nk words of the schedule and runs the expansion backwards, and
-// an encryption leaves those words on key_last so callers can keep them.
+// 256-bit key, and expands the key schedule on the fly four words per round. The schedule
+// runs one round ahead of the data, so each round reads its key from a register. The first
+// key step is taken from the key port in the start cycle. Decryption starts from the last
+// Nk words of the schedule and runs the expansion backwards, and an encryption leaves
+// those words on key_last so callers can keep them.
 module arr_aes_iter
   import arr_pkg::*;
 (
@@ -63,35 +65,39 @@ module arr_aes_iter
   };
   // verilog_format: on
 
+  typedef struct packed {
+    logic [7:0][31:0] window;
+    logic [2:0]       phase;
+    logic [7:0]       rcon;
+  } key_state_t;
+
   logic [127:0] state_q;
+  logic [3:0][31:0] round_key_q;
   logic [7:0][31:0] window_q;
   logic [2:0] phase_q;
   logic [7:0] rcon_q;
   logic [3:0] round_q;
+  logic last_round_q;
   logic decrypt_q;
   key_size_e key_size_q;
   logic busy_q;
   logic done_q;
 
-  logic [3:0] nk;
+  logic accept;
   logic [3:0] nr;
-  logic [2:0] generate_count;
-  logic first_round;
-  logic last_round;
-  logic [7:0][31:0] key_words;
+  logic key_step_last;
 
-  logic [3:0][31:0] forward_words;
-  logic [3:0][31:0] backward_words;
-  logic [3:0] full_step;
-  logic [3:0] sub_step;
-  logic [7:0][31:0] window_next;
-  logic [3:0][31:0] round_key;
-  logic rcon_step;
-  logic [2:0] phase_next;
+  // The first key step works on the ports and the others on the registers, so the start
+  // decision only picks between two finished results
+  key_state_t start_key;
+  key_state_t first_key;
+  key_state_t run_key;
+  logic [3:0][31:0] first_round_key;
+  logic [3:0][31:0] run_round_key;
 
   logic [127:0] round_out;
   logic [127:0] start_state;
-  logic [7:0][31:0] start_window;
+  logic [7:0][31:0] key_words;
 
   // Byte helpers
   function automatic logic [7:0] xtime(logic [7:0] value);
@@ -151,123 +157,145 @@ module arr_aes_iter
     };
   endfunction
 
-  // Key size constants
-  always_comb begin
-    unique case (key_size_q)
-      KEY_128: begin
-        nk = 4'd4;
-        nr = 4'd10;
-      end
-      KEY_192: begin
-        nk = 4'd6;
-        nr = 4'd12;
-      end
-      default: begin
-        nk = 4'd8;
-        nr = 4'd14;
-      end
+  function automatic logic [3:0] words_of(input key_size_e size);
+    unique case (size)
+      KEY_128: return 4'd4;
+      KEY_192: return 4'd6;
+      default: return 4'd8;
     endcase
-  end
+  endfunction
 
-  assign first_round = (round_q == 4'd1);
-  assign last_round  = (round_q == nr);
+  // One step of the key schedule, four words forward or backward. The schedule runs Nk
+  // words ahead at AES-256 and two words behind at AES-192 when the key is loaded, so only
+  // the first step generates 0 or 2 words. At most one word of a step is substituted, so
+  // one substitution unit serves it, fed by the plain XOR chain ahead of that word.
+  function automatic key_state_t key_step(input logic backward, input key_size_e size,
+                                          input logic first, input key_state_t current);
+    key_state_t next;
+    int unsigned count;
+    logic [2:0] generate_count;
+    logic [3:0] full_step;
+    logic [3:0] sub_step;
+    logic substitute;
+    logic rotate;
+    logic [1:0] special;
+    logic [3:0][31:0] plain;
+    logic [3:0][31:0] words;
+    logic [31:0] previous;
+    logic [31:0] sub_in;
+    logic [31:0] sub_out;
+    logic [4:0] sum;
 
-  // The schedule runs Nk words ahead at AES-256 and two words behind at AES-192 when
-  // the first round starts, so only that round generates 0 or 2 words.
-  always_comb begin
+    count = 32'(words_of(size));
     generate_count = 3'd4;
-    if (first_round && nk == 4'd6) begin
+    if (first && count == 6) begin
       generate_count = 3'd2;
     end
-    if (first_round && nk == 4'd8) begin
+    if (first && count == 8) begin
       generate_count = 3'd0;
     end
-  end
 
-  // Which generated words take the rotate-substitute step
-  always_comb begin
+    // Which word takes the rotate-substitute or the substitute step
+    substitute = 1'b0;
+    rotate = 1'b0;
+    special = '0;
     for (int j = 0; j < 4; j++) begin
-      if (decrypt_q) begin
-        full_step[j] = (32'(phase_q) == j);
-        sub_step[j]  = (nk == 4'd8) && (32'(phase_q) == j + 4);
+      if (backward) begin
+        full_step[j] = (32'(current.phase) == j);
+        sub_step[j]  = (count == 8) && (32'(current.phase) == j + 4);
       end else begin
-        full_step[j] = (32'(phase_q) + j == 0) || (32'(phase_q) + j == 32'(nk));
-        sub_step[j]  = (nk == 4'd8) && (32'(phase_q) + j == 4);
+        full_step[j] = (32'(current.phase) + j == 0) || (32'(current.phase) + j == count);
+        sub_step[j]  = (count == 8) && (32'(current.phase) + j == 4);
+      end
+      if ((full_step[j] || sub_step[j]) && 3'(j) < generate_count) begin
+        substitute = 1'b1;
+        rotate = full_step[j];
+        special = 2'(j);
       end
     end
-  end
 
-  // Key expansion. Forward words chain through each other, backward words only at
-  // AES-128, and both directions share one set of substitution units.
-  always_comb begin
-    logic [31:0] previous;
-    logic [31:0] substituted;
-    int unsigned key_words_count;
-    key_words_count = 32'(nk);
-    forward_words   = '0;
-    backward_words  = '0;
+    // Words as they would be with no substitution, enough to feed the one that has it
     for (int j = 0; j < 4; j++) begin
-      if (decrypt_q) begin
-        previous = (key_words_count == 4 && j == 3) ? backward_words[0]
-                                                    : window_q[key_words_count-2-j];
+      if (backward) begin
+        previous = (count == 4 && j == 3) ? plain[0] : current.window[count-2-j];
+        plain[j] = current.window[count-1-j] ^ previous;
       end else begin
-        previous = (j == 0) ? window_q[7] : forward_words[j-1];
+        previous = (j == 0) ? current.window[7] : plain[j-1];
+        plain[j] = current.window[8-count+j] ^ previous;
       end
-      substituted = full_step[j] ? sub_word({previous[23:0], previous[31:24]}) ^ {rcon_q, 24'h0} :
-          sub_word(previous);
-      if (!full_step[j] && !sub_step[j]) begin
-        substituted = previous;
-      end
-      forward_words[j]  = window_q[8-key_words_count+j] ^ substituted;
-      backward_words[j] = window_q[key_words_count-1-j] ^ substituted;
     end
-  end
 
-  // Window shift and round key
-  always_comb begin
-    window_next = window_q;
-    if (!decrypt_q) begin
-      for (int p = 0; p < 8; p++) begin
-        if (generate_count == 3'd4) begin
-          window_next[p] = (p < 4) ? window_q[p+4] : forward_words[p-4];
-        end else if (generate_count == 3'd2) begin
-          window_next[p] = (p < 6) ? window_q[p+2] : forward_words[p-6];
+    sub_in = '0;
+    for (int j = 0; j < 4; j++) begin
+      if (special == 2'(j)) begin
+        if (backward) begin
+          sub_in = (count == 4 && j == 3) ? plain[0] : current.window[count-2-j];
+        end else begin
+          sub_in = (j == 0) ? current.window[7] : plain[j-1];
         end
       end
-      for (int i = 0; i < 4; i++) begin
-        round_key[3-i] = window_next[4+i];
-      end
-    end else begin
-      for (int p = 0; p < 8; p++) begin
-        if (generate_count == 3'd4) begin
-          window_next[p] = (p < 4) ? backward_words[3-p] : window_q[p-4];
-        end else if (generate_count == 3'd2) begin
-          window_next[p] = (p < 2) ? backward_words[1-p] : window_q[p-2];
-        end
-      end
-      for (int i = 0; i < 4; i++) begin
-        round_key[3-i] = window_next[i];
-      end
     end
-  end
+    sub_out = rotate ? sub_word({sub_in[23:0], sub_in[31:24]}) ^ {current.rcon, 24'h0} :
+        sub_word(sub_in);
 
-  always_comb begin
-    rcon_step = 1'b0;
     for (int j = 0; j < 4; j++) begin
-      if (full_step[j] && 3'(j) < generate_count) begin
-        rcon_step = 1'b1;
+      if (backward) begin
+        previous = (count == 4 && j == 3) ? words[0] : current.window[count-2-j];
+      end else begin
+        previous = (j == 0) ? current.window[7] : words[j-1];
+      end
+      if (substitute && special == 2'(j)) begin
+        previous = sub_out;
+      end
+      words[j] = (backward ? current.window[count-1-j] : current.window[8-count+j]) ^ previous;
+    end
+
+    // Window shift
+    next.window = current.window;
+    for (int p = 0; p < 8; p++) begin
+      if (!backward && generate_count == 3'd4) begin
+        next.window[p] = (p < 4) ? current.window[p+4] : words[p-4];
+      end else if (!backward && generate_count == 3'd2) begin
+        next.window[p] = (p < 6) ? current.window[p+2] : words[p-6];
+      end else if (backward && generate_count == 3'd4) begin
+        next.window[p] = (p < 4) ? words[3-p] : current.window[p-4];
+      end else if (backward && generate_count == 3'd2) begin
+        next.window[p] = (p < 2) ? words[1-p] : current.window[p-2];
       end
     end
-  end
+
+    if (backward) begin
+      sum = {2'b0, current.phase} + 5'(count) - 5'(generate_count);
+    end else begin
+      sum = {2'b0, current.phase} + 5'(generate_count);
+    end
+    next.phase = (sum >= 5'(count)) ? 3'(sum - 5'(count)) : 3'(sum);
+
+    next.rcon  = current.rcon;
+    if (substitute && rotate) begin
+      next.rcon = backward ? xtime_inverse(current.rcon) : xtime(current.rcon);
+    end
+    return next;
+  endfunction
+
+  function automatic logic [3:0][31:0] round_key_of(input logic backward,
+                                                    input logic [7:0][31:0] window);
+    logic [3:0][31:0] round_key;
+    for (int i = 0; i < 4; i++) begin
+      round_key[3-i] = backward ? window[i] : window[4+i];
+    end
+    return round_key;
+  endfunction
+
+  assign accept = start && !busy_q;
+  assign nr = 4'(words_of(key_size_q) + 4'd6);
 
   always_comb begin
-    logic [4:0] sum;
-    if (decrypt_q) begin
-      sum = {2'b0, phase_q} + 5'(nk) - 5'(generate_count);
-    end else begin
-      sum = {2'b0, phase_q} + 5'(generate_count);
-    end
-    phase_next = (sum >= 5'(nk)) ? 3'(sum - 5'(nk)) : 3'(sum);
+    first_key = key_step(decrypt, key_size, 1'b1, start_key);
+    run_key =
+        key_step(decrypt_q, key_size_q, 1'b0, '{window: window_q, phase: phase_q, rcon: rcon_q});
+    first_round_key = round_key_of(decrypt, first_key.window);
+    run_round_key = round_key_of(decrypt_q, run_key.window);
   end
 
   // Round datapath
@@ -285,19 +313,19 @@ module arr_aes_iter
         end
       end
       for (int c = 0; c < 4; c++) begin
-        mixed[127-32*c-:32] = last_round ? substituted[127-32*c-:32] :
+        mixed[127-32*c-:32] = last_round_q ? substituted[127-32*c-:32] :
             mix_column(substituted[127-32*c-:32]);
       end
-      round_out = mixed ^ round_key;
+      round_out = mixed ^ round_key_q;
     end else begin
       for (int c = 0; c < 4; c++) begin
         for (int r = 0; r < 4; r++) begin
           substituted[127-8*(4*c+r)-:8] = INV_SBOX[byte_of(state_q, 4*((c-r+4)%4)+r)];
         end
       end
-      keyed = substituted ^ round_key;
+      keyed = substituted ^ round_key_q;
       for (int c = 0; c < 4; c++) begin
-        mixed[127-32*c-:32] = last_round ? keyed[127-32*c-:32] :
+        mixed[127-32*c-:32] = last_round_q ? keyed[127-32*c-:32] :
             mix_column_inverse(keyed[127-32*c-:32]);
       end
       round_out = mixed;
@@ -307,29 +335,36 @@ module arr_aes_iter
   // Initial key addition and window load
   always_comb begin
     key_words = key;
-    start_window = '0;
+    start_key.window = '0;
+    start_key.phase = decrypt ? 3'd3 : 3'd0;
     start_state = block_in;
     unique case (key_size)
       KEY_128: begin
         for (int i = 0; i < 4; i++) begin
-          start_window[decrypt?i : 4+i] = key_words[7-i];
+          start_key.window[decrypt?i : 4+i] = key_words[7-i];
         end
         start_state = block_in ^ key[255:128];
+        start_key.rcon = decrypt ? 8'h36 : 8'h01;
       end
       KEY_192: begin
         for (int i = 0; i < 6; i++) begin
-          start_window[decrypt?i : 2+i] = key_words[7-i];
+          start_key.window[decrypt?i : 2+i] = key_words[7-i];
         end
         start_state = block_in ^ (decrypt ? key[191:64] : key[255:128]);
+        start_key.rcon = decrypt ? 8'h80 : 8'h01;
       end
       default: begin
         for (int i = 0; i < 8; i++) begin
-          start_window[i] = key_words[7-i];
+          start_key.window[i] = key_words[7-i];
         end
         start_state = block_in ^ (decrypt ? key[127:0] : key[255:128]);
+        start_key.rcon = decrypt ? 8'h40 : 8'h01;
       end
     endcase
   end
+
+  // The last key step comes one cycle before the last round
+  assign key_step_last = busy_q && (round_q + 4'd1 == nr);
 
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,30 +372,27 @@ module arr_aes_iter
       busy_q <= 1'b0;
       done_q <= 1'b0;
       round_q <= '0;
+      last_round_q <= 1'b0;
       phase_q <= '0;
       rcon_q <= '0;
       decrypt_q <= 1'b0;
       key_size_q <= KEY_128;
     end else begin
-      done_q <= busy_q && last_round;
-      if (start && !busy_q) begin
+      done_q <= busy_q && last_round_q;
+      if (accept) begin
         busy_q <= 1'b1;
         round_q <= 4'd1;
+        last_round_q <= 1'b0;
         decrypt_q <= decrypt;
         key_size_q <= key_size;
-        phase_q <= decrypt ? 3'd3 : 3'd0;
-        unique case (key_size)
-          KEY_128: rcon_q <= decrypt ? 8'h36 : 8'h01;
-          KEY_192: rcon_q <= decrypt ? 8'h80 : 8'h01;
-          default: rcon_q <= decrypt ? 8'h40 : 8'h01;
-        endcase
+        phase_q <= first_key.phase;
+        rcon_q <= first_key.rcon;
       end else if (busy_q) begin
         round_q <= round_q + 4'd1;
-        phase_q <= phase_next;
-        if (rcon_step) begin
-          rcon_q <= decrypt_q ? xtime_inverse(rcon_q) : xtime(rcon_q);
-        end
-        if (last_round) begin
+        last_round_q <= key_step_last;
+        phase_q <= run_key.phase;
+        rcon_q <= run_key.rcon;
+        if (last_round_q) begin
           busy_q <= 1'b0;
         end
       end
@@ -369,40 +401,50 @@ module arr_aes_iter
 
   // Datapath
   always_ff @(posedge clk) begin
-    if (start && !busy_q) begin
-      state_q  <= start_state;
-      window_q <= start_window;
+    if (accept) begin
+      state_q <= start_state;
     end else if (busy_q) begin
-      state_q  <= round_out;
-      window_q <= window_next;
+      state_q <= round_out;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (busy_q && last_round && !decrypt_q) begin
+    if (accept) begin
+      window_q <= first_key.window;
+      round_key_q <= first_round_key;
+    end else if (busy_q && !last_round_q) begin
+      window_q <= run_key.window;
+      round_key_q <= run_round_key;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_step_last && !decrypt_q) begin
       unique case (key_size_q)
         KEY_128:
-        key_last <= {window_next[4], window_next[5], window_next[6], window_next[7], 128'h0};
+        key_last <= {
+          run_key.window[4], run_key.window[5], run_key.window[6], run_key.window[7], 128'h0
+        };
         KEY_192:
         key_last <= {
-          window_next[2],
-          window_next[3],
-          window_next[4],
-          window_next[5],
-          window_next[6],
-          window_next[7],
+          run_key.window[2],
+          run_key.window[3],
+          run_key.window[4],
+          run_key.window[5],
+          run_key.window[6],
+          run_key.window[7],
           64'h0
         };
         default:
         key_last <= {
-          window_next[0],
-          window_next[1],
-          window_next[2],
-          window_next[3],
-          window_next[4],
-          window_next[5],
-          window_next[6],
-          window_next[7]
+          run_key.window[0],
+          run_key.window[1],
+          run_key.window[2],
+          run_key.window[3],
+          run_key.window[4],
+          run_key.window[5],
+          run_key.window[6],
+          run_key.window[7]
         };
       endcase
     end

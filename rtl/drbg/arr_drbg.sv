@@ -81,6 +81,7 @@ module arr_drbg
   drbg_cmd_e cmd_q;
   logic extra_q;
   logic [EXTRA_BYTES*8-1:0] extra_data_q;
+  logic zeroize_q;
   logic uninstantiate;
   logic drop_command;
   logic instantiate_ready_q;
@@ -208,11 +209,20 @@ module arr_drbg
     end
   end
 
-  assign uninstantiate = host_drbg_zeroize || (cmd_pending_q && (cmd_q == DRBG_CMD_UNINSTANTIATE));
+  // Zeroize is taken a cycle late, so the entropy and random ports it reaches start at a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeroize_q <= 1'b0;
+    end else begin
+      zeroize_q <= host_drbg_zeroize;
+    end
+  end
+
+  assign uninstantiate = zeroize_q || (cmd_pending_q && (cmd_q == DRBG_CMD_UNINSTANTIATE));
   assign abort = uninstantiate || health_failed;
   // An instantiate clears a failure, so it must not wait for the abort that failure holds
   assign health_clear = cmd_pending_q && (cmd_q == DRBG_CMD_INSTANTIATE) && !core_busy_q
-      && !startup_active && !instantiate_ready_q && !host_drbg_zeroize;
+      && !startup_active && !instantiate_ready_q && !zeroize_q;
   // A reseed of an unusable state has nothing to reseed, so it is dropped
   assign drop_command = cmd_pending_q && (cmd_q == DRBG_CMD_RESEED) && !usable && !core_busy_q;
 
