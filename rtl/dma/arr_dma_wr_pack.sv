@@ -46,6 +46,7 @@ module arr_dma_wr_pack
   logic [2*AXI_DATA_W-1:0] combined;
   logic [AXI_DATA_W-1:0] placed;
   logic [AXI_STRB_W-1:0] take_mask;
+  logic room;
   logic step;
 
   assign lane = (burst_started || meta.phantom) ? '0 : meta.addr[BEAT_LANE_W-1:0];
@@ -83,19 +84,11 @@ module arr_dma_wr_pack
     end
   end
 
-  always_comb begin
-    step = 1'b0;
-    if (meta_valid) begin
-      if (empty_burst) begin
-        step = done_ready;
-      end else begin
-        step = (meta.phantom || buffer_space) && (!need_input || in_valid)
-            && (!burst_end || done_ready);
-      end
-    end
-  end
-
-  assign in_ready = step && !empty_burst && need_input;
+  // The input ready does not look at the input valid, so no port reaches another port
+  assign room = meta_valid && !empty_burst && (meta.phantom || buffer_space)
+      && (!burst_end || done_ready);
+  assign step = empty_burst ? (meta_valid && done_ready) : (room && (!need_input || in_valid));
+  assign in_ready = room && need_input;
   assign meta_ready = step && (empty_burst || burst_end);
   assign buffer_write = step && !empty_burst && !meta.phantom;
   assign buffer_data.data = placed;
