@@ -230,19 +230,28 @@ module arr_dma_burst_gen
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
-    arr_ram_1r1w #(
-        .WIDTH($bits(table_entry_t)),
-        .DEPTH(TABLES * HALF_ENTRIES)
-    ) table_bank (
-        .clk         (clk),
-        .write_enable(bank_write[bank]),
-        .write_addr  (bank_write_addr[bank]),
-        .write_data  (bank_write_data[bank]),
-        .read_enable (bank_read),
-        .read_addr   (bank_read_addr),
-        .read_data   (bank_read_data[bank])
-    );
+  // A stream without SG lists refuses every SG command, so it gets no tables
+  if (SG_EN) begin : gen_tables
+    for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+      arr_ram_1r1w #(
+          .WIDTH($bits(table_entry_t)),
+          .DEPTH(TABLES * HALF_ENTRIES)
+      ) table_bank (
+          .clk         (clk),
+          .write_enable(bank_write[bank]),
+          .write_addr  (bank_write_addr[bank]),
+          .write_data  (bank_write_data[bank]),
+          .read_enable (bank_read),
+          .read_addr   (bank_read_addr),
+          .read_data   (bank_read_data[bank])
+      );
+    end
+  end else begin : gen_no_tables
+    logic unused_table_ports;
+
+    assign unused_table_ports = ^{bank_write, bank_write_addr, bank_write_data, bank_read,
+                                  bank_read_addr};
+    assign bank_read_data = '0;
   end
 
   // Commands between the stages
