@@ -150,12 +150,26 @@ register pipeline (decode, read, write-back), so a write with partial strobes me
 the current value. A register access held from the first cycle after ``rst_n`` rises is
 accepted on the third clock edge.
 
-All ring state is kept in flops (about 32k bits for 64 rings) in ``arr_host_rings``.
-Each update is decoded locally from the ring number of its event, so there is no search
-over rings. The ring state also tracks the in-flight count, the CQ entries reserved by
-jobs in flight and the slot accounting (two slots owned by each ring, the rest shared).
+Ring state sits in ``arr_host_rings``. The pointers, sizes, limits, weights, command
+state and interrupt coalescing are flops (about 15k bits for 64 rings), because the fetch
+arbiter, the eligibility check and the interrupt timers look at every ring in every
+cycle. Each update is decoded locally from the ring number of its event, so there is no
+search over rings. The ring state also tracks the in-flight count, the CQ entries
+reserved by jobs in flight and the slot accounting (two slots owned by each ring, the
+rest shared).
 
-``arr_host_fetch`` picks a ring with ``arr_wrr_arb``, takes a registered snapshot of its
+The ring and CQ base addresses and the interrupt address and data are only read one ring
+at a time, so they are kept in two RAMs of 64 words (116 and 96 bits). The base RAM is
+read, in this order of priority, by a CQ write error (for the error address), by the
+fetch snapshot and by register accesses. A snapshot that loses waits one cycle. The
+interrupt RAM is read by the message writer ahead of register accesses. A register
+access reads its word while the request enters the decode stage, and if the RAM is
+taken in that cycle, the decode stage holds until the read is done. A register write
+merges its field into the word that its own read returned, and only one access is in
+flight at a time, so the word cannot change in between. A RAM word reads as zero until
+its ring first writes it, which gives the reset value without clearing the RAM.
+
+``arr_host_fetch`` picks a ring with ``arr_wrr_arb``, takes a snapshot of its
 state, sizes the burst (1 to 4 descriptors) and commits it. The commit reserves in-flight
 count, CQ entries and slots and sends one DESC read. A fetch decision takes 5 cycles and
 only one is in progress at a time, while up to 8 reads can be outstanding. Descriptors
@@ -1761,6 +1775,8 @@ Lookup queue                      ``arr_sched``     256                       no
 Immediate queue                   ``arr_sched``     256                       no      flops
 DRBG job queue                    ``arr_sched``     256                       no      2 x 2 of 128x64
 Expected next CQ address          ``arr_sched``     64, one per ring          no      flops
+Ring and CQ bases                 ``arr_host``      64 x 116                  no      1 x 2 of 64x64
+Ring interrupt address and data   ``arr_host``      64 x 96                   no      1 x 2 of 64x64
 DMA read buffers                  ``arr_dma``       per stream, see Streams   no      1 x 6 of 32x46, 1 x 5 of
                                                                                       64x64 or 2 x 5 of 128x64
 DMA write buffers                 ``arr_dma``       per stream, see Streams   no      1 x 7 of 32x46 or
@@ -1796,7 +1812,7 @@ and its ICV table 1 x 2 of 64x64, the ChaCha lane's beat and output FIFOs are 1 
 8 x 1 of 128x64, with one 128x64 macro per Montgomery accumulator and two for the adder's
 scratch RAM.
 
-Ring state (about 32k bits) and the scheduler's per-slot next pointers are flops.
+The rest of the ring state (about 15k bits) and the scheduler's per-slot next pointers are flops.
 
 DRBG
 ----
@@ -1806,7 +1822,9 @@ The DRBG is CTR_DRBG with AES-256 and the derivation function, as NIST SP 800-90
 ``rtl/drbg`` and runs on ``core_rst_n``. In ``arr_top`` it takes jobs from the
 scheduler's DRBG queue, writes on the DRBG stream, answers on ``DONE_SRC_DRBG``, reports
 a health failure as error source ``ERR_SRC_DRBG`` and is controlled from
-``arr_host_drbg``. Zeroize reaches it on the same pulse as the SA cache.
+``arr_host_drbg``. Zeroize reaches it on the same pulse as the SA cache, and the DRBG
+registers the pulse before acting on it, so that its entropy and random-word ports do
+not depend on that input within the cycle.
 
 The random-word port feeds ``arr_drbg_rand_arb`` in ``arr_top``, which keeps a one-word
 buffer per consumer and fills the empty ones in round-robin order. Buffer 0 is the PKA's
@@ -2103,6 +2121,44 @@ after it. The watchdog therefore tells the host of every hold and release
 takes it off again at the release, so the reset, the ring's in-flight limit and the
 shared slot pool all see the slot as taken. A hold comes only with a retire and a release
 only in a cycle without one, so one port carries both.
+
+Synthesis and timing
+--------------------
+
+Each unit is synthesized and timed alone with ``make synth UNIT=<unit>``, which runs the
+OpenROAD flow on ASAP7 with ``syn/config.mk`` and ``syn/constraint.sdc`` and prints the
+worst setup slack at the slow corner for four path groups: internal paths, paths from
+inputs, paths to outputs and port-to-port paths. The clock is 2,083 ps. Every data port
+has a maximum delay of 60% of the period outside the unit, because unit outputs come from
+flops, so a port-to-port path cannot pass and an input or output path has 833 ps inside.
+``FLOW_TARGET=1_synth`` stops after synthesis, and ``NUM_CORES`` limits the flow's
+threads. Memories over 4,096 bits are built from macros as described under Memories.
+
+Iterative AES core
+~~~~~~~~~~~~~~~~~~
+
+``arr_aes_iter`` (the key engine's and the DRBG's core) does one round per cycle, and its
+key schedule runs one round ahead of the data. The next round key is computed from the
+key window during the current round and registered, so a round is the S-box, MixColumns
+(or the inverse order for decryption) and an XOR with a flop. The first key step is taken
+from the ports in the start cycle by a second copy of the step logic, and ``start`` only
+selects between the two finished results. A key step substitutes at most one word, so it
+has one substitution unit, fed from the plain XOR chain of the words ahead of that word.
+Before this change the round key was expanded inside the round, and the round missed by
+about 450 ps. A block still takes Nr + 1 cycles from ``start`` to ``done`` at every key
+size, so the fill and DRBG rates did not change.
+
+DMA
+~~~
+
+The flow keeps the hierarchy and the front end gives every instance a module of its own,
+so ``arr_dma`` reaches technology mapping as about 270 design modules (138 FIFOs, 17 burst
+generators, 11 stream units), and ABC maps each one in turn. The burst generators are the
+largest of them. Every one of them held two 32 x 96 SG table banks in flops (3,072 bits
+each, under the macro threshold), and 8 of the 17 stream directions never take an SG list.
+Those tables are now left out where the stream has no SG lists, which removes 49,152 flop
+bits and 16 table read muxes. The packer's input ready no longer depends on the input
+valid, so ``wr_data_ready`` does not follow ``wr_data_valid`` through the packer.
 
 Not built yet
 -------------

@@ -122,6 +122,12 @@ module arr_host
   logic [AXIL_DATA_W-1:0] read_data;
   logic [AXIL_DATA_W-1:0] strobe_mask;
   logic [AXIL_DATA_W-1:0] ring_read_data;
+  logic core_ring_space;
+  logic [RING_W-1:0] core_ring;
+  logic ring_lookup_valid;
+  logic ring_read_valid;
+  logic ring_read_ready;
+  logic decode_ready;
   logic [AXIL_DATA_W-1:0] global_read_data;
   logic [AXIL_DATA_W-1:0] drbg_read_data;
   logic ring_write_valid;
@@ -137,6 +143,7 @@ module arr_host
   logic [NUM_RINGS-1:0][7:0] ring_weight;
   logic snap_valid;
   logic [RING_W-1:0] snap_ring;
+  logic snap_stall;
   ring_snapshot_t snapshot;
   logic [INFLIGHT_W-1:0] shared_free;
   logic issue_valid;
@@ -147,6 +154,7 @@ module arr_host
   logic [NUM_RINGS-1:0] irq_pending;
   logic irq_take_valid;
   logic [RING_W-1:0] irq_take_ring;
+  logic msg_read_valid;
   logic [RING_W-1:0] msg_ring;
   logic [ADDR_W-1:0] msg_irq_addr;
   logic [31:0] msg_irq_data;
@@ -189,7 +197,14 @@ module arr_host
       .core_resp_data (core_resp_data)
   );
 
-  // Decode
+  // Decode. A ring register held in RAM is read as the request arrives, and when the RAM
+  // is taken then, the access waits here until its read is done.
+  assign core_ring_space = (core_req.addr >= RING_REG_BASE) && (core_req.addr < RING_SPACE_END);
+  assign core_ring = RING_W'((core_req.addr - RING_REG_BASE) >> 7);
+  assign ring_lookup_valid = core_req_valid && core_ring_space;
+  assign ring_read_valid = decode_valid && decode_ring_space;
+  assign decode_ready = !decode_ring_space || ring_read_ready;
+
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       decode_valid <= 1'b0;
@@ -198,8 +213,8 @@ module arr_host
       ring_write_valid <= 1'b0;
       global_write_valid <= 1'b0;
     end else begin
-      decode_valid <= core_req_valid;
-      read_valid <= decode_valid;
+      decode_valid <= core_req_valid || (decode_valid && !decode_ready);
+      read_valid <= decode_valid && decode_ready;
       core_resp_valid <= read_valid;
       ring_write_valid <= read_valid && read_req.write && read_ring_space;
       global_write_valid <= read_valid && read_req.write && !read_ring_space;
@@ -209,14 +224,14 @@ module arr_host
   always_ff @(posedge clk) begin
     if (core_req_valid) begin
       decode_req <= core_req;
-      decode_ring_space <= (core_req.addr >= RING_REG_BASE) && (core_req.addr < RING_SPACE_END);
-      decode_ring <= RING_W'((core_req.addr - RING_REG_BASE) >> 7);
+      decode_ring_space <= core_ring_space;
+      decode_ring <= core_ring;
     end
   end
 
   // Read
   always_ff @(posedge clk) begin
-    if (decode_valid) begin
+    if (decode_valid && decode_ready) begin
       read_req <= decode_req;
       read_ring_space <= decode_ring_space;
       read_ring <= decode_ring;
@@ -320,7 +335,12 @@ module arr_host
       .reg_write_offset           (write_addr[REG_OFFSET_W-1:0]),
       .reg_write_data             (write_data),
       .reg_write_bits             (write_bits),
+      .reg_lookup_valid           (ring_lookup_valid),
+      .reg_lookup_ring            (core_ring),
+      .reg_lookup_offset          (core_req.addr[REG_OFFSET_W-1:0]),
       .reg_read_ring              (decode_ring),
+      .reg_read_valid             (ring_read_valid),
+      .reg_read_ready             (ring_read_ready),
       .reg_read_offset            (decode_req.addr[REG_OFFSET_W-1:0]),
       .reg_read_data              (ring_read_data),
       .ring_eligible              (ring_eligible),
@@ -328,6 +348,7 @@ module arr_host
       .ring_weight                (ring_weight),
       .snap_valid                 (snap_valid),
       .snap_ring                  (snap_ring),
+      .snap_stall                 (snap_stall),
       .snapshot                   (snapshot),
       .shared_free                (shared_free),
       .issue_valid                (issue_valid),
@@ -345,6 +366,7 @@ module arr_host
       .irq_pending                (irq_pending),
       .irq_take_valid             (irq_take_valid),
       .irq_take_ring              (irq_take_ring),
+      .msg_read_valid             (msg_read_valid),
       .msg_ring                   (msg_ring),
       .msg_irq_addr               (msg_irq_addr),
       .msg_irq_data               (msg_irq_data)
@@ -360,6 +382,7 @@ module arr_host
       .ring_weight           (ring_weight),
       .snap_valid            (snap_valid),
       .snap_ring             (snap_ring),
+      .snap_stall            (snap_stall),
       .snapshot              (snapshot),
       .shared_free           (shared_free),
       .issue_valid           (issue_valid),
@@ -386,6 +409,7 @@ module arr_host
       .irq_pending           (irq_pending),
       .irq_take_valid        (irq_take_valid),
       .irq_take_ring         (irq_take_ring),
+      .msg_read_valid        (msg_read_valid),
       .msg_ring              (msg_ring),
       .msg_irq_addr          (msg_irq_addr),
       .msg_irq_data          (msg_irq_data),

@@ -20,6 +20,7 @@ module arr_host_fetch
     input  logic           [ NUM_RINGS-1:0][7:0] ring_weight,
     output logic                                 snap_valid,
     output logic           [    RING_W-1:0]      snap_ring,
+    input  logic                                 snap_stall,
     input  ring_snapshot_t                       snapshot,
     input  logic           [INFLIGHT_W-1:0]      shared_free,
     output logic                                 issue_valid,
@@ -149,8 +150,9 @@ module arr_host_fetch
       pick_valid <= 1'b0;
       snap_stage_valid <= 1'b0;
     end else begin
-      pick_valid <= arb_valid;
-      snap_stage_valid <= pick_valid;
+      // A stalled snapshot read is repeated in the next cycle
+      pick_valid <= arb_valid || (pick_valid && snap_stall);
+      snap_stage_valid <= pick_valid && !snap_stall;
     end
   end
 

@@ -16,6 +16,7 @@ module arr_host_msg
     input  logic [NUM_RINGS-1:0] irq_pending,
     output logic                 irq_take_valid,
     output logic [   RING_W-1:0] irq_take_ring,
+    output logic                 msg_read_valid,
     output logic [   RING_W-1:0] msg_ring,
     input  logic [   ADDR_W-1:0] msg_irq_addr,
     input  logic [         31:0] msg_irq_data,
@@ -138,6 +139,8 @@ module arr_host_msg
       irq_take_ring <= RING_W'(ring_index);
     end
   end
+
+  assign msg_read_valid = select_valid && (select_source == SOURCE_RING);
 
   // Message parameters, ring values arrive one cycle after the select
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,9 +2,11 @@
 //
 // Each ring keeps its pointers, in-flight count, command state and interrupt
 // coalescing in its own flops, and each update is decoded locally from the
-// ring number of the event, so nothing here needs a wide search. The fetch
-// pipeline reads one ring at a time through a registered snapshot and commits
-// its burst back through the issue port.
+// ring number of the event, so nothing here needs a wide search. The ring and
+// completion-queue bases and the interrupt address and data are only read one
+// ring at a time, so they live in two RAMs. The fetch snapshot, completion-queue
+// errors, interrupt messages and register reads share their read ports, and
+// register writes update one field of a word read earlier by the same access.
 module arr_host_rings
   import arr_pkg::*;
   import arr_host_pkg::*;
@@ -25,8 +27,13 @@ module arr_host_rings
     // Ring numbers above NUM_RINGS never reach the read ports, so a build with
     // fewer rings leaves their top bits unused
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    reg_lookup_valid,
+    input  logic [      RING_W-1:0] reg_lookup_ring,
+    input  logic [REG_OFFSET_W-1:0] reg_lookup_offset,
     input  logic [      RING_W-1:0] reg_read_ring,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    reg_read_valid,
+    output logic                    reg_read_ready,
     input  logic [REG_OFFSET_W-1:0] reg_read_offset,
     output logic [ AXIL_DATA_W-1:0] reg_read_data,
 
@@ -37,6 +44,7 @@ module arr_host_rings
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [    RING_W-1:0]      snap_ring,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                 snap_stall,
     output ring_snapshot_t                       snapshot,
     output logic           [INFLIGHT_W-1:0]      shared_free,
     input  logic                                 issue_valid,
@@ -58,6 +66,7 @@ module arr_host_rings
     output logic [NUM_RINGS-1:0] irq_pending,
     input  logic                 irq_take_valid,
     input  logic [   RING_W-1:0] irq_take_ring,
+    input  logic                 msg_read_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [   RING_W-1:0] msg_ring,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,15 +76,24 @@ module arr_host_rings
 
   localparam logic [INFLIGHT_W-1:0] MAX_LIMIT = INFLIGHT_W'(NUM_JOBS_MAX);
 
+  typedef struct packed {
+    logic [RING_ADDR_W-1:0] base;
+    logic [RING_ADDR_W-1:0] cq_base;
+  } ring_addr_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [31:0]       data;
+  } ring_irq_t;
+
+  localparam int unsigned ADDR_WORD_W = $bits(ring_addr_t);
+  localparam int unsigned IRQ_WORD_W = $bits(ring_irq_t);
+
   // Configuration
-  logic [RING_ADDR_W-1:0] base[NUM_RINGS];
   logic [4:0] size[NUM_RINGS];
-  logic [RING_ADDR_W-1:0] cq_base[NUM_RINGS];
   logic [4:0] cq_size[NUM_RINGS];
   logic [INFLIGHT_W-1:0] limit[NUM_RINGS];
   logic [7:0] weight_store[NUM_RINGS];
-  logic [ADDR_W-1:0] irq_addr[NUM_RINGS];
-  logic [31:0] irq_data[NUM_RINGS];
   logic [7:0] irq_threshold[NUM_RINGS];
   logic [NUM_RINGS-1:0] irq_enable;
   logic [31:0] irq_timer[NUM_RINGS];
@@ -102,8 +120,47 @@ module arr_host_rings
   logic [INDEX_W-1:0] cq_mask[NUM_RINGS];
   logic [INFLIGHT_W-1:0] limit_effective[NUM_RINGS];
   logic signed [3:0] shared_delta[NUM_RINGS];
-  logic [AXIL_DATA_W-1:0] read_word[NUM_RINGS];
   ring_snapshot_t ring_view[NUM_RINGS];
+
+  // Base and interrupt RAMs. A RAM word reads as zero until its ring first writes it.
+  logic [NUM_RINGS-1:0] addr_written;
+  logic [NUM_RINGS-1:0] irq_written;
+  logic addr_read;
+  logic [RING_IDX_W-1:0] addr_read_ring;
+  logic [ADDR_WORD_W-1:0] addr_read_data;
+  logic addr_read_written_q;
+  ring_addr_t addr_word;
+  logic addr_write;
+  ring_addr_t addr_write_word;
+  logic irq_read;
+  logic [RING_IDX_W-1:0] irq_read_ring;
+  logic [IRQ_WORD_W-1:0] irq_read_data;
+  logic irq_read_written_q;
+  ring_irq_t irq_word;
+  logic irq_write;
+  ring_irq_t irq_write_word;
+
+  // Readers of the RAMs
+  logic cq_read;
+  logic reg_addr_space;
+  logic reg_irq_space;
+  logic lookup_addr_space;
+  logic lookup_irq_space;
+  logic lookup_addr_read;
+  logic lookup_irq_read;
+  logic reg_addr_read;
+  logic reg_irq_read;
+  logic reg_issued_q;
+  logic reg_irq_issued_q;
+  ring_addr_t reg_addr_word_q;
+  ring_irq_t reg_irq_word_q;
+  logic msg_fresh_q;
+  ring_irq_t msg_word_q;
+  ring_snapshot_t snap_q;
+
+  // Register write target
+  logic [RING_IDX_W-1:0] write_ring_index;
+  logic write_cfg_writable;
 
   // Retire and slot accounting
   logic retire_valid_s1;
@@ -219,32 +276,21 @@ module arr_host_rings
     // Configuration registers
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        base[r] <= '0;
         size[r] <= '0;
-        cq_base[r] <= '0;
         cq_size[r] <= '0;
         limit[r] <= INFLIGHT_W'(INFLIGHT_LIMIT_DEFAULT);
         weight_store[r] <= '0;
-        irq_addr[r] <= '0;
-        irq_data[r] <= '0;
         irq_threshold[r] <= 8'(IRQ_COUNT_DEFAULT);
         irq_enable[r] <= 1'b0;
         irq_timer[r] <= '0;
       end else if (write_here) begin
         unique case (reg_write_offset)
-          RING_BASE_LO: if (cfg_writable) base[r][25:0] <= reg_write_data[31:6];
-          RING_BASE_HI: if (cfg_writable) base[r][RING_ADDR_W-1:26] <= reg_write_data;
           RING_SIZE: if (cfg_writable) size[r] <= reg_write_data[4:0];
-          RING_CQ_BASE_LO: if (cfg_writable) cq_base[r][25:0] <= reg_write_data[31:6];
-          RING_CQ_BASE_HI: if (cfg_writable) cq_base[r][RING_ADDR_W-1:26] <= reg_write_data;
           RING_CQ_SIZE: if (cfg_writable) cq_size[r] <= reg_write_data[4:0];
           RING_CFG: begin
             weight_store[r] <= reg_write_data[7:0];
             limit[r] <= reg_write_data[16+:INFLIGHT_W];
           end
-          RING_IRQ_ADDR_LO: irq_addr[r][31:0] <= reg_write_data;
-          RING_IRQ_ADDR_HI: irq_addr[r][ADDR_W-1:32] <= reg_write_data;
-          RING_IRQ_DATA: irq_data[r] <= reg_write_data;
           RING_IRQ_CFG: begin
             irq_threshold[r] <= reg_write_data[7:0];
             irq_enable[r] <= reg_write_data[31];
@@ -376,13 +422,12 @@ module arr_host_rings
       end
     end
 
-    // Snapshot and register views
+    // Snapshot view, the bases come from the RAM
     always_comb begin
-      ring_view[r].base = base[r];
+      ring_view[r] = '0;
       ring_view[r].head = head[r];
       ring_view[r].tail = tail[r];
       ring_view[r].mask = mask[r];
-      ring_view[r].cq_base = cq_base[r];
       ring_view[r].cq_mask = cq_mask[r];
       ring_view[r].cq_head = cq_head[r];
       ring_view[r].cq_alloc = cq_alloc[r];
@@ -390,48 +435,225 @@ module arr_host_rings
       ring_view[r].in_flight = in_flight[r];
       ring_view[r].limit = limit_effective[r];
     end
+  end
 
-    always_comb begin
-      read_word[r] = '0;
-      unique case (reg_read_offset)
-        RING_BASE_LO: read_word[r] = {base[r][25:0], 6'b0};
-        RING_BASE_HI: read_word[r] = base[r][RING_ADDR_W-1:26];
-        RING_SIZE: read_word[r][4:0] = size[r];
-        RING_HEAD: read_word[r][INDEX_W-1:0] = head[r];
-        RING_TAIL: read_word[r][INDEX_W-1:0] = tail[r];
-        RING_CQ_BASE_LO: read_word[r] = {cq_base[r][25:0], 6'b0};
-        RING_CQ_BASE_HI: read_word[r] = cq_base[r][RING_ADDR_W-1:26];
-        RING_CQ_SIZE: read_word[r][4:0] = cq_size[r];
-        RING_CQ_HEAD: read_word[r][INDEX_W-1:0] = cq_head[r];
-        RING_CQ_TAIL: read_word[r][INDEX_W-1:0] = cq_tail[r];
-        RING_STATUS: begin
-          read_word[r][RING_STATUS_STARTED] = started[r];
-          read_word[r][RING_STATUS_RESET_BUSY] = reset_busy[r];
-          read_word[r][RING_STATUS_HALTED] = halted[r];
-          read_word[r][RING_STATUS_INFLIGHT_LSB+:INFLIGHT_W] = in_flight[r];
-        end
-        RING_CFG: begin
-          read_word[r][7:0] = weight_store[r];
-          read_word[r][16+:INFLIGHT_W] = limit[r];
-        end
-        RING_IRQ_ADDR_LO: read_word[r] = irq_addr[r][31:0];
-        RING_IRQ_ADDR_HI: read_word[r] = irq_addr[r][ADDR_W-1:32];
-        RING_IRQ_DATA: read_word[r] = irq_data[r];
-        RING_IRQ_CFG: read_word[r] = {irq_enable[r], 23'b0, irq_threshold[r]};
-        RING_IRQ_TIMER: read_word[r] = irq_timer[r];
-        RING_ERROR: read_word[r] = {error_index[r], 15'b0, error_valid[r]};
-        default: read_word[r] = '0;
-      endcase
+  // RAM readers: a completion-queue error first, then the fetch snapshot, which waits a
+  // cycle when it loses, then a register access. Messages read the interrupt RAM ahead of
+  // register accesses. A register access that loses holds its decode stage until it reads.
+  assign cq_read = retire_valid_s1 && retire_s1.cq_error;
+  assign snap_stall = snap_valid && cq_read;
+
+  function automatic logic [1:0] ram_space(input logic [REG_OFFSET_W-1:0] offset);
+    unique case (offset)
+      RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI: return 2'b01;
+      RING_IRQ_ADDR_LO, RING_IRQ_ADDR_HI, RING_IRQ_DATA: return 2'b10;
+      default: return 2'b00;
+    endcase
+  endfunction
+
+  assign {reg_irq_space, reg_addr_space} = ram_space(reg_read_offset);
+  assign {lookup_irq_space, lookup_addr_space} = ram_space(reg_lookup_offset);
+
+  // A register access reads as its request arrives, or later while the decode stage waits
+  assign lookup_addr_read = reg_lookup_valid && lookup_addr_space && !cq_read && !snap_valid;
+  assign lookup_irq_read = reg_lookup_valid && lookup_irq_space && !msg_read_valid;
+  assign reg_addr_read = reg_read_valid && reg_addr_space && !reg_issued_q && !cq_read && !snap_valid;
+  assign reg_irq_read = reg_read_valid && reg_irq_space && !reg_issued_q && !msg_read_valid;
+  assign reg_read_ready = !(reg_addr_space || reg_irq_space) || reg_issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_issued_q <= 1'b0;
+      reg_irq_issued_q <= 1'b0;
+    end else begin
+      reg_issued_q <= lookup_addr_read || lookup_irq_read || reg_addr_read || reg_irq_read;
+      reg_irq_issued_q <= lookup_irq_read || reg_irq_read;
     end
   end
 
-  assign reg_read_data = read_word[reg_read_ring[RING_IDX_W-1:0]];
+  always_comb begin
+    addr_read = 1'b1;
+    addr_read_ring = reg_read_ring[RING_IDX_W-1:0];
+    if (cq_read) begin
+      addr_read_ring = retire_s1.ring[RING_IDX_W-1:0];
+    end else if (snap_valid) begin
+      addr_read_ring = snap_ring[RING_IDX_W-1:0];
+    end else if (lookup_addr_read) begin
+      addr_read_ring = reg_lookup_ring[RING_IDX_W-1:0];
+    end else if (!reg_addr_read) begin
+      addr_read = 1'b0;
+    end
+  end
 
-  // Fetch snapshot of one ring
+  always_comb begin
+    irq_read = 1'b1;
+    irq_read_ring = reg_read_ring[RING_IDX_W-1:0];
+    if (msg_read_valid) begin
+      irq_read_ring = msg_ring[RING_IDX_W-1:0];
+    end else if (lookup_irq_read) begin
+      irq_read_ring = reg_lookup_ring[RING_IDX_W-1:0];
+    end else if (!reg_irq_read) begin
+      irq_read = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_read_written_q <= 1'b0;
+      irq_read_written_q  <= 1'b0;
+    end else begin
+      if (addr_read) begin
+        addr_read_written_q <= addr_written[addr_read_ring];
+      end
+      if (irq_read) begin
+        irq_read_written_q <= irq_written[irq_read_ring];
+      end
+    end
+  end
+
+  assign addr_word = addr_read_written_q ? ring_addr_t'(addr_read_data) : '0;
+  assign irq_word = irq_read_written_q ? ring_irq_t'(irq_read_data) : '0;
+
+  // Register writes merge one field into the word their own read returned
+  assign write_ring_index = reg_write_ring[RING_IDX_W-1:0];
+  assign write_cfg_writable = !started[write_ring_index] && (in_flight[write_ring_index] == '0);
+
+  always_ff @(posedge clk) begin
+    if (reg_issued_q && !reg_irq_issued_q) begin
+      reg_addr_word_q <= addr_word;
+    end
+    if (reg_irq_issued_q) begin
+      reg_irq_word_q <= irq_word;
+    end
+  end
+
+  always_comb begin
+    addr_write = 1'b0;
+    addr_write_word = reg_addr_word_q;
+    irq_write = 1'b0;
+    irq_write_word = reg_irq_word_q;
+    unique case (reg_write_offset)
+      RING_BASE_LO: begin
+        addr_write = write_cfg_writable;
+        addr_write_word.base[25:0] = reg_write_data[31:6];
+      end
+      RING_BASE_HI: begin
+        addr_write = write_cfg_writable;
+        addr_write_word.base[RING_ADDR_W-1:26] = reg_write_data;
+      end
+      RING_CQ_BASE_LO: begin
+        addr_write = write_cfg_writable;
+        addr_write_word.cq_base[25:0] = reg_write_data[31:6];
+      end
+      RING_CQ_BASE_HI: begin
+        addr_write = write_cfg_writable;
+        addr_write_word.cq_base[RING_ADDR_W-1:26] = reg_write_data;
+      end
+      RING_IRQ_ADDR_LO: begin
+        irq_write = 1'b1;
+        irq_write_word.addr[31:0] = reg_write_data;
+      end
+      RING_IRQ_ADDR_HI: begin
+        irq_write = 1'b1;
+        irq_write_word.addr[ADDR_W-1:32] = reg_write_data;
+      end
+      RING_IRQ_DATA: begin
+        irq_write = 1'b1;
+        irq_write_word.data = reg_write_data;
+      end
+      default: ;
+    endcase
+    addr_write = addr_write && reg_write_valid;
+    irq_write  = irq_write && reg_write_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_written <= '0;
+      irq_written  <= '0;
+    end else begin
+      if (addr_write) begin
+        addr_written[write_ring_index] <= 1'b1;
+      end
+      if (irq_write) begin
+        irq_written[write_ring_index] <= 1'b1;
+      end
+    end
+  end
+
+  arr_ram_1r1w #(
+      .WIDTH(ADDR_WORD_W),
+      .DEPTH(NUM_RINGS)
+  ) addr_ram (
+      .clk         (clk),
+      .write_enable(addr_write),
+      .write_addr  (write_ring_index),
+      .write_data  (addr_write_word),
+      .read_enable (addr_read),
+      .read_addr   (addr_read_ring),
+      .read_data   (addr_read_data)
+  );
+
+  arr_ram_1r1w #(
+      .WIDTH(IRQ_WORD_W),
+      .DEPTH(NUM_RINGS)
+  ) irq_ram (
+      .clk         (clk),
+      .write_enable(irq_write),
+      .write_addr  (write_ring_index),
+      .write_data  (irq_write_word),
+      .read_enable (irq_read),
+      .read_addr   (irq_read_ring),
+      .read_data   (irq_read_data)
+  );
+
+  // Register reads, the ring picked first
+  always_comb begin
+    logic [RING_IDX_W-1:0] ring;
+    ring = reg_read_ring[RING_IDX_W-1:0];
+    reg_read_data = '0;
+    unique case (reg_read_offset)
+      RING_BASE_LO: reg_read_data = {addr_word.base[25:0], 6'b0};
+      RING_BASE_HI: reg_read_data = addr_word.base[RING_ADDR_W-1:26];
+      RING_SIZE: reg_read_data[4:0] = size[ring];
+      RING_HEAD: reg_read_data[INDEX_W-1:0] = head[ring];
+      RING_TAIL: reg_read_data[INDEX_W-1:0] = tail[ring];
+      RING_CQ_BASE_LO: reg_read_data = {addr_word.cq_base[25:0], 6'b0};
+      RING_CQ_BASE_HI: reg_read_data = addr_word.cq_base[RING_ADDR_W-1:26];
+      RING_CQ_SIZE: reg_read_data[4:0] = cq_size[ring];
+      RING_CQ_HEAD: reg_read_data[INDEX_W-1:0] = cq_head[ring];
+      RING_CQ_TAIL: reg_read_data[INDEX_W-1:0] = cq_tail[ring];
+      RING_STATUS: begin
+        reg_read_data[RING_STATUS_STARTED] = started[ring];
+        reg_read_data[RING_STATUS_RESET_BUSY] = reset_busy[ring];
+        reg_read_data[RING_STATUS_HALTED] = halted[ring];
+        reg_read_data[RING_STATUS_INFLIGHT_LSB+:INFLIGHT_W] = in_flight[ring];
+      end
+      RING_CFG: begin
+        reg_read_data[7:0] = weight_store[ring];
+        reg_read_data[16+:INFLIGHT_W] = limit[ring];
+      end
+      RING_IRQ_ADDR_LO: reg_read_data = irq_word.addr[31:0];
+      RING_IRQ_ADDR_HI: reg_read_data = irq_word.addr[ADDR_W-1:32];
+      RING_IRQ_DATA: reg_read_data = irq_word.data;
+      RING_IRQ_CFG: reg_read_data = {irq_enable[ring], 23'b0, irq_threshold[ring]};
+      RING_IRQ_TIMER: reg_read_data = irq_timer[ring];
+      RING_ERROR: reg_read_data = {error_index[ring], 15'b0, error_valid[ring]};
+      default: reg_read_data = '0;
+    endcase
+  end
+
+  // Fetch snapshot of one ring, its bases read from the RAM in the same cycle
   always_ff @(posedge clk) begin
     if (snap_valid) begin
-      snapshot <= ring_view[snap_ring[RING_IDX_W-1:0]];
+      snap_q <= ring_view[snap_ring[RING_IDX_W-1:0]];
     end
+  end
+
+  always_comb begin
+    snapshot = snap_q;
+    snapshot.base = addr_word.base;
+    snapshot.cq_base = addr_word.cq_base;
   end
 
   // Shared slot count lags the in-flight counts by one cycle. The fetch
@@ -462,7 +684,6 @@ module arr_host_rings
   // address takes a second cycle, so the ring select and the add sit in different stages.
   logic cq_error_s2;
   logic [RING_W-1:0] cq_error_ring_s2;
-  logic [RING_ADDR_W-1:0] cq_error_base_s2;
   logic [INDEX_W-1:0] cq_error_tail_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -478,15 +699,14 @@ module arr_host_rings
   always_ff @(posedge clk) begin
     if (retire_valid_s1 && retire_s1.cq_error) begin
       cq_error_ring_s2 <= retire_s1.ring;
-      cq_error_base_s2 <= cq_base[retire_s1.ring[RING_IDX_W-1:0]];
       cq_error_tail_s2 <= cq_tail[retire_s1.ring[RING_IDX_W-1:0]];
     end
     if (cq_error_s2) begin
       cq_error_event.unit <= UNIT_SCHED;
       cq_error_event.code <= ST_BUS_ERROR;
       cq_error_event.ring <= cq_error_ring_s2;
-      cq_error_event.job  <= '0;
-      cq_error_event.addr <= {cq_error_base_s2, 6'b0} + {(ADDR_W - INDEX_W - 4)'(0), cq_error_tail_s2, 4'b0};
+      cq_error_event.job <= '0;
+      cq_error_event.addr <= {addr_word.cq_base, 6'b0} + {(ADDR_W - INDEX_W - 4)'(0), cq_error_tail_s2, 4'b0};
     end
   end
 
@@ -505,10 +725,22 @@ module arr_host_rings
     end
   end
 
-  // Interrupt message parameters of one ring
-  always_ff @(posedge clk) begin
-    msg_irq_addr <= irq_addr[msg_ring[RING_IDX_W-1:0]];
-    msg_irq_data <= irq_data[msg_ring[RING_IDX_W-1:0]];
+  // Interrupt message parameters of one ring, held for the message after the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_fresh_q <= 1'b0;
+    end else begin
+      msg_fresh_q <= msg_read_valid;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (msg_fresh_q) begin
+      msg_word_q <= irq_word;
+    end
+  end
+
+  assign msg_irq_addr = msg_fresh_q ? irq_word.addr : msg_word_q.addr;
+  assign msg_irq_data = msg_fresh_q ? irq_word.data : msg_word_q.data;
 
 endmodule
