@@ -2160,6 +2160,25 @@ Those tables are now left out where the stream has no SG lists, which removes 49
 bits and 16 table read muxes. The packer's input ready no longer depends on the input
 valid, so ``wr_data_ready`` does not follow ``wr_data_valid`` through the packer.
 
+Results
+~~~~~~~
+
+=================  ========  ======  ==============  ============================  ==========================================================
+Unit               Cells     Macros  Internal        Ports                         Run
+=================  ========  ======  ==============  ============================  ==========================================================
+``arr_aes_iter``   35,005    0       +830 ps         −277 ps in, +495 ps out       ``make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f
+                                                                                   FLOW_TARGET=1_synth``
+=================  ========  ======  ==============  ============================  ==========================================================
+
+These figures are at the end of synthesis, before the floorplan repair. The runs of
+``arr_dma``, ``arr_hash`` (which needs ``SYNTH_MEMORY_MAX_BITS=8192`` for the SHA round
+constant tables) and ``arr_host`` were stopped in technology mapping on a machine shared
+with other builds, so the other units have no figure from the current tree. The worst internal
+path of ``arr_aes_iter`` is now in the key schedule (``key_size_q`` to ``round_key_q``).
+Its input path runs from ``decrypt`` through the first key step to the key window. Inside
+the key engine and the DRBG core these inputs come from flops through one selection mux,
+so the path is internal there and has the whole cycle.
+
 Not built yet
 -------------
 
