@@ -38,14 +38,13 @@ def main():
 
     row = next(row for row in read_table() if row["id"] == arguments.id)
     copy = WORK / row["id"]
-    problem = plant(row, copy)
+    _, problem = plant(row, copy)
     if problem:
         sys.exit(f"{row['id']}: {problem}")
 
-    # Every list up to the mutated unit, without checkers because the reader takes no concurrent SVA
-    unit = Path(row["file"]).parent.name
-    lists = ["rtl/common/common.f"] + ([f"rtl/{unit}/{unit}.f"] if unit != "common" else [])
-    gold = [name for file_list in lists for name in expand_file_list(file_list)]
+    # The whole design, because a unit's packages can come from other units, without checkers
+    # because the reader takes no concurrent SVA
+    gold = expand_file_list("rtl/top/top.f")
     gold = [name for name in gold if not name.endswith("_checker.sv")]
     gate = [name.replace(str(REPO), str(copy), 1) for name in gold]
 

@@ -2,17 +2,17 @@
 // stream waits in the pass queue in order, and the data blocks of an AES-CTR or inbound AES-CBC
 // packet also go to the HMAC port of whichever AES lane has a free input cycle. A CBC block
 // takes the block before it (the IV, sent as associated data, for the first) as its chaining
-// value. A block goes to a lane only
-// when the result queue has room for every result still in the lanes, because the port has
-// no handshake on its return side. The lanes take the same fixed time, so results come back
-// in issue order and pair with the pass queue head.
+// value. The port has no handshake on its return side, so the result queue must always have
+// room. It does, because every result in a lane or in the result queue belongs to a cipher
+// block still in the pass queue, and the result queue is as deep as the pass queue. The lanes
+// take the same fixed time, so results come back in issue order and pair with the pass queue
+// head.
 module arr_esp_hmac_aes
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
-    parameter int unsigned DEPTH = 64,
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned RESERVE_W = COUNT_W + 1
+    parameter  int unsigned DEPTH   = 64,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                      clk,
     // The bound checker uses rst_n in disable iff, which Verilator counts as a synchronous use
@@ -77,11 +77,8 @@ module arr_esp_hmac_aes
   // Intake and lane issue
   logic [COUNT_W-1:0] pass_count;
   logic [COUNT_W-1:0] result_count;
-  logic [COUNT_W-1:0] in_flight;
-  logic [RESERVE_W-1:0] reserved;
   logic block_cipher;
   logic pass_room;
-  logic result_room;
   logic lane_free;
   logic issue;
   logic result_valid_in;
@@ -89,11 +86,8 @@ module arr_esp_hmac_aes
 
   assign block_cipher = packet_cipher && (ingress_aes_block.op == LANE_OP_DATA);
   assign pass_room = (pass_count < COUNT_W'(DEPTH - 1));
-  assign reserved = RESERVE_W'(in_flight) + RESERVE_W'(result_count);
-  assign result_room = (reserved < RESERVE_W'(DEPTH - 1));
   assign lane_free = |lane_esp_hmac_ready;
-  assign aes_ingress_ready = ingress_aes_valid && pass_room &&
-      (!block_cipher || (result_room && lane_free));
+  assign aes_ingress_ready = ingress_aes_valid && pass_room && (!block_cipher || lane_free);
   assign issue = aes_ingress_ready && block_cipher;
 
   // The first lane with a free cycle takes the block
@@ -123,14 +117,6 @@ module arr_esp_hmac_aes
       if (lane_esp_hmac_valid[lane]) begin
         result_data_in = lane_esp_hmac_block[lane].data;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-    end else if (issue != result_valid_in) begin
-      in_flight <= issue ? in_flight + 1'b1 : in_flight - 1'b1;
     end
   end
 

@@ -1,19 +1,17 @@
 // Lane issue and result rules of the HMAC framer's AES pass
 module arr_esp_hmac_aes_checker #(
-    parameter int unsigned LANES     = 2,
-    parameter int unsigned DEPTH     = 64,
-    parameter int unsigned COUNT_W   = 7,
-    parameter int unsigned RESERVE_W = 8
+    parameter int unsigned LANES   = 2,
+    parameter int unsigned DEPTH   = 64,
+    parameter int unsigned COUNT_W = 7
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [    LANES-1:0] esp_lane_hmac_valid,
-    input logic [    LANES-1:0] lane_esp_hmac_ready,
-    input logic [    LANES-1:0] lane_esp_hmac_valid,
-    input logic [  COUNT_W-1:0] in_flight,
-    input logic [RESERVE_W-1:0] reserved,
-    input logic                 aes_hmac_valid,
-    input logic                 hmac_aes_ready
+    input logic               clk,
+    input logic               rst_n,
+    input logic [  LANES-1:0] esp_lane_hmac_valid,
+    input logic [  LANES-1:0] lane_esp_hmac_ready,
+    input logic [  LANES-1:0] lane_esp_hmac_valid,
+    input logic [COUNT_W-1:0] result_count,
+    input logic               aes_hmac_valid,
+    input logic               hmac_aes_ready
 );
 
   // One block to a free lane, one result back at a time
@@ -27,12 +25,26 @@ module arr_esp_hmac_aes_checker #(
   assert_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_esp_hmac_valid));
 
+  // Results still in the lanes, counted here because the pass itself only relies on the
+  // pass queue's room
+  logic [COUNT_W:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + (COUNT_W + 1)'(|esp_lane_hmac_valid)
+          - (COUNT_W + 1)'(|lane_esp_hmac_valid);
+    end
+  end
+
   assert_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) |lane_esp_hmac_valid |-> in_flight != '0);
 
   // Every result in flight has its place in the result queue
   assert_result_room :
-  assert property (@(posedge clk) disable iff (!rst_n) reserved < RESERVE_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (COUNT_W + 1)'(result_count) + in_flight <= (COUNT_W + 1)'(DEPTH));
 
   assert_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,18 +53,16 @@ module arr_esp_hmac_aes_checker #(
 endmodule
 
 bind arr_esp_hmac_aes arr_esp_hmac_aes_checker #(
-    .LANES    (arr_pkg::NUM_LANES),
-    .DEPTH    (DEPTH),
-    .COUNT_W  (COUNT_W),
-    .RESERVE_W(RESERVE_W)
+    .LANES  (arr_pkg::NUM_LANES),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
 ) checker_inst (
     .clk                (clk),
     .rst_n              (rst_n),
     .esp_lane_hmac_valid(esp_lane_hmac_valid),
     .lane_esp_hmac_ready(lane_esp_hmac_ready),
     .lane_esp_hmac_valid(lane_esp_hmac_valid),
-    .in_flight          (in_flight),
-    .reserved           (reserved),
+    .result_count       (result_count),
     .aes_hmac_valid     (aes_hmac_valid),
     .hmac_aes_ready     (hmac_aes_ready)
 );
