@@ -334,6 +334,18 @@ Module                             Tests
                                    descriptor reads beside two other rings, a failed write-back
                                    of a dirty SA poisoning it until ``sa_add``, write errors on two
                                    ``drbg`` jobs and a health test failure in the middle of one
+``top_spec_sa``                    the SA cache's fill path from the specification alone: twelve
+                                   SAs thrashing two sets on four rings with every write-back
+                                   answered late and one held while its SA misses again, a
+                                   write-back answered with SLVERR late while the rest of its set
+                                   keeps filling, ``sa_delete`` and ``sa_add`` between bursts of
+                                   an SA's jobs while its write-back and then its open mark are
+                                   held, and AES-GCM beside NULL with each HMAC in one set both
+                                   ways. Each case watches the table writes on the port and
+                                   requires the open-mark order (a mark after every earlier
+                                   write-back of its SA is answered, a write-back after its mark,
+                                   where the two use different AXI IDs), and reads every record
+                                   back after a flush
 =================================  ================================================================
 
 The two ``top_spec`` modules are written from the interface specification without reading the

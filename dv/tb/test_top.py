@@ -149,6 +149,12 @@ TOP_TESTS = {
         "drbg_write_error",
         "drbg_fault_mid_job",
     ],
+    "top_spec_sa": [
+        "thrash_with_held_writebacks",
+        "writeback_error_beside_fills",
+        "rekey_behind_held_writes",
+        "gcm_and_hmac_thrash",
+    ],
 }
 
 # RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder (about 0.8 to 3
@@ -193,6 +199,9 @@ DEFAULT_ONLY = {
     "top_spec_status.cbc_hmac_statuses",
     "top_watchdog.pka_timeout_and_late_done",
 }
+
+# The SA cache's fill path is the same in both builds
+DEFAULT_ONLY |= {f"top_spec_sa.{testcase}" for testcase in TOP_TESTS["top_spec_sa"]}
 
 # The ECC checks need the PKA, and pk_opcodes_without_pka shows the refusal in the reduced build
 DEFAULT_ONLY |= {f"top_pka_ecc.{testcase}" for testcase in TOP_TESTS["top_pka_ecc"]}
