@@ -337,15 +337,20 @@ Module                             Tests
 ``top_spec_sa``                    the SA cache's fill path from the specification alone: twelve
                                    SAs thrashing two sets on four rings with every write-back
                                    answered late and one held while its SA misses again, a
-                                   write-back answered with SLVERR late while the rest of its set
-                                   keeps filling, ``sa_delete`` and ``sa_add`` between bursts of
-                                   an SA's jobs while its write-back and then its open mark are
-                                   held, and AES-GCM beside NULL with each HMAC in one set both
-                                   ways. Each case watches the table writes on the port and
+                                   write-back answered late with SLVERR while the rest of its set
+                                   keeps filling, an open mark answered with SLVERR (both SAs
+                                   poisoned until ``sa_add``), ``sa_delete`` and ``sa_add``
+                                   between bursts of an SA's jobs while its write-back and then
+                                   its open mark are held, ``sa_flush`` behind a refill waiting
+                                   for its mark, and AES-GCM beside NULL with each HMAC in one set
+                                   both ways, with one HMAC blob damaged where only the tail read
+                                   fetches it. Each case watches the table writes on the port and
                                    requires the open-mark order (a mark after every earlier
                                    write-back of its SA is answered, a write-back after its mark,
                                    where the two use different AXI IDs), and reads every record
-                                   back after a flush
+                                   back after a flush. The SAs share a set by the SA unit
+                                   testbench's index hash, which the specification leaves open,
+                                   so the thrash cases also require more fills than SAs
 =================================  ================================================================
 
 The two ``top_spec`` modules are written from the interface specification without reading the

@@ -154,6 +154,7 @@ TOP_TESTS = {
         "writeback_error_beside_fills",
         "rekey_behind_held_writes",
         "gcm_and_hmac_thrash",
+        "flush_behind_held_mark",
     ],
 }
 

@@ -81,11 +81,17 @@ class TableWrites:
             start = (burst["address"] - SA_TABLE) % layouts.SA_BYTES
             if start == STATE_START:
                 ids[burst["beats"] == 1].add(burst["id"])
+        self.env.dut._log.info("open marks on AXI IDs %s, write-backs on %s", sorted(ids[True]), sorted(ids[False]))
         return bool(ids[True] and ids[False] and ids[True].isdisjoint(ids[False]))
 
+    @staticmethod
+    def covers_state(burst, sa_index):
+        start = burst["address"] - record_address(sa_index)
+        return start < MARK_END and start + 32 * burst["beats"] > STATE_START
+
     def problems(self, sa_list):
-        """Breaks of the open-mark order. Bursts on one ID are ordered by AXI, so the rule
-        bites only where a mark and a write-back of the SA use different IDs."""
+        """Breaks of the open-mark order. Bursts on one ID are ordered by AXI, so the rules
+        bite only between writes of the SA's state on different IDs."""
         found = []
         kinds = collections.Counter(kind for sa_index in sa_list for kind, _ in self.of_sa(sa_index))
         if not kinds["mark"] or not kinds["write-back"]:
@@ -99,9 +105,19 @@ class TableWrites:
                 earlier = [entry for entry in writes[:position] if entry[1]["id"] != burst["id"]]
                 if kind == "mark":
                     for other_kind, other in earlier:
-                        if other_kind == "write-back" and (other["answered"] is None or other["answered"] > burst["issued"]):
+                        if other_kind == "table" and not self.covers_state(other, sa_index):
+                            continue
+                        if other["answered"] is None or other["answered"] > burst["issued"]:
                             found.append(f"SA {sa_index}: mark at cycle {burst['issued']} before the answer "
-                                         f"({other['answered']}) of its write-back issued at {other['issued']}")
+                                         f"({other['answered']}) of its {other_kind} issued at {other['issued']}")
+                if kind == "table" and self.covers_state(burst, sa_index):
+                    # An sa_add copy covers the state too. Issued before an earlier mark on
+                    # another ID is answered, either may land last, and a mark landing last
+                    # leaves the new record open.
+                    for other_kind, other in earlier:
+                        if other_kind == "mark" and (other["answered"] is None or other["answered"] > burst["issued"]):
+                            found.append(f"SA {sa_index}: table write at cycle {burst['issued']} over the state before "
+                                         f"the answer ({other['answered']}) of its mark issued at {other['issued']}")
                 if kind == "write-back":
                     marks = [other for other_kind, other in writes[:position] if other_kind == "mark"]
                     if marks and marks[-1]["id"] != burst["id"] and (marks[-1]["answered"] is None
@@ -134,11 +150,11 @@ def dst_address(expected):
     return struct.unpack(layouts.ESP_FORMAT, expected.desc)[7]
 
 
-def output_writes(env, jobs, before):
-    """Writes into the output buffers of jobs that landed before cycle before."""
+def output_writes(env, jobs, limit):
+    """Writes into the first bytes of the jobs' output buffers that landed before cycle limit."""
     spans = [(dst_address(job), dst_address(job) + 64) for job in jobs]
     return [(cycle, address) for cycle, address, _ in env.memory.write_log
-            if cycle < before and any(low <= address < high for low, high in spans)]
+            if cycle < limit and any(low <= address < high for low, high in spans)]
 
 
 async def flush_and_check(env, sa_list, installed):
@@ -394,6 +410,13 @@ async def rekey_behind_held_writes(dut):
     start = env.memory.cycle
     mark_hold = env.memory.hold_b(base + STATE_START, base + MARK_END, count=1)
     before = await rekey_burst(env, target)
+
+    # The partners keep missing in the set meanwhile, and the way that waits for its mark
+    # must not be evicted, or its write-back would pass the mark
+    for _ in range(2):
+        for fields in partners:
+            env.esp_out(1, fields.index, inner_packet(rng, 64))
+    await env.doorbell(1)
     await release_after(env, mark_hold, 5000, "open mark")
     await env.wait_done(timeout_cycles=1_000_000)
     held = [kind for kind, burst in writes.of_sa(target.index) if burst["issued"] >= start]
@@ -429,6 +452,12 @@ async def gcm_and_hmac_thrash(dut):
     outbound = hmac_out + gcm_out
     inbound_indices = {fields.index for fields in inbound}
     gcm_indices = {fields.index for fields in gcm_out}
+
+    # The inbound SAs' write-backs are answered late, so a re-miss takes its window from the
+    # victim buffer, while the outbound ones are answered at once
+    for fields in inbound:
+        address = record_address(fields.index)
+        env.memory.hold_b(address + WINDOW_START, address + STATE_END, delay=900)
 
     received = collections.defaultdict(int)
     jobs = []
