@@ -338,7 +338,8 @@ Module                             Tests
                                    SAs thrashing two sets on four rings with every write-back
                                    answered late and one held while its SA misses again, a
                                    write-back answered late with SLVERR while the rest of its set
-                                   keeps filling, an open mark answered with SLVERR (both SAs
+                                   keeps filling, an open mark answered with SLVERR on a fresh SA
+                                   and on a refill that waited for its held write-back (each SA
                                    poisoned until ``sa_add``), ``sa_delete`` and ``sa_add``
                                    between bursts of an SA's jobs while its write-back and then
                                    its open mark are held, ``sa_flush`` behind a refill waiting

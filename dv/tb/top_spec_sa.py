@@ -244,7 +244,8 @@ async def thrash_with_held_writebacks(dut):
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def writeback_error_beside_fills(dut):
     """A write-back answered with SLVERR while the other SAs of its set keep filling on three
-    rings: the SA is poisoned, its later jobs fail and no sequence number comes back."""
+    rings, then a failed open mark on a fresh SA and on a refill waiting for its held
+    write-back. Each SA is poisoned, its later jobs fail and no sequence number comes back."""
     rings = (0, 1, 2)
     env = await bring_up(dut, seed=802, rings=rings)
     rng = env.rng
@@ -311,15 +312,48 @@ async def writeback_error_beside_fills(dut):
     assert mark_rule.hits == 1, "the fresh SA's open mark was never written"
     assert not output_writes(env, jobs, env.memory.cycle), "a job of the SA whose mark failed wrote its output"
 
-    # sa_add replaces both poisoned SAs, and their numbers start again from 1
-    env.memory.error_rules.remove(rule)
-    for fields in (victim, fresh):
-        env.sa_add(0, sa_fields(rng, fields.index))
-    after = [env.esp_out(0, fields.index, inner_packet(rng, 200)) for fields in (victim, fresh)]
-    assert [job.seq for job in after] == [1, 1]
+    # A refill restored from the victim buffer sends its mark once the held write-back is
+    # answered, and that mark fails. We arm the error only after the write-back has been
+    # taken, because the write-back covers the mark's bytes too.
+    deferred = sa_fields(rng, same_set(0x6B, 1, start=9)[0])
+    env.install_sa(deferred)
+    deferred_base = record_address(deferred.index)
+    for _ in range(2):
+        env.esp_out(0, deferred.index, inner_packet(rng, 300))
     await env.doorbell(0)
     await env.wait_done()
-    assert env.scoreboard.statuses[H.ST_UNCORRECTABLE] == 6
+    hold = env.memory.hold_b(deferred_base + WINDOW_START, deferred_base + STATE_END, count=1)
+    for _ in range(6):
+        for fields in others:
+            env.esp_out(rng.choice((1, 2)), fields.index, inner_packet(rng, 64))
+        for number in (1, 2):
+            await env.doorbell(number)
+        for _ in range(60):
+            if hold.hits:
+                break
+            await ClockCycles(dut.clk, 64)
+        if hold.hits:
+            break
+    assert hold.hits, f"SA {deferred.index} was never evicted"
+    late_rule = env.memory.inject_error(deferred_base + STATE_START, deferred_base + MARK_END, SLVERR, "write", count=1)
+    env.model.sas[deferred.index].poisoned = True
+    jobs = [env.esp_out(0, deferred.index, inner_packet(rng, 300)) for _ in range(3)]
+    await env.doorbell(0)
+    await release_after(env, hold, 3000, "write-back")
+    await env.wait_done(timeout_cycles=1_000_000)
+    assert late_rule.hits == 1, "the refill's open mark was never written"
+    assert not output_writes(env, jobs, env.memory.cycle), "a job of the SA whose mark failed wrote its output"
+
+    # sa_add replaces the poisoned SAs, and their numbers start again from 1
+    env.memory.error_rules.remove(rule)
+    replaced = (victim, fresh, deferred)
+    for fields in replaced:
+        env.sa_add(0, sa_fields(rng, fields.index))
+    after = [env.esp_out(0, fields.index, inner_packet(rng, 200)) for fields in replaced]
+    assert [job.seq for job in after] == [1, 1, 1]
+    await env.doorbell(0)
+    await env.wait_done()
+    assert env.scoreboard.statuses[H.ST_UNCORRECTABLE] == 9
     problems = writes.problems(indices)
     assert not problems, "\n".join(problems[:12])
     env.finish()
