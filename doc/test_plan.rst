@@ -324,6 +324,21 @@ Module                             Tests
                                    first-error capture and its interrupt checked.
                                    The CBC with HMAC statuses are a strict expected failure until
                                    the HMAC pairs are accepted
+``top_spec_errors``                double-bit errors in an SA's state word, parameters, lane 0 key
+                                   copy, HMAC states and tag, each met first by a job under
+                                   traffic on another ring and each met first by the scrubber,
+                                   with the job's record (uncorrectable memory error, ``info``
+                                   0), its output buffer left as a pattern written before, the
+                                   first-error capture, ``ECC_LAST`` and ``STATUS_COUNT``
+                                   checked. Later jobs of the SA get what the specification
+                                   gives: poisoned at once when the state word still names the
+                                   SA, and otherwise by the next fill when the host record is
+                                   open (``dv/model/ecc_rules.py``). A dropped entry must be
+                                   clean on the next two scrub passes, and ``sa_add`` brings
+                                   each SA back with fresh numbers. A single-bit error in each
+                                   of the ten injectable memories is counted once in
+                                   ``ECC_CORRECTED`` while jobs read it corrected, and two bits
+                                   in different chunks of a key, window and HMAC word count two
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings, outbound
                                    against 25 Gb/s, a strict expected failure until the HMAC pairs
@@ -367,9 +382,13 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
   tested at the top level yet.
-* Single- and double-bit errors in the SA parameters at the top level, and in the SA
-  tags, the poison bitmap and the reorder memories once they are protected and reached
-  by injection.
+* Single- and double-bit errors in the reorder memories once they are protected and
+  reached by injection, and a double-bit error in the poison bitmap at the top level.
+* A double-bit error in the SA parameters found first by the scrubber in a live entry.
+  Every fill's parameters are read by the dispatch of the job that filled them, so
+  ``top_spec_errors`` meets them first by the scrubber only in an entry cleared by
+  ``sa_delete``. Keys and HMAC states reach the scrubber first through a fill whose job is
+  refused at dispatch for its output size, which reads neither.
 * Zeroize with jobs in flight at the top level.
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).

@@ -140,6 +140,15 @@ TOP_TESTS = {
         "key_error_at_fill",
         "cbc_hmac_statuses",
     ],
+    "top_spec_errors": [
+        "sa_state_double_errors",
+        "sa_parameters_double_errors",
+        "sa_key_double_errors",
+        "hmac_state_double_errors",
+        "sa_tag_double_errors",
+        "single_errors_each_memory",
+        "two_chunks_count_two",
+    ],
     "top_corners": [
         "five_sas_one_set",
         "fifth_sa_beside_busy_set",
@@ -194,6 +203,9 @@ DEFAULT_ONLY = {
     "top_watchdog.pka_timeout_and_late_done",
 }
 
+# The error manager and the SA cache are the same in both builds
+DEFAULT_ONLY |= {f"top_spec_errors.{testcase}" for testcase in TOP_TESTS["top_spec_errors"]}
+
 # The ECC checks need the PKA, and pk_opcodes_without_pka shows the refusal in the reduced build
 DEFAULT_ONLY |= {f"top_pka_ecc.{testcase}" for testcase in TOP_TESTS["top_pka_ecc"]}
 
@@ -227,6 +239,12 @@ KNOWN_FAILURES = {
     ("top", "top_spec_hmac.icv_error_in_each_byte"): CTR_CBC_REFUSED,
     ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
     ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
+    ("top", "top_spec_errors.sa_state_double_errors"): "an SA entry dropped for an uncorrectable word keeps the word, so every scrub pass finds it again",
+    ("top", "top_spec_errors.sa_parameters_double_errors"): "an SA entry dropped for an uncorrectable word keeps the word, so every scrub pass finds it again",
+    ("top", "top_spec_errors.sa_key_double_errors"): "a job whose key read is uncorrectable writes its output and takes a sequence number",
+    ("top", "top_spec_errors.hmac_state_double_errors"): "a job whose HMAC state read is uncorrectable writes its output and takes a sequence number",
+    ("top", "top_spec_errors.sa_tag_double_errors"): "the scrubber does not find a double-bit error in the SA tag of a dirty entry",
+    ("top", "top_spec_errors.two_chunks_count_two"): "ECC_CORRECTED counts two corrected chunks of one word once",
 }
 
 
