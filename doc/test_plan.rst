@@ -335,10 +335,19 @@ Module                             Tests
                                    SA, and otherwise by the next fill when the host record is
                                    open (``dv/model/ecc_rules.py``). A dropped entry must be
                                    clean on the next two scrub passes, and ``sa_add`` brings
-                                   each SA back with fresh numbers. A single-bit error in each
-                                   of the ten injectable memories is counted once in
+                                   each SA back with fresh numbers. A poison bitmap word with
+                                   two bad bits, met by a lookup and by the scrubber
+                                   (``ECC_LAST`` index 1,024 plus the word), fails every SA of
+                                   its 64 until each is added again. A single-bit error in each
+                                   injectable memory but the reorder links is counted once in
                                    ``ECC_CORRECTED`` while jobs read it corrected, and two bits
-                                   in different chunks of a key, window and HMAC word count two
+                                   in different chunks of a key, window and HMAC word count two.
+                                   A reorder link word with one bad bit is counted once, and
+                                   with two, met first by the scrubber while its job's write is
+                                   held, it is reported (memory 8, the slot), and the
+                                   retirement then halts the ring with ``RING_LOST`` set and
+                                   nothing written behind it, while another ring goes on, until
+                                   a soft reset frees the stranded jobs
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings, outbound
                                    against 25 Gb/s, a strict expected failure until the HMAC pairs
@@ -382,8 +391,6 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
   tested at the top level yet.
-* Single- and double-bit errors in the reorder memories once they are protected and
-  reached by injection, and a double-bit error in the poison bitmap at the top level.
 * A double-bit error in the SA parameters found first by the scrubber in a live entry.
   Every fill's parameters are read by the dispatch of the job that filled them, so
   ``top_spec_errors`` meets them first by the scrubber only in an entry cleared by

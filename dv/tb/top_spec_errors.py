@@ -54,13 +54,19 @@ def guard(env, job):
     return job
 
 
-def refused(env, ring, sa_index, packet, note, **options):
-    """An outbound job that must end with uncorrectable memory error, write nothing and count
-    nothing against its SA."""
+def refused(env, ring, sa_index, packet, note, keeps_number=False):
+    """An outbound job that must end with uncorrectable memory error and write nothing.
+
+    One refused at dispatch counts nothing against its SA and reports info 0. One that
+    failed on its key or HMAC states keeps its number, and the specification does not say
+    whether its info carries it, so either is taken."""
     sa = env.model.sas[sa_index]
     saved = ecc_rules.counters(sa)
-    job = env.esp_out(ring, sa_index, packet, **options)
-    ecc_rules.restore(sa, saved)
+    job = env.esp_out(ring, sa_index, packet)
+    if keeps_number:
+        job.allowed_info = {0, job.seq & 0xFFFFFFFF}
+    else:
+        ecc_rules.restore(sa, saved)
     return guard(env, ecc_rules.refuse(job, note))
 
 
@@ -77,7 +83,7 @@ def check_untouched(env, jobs, info_zero=True):
         if env.memory.read(address, length) != (PATTERN * (length // len(PATTERN) + 1))[:length]:
             env.scoreboard.error(f"{job.note}: output buffer written")
         record = record_of(env, job)
-        if info_zero and record.info != 0:
+        if info_zero and record.info not in getattr(job, "allowed_info", {0}):
             env.scoreboard.error(f"{job.note}: info 0x{record.info:x}")
 
 
@@ -128,7 +134,8 @@ async def scrub_find(env, memory, traffic=None):
     assert last & H.ECC_LAST_VALID and last & H.ECC_LAST_IN_SA, f"ECC_LAST 0x{last:08x}"
     assert last_memory(last) == memory, f"ECC_LAST 0x{last:08x} names memory {last_memory(last)}, expected {memory}"
     index = last & H.ECC_LAST_INDEX_MASK
-    assert index < 1024, f"ECC_LAST index {index} is not an entry"
+    entries = H.ECC_LAST_SA_POISON_BASE
+    assert index < entries or memory == H.MEM_SA_POISON, f"ECC_LAST index {index} is not an entry"
     await ClockCycles(env.dut.clk, REPAIR_CYCLES)
     return index
 
@@ -346,6 +353,7 @@ async def sa_key_double_errors(dut):
         ecc_rules.restore(sa, saved)
         candidate = ecc_rules.refuse(type(job)(**job.__dict__), f"key read of the damaged copy, attempt {attempt + 1}")
         job.candidates = [candidate, type(job)(**job.__dict__)]
+        job.allowed_info = {0, job.seq & 0xFFFFFFFF}
         guard(env, job)
         if attempt == 0:
             background(env, traffic, 6)
@@ -415,7 +423,7 @@ async def hmac_state_double_errors(dut):
     # HMAC states written by the fill of a fresh SA, met by the job's auth read under traffic
     await reset_error_state(env)
     await arm(env, H.MEM_SA_AUTH, 3, 40)
-    failed.append(refused(env, TARGET, damaged.index, inner_packet(rng, 800), "HMAC states with two bad bits"))
+    failed.append(refused(env, TARGET, damaged.index, inner_packet(rng, 800), "HMAC states with two bad bits", keeps_number=True))
     background(env, traffic, 6)
     await run(env)
     assert await applied(env), "the fill did not take the injection"
@@ -527,8 +535,9 @@ async def corrected_once(env, expected):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def single_errors_each_memory(dut):
-    """One single-bit error in every SECDED memory that software can inject, each written by
-    the block, read corrected by the jobs that use it and counted once by the scrubber."""
+    """One single-bit error in every SA cache and job table memory but the reorder links, each
+    written by the block, read corrected by the jobs that use it and counted once by the
+    scrubber."""
     env = await setup(dut, seed=1306)
     rng = env.rng
     steady = sa_fields(rng, 7660)
@@ -599,5 +608,176 @@ async def two_chunks_count_two(dut):
     for fields in (keys, hmac):
         env.esp_out(TARGET, fields.index, inner_packet(rng, 600))
     env.esp_in(TARGET, inbound.index, genuine(rng, inbound, 4))
+    await run(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def poison_bitmap_double_errors(dut):
+    """A poison bitmap word with two bad bits has lost the bits of its 64 SAs, so every one of
+    them fails until sa_add replaces it, whether a lookup or the scrubber meets it first."""
+    env = await setup(dut, seed=1308)
+    rng = env.rng
+    looked_up = [sa_fields(rng, 64 * 121 + offset) for offset in (5, 6, 40)]
+    scrubbed = [sa_fields(rng, 64 * 122 + offset) for offset in (0, 63)]
+    traffic = sa_fields(rng, 64 * 123 + 1)
+    await add_sas(env, CMD, [traffic] + looked_up[1:] + scrubbed[1:])
+    dirty(env, looked_up[1], 1)
+    background(env, traffic, 2)
+    await run(env)
+    await reset_error_state(env)
+    before = await clear_counts(env)
+    failed = []
+
+    # sa_add writes the word of its SA with two bad bits, and the scrubber finds it
+    await armed_by(env, H.MEM_SA_POISON, 3, 40, lambda: [env.sa_add(CMD, scrubbed[0])])
+    entry = await scrub_find(env, H.MEM_SA_POISON, traffic)
+    assert entry == H.ECC_LAST_SA_POISON_BASE + 122, f"ECC_LAST index {entry}, expected the word of SAs 7808 to 7871"
+    await check_capture(env, "scrubbed poison word", address=env.model.sa_base + H.SA_RECORD_BYTES * 64 * 122)
+    for fields in scrubbed:
+        ecc_rules.entry_lost(env.model, fields.index, state_readable=True)
+        failed.append(guard(env, env.esp_out(TARGET, fields.index, inner_packet(rng, 300))))
+        assert failed[-1].status == H.ST_UNCORRECTABLE
+        failed[-1].note = f"SA {fields.index} after the scrubber found its poison word"
+    env.esp_out(TARGET, traffic.index, inner_packet(rng, 300))
+    await run(env)
+
+    # The same met first by a lookup under traffic: the cached SA of the word, one that is
+    # not cached and the one whose sa_add wrote the word all fail
+    await reset_error_state(env)
+    await armed_by(env, H.MEM_SA_POISON, 7, 60, lambda: [env.sa_add(CMD, looked_up[0])])
+    for fields in looked_up:
+        ecc_rules.entry_lost(env.model, fields.index, state_readable=True)
+        failed.append(guard(env, env.esp_out(TARGET, fields.index, inner_packet(rng, 300))))
+        assert failed[-1].status == H.ST_UNCORRECTABLE
+        failed[-1].note = f"SA {fields.index} after a lookup met its poison word"
+    background(env, traffic, 6)
+    await run(env)
+    # A lookup treats the word "in the same way" as the scrubber. The specification does not
+    # say which record it reports or whether it rewrites the word, so any record of the
+    # word's SAs is taken, and the scrubber may still find the word once.
+    valid, unit, code, _, captured = await capture(env)
+    first_record = env.model.sa_base + H.SA_RECORD_BYTES * 64 * 121
+    if not (valid and unit == H.UNIT_SA and code == H.ST_UNCORRECTABLE and 0 <= captured - first_record < 64 * H.SA_RECORD_BYTES
+            and captured % H.SA_RECORD_BYTES == 0):
+        env.scoreboard.error(f"poison word at lookup: capture valid {valid} unit {unit} code {code} ERR_ADDR 0x{captured:x}")
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0, "the scrubber is off but ECC_UNCORRECTABLE counted"
+
+    # The rewritten words are good, and sa_add clears one SA's bit without the others
+    await quiet_pass(env, "poison words", allowed=1)
+    await add_sas(env, CMD, [looked_up[0], scrubbed[1]])
+    for fields in (looked_up[0], scrubbed[1], traffic):
+        env.esp_out(TARGET, fields.index, inner_packet(rng, 400))
+    for fields in (looked_up[1], scrubbed[0]):
+        failed.append(guard(env, env.esp_out(TARGET, fields.index, inner_packet(rng, 300))))
+        assert failed[-1].status == H.ST_UNCORRECTABLE
+        failed[-1].note = f"SA {fields.index} whose neighbour was added again"
+    await run(env)
+
+    check_untouched(env, failed)
+    await check_counts(env, before)
+    env.finish()
+
+
+async def ring_bit(env, register, ring):
+    return bool(await env.regs.read(register) >> ring & 1)
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def reorder_link_errors(dut):
+    """A ring's reorder link word with one bad bit is read corrected and counted by the
+    scrubber. With two, the scrubber only reports it, and the retirement that reads it halts
+    the ring with its order lost until a soft reset, while another ring goes on."""
+    env = await setup(dut, seed=1309)
+    rng = env.rng
+    steady = sa_fields(rng, 7901)
+    traffic = sa_fields(rng, 7902)
+    await add_sas(env, CMD, [steady, traffic])
+    background(env, traffic, 2)
+    await run(env, (OTHER,))
+    await reset_error_state(env)
+
+    # The second of two jobs in flight on a ring writes the first one's link word
+    await armed_by(env, H.MEM_REORDER, 3, None, lambda: dirty(env, steady, 2))
+    background(env, traffic, 4)
+    await run(env)
+    await corrected_once(env, 1)
+
+    # Two bad bits in the link word of a job whose output write is held, so the scrubber
+    # meets the word before the retirement does
+    await reset_error_state(env)
+    halts = await env.regs.read(H.REG_RING_HALTS)
+    delivered = env.scoreboard.completed[TARGET]
+    await arm(env, H.MEM_REORDER, 2, 9)
+    first = env.esp_out(TARGET, steady.index, inner_packet(rng, 1000))
+    address, length = destination(first)
+    hold = env.memory.hold_b(address, address + length, count=1)
+    behind = [env.esp_out(TARGET, steady.index, inner_packet(rng, 300)) for _ in range(2)]
+    await env.doorbell(TARGET)
+    for _ in range(20_000 // 256):
+        if await applied(env):
+            break
+        await ClockCycles(dut.clk, 256)
+    else:
+        raise AssertionError("no link write took the injection")
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    for _ in range(20_000 // 256):
+        if await env.regs.read(H.REG_ECC_UNCORRECTABLE):
+            break
+        await ClockCycles(dut.clk, 256)
+    else:
+        raise AssertionError("the scrubber did not find the damaged link word while its job was held")
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    last = await env.regs.read(H.REG_ECC_LAST)
+    slot = last & H.ECC_LAST_INDEX_MASK
+    if not (last & H.ECC_LAST_VALID and not last & H.ECC_LAST_IN_SA and last_memory(last) == H.MEM_REORDER and slot < 256):
+        env.scoreboard.error(f"ECC_LAST 0x{last:08x} after the scrubber met the link word")
+    valid, unit, code, info, captured = await capture(env)
+    if not (valid and unit == H.UNIT_ERR and code == H.ST_UNCORRECTABLE and captured == slot
+            and info & H.ERR_INFO_JOB_MASK == slot):
+        env.scoreboard.error(f"scrubbed link word: capture valid {valid} unit {unit} code {code} "
+                             f"ERR_INFO 0x{info:x} ERR_ADDR 0x{captured:x}, slot {slot}")
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+
+    # The scrubber only reports, so the retirement still reads the bad word. Another
+    # ring's jobs complete while this one stays halted.
+    hold.release()
+    background(env, traffic, 6)
+    await env.doorbell(OTHER)
+    await env.wait_done([OTHER, CMD])
+    await ClockCycles(dut.clk, 3000)
+    status = await env.regs.read_ring(TARGET, H.RING_STATUS)
+    tail = await env.regs.read_ring(TARGET, H.RING_CQ_TAIL)
+    in_flight = (status & H.RING_STATUS_INFLIGHT_MASK) >> H.RING_STATUS_INFLIGHT_SHIFT
+    assert status & H.RING_STATUS_HALTED, f"STATUS 0x{status:x}: the ring did not halt on the lost link"
+    assert env.scoreboard.completed[TARGET] == delivered and tail == delivered, "a record was written behind the lost link"
+    assert in_flight >= len(behind), f"{in_flight} jobs in flight, the {len(behind)} behind the lost link keep their slots"
+    assert await ring_bit(env, H.REG_RING_HALTED_LO, TARGET) and await ring_bit(env, H.REG_RING_LOST_LO, TARGET), (
+        "RING_HALTED or RING_LOST does not show the ring")
+    assert await env.regs.read(H.REG_RING_HALTS) == halts + 1
+    valid, unit, code, info, captured = await capture(env)
+    ring = (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT
+    assert valid and unit == H.UNIT_SCHED and code == H.ST_UNCORRECTABLE and captured == 0, (
+        f"lost link: capture valid {valid} unit {unit} code {code} ERR_ADDR 0x{captured:x}")
+    assert ring == TARGET and info & H.ERR_INFO_JOB_MASK == slot, f"lost link: ERR_INFO 0x{info:x}, ring {TARGET} slot {slot}"
+
+    # A ring reset waits for the stranded jobs for ever, and a soft reset frees them. The
+    # SA used before it was open in its host record, so it is poisoned until sa_add.
+    await env.ring_command(TARGET, H.RING_CMD_RESET)
+    await ClockCycles(dut.clk, 5000)
+    assert await env.regs.read_ring(TARGET, H.RING_STATUS) & H.RING_STATUS_RESET_BUSY, "the ring reset finished with jobs stranded"
+    await env.soft_reset()
+    assert not await env.regs.read(H.REG_RING_HALTED_LO) and not await env.regs.read(H.REG_RING_LOST_LO)
+    await env.configure()
+    for number in RINGS:
+        await env.setup_ring(number)
+    poisoned = env.esp_out(TARGET, steady.index, inner_packet(rng, 300))
+    assert poisoned.status == H.ST_UNCORRECTABLE
+    await run(env)
+    await add_sas(env, CMD, [steady])
+    for _ in range(3):
+        env.esp_out(TARGET, steady.index, inner_packet(rng, 500))
+    background(env, traffic, 2)
     await run(env)
     env.finish()
