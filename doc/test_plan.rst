@@ -326,7 +326,8 @@ Module                             Tests
                                    the HMAC pairs are accepted
 ``top_spec_errors``                double-bit errors in an SA's state word, parameters, lane 0 key
                                    copy, HMAC states and tag, each met first by a job under
-                                   traffic on another ring and each met first by the scrubber,
+                                   traffic on another ring and each met first by the scrubber
+                                   (parameters and tag in a way cleared by ``sa_delete``),
                                    with the job's record (uncorrectable memory error, ``info``
                                    0), its output buffer left as a pattern written before, the
                                    first-error capture, ``ECC_LAST`` and ``STATUS_COUNT``
@@ -391,9 +392,9 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
   tested at the top level yet.
-* A double-bit error in the SA parameters found first by the scrubber in a live entry.
-  Every fill's parameters are read by the dispatch of the job that filled them, so
-  ``top_spec_errors`` meets them first by the scrubber only in an entry cleared by
+* A double-bit error in the SA parameters or an SA tag found first by the scrubber in a
+  live entry. The block reads both while it serves the job whose fill wrote them, so
+  ``top_spec_errors`` meets them first by the scrubber only in a way cleared by
   ``sa_delete``. Keys and HMAC states reach the scrubber first through a fill whose job is
   refused at dispatch for its output size, which reads neither.
 * Zeroize with jobs in flight at the top level.

@@ -245,7 +245,6 @@ KNOWN_FAILURES = {
     ("top", "top_spec_errors.sa_parameters_double_errors"): "an SA entry dropped for an uncorrectable word keeps the word, so every scrub pass finds it again",
     ("top", "top_spec_errors.sa_key_double_errors"): "a job whose key read is uncorrectable writes its output buffer",
     ("top", "top_spec_errors.hmac_state_double_errors"): "a job whose HMAC state read is uncorrectable writes its output buffer",
-    ("top", "top_spec_errors.sa_tag_double_errors"): "the scrubber does not find a double-bit error in the SA tag of a dirty entry",
     ("top", "top_spec_errors.two_chunks_count_two"): "ECC_CORRECTED counts two corrected chunks of one word once",
     ("top", "top_spec_errors.reorder_link_errors"): "the reorder link words have no SECDED and injection memory 8 reaches nothing",
 }

@@ -50,7 +50,6 @@ def guard(env, job):
     """Fill the job's output buffer with a pattern that a job writing nothing leaves alone."""
     address, length = destination(job)
     env.memory.write(address, (PATTERN * (length // len(PATTERN) + 1))[:length])
-    job.guarded = True
     return job
 
 
@@ -77,13 +76,13 @@ def record_of(env, job):
     raise AssertionError(f"no record for {job.note or job.cookie}")
 
 
-def check_untouched(env, jobs, info_zero=True):
+def check_untouched(env, jobs):
     for job in jobs:
         address, length = destination(job)
         if env.memory.read(address, length) != (PATTERN * (length // len(PATTERN) + 1))[:length]:
             env.scoreboard.error(f"{job.note}: output buffer written")
         record = record_of(env, job)
-        if info_zero and record.info not in getattr(job, "allowed_info", {0}):
+        if record.info not in getattr(job, "allowed_info", {0}):
             env.scoreboard.error(f"{job.note}: info 0x{record.info:x}")
 
 
@@ -125,8 +124,10 @@ async def scrub_find(env, memory, traffic=None):
         await ClockCycles(env.dut.clk, 256)
     else:
         now = await env.regs.read(H.REG_SCRUB_PASSES)
+        valid, unit, code, _, captured = await capture(env)
         raise AssertionError(f"the scrubber found no error in memory {memory} in {SCRUB_LIMIT} cycles (SCRUB_PASSES "
-                             f"0x{passes:08x} before, 0x{now:08x} after, ECC_CORRECTED {await env.regs.read(H.REG_ECC_CORRECTED)})")
+                             f"0x{passes:08x} before, 0x{now:08x} after, ECC_CORRECTED {await env.regs.read(H.REG_ECC_CORRECTED)}, "
+                             f"capture valid {valid} unit {unit} code {code} ERR_ADDR 0x{captured:x})")
     last = await env.regs.read(H.REG_ECC_LAST)
     await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
     await env.wait_done()
@@ -459,25 +460,21 @@ async def sa_tag_double_errors(dut):
     before = await clear_counts(env)
     failed = []
 
-    # A damaged tag of a dirty SA found by the scrubber under traffic. Its state word names
-    # the SA, which is poisoned.
-    await arm(env, H.MEM_SA_TAGS, 0, 25)
+    # The block reads a tag written by a fill while it still serves the job that filled it,
+    # before any scrub, so the scrubber meets a damaged tag first only in a way cleared by
+    # sa_delete. It reports the entry and poisons nothing, because the cleared state is not
+    # valid.
     env.esp_out(TARGET, scrubbed.index, inner_packet(rng, 400))
     await run(env, (TARGET,))
-    assert await applied(env), "the fill did not take the injection"
-    assert_open(env, scrubbed)
+    await arm(env, H.MEM_SA_TAGS, 0, 25)
+    env.sa_delete(CMD, scrubbed.index)
+    await run(env, (CMD,))
+    assert await applied(env), "sa_delete of a cached SA did not take the injection"
     entry = await scrub_find(env, H.MEM_SA_TAGS, traffic)
-    await check_capture(env, "scrubbed tag", address=entry)
-    ecc_rules.entry_lost(env.model, scrubbed.index, state_readable=True)
-    for position in range(2):
-        failed.append(guard(env, env.esp_out(TARGET, scrubbed.index, inner_packet(rng, 300))))
-        assert failed[-1].status == H.ST_UNCORRECTABLE
-        failed[-1].note = f"job {position + 1} after the scrubber found the tag error"
-    background(env, traffic, 3)
-    await run(env)
+    await check_capture(env, "tag of a cleared way", address=entry)
 
     # The fill of a job writes its SA's tag with two bad bits. The specification does not
-    # say whether that job still runs on the fill it started, so it may succeed or fail.
+    # say when a tag is read, so that job may succeed on the fill it started or fail.
     await reset_error_state(env)
     await arm(env, H.MEM_SA_TAGS, 3, 10)
     sa = env.model.sas[looked_up.index]
