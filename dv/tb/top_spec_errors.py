@@ -378,8 +378,9 @@ async def sa_key_double_errors(dut):
     background(env, traffic, 3)
     await run(env)
 
-    # The SA is poisoned as for a damaged entry, which drops and clears the entry
-    await quiet_pass(env, "keys")
+    # A key read error poisons the SA but need not drop the entry, so the scrubber may find
+    # the damaged copy once, and its repair then clears the entry
+    await quiet_pass(env, "keys", allowed=1)
     check_untouched(env, failed)
     check_untouched(env, [refusal])
     await check_counts(env, before)
