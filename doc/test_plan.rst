@@ -334,9 +334,10 @@ Module                             Tests
                                    checked. Later jobs of the SA get what the specification
                                    gives: poisoned at once when the state word still names the
                                    SA, and otherwise by the next fill when the host record is
-                                   open (``dv/model/ecc_rules.py``). A dropped entry must be
-                                   clean on the next two scrub passes, and ``sa_add`` brings
-                                   each SA back with fresh numbers. A poison bitmap word with
+                                   open (``dv/model/ecc_rules.py``). ``sa_add`` brings each SA
+                                   back with fresh numbers, and two scrub passes between the
+                                   ``sa_add`` and its jobs must count the damaged words again
+                                   without poisoning the new SA. A poison bitmap word with
                                    two bad bits, met by a lookup and by the scrubber
                                    (``ECC_LAST`` index 1,024 plus the word), fails every SA of
                                    its 64 until each is added again. A single-bit error in each

@@ -231,6 +231,7 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 CTR_CBC_REFUSED = "the ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs with malformed descriptor"
+LATER_PASS_POISONS = "a later scrub pass over a damaged SA entry poisons the SA that sa_add put there in the meantime"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: the ESP engine refuses jobs on AES-CBC SAs",
@@ -241,10 +242,9 @@ KNOWN_FAILURES = {
     ("top", "top_spec_hmac.icv_error_in_each_byte"): CTR_CBC_REFUSED,
     ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
     ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
-    ("top", "top_spec_errors.sa_state_double_errors"): "an SA entry dropped for an uncorrectable word keeps the word, so every scrub pass finds it again",
-    ("top", "top_spec_errors.sa_parameters_double_errors"): "an SA entry dropped for an uncorrectable word keeps the word, so every scrub pass finds it again",
-    ("top", "top_spec_errors.sa_key_double_errors"): "a job whose key read is uncorrectable writes its output buffer",
-    ("top", "top_spec_errors.hmac_state_double_errors"): "a job whose HMAC state read is uncorrectable writes its output buffer",
+    ("top", "top_spec_errors.sa_parameters_double_errors"): LATER_PASS_POISONS,
+    ("top", "top_spec_errors.sa_key_double_errors"): "a job whose key read is uncorrectable writes its output buffer; " + LATER_PASS_POISONS,
+    ("top", "top_spec_errors.hmac_state_double_errors"): "a job whose HMAC state read is uncorrectable writes its output buffer; " + LATER_PASS_POISONS,
     ("top", "top_spec_errors.two_chunks_count_two"): "ECC_CORRECTED counts two corrected chunks of one word once",
     ("top", "top_spec_errors.reorder_link_errors"): "the reorder link words have no SECDED and injection memory 8 reaches nothing",
 }

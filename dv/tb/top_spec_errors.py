@@ -141,19 +141,21 @@ async def scrub_find(env, memory, traffic=None):
     return index
 
 
-async def quiet_pass(env, note, allowed=0):
-    """Two more scrub passes over the SA cache find no more than allowed words, because
-    every damaged entry was cleared when it was dropped."""
+async def later_passes(env, note, at_least=0, at_most=None):
+    """Two more scrub passes over the SA cache, with the number of uncorrectable words they
+    find checked. A repair rewrites only the tag and the state word's valid bit, so a
+    damaged state, parameter, key or HMAC word stays until a fill writes its entry again and
+    each pass counts it, while a damaged tag or poison word is rewritten by its repair."""
     before = await env.regs.read(H.REG_ECC_UNCORRECTABLE)
     await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
     await wait_passes(env, 2, sa=True)
     await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
     found = await env.regs.read(H.REG_ECC_UNCORRECTABLE) - before
-    if found > allowed:
+    if found < at_least or (at_most is not None and found > at_most):
         last = await env.regs.read(H.REG_ECC_LAST)
-        env.scoreboard.error(f"{note}: two passes found {found} uncorrectable words after the entry was dropped "
-                             f"(ECC_LAST 0x{last:08x})")
+        env.scoreboard.error(f"{note}: two later passes found {found} uncorrectable words (ECC_LAST 0x{last:08x})")
     await env.regs.write(H.REG_ECC_UNCORRECTABLE, 0)
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
 
 
 async def armed_by(env, memory, first, second, post):
@@ -170,12 +172,16 @@ def dirty(env, fields, count=2):
         env.esp_out(TARGET, fields.index, inner_packet(env.rng, 400))
 
 
-async def replaced(env, sa_list, hmac=False):
-    """sa_add gives each SA a fresh generation, whose numbers start again at 1."""
+async def replaced(env, sa_list, hmac=False, note=None):
+    """sa_add gives each SA a fresh generation, whose numbers start again at 1. With a note,
+    two scrub passes run between the sa_add and the jobs, and their repairs of the old
+    damaged words must poison nothing."""
     if hmac:
         await add_hmac_sas(env, CMD, sa_list)
     else:
         await add_sas(env, CMD, sa_list)
+    if note:
+        await later_passes(env, note, at_least=1)
     for fields in sa_list:
         for _ in range(2):
             job = env.esp_out(TARGET, fields.index, inner_packet(env.rng, 500))
@@ -251,10 +257,9 @@ async def sa_state_double_errors(dut):
     await run(env)
     assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0, "the scrubber is off but ECC_UNCORRECTABLE counted"
 
-    await quiet_pass(env, "state words")
     check_untouched(env, failed)
+    await replaced(env, [dirty_sa, scrubbed], note="state words")
     await check_counts(env, before)
-    await replaced(env, [dirty_sa, scrubbed])
     env.finish()
 
 
@@ -302,10 +307,9 @@ async def sa_parameters_double_errors(dut):
     await check_capture(env, "parameters at lookup")
     assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0, "the scrubber is off but ECC_UNCORRECTABLE counted"
 
-    await quiet_pass(env, "parameters")
     check_untouched(env, failed)
+    await replaced(env, [damaged, deleted], note="parameters")
     await check_counts(env, before)
-    await replaced(env, [damaged, deleted])
     env.finish()
 
 
@@ -378,13 +382,10 @@ async def sa_key_double_errors(dut):
     background(env, traffic, 3)
     await run(env)
 
-    # A key read error poisons the SA but need not drop the entry, so the scrubber may find
-    # the damaged copy once, and its repair then clears the entry
-    await quiet_pass(env, "keys", allowed=1)
     check_untouched(env, failed)
     check_untouched(env, [refusal])
+    await replaced(env, [damaged, scrubbed], note="keys")
     await check_counts(env, before)
-    await replaced(env, [damaged, scrubbed])
     env.finish()
 
 
@@ -438,12 +439,10 @@ async def hmac_state_double_errors(dut):
     background(env, traffic, 3)
     await run(env)
 
-    # No quiet pass here: a repair rewrites state, parameters, keys and tag, but the
-    # specification does not list it among the writes of the HMAC states
     check_untouched(env, failed)
     check_untouched(env, [refusal])
+    await replaced(env, [damaged, scrubbed], hmac=True, note="HMAC states")
     await check_counts(env, before)
-    await replaced(env, [damaged, scrubbed], hmac=True)
     env.finish()
 
 
@@ -507,10 +506,10 @@ async def sa_tag_double_errors(dut):
 
     # A lookup that met the damaged tag may have left it to the scrubber, whose repair
     # then rewrites it, so it is found at most once
-    await quiet_pass(env, "tags", allowed=1)
+    await later_passes(env, "tags", at_most=1)
     check_untouched(env, failed)
-    await check_counts(env, before)
     await replaced(env, [looked_up, scrubbed])
+    await check_counts(env, before)
     env.finish()
 
 
@@ -663,7 +662,7 @@ async def poison_bitmap_double_errors(dut):
     assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0, "the scrubber is off but ECC_UNCORRECTABLE counted"
 
     # The rewritten words are good, and sa_add clears one SA's bit without the others
-    await quiet_pass(env, "poison words", allowed=1)
+    await later_passes(env, "poison words", at_most=1)
     await add_sas(env, CMD, [looked_up[0], scrubbed[1]])
     for fields in (looked_up[0], scrubbed[1], traffic):
         env.esp_out(TARGET, fields.index, inner_packet(rng, 400))
