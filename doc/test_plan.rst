@@ -411,6 +411,12 @@ by reading the plan, and are kept here until their test exists.
   runs them yet).
 * Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``. They run in the longer
   run only (``top_spec_pka``), because a P-256 job still takes close to a million cycles.
+  The first to fit would be one key generation (``top_pka_ecc.ecdh_p256_keygen_whole``),
+  which unwraps d, takes the blinding words from the DRBG, runs the whole ladder and the
+  on-curve check, and compares Q = d·G with the ``cryptography`` package's public key. It
+  simulates about 792,000 cycles, so it stays under 8 minutes only with a model that runs
+  about 1,650 cycles a second, or with a job of at most about 575,000 cycles at the 1,193
+  cycles a second it ran at (664 s).
 * A computed point that fails its on-curve check inside a job (fault-check failure). The
   unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
   because a correct core cannot produce an off-curve result.
