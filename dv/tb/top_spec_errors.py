@@ -194,7 +194,7 @@ def assert_open(env, fields):
         f"SA {fields.index} changed state but its host record is not marked open")
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def sa_state_double_errors(dut):
     env = await setup(dut, seed=1301)
     rng = env.rng
@@ -263,7 +263,7 @@ async def sa_state_double_errors(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def sa_parameters_double_errors(dut):
     env = await setup(dut, seed=1302)
     rng = env.rng
@@ -313,7 +313,7 @@ async def sa_parameters_double_errors(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def sa_key_double_errors(dut):
     env = await setup(dut, seed=1303)
     rng = env.rng
@@ -389,7 +389,7 @@ async def sa_key_double_errors(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def hmac_state_double_errors(dut):
     env = await setup(dut, seed=1304)
     rng = env.rng
@@ -446,7 +446,7 @@ async def hmac_state_double_errors(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def sa_tag_double_errors(dut):
     env = await setup(dut, seed=1305)
     rng = env.rng
@@ -530,7 +530,7 @@ async def corrected_once(env, expected):
     assert counts == (expected, 0), f"ECC_CORRECTED and ECC_UNCORRECTABLE {counts}, expected ({expected}, 0)"
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
+@cocotb.test(timeout_time=4, timeout_unit="ms")
 async def single_errors_each_memory(dut):
     """One single-bit error in every SA cache and job table memory but the reorder links, each
     written by the block, read corrected by the jobs that use it and counted once by the
@@ -579,7 +579,7 @@ async def single_errors_each_memory(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def two_chunks_count_two(dut):
     """Two bits in different 64-bit chunks of one SA word are two corrected errors, counted
     two in ECC_CORRECTED, and no job fails."""
@@ -609,7 +609,7 @@ async def two_chunks_count_two(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def poison_bitmap_double_errors(dut):
     """A poison bitmap word with two bad bits has lost the bits of its 64 SAs, so every one of
     them fails until sa_add replaces it, whether a lookup or the scrubber meets it first."""
@@ -681,7 +681,7 @@ async def ring_bit(env, register, ring):
     return bool(await env.regs.read(register) >> ring & 1)
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
+@cocotb.test(timeout_time=3, timeout_unit="ms")
 async def reorder_link_errors(dut):
     """A ring's reorder link word with one bad bit is read corrected and counted by the
     scrubber. With two, the scrubber only reports it, and the retirement that reads it halts
