@@ -335,6 +335,32 @@ Module                             Tests
                                    first-error capture and its interrupt checked.
                                    The CBC with HMAC statuses are a strict expected failure until
                                    the HMAC pairs are accepted
+``top_spec_errors``                double-bit errors in an SA's state word, parameters, lane 0 key
+                                   copy, HMAC states and tag, each met first by a job under
+                                   traffic on another ring and each met first by the scrubber
+                                   (parameters and tag in a way cleared by ``sa_delete``),
+                                   with the job's record (uncorrectable memory error, ``info``
+                                   0), its output buffer left as a pattern written before, the
+                                   first-error capture, ``ECC_LAST`` and ``STATUS_COUNT``
+                                   checked. Later jobs of the SA get what the specification
+                                   gives: poisoned at once when the state word still names the
+                                   SA, and otherwise by the next fill when the host record is
+                                   open (``dv/model/ecc_rules.py``). ``sa_add`` brings each SA
+                                   back with fresh numbers, and two scrub passes between the
+                                   ``sa_add`` and its jobs must count the damaged words again
+                                   without poisoning the new SA. A poison bitmap word with
+                                   two bad bits, met by a lookup and by the scrubber
+                                   (``ECC_LAST`` index 1,024 plus the word), fails every SA of
+                                   its 64 until each is added again. A single-bit error in each
+                                   injectable memory but the reorder links is counted once in
+                                   ``ECC_CORRECTED`` while jobs read it corrected, and two bits
+                                   in different chunks of a key, window and HMAC word count two.
+                                   A reorder link word with one bad bit is counted once, and
+                                   with two, met first by the scrubber while its job's write is
+                                   held, it is reported (memory 8, the slot), and the
+                                   retirement then halts the ring with ``RING_LOST`` set and
+                                   nothing written behind it, while another ring goes on, until
+                                   a soft reset frees the stranded jobs
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings, outbound
                                    against 25 Gb/s, a strict expected failure until the HMAC pairs
@@ -396,9 +422,11 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
   tested at the top level yet.
-* Single- and double-bit errors in the SA parameters at the top level, and in the SA
-  tags, the poison bitmap and the reorder memories once they are protected and reached
-  by injection.
+* A double-bit error in the SA parameters or an SA tag found first by the scrubber in a
+  live entry. The block reads both while it serves the job whose fill wrote them, so
+  ``top_spec_errors`` meets them first by the scrubber only in a way cleared by
+  ``sa_delete``. Keys and HMAC states reach the scrubber first through a fill whose job is
+  refused at dispatch for its output size, which reads neither.
 * Zeroize with jobs in flight at the top level.
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
@@ -412,6 +440,12 @@ by reading the plan, and are kept here until their test exists.
   runs them yet).
 * Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``. They run in the longer
   run only (``top_spec_pka``), because a P-256 job still takes close to a million cycles.
+  The first to fit would be one key generation (``top_pka_ecc.ecdh_p256_keygen_whole``),
+  which unwraps d, takes the blinding words from the DRBG, runs the whole ladder and the
+  on-curve check, and compares Q = d·G with the ``cryptography`` package's public key. It
+  simulates about 792,000 cycles, so it stays under 8 minutes only with a model that runs
+  about 1,650 cycles a second, or with a job of at most about 575,000 cycles at the 1,193
+  cycles a second it ran at (664 s).
 * A computed point that fails its on-curve check inside a job (fault-check failure). The
   unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
   because a correct core cannot produce an off-curve result.

@@ -141,6 +141,17 @@ TOP_TESTS = {
         "key_error_at_fill",
         "cbc_hmac_statuses",
     ],
+    "top_spec_errors": [
+        "sa_state_double_errors",
+        "sa_parameters_double_errors",
+        "sa_key_double_errors",
+        "hmac_state_double_errors",
+        "sa_tag_double_errors",
+        "single_errors_each_memory",
+        "two_chunks_count_two",
+        "poison_bitmap_double_errors",
+        "reorder_link_errors",
+    ],
     "top_corners": [
         "five_sas_one_set",
         "fifth_sa_beside_busy_set",
@@ -205,6 +216,9 @@ DEFAULT_ONLY = {
 # The SA cache's fill path is the same in both builds
 DEFAULT_ONLY |= {f"top_spec_sa.{testcase}" for testcase in TOP_TESTS["top_spec_sa"]}
 
+# The error manager's SECDED paths are the same in both builds
+DEFAULT_ONLY |= {f"top_spec_errors.{testcase}" for testcase in TOP_TESTS["top_spec_errors"]}
+
 # The ECC checks need the PKA, and pk_opcodes_without_pka shows the refusal in the reduced build
 DEFAULT_ONLY |= {f"top_pka_ecc.{testcase}" for testcase in TOP_TESTS["top_pka_ecc"]}
 
@@ -228,6 +242,7 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 CBC_OUT_REFUSED = "the ESP engine's HMAC class refuses outbound AES-CBC jobs with malformed descriptor"
+LATER_PASS_POISONS = "a later scrub pass over a damaged SA entry poisons the SA that sa_add put there in the meantime"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 416,790 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "outbound AES-CBC with HMAC is not built: the ESP engine refuses its jobs",
@@ -236,6 +251,11 @@ KNOWN_FAILURES = {
     ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CBC_OUT_REFUSED,
     ("top", "top_spec_hmac.hmac_beside_gcm"): CBC_OUT_REFUSED,
     ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CBC_OUT_REFUSED,
+    ("top", "top_spec_errors.sa_parameters_double_errors"): LATER_PASS_POISONS,
+    ("top", "top_spec_errors.sa_key_double_errors"): "a job whose key read is uncorrectable writes its output buffer; " + LATER_PASS_POISONS,
+    ("top", "top_spec_errors.hmac_state_double_errors"): "a job whose HMAC state read is uncorrectable writes its output buffer; " + LATER_PASS_POISONS,
+    ("top", "top_spec_errors.two_chunks_count_two"): "ECC_CORRECTED counts two corrected chunks of one word once",
+    ("top", "top_spec_errors.reorder_link_errors"): "the reorder link words have no SECDED and injection memory 8 reaches nothing",
 }
 
 
