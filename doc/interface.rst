@@ -145,7 +145,8 @@ Offset         Name                       Access  Contents
 0x0144         ``SCRUB_CFG``              RW      bit 0 enable (reset 1), bits 31:16 interval in
                                                   cycles (reset 256)
 0x0148         ``ECC_CORRECTED``          RW      single-bit errors the scrubber corrected,
-                                                  saturating; any write clears it
+                                                  one per chunk, saturating; any write
+                                                  clears it
 0x014C         ``ECC_UNCORRECTABLE``      RW      uncorrectable words the scrubber found,
                                                   saturating; any write clears it
 0x0150         ``ECC_LAST``               RW      last uncorrectable word the scrubber found:
@@ -250,7 +251,8 @@ cache, and it reads no word while a write-back or a restore is using the buffer.
 and the poison word are read in a cycle without a lookup, so under steady lookup traffic
 their read can wait until the traffic pauses.
 
-A single-bit error is corrected in place and counted in ``ECC_CORRECTED``. The
+A single-bit error is corrected in place and counted in ``ECC_CORRECTED``, once per chunk,
+so a scrub that corrects two chunks of one word counts two. The
 corrected word is written in the next cycle without another write, and it is dropped
 if the block writes the same word first, because that word is newer. An error in a
 word the block rewrites between the scrub read and the check is not reported.

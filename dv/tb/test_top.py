@@ -220,7 +220,6 @@ CTR_CBC_REFUSED = "the ESP engine's HMAC class refuses AES-CTR and AES-CBC jobs 
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 420,470 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "AES-CBC with HMAC is not built: the ESP engine refuses jobs on AES-CBC SAs",
-    ("top", "top_spec_status.injection_rules"): "found by the specification tests, see known issues",
     ("top", "top_spec_hmac.outbound_every_pair"): CTR_CBC_REFUSED,
     ("top", "top_spec_hmac.inbound_every_pair"): CTR_CBC_REFUSED,
     ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CTR_CBC_REFUSED,

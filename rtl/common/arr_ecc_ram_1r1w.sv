@@ -11,29 +11,30 @@ module arr_ecc_ram_1r1w
     parameter  int unsigned DATA_W  = 64,
     parameter  int unsigned DEPTH   = 256,
     parameter  int unsigned CHUNK_W = 64,
-    localparam int unsigned INDEX_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
+    input  logic               clk,
     // Owners with bound checkers use their reset in disable iff, which Verilator counts as
     // a synchronous use of the net
     /* verilator lint_off SYNCASYNCNET */
-    input  logic              rst_n,
+    input  logic               rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic              write_enable,
+    input  logic               write_enable,
     input  logic [INDEX_W-1:0] write_addr,
-    input  logic [DATA_W-1:0] write_data,
-    input  logic              read_enable,
+    input  logic [ DATA_W-1:0] write_data,
+    input  logic               read_enable,
     input  logic [INDEX_W-1:0] read_addr,
-    output logic [DATA_W-1:0] read_data,
-    output logic              single_error,
-    output logic              double_error,
+    output logic [ DATA_W-1:0] read_data,
+    output logic               single_error,
+    output logic               double_error,
 
-    output logic              scrub_ready,
-    input  logic              scrub_valid,
-    input  logic [INDEX_W-1:0] scrub_addr,
-    output logic              scrub_result_valid,
-    output logic              scrub_result_single,
-    output logic              scrub_result_double,
+    output logic                       scrub_ready,
+    input  logic                       scrub_valid,
+    input  logic         [INDEX_W-1:0] scrub_addr,
+    output logic                       scrub_result_valid,
+    output logic                       scrub_result_single,
+    output logic                       scrub_result_double,
+    output scrub_count_t               scrub_result_count,
 
     input  logic        inject_valid,
     input  ecc_inject_t inject,
@@ -181,5 +182,16 @@ module arr_ecc_ram_1r1w
   assign scrub_result_valid = scrub_read_q;
   assign scrub_result_single = scrub_fresh && single_error && !double_error;
   assign scrub_result_double = scrub_fresh && double_error;
+
+  // One corrected error per chunk
+  always_comb begin
+    scrub_result_count = '0;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      scrub_result_count += SCRUB_COUNT_W'(chunk_single[chunk]);
+    end
+    if (!scrub_fresh || double_error) begin
+      scrub_result_count = '0;
+    end
+  end
 
 endmodule

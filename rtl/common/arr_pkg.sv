@@ -660,6 +660,10 @@ package arr_pkg;
   // Error manager: ECC injection and scrubbing of the protected memories
   localparam int unsigned ECC_BIT_W = 11;
   localparam int unsigned SCRUB_ADDR_W = 16;
+  localparam int unsigned SCRUB_COUNT_W = 8;
+
+  // Corrected errors of one scrub, one per chunk
+  typedef logic [SCRUB_COUNT_W-1:0] scrub_count_t;
 
   localparam int unsigned ECC_MEMORY_W = 4;
 
@@ -687,7 +691,7 @@ package arr_pkg;
   typedef struct packed {
     ecc_memory_e             memory;
     logic [SCRUB_ADDR_W-1:0] addr;
-    logic                    corrected;
+    scrub_count_t            corrected;
     logic                    uncorrectable;
   } scrub_result_t;
 

@@ -116,11 +116,9 @@ module arr_err
   logic last_in_sa_q;
   ecc_memory_e last_memory_q;
   logic [SCRUB_ADDR_W-1:0] last_addr_q;
-  logic sched_single;
+  logic [COUNT_W-1:0] corrected_step;
   logic sched_double;
-  logic sa_single;
   logic sa_double;
-  logic victim_single;
   logic victim_double;
 
   // Watchdogs
@@ -152,6 +150,13 @@ module arr_err
   function automatic logic [COUNT_W-1:0] saturating_add(input logic [COUNT_W-1:0] count,
                                                          input logic increment);
     return (increment && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] saturating_sum(input logic [COUNT_W-1:0] count,
+                                                        input logic [COUNT_W-1:0] increment);
+    logic [COUNT_W:0] sum;
+    sum = {1'b0, count} + {1'b0, increment};
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
   assign write_count = host_err_reg_write_valid &&
@@ -360,11 +365,22 @@ module arr_err
   assign err_sa_scrub_addr = SCRUB_ADDR_W'(scrub_entry_q);
 
   // Scrub results
-  assign sched_single = sched_err_scrub_result_valid && sched_err_scrub_result.corrected;
+  // Corrected errors count one per chunk, so one scrubbed word can add several
+  always_comb begin
+    corrected_step = '0;
+    if (sched_err_scrub_result_valid) begin
+      corrected_step += COUNT_W'(sched_err_scrub_result.corrected);
+    end
+    if (sa_err_scrub_result_valid) begin
+      corrected_step += COUNT_W'(sa_err_scrub_result.corrected);
+    end
+    if (sa_err_victim_result_valid) begin
+      corrected_step += COUNT_W'(sa_err_victim_result.corrected);
+    end
+  end
+
   assign sched_double = sched_err_scrub_result_valid && sched_err_scrub_result.uncorrectable;
-  assign sa_single = sa_err_scrub_result_valid && sa_err_scrub_result.corrected;
   assign sa_double = sa_err_scrub_result_valid && sa_err_scrub_result.uncorrectable;
-  assign victim_single = sa_err_victim_result_valid && sa_err_victim_result.corrected;
   assign victim_double = sa_err_victim_result_valid &&
                          sa_err_victim_result.uncorrectable;
 
@@ -382,9 +398,7 @@ module arr_err
       if (write_corrected) begin
         corrected_count_q <= '0;
       end else begin
-        corrected_count_q <= saturating_add(
-            saturating_add(saturating_add(corrected_count_q, sched_single), sa_single),
-            victim_single);
+        corrected_count_q <= saturating_sum(corrected_count_q, corrected_step);
       end
       if (write_uncorrectable) begin
         uncorrectable_count_q <= '0;

@@ -183,7 +183,7 @@ module arr_sa
   logic store_error_valid;
   logic victim_inject_applied;
   logic [VICTIM_W+2:0] victim_scrub_word;
-  logic victim_scrub_single;
+  scrub_count_t victim_scrub_count;
   logic victim_scrub_double;
   logic [SA_ENTRY_W-1:0] store_error_entry;
 
@@ -700,7 +700,7 @@ module arr_sa
       .scrub_word     (err_sa_scrub_addr[VICTIM_W+2:0]),
       .scrub_done     (sa_err_victim_result_valid),
       .scrub_done_word(victim_scrub_word),
-      .scrub_single   (victim_scrub_single),
+      .scrub_count    (victim_scrub_count),
       .scrub_double   (victim_scrub_double),
       .inject_valid   (err_sa_inject_valid && err_sa_inject_memory == MEM_VICTIM),
       .inject         (err_sa_inject),
@@ -710,7 +710,7 @@ module arr_sa
   assign sa_err_victim_result = '{
           memory: MEM_VICTIM,
           addr: SCRUB_ADDR_W'(victim_scrub_word),
-          corrected: victim_scrub_single,
+          corrected: victim_scrub_count,
           uncorrectable: victim_scrub_double
       };
 

@@ -803,7 +803,7 @@ module arr_sa_lookup
       tag_report_result_q <= '{
           memory: MEM_SA_TAGS,
           addr: SCRUB_ADDR_W'(scrub_entry_q),
-          corrected: tags_scrub_single,
+          corrected: scrub_count_t'(tags_scrub_single),
           uncorrectable: tags_scrub_double
       };
       scrub_repair_entry_q <= scrub_entry_q;
@@ -812,7 +812,7 @@ module arr_sa_lookup
       poison_report_result_q <= '{
           memory: MEM_SA_POISON,
           addr: SCRUB_ADDR_W'({1'b1, scrub_entry_q}),
-          corrected: poison_scrub_single,
+          corrected: scrub_count_t'(poison_scrub_single),
           uncorrectable: poison_scrub_double
       };
     end

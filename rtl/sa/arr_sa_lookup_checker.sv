@@ -88,5 +88,5 @@ bind arr_sa_lookup arr_sa_lookup_checker checker_inst (
     .scrub_issue         (scrub_issue),
     .read_set_valid      (read_set_valid),
     .scrub_done          (scrub_done),
-    .scrub_error         (scrub_result.corrected || scrub_result.uncorrectable)
+    .scrub_error         ((scrub_result.corrected != '0) || scrub_result.uncorrectable)
 );

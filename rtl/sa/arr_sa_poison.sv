@@ -189,6 +189,7 @@ module arr_sa_poison
       .scrub_result_valid (),
       .scrub_result_single(scrub_result_single),
       .scrub_result_double(ram_scrub_double),
+      .scrub_result_count (),
       .inject_valid       (inject_valid),
       .inject             (inject),
       .inject_applied     (inject_applied)

@@ -137,27 +137,34 @@ module arr_sa_store
   logic params_scrub_ready;
   logic [NUM_LANES-1:0] keys_scrub_ready;
   logic auth_scrub_ready;
-  logic auth_scrub_single;
   logic auth_scrub_double;
   logic state_scrub_valid;
-  logic state_scrub_single;
   logic state_scrub_double;
-  logic params_scrub_single;
   logic params_scrub_double;
-  logic [NUM_LANES-1:0] keys_scrub_single;
   logic [NUM_LANES-1:0] keys_scrub_double;
-  // Every RAM is issued with the state RAM, so its valid stands for all of them
+  scrub_count_t state_scrub_count;
+  scrub_count_t params_scrub_count;
+  scrub_count_t [NUM_LANES-1:0] keys_scrub_count;
+  scrub_count_t auth_scrub_count;
+  scrub_count_t [WINDOW_BEATS-1:0] window_scrub_count;
+  scrub_count_t scrub_count;
+  // Every RAM is issued with the state RAM, so its valid stands for all of them, and the
+  // counts stand for the single-error flags
   /* verilator lint_off UNUSEDSIGNAL */
   logic params_scrub_valid;
   logic [NUM_LANES-1:0] keys_scrub_valid;
   logic auth_scrub_valid;
+  logic auth_scrub_single;
+  logic state_scrub_single;
+  logic params_scrub_single;
+  logic [NUM_LANES-1:0] keys_scrub_single;
+  logic [WINDOW_BEATS-1:0] window_scrub_single;
   /* verilator lint_on UNUSEDSIGNAL */
   logic state_inject_applied;
   logic params_inject_applied;
   logic [NUM_LANES-1:0] keys_inject_applied;
   logic auth_inject_applied;
   logic [WINDOW_BEATS-1:0] window_scrub_ready;
-  logic [WINDOW_BEATS-1:0] window_scrub_single;
   logic [WINDOW_BEATS-1:0] window_scrub_double;
   logic [WINDOW_BEATS-1:0] window_inject_applied;
   logic window_init_q;
@@ -263,6 +270,7 @@ module arr_sa_store
       .scrub_result_valid (state_scrub_valid),
       .scrub_result_single(state_scrub_single),
       .scrub_result_double(state_scrub_double),
+      .scrub_result_count (state_scrub_count),
       .inject_valid       (inject_valid && inject_memory == MEM_SA_STATE),
       .inject             (inject),
       .inject_applied     (state_inject_applied)
@@ -304,6 +312,7 @@ module arr_sa_store
       .scrub_result_valid (params_scrub_valid),
       .scrub_result_single(params_scrub_single),
       .scrub_result_double(params_scrub_double),
+      .scrub_result_count (params_scrub_count),
       .inject_valid       (inject_valid && inject_memory == MEM_SA_PARAMS),
       .inject             (inject),
       .inject_applied     (params_inject_applied)
@@ -332,6 +341,7 @@ module arr_sa_store
         .scrub_result_valid (keys_scrub_valid[lane]),
         .scrub_result_single(keys_scrub_single[lane]),
         .scrub_result_double(keys_scrub_double[lane]),
+        .scrub_result_count (keys_scrub_count[lane]),
         .inject_valid       (inject_valid && inject_memory == MEM_SA_KEYS && lane == 0),
         .inject             (inject),
         .inject_applied     (keys_inject_applied[lane])
@@ -359,6 +369,7 @@ module arr_sa_store
       .scrub_result_valid (auth_scrub_valid),
       .scrub_result_single(auth_scrub_single),
       .scrub_result_double(auth_scrub_double),
+      .scrub_result_count (auth_scrub_count),
       .inject_valid       (inject_valid && inject_memory == MEM_SA_AUTH),
       .inject             (inject),
       .inject_applied     (auth_inject_applied)
@@ -430,6 +441,7 @@ module arr_sa_store
         .scrub_result_valid (window_scrub_valid[bank]),
         .scrub_result_single(window_scrub_single[bank]),
         .scrub_result_double(window_scrub_double[bank]),
+        .scrub_result_count (window_scrub_count[bank]),
         .inject_valid       (inject_valid && inject_memory == MEM_SA_WINDOW && bank == 0),
         .inject             (inject),
         .inject_applied     (window_inject_applied[bank])
@@ -530,6 +542,17 @@ module arr_sa_store
     end
   end
 
+  // Corrected errors of every RAM of the entry
+  always_comb begin
+    scrub_count = state_scrub_count + params_scrub_count + auth_scrub_count;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      scrub_count += keys_scrub_count[lane];
+    end
+    for (int bank = 0; bank < WINDOW_BEATS; bank++) begin
+      scrub_count += window_scrub_count[bank];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (scrub_valid && scrub_ready) begin
       scrub_entry_q <= scrub_entry;
@@ -539,9 +562,7 @@ module arr_sa_store
     end
     if (state_scrub_valid) begin
       scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_entry_q);
-      scrub_result.corrected <= state_scrub_single || params_scrub_single ||
-                                (|keys_scrub_single) || auth_scrub_single ||
-                                (|window_scrub_single);
+      scrub_result.corrected <= scrub_count;
       scrub_result.uncorrectable <= state_scrub_double || params_scrub_double ||
                                     (|keys_scrub_double) || auth_scrub_double ||
                                     (|window_scrub_double);

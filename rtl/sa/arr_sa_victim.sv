@@ -64,7 +64,7 @@ module arr_sa_victim
     input  logic         [  VICTIM_W+2:0] scrub_word,
     output logic                          scrub_done,
     output logic         [  VICTIM_W+2:0] scrub_done_word,
-    output logic                          scrub_single,
+    output scrub_count_t                  scrub_count,
     output logic                          scrub_double,
     input  logic                          inject_valid,
     input  ecc_inject_t                   inject,
@@ -132,8 +132,8 @@ module arr_sa_victim
   logic scrub_issue;
   logic scrub_ram_ready;
   logic scrub_read_valid;
-  logic scrub_read_single;
   logic scrub_read_double;
+  scrub_count_t scrub_read_count;
   logic [BUFFER_W-1:0] ram_read_addr;
   logic ram_write_enable;
   logic [BUFFER_W-1:0] ram_write_addr;
@@ -143,6 +143,7 @@ module arr_sa_victim
   // Read corrections on the write-back and restore paths are left to the scrubber
   /* verilator lint_off UNUSEDSIGNAL */
   logic ram_single;
+  logic scrub_read_single;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot allocation on the first beat of a push
@@ -233,6 +234,7 @@ module arr_sa_victim
       .scrub_result_valid (scrub_read_valid),
       .scrub_result_single(scrub_read_single),
       .scrub_result_double(scrub_read_double),
+      .scrub_result_count (scrub_read_count),
       .inject_valid       (inject_valid),
       .inject             (inject),
       .inject_applied     (inject_applied)
@@ -265,7 +267,7 @@ module arr_sa_victim
       scrub_done_word <= scrub_word_q;
     end
     if (scrub_read_valid) begin
-      scrub_single <= scrub_read_single;
+      scrub_count  <= scrub_read_count;
       scrub_double <= scrub_read_double;
     end
   end

@@ -26,14 +26,14 @@ module arr_sched_job_table
     output job_result_t             read_result,
     output logic                    read_result_error,
 
-    output logic                          scrub_ready,
-    input  logic                          scrub_valid,
+    output logic                             scrub_ready,
+    input  logic                             scrub_valid,
     // Addresses past the table wrap
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [SCRUB_ADDR_W-1:0] scrub_addr,
+    input  logic          [SCRUB_ADDR_W-1:0] scrub_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          scrub_result_valid,
-    output scrub_result_t                 scrub_result,
+    output logic                             scrub_result_valid,
+    output scrub_result_t                    scrub_result,
 
     input  logic        inject_info_valid,
     input  logic        inject_result_valid,
@@ -57,13 +57,16 @@ module arr_sched_job_table
   logic info_scrub_ready;
   logic result_scrub_ready;
   logic info_scrub_valid;
-  logic info_scrub_single;
   logic info_scrub_double;
-  // Both RAMs are issued together, so the descriptor word's valid stands for both
+  scrub_count_t info_scrub_count;
+  scrub_count_t result_scrub_count;
+  // Both RAMs are issued together, so the descriptor word's valid stands for both, and the
+  // counts stand for the single-error flags
   /* verilator lint_off UNUSEDSIGNAL */
   logic result_scrub_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic info_scrub_single;
   logic result_scrub_single;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic result_scrub_double;
   logic info_inject_applied;
   logic result_inject_applied;
@@ -84,7 +87,7 @@ module arr_sched_job_table
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset fill, one slot per cycle, in cycles the owners leave free
-  assign init_info_write = !init_done_q && !alloc_valid;
+  assign init_info_write   = !init_done_q && !alloc_valid;
   assign init_result_write = !init_done_q && !done_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -135,7 +138,7 @@ module arr_sched_job_table
     if (info_scrub_valid) begin
       scrub_result.memory <= info_scrub_double ? MEM_JOB_INFO : MEM_JOB_RESULT;
       scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_job_q);
-      scrub_result.corrected <= info_scrub_single || result_scrub_single;
+      scrub_result.corrected <= info_scrub_count + result_scrub_count;
       scrub_result.uncorrectable <= info_scrub_double || result_scrub_double;
     end
   end
@@ -162,6 +165,7 @@ module arr_sched_job_table
       .scrub_result_valid (info_scrub_valid),
       .scrub_result_single(info_scrub_single),
       .scrub_result_double(info_scrub_double),
+      .scrub_result_count (info_scrub_count),
       .inject_valid       (inject_info_valid),
       .inject             (inject),
       .inject_applied     (info_inject_applied)
@@ -191,6 +195,7 @@ module arr_sched_job_table
       .scrub_result_valid (result_scrub_valid),
       .scrub_result_single(result_scrub_single),
       .scrub_result_double(result_scrub_double),
+      .scrub_result_count (result_scrub_count),
       .inject_valid       (inject_result_valid),
       .inject             (inject),
       .inject_applied     (result_inject_applied)

@@ -36,6 +36,10 @@ class Model:
                 chunks[position // CODE_W] += 1
         self.flips[addr] = chunks
 
+    def corrected(self, addr):
+        chunks = self.flips.get(addr, [0] * CHUNKS)
+        return 0 if any(count >= 2 for count in chunks) else sum(count == 1 for count in chunks)
+
     def kind(self, addr):
         chunks = self.flips.get(addr, [0] * CHUNKS)
         if any(count >= 2 for count in chunks):
@@ -51,7 +55,7 @@ async def run(dut, cycles, seed, write_rate, read_rate, scrub_rate, inject_rate)
     armed = None
     reads = []
     scrubs = []
-    results = {"clean": 0, "corrected": 0, "uncorrectable": 0, "reads": 0}
+    results = {"clean": 0, "corrected": 0, "uncorrectable": 0, "reads": 0, "chunks": 0}
 
     # Every word starts written and clean
     for addr in range(DEPTH):
@@ -101,13 +105,16 @@ async def run(dut, cycles, seed, write_rate, read_rate, scrub_rate, inject_rate)
             assert int(dut.double_error.value) == (kind == "uncorrectable"), f"read of {addr}: double flag"
             results["reads"] += 1
         assert int(dut.scrub_result_valid.value) == len(scrubs)
-        for addr, kind, stale in scrubs:
+        for addr, kind, count, stale in scrubs:
             if stale or (write and write_addr == addr):
-                kind = "clean"
+                kind, count = "clean", 0
             single = int(dut.scrub_result_single.value)
             double = int(dut.scrub_result_double.value)
             assert (single, double) == (int(kind == "corrected"), int(kind == "uncorrectable")), \
                 f"scrub of {addr}: single {single} double {double}, expected {kind}"
+            corrected = int(dut.scrub_result_count.value)
+            assert corrected == count, f"scrub of {addr}: {corrected} corrected errors, expected {count}"
+            results["chunks"] += count
             if kind == "corrected":
                 # The write-back repairs the word unless the owner writes it first
                 model.flips[addr] = [0] * CHUNKS
@@ -117,7 +124,7 @@ async def run(dut, cycles, seed, write_rate, read_rate, scrub_rate, inject_rate)
 
         # State after this edge
         reads = [(read_addr, model.data[read_addr], model.kind(read_addr))] if read else []
-        scrubs = [(scrub_addr, model.kind(scrub_addr), write and write_addr == scrub_addr)] if scrub else []
+        scrubs = [(scrub_addr, model.kind(scrub_addr), model.corrected(scrub_addr), write and write_addr == scrub_addr)] if scrub else []
         if write:
             flips = []
             if armed is not None:
@@ -156,6 +163,8 @@ async def scrub_and_inject_random(dut):
     await start(dut)
     results = await run(dut, 6000, seed=1, write_rate=0.3, read_rate=0.4, scrub_rate=0.5, inject_rate=0.05)
     assert results["corrected"] > 20 and results["uncorrectable"] > 20, results
+    # Some scrubbed words carried a corrected error in both chunks
+    assert results["chunks"] > results["corrected"], results
 
 
 @cocotb.test()

@@ -60,7 +60,7 @@ def unpack_inject(value):
 
 
 def pack_scrub(addr, corrected, uncorrectable, memory=0):
-    return (memory << 18) | (addr << 2) | (corrected << 1) | uncorrectable
+    return (memory << 25) | (addr << 9) | (corrected << 1) | uncorrectable
 
 
 def pack_event(unit, code, ring, job, addr=0):
@@ -338,20 +338,22 @@ async def scrub_results(dut):
         job_kind = rng.choice(["clean", "corrected", "uncorrectable"])
         sa_kind = rng.choice(["clean", "corrected", "uncorrectable"])
         victim_kind = rng.choice(["clean", "corrected", "uncorrectable"])
+        # A scrub that corrects several chunks reports them all
+        counts = [rng.choice([1, 1, 2, 3, 12]) for _ in range(3)]
         job_memory = rng.choice([MEM_JOB_INFO, MEM_JOB_RESULT])
         sa_memory = rng.choice([MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS, MEM_SA_WINDOW])
         dut.sched_err_scrub_result_valid.value = int(job_result)
-        dut.sched_err_scrub_result.value = pack_scrub(job_addr, job_kind == "corrected", job_kind == "uncorrectable",
+        dut.sched_err_scrub_result.value = pack_scrub(job_addr, counts[0] * (job_kind == "corrected"), job_kind == "uncorrectable",
                                                       job_memory)
         dut.sa_err_scrub_result_valid.value = int(sa_result)
-        dut.sa_err_scrub_result.value = pack_scrub(sa_addr, sa_kind == "corrected", sa_kind == "uncorrectable",
+        dut.sa_err_scrub_result.value = pack_scrub(sa_addr, counts[1] * (sa_kind == "corrected"), sa_kind == "uncorrectable",
                                                    sa_memory)
         dut.sa_err_victim_result_valid.value = int(victim_result)
-        dut.sa_err_victim_result.value = pack_scrub(victim_addr, victim_kind == "corrected",
+        dut.sa_err_victim_result.value = pack_scrub(victim_addr, counts[2] * (victim_kind == "corrected"),
                                                           victim_kind == "uncorrectable", MEM_VICTIM)
-        for present, kind in ((job_result, job_kind), (sa_result, sa_kind), (victim_result, victim_kind)):
+        for present, kind, count in zip((job_result, sa_result, victim_result), (job_kind, sa_kind, victim_kind), counts):
             if present:
-                corrected += kind == "corrected"
+                corrected += count * (kind == "corrected")
                 uncorrectable += kind == "uncorrectable"
         if job_result and job_kind == "uncorrectable":
             last = (0, job_memory, job_addr)
