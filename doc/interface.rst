@@ -640,18 +640,35 @@ Code  Status                      Raised by
 ====  ==========================  =====================================================
 
 A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
-would not fit, an SA entry whose state or parameters fail their SECDED check) writes
-nothing and has ``info`` 0. Such an SA entry is neither used nor updated, the job counts
-nothing against the SA, and the entry is invalidated as for a scrubbed uncorrectable
-entry.
+would not fit, an SA entry whose state, parameters or replay window fail their SECDED
+check) writes nothing and has ``info`` 0. It reads nothing past the packet header that
+was read before dispatch, takes no sequence number and counts nothing against the SA.
+An SA entry that failed its check is neither used nor updated, and it is invalidated as
+for a scrubbed uncorrectable entry.
 
-A job whose key read fails its SECDED check has already passed dispatch. It runs through
-its lane with a zero key over zero text, so its output buffer holds bytes that depend on
-neither the key nor the payload, and it completes with uncorrectable memory error and
-``out_len`` 0. An outbound job keeps the sequence number and byte count it took at
-dispatch, which leaves a gap in the SA's numbers and never a reuse. An inbound one passes
-the commit without changing the window or the counters. The SA is poisoned as for a
-damaged entry, so every later job of the SA fails until ``sa_add`` replaces it.
+The keys and the HMAC states are read after dispatch, when the job has already taken its
+number and its counts. The table gives what a job does when one of its SA reads fails
+its SECDED check.
+
+=====================  =============================  ========================================
+Read that fails        Where                          Effect
+=====================  =============================  ========================================
+state word,            dispatch, before any number    nothing read past the header, nothing
+parameters or window   is assigned                    written, no sequence number, no count
+                                                      and no window change
+cipher key (either     the lane's framer, one job     payload read, nothing written to the
+lane's copy)           ahead of the lane              destination, outbound sequence number
+                                                      and counts kept, inbound window and
+                                                      counts unchanged by the commit
+HMAC states            the HMAC stage, before the     as for the cipher key
+                       packet's first output beat
+=====================  =============================  ========================================
+
+In every case the job completes with uncorrectable memory error and ``out_len`` 0, and the
+SA is poisoned, so every later job of the SA fails until ``sa_add`` replaces it. An
+outbound job that fails on its key or HMAC states leaves a gap in the SA's numbers, never
+a reuse. Its payload runs through the lane as zeros under a zero key, and nothing of it
+reaches memory.
 
 Inbound jobs write their output while
 the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave

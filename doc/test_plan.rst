@@ -57,7 +57,8 @@ Testbench                   What it covers
                             real hash cluster (``esp_hmac_tb``): NULL with each HMAC in both
                             directions and both modes, ESN on and off, payloads of 0 to 1,500
                             bytes, a one-bit error in every ICV byte of each HMAC (ICV mismatch,
-                            packet not counted), HMAC states with an uncorrectable error, the
+                            packet not counted), HMAC states with an uncorrectable error (nothing
+                            written to the destination), the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
                             200-cycle memory model with 10% ready drops
@@ -180,9 +181,11 @@ Module                             Tests
                                    traffic, found by the scrubber and by the retirement read or
                                    the dispatch lookup; status counts against the records; an
                                    uncorrectable dirty outbound SA refused until ``sa_add`` with
-                                   no sequence number reused; the lane 0 key copy corrected on
+                                   no sequence number reused and none taken by the refused jobs,
+                                   which write nothing; the lane 0 key copy corrected on
                                    the key read and by the scrubber, and a double-bit key error
-                                   failing the job that read it and poisoning the SA; a replay
+                                   failing the job that read it, with nothing written to its
+                                   destination, and poisoning the SA; a replay
                                    window corrected while it keeps judging replays, a double-bit
                                    window found by the next dispatch read (that job fails and
                                    later packets are refused) and another found by the scrubber
@@ -190,7 +193,10 @@ Module                             Tests
                                    ``sa_flush`` write-back (the table record holds the model's
                                    sequence number) and by the scrubber, and a double-bit beat
                                    failing the flush with uncorrectable memory error, poisoning
-                                   the dirty outbound SA and located by the scrubber
+                                   the dirty outbound SA and located by the scrubber; double-bit
+                                   HMAC states written by the fill of an outbound and an inbound
+                                   NULL SA, each job failing with nothing written and the SA
+                                   refused until ``sa_add``
 ``top_watchdog``                   an outbound job's lane read, and then its data write's B response,
                                    held past a DMA watchdog limit of 2,048 cycles while rings 1
                                    and 2 keep completing: the job completes once with timeout in

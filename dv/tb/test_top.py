@@ -68,6 +68,7 @@ TOP_TESTS = {
         "sa_key_ecc_fails_job",
         "replay_window_ecc",
         "victim_buffer_ecc",
+        "hmac_state_ecc_writes_nothing",
     ],
     "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit", "esp_lane_timeout",
                      "pka_timeout_and_late_done", "fault_check_capture", "quiesce_on_fatal_errors",

@@ -8,6 +8,8 @@ from model import layouts
 from model.header import H
 from top_esp import add_sas, bring_up
 from top_replay import genuine, inbound_sa
+from top_spec_hmac import add_hmac_sas, esp_job, expect_all, hmac_env, hmac_sa, ip_packet, peer
+from model import hmac_spec
 
 SCRUB_FAST = (1 << H.SCRUB_CFG_INTERVAL_SHIFT) | H.SCRUB_CFG_ENABLE
 SCRUB_OFF = 1 << H.SCRUB_CFG_INTERVAL_SHIFT
@@ -70,6 +72,18 @@ async def check_counts(env):
     counts = await status_counts(env)
     for code in range(12):
         assert counts[code] == env.scoreboard.statuses[code], f"status {code}: count {counts[code]}, records {env.scoreboard.statuses[code]}"
+
+
+def watch_writes(env, job):
+    """Every write that lands in the job's destination, from now on."""
+    landed = []
+    for address, length in job.dst:
+        env.memory.on_write(address, length, lambda at, data: landed.append((at, len(data))))
+    return landed
+
+
+def record_of(env, job):
+    return next(record for expected, record in env.scoreboard.results if expected is job)
 
 
 def last_memory(value):
@@ -190,10 +204,14 @@ async def sa_state_ecc_dirty_outbound(dut):
     for _ in range(4):
         refused.append(env.esp_out(0, victim.index, inner_packet(rng, 300)))
         env.esp_out(1, other.index, inner_packet(rng, 800))
+    landed = [watch_writes(env, job) for job in refused]
     await env.doorbell(0)
     await env.doorbell(1)
     await env.wait_done()
     assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+    # The first of them read the bad state word at dispatch, before a number was assigned
+    assert not any(landed), f"a refused job wrote its destination: {landed}"
+    assert all(record_of(env, job).info == 0 for job in refused), "a refused job took a sequence number"
     valid, unit, code, _, _ = await capture(env)
     assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
 
@@ -259,9 +277,11 @@ async def sa_key_ecc_fails_job(dut):
     failed = env.esp_out(0, victim.index, inner_packet(rng, 700))
     failed.status = H.ST_UNCORRECTABLE
     failed.out_len = 0
+    landed = watch_writes(env, failed)
     await env.doorbell(0)
     await env.wait_done()
     assert await applied(env)
+    assert not landed, f"the job with a bad key wrote its destination: {landed[:4]}"
     valid, unit, code, _, _ = await capture(env)
     assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
     assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL
@@ -465,3 +485,50 @@ async def victim_buffer_ecc(dut):
     await check_counts(env)
     env.scoreboard.check_sequence_sets()
     env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def hmac_state_ecc_writes_nothing(dut):
+    """A double-bit error in an SA's HMAC states, written by the fill of its first job, fails
+    that job in each direction with uncorrectable memory error. Neither job writes its
+    destination, the inbound one moves no window, and the SA stays poisoned until sa_add."""
+    env = await hmac_env(dut, seed=66, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    outbound = hmac_sa(rng, 7601, hmac_spec.CIPHER_NULL, H.AUTH_SHA256_128)
+    inbound = hmac_sa(rng, 7602, hmac_spec.CIPHER_NULL, H.AUTH_SHA384_192, inbound=True, replay=True)
+    expect_all(await add_hmac_sas(env, 0, [outbound, inbound]))
+
+    for fields, opcode in ((outbound, H.OP_ESP_OUT), (inbound, H.OP_ESP_IN)):
+        await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+        await arm(env, H.MEM_SA_AUTH, 6, 30)
+        packet = ip_packet(rng, 4, 300)
+        if opcode == H.OP_ESP_IN:
+            packet = peer(fields, packet, 5)
+        # The model takes the SA as poisoned from this job on, which is what the block does
+        env.model.sas[fields.index].poisoned = True
+        failed = esp_job(env, 1, opcode, fields.index, packet)
+        assert failed.status == H.ST_UNCORRECTABLE
+        landed = watch_writes(env, failed)
+        await env.doorbell(1)
+        await env.wait_done()
+        assert await applied(env), "the fill did not take the injection"
+        assert not landed, f"the job with bad HMAC states wrote its destination: {landed[:4]}"
+        valid, unit, code, _, _ = await capture(env)
+        assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
+
+    # Both SAs refuse until sa_add replaces them
+    refused = [esp_job(env, 1, H.OP_ESP_OUT, outbound.index, ip_packet(rng, 4, 200)),
+               esp_job(env, 1, H.OP_ESP_IN, inbound.index, peer(inbound, ip_packet(rng, 4, 200), 6))]
+    await env.doorbell(1)
+    await env.wait_done()
+    assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+    expect_all(await add_hmac_sas(env, 0, [outbound, inbound]))
+    jobs = [esp_job(env, 1, H.OP_ESP_OUT, outbound.index, ip_packet(rng, 6, 500)),
+            esp_job(env, 1, H.OP_ESP_IN, inbound.index, peer(inbound, ip_packet(rng, 4, 500), 5))]
+    expect_all(jobs)
+    await env.doorbell(1)
+    await env.wait_done()
+    await check_counts(env)
+    env.finish()
+

@@ -3,6 +3,8 @@
 // go through the byte packer, so the write stream carries dense beats only. Inbound it also
 // checks the padding and takes the next header as the plaintext passes. A job finishes when
 // all its write responses are back. The HMAC framer's ICV comes in one or two tag beats.
+// A job whose key or HMAC states failed their SECDED check writes nothing: its lane output
+// is taken and dropped, and it finishes without waiting for a response.
 module arr_esp_egress
   import arr_pkg::*;
   import arr_esp_pkg::*;
@@ -24,9 +26,7 @@ module arr_esp_egress
     input  logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error,
     input  logic            [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error,
     // Set only by the HMAC stage, whose SA states may fail their SECDED check
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [(1<<LANE_PACKET_W)-1:0] lane_egress_state_error,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     lane_esp_valid,
     output logic                                     esp_lane_ready,
     input  lane_out_t                                lane_esp_block,
@@ -54,6 +54,7 @@ module arr_esp_egress
   typedef struct packed {
     esp_lane_done_t done;
     logic           two_writes;
+    logic           no_write;
   } resp_wait_t;
 
   typedef enum logic [3:0] {
@@ -197,6 +198,10 @@ module arr_esp_egress
 
   // Sequencer
   egress_state_e state;
+  logic start;
+  logic drop_start;
+  logic drop;
+  logic data_take;
   logic [1:0] chunk;
   logic [LEN_W-1:0] text_left;
   logic icv_match;
@@ -214,6 +219,12 @@ module arr_esp_egress
   assign head_frame = (state == EGRESS_HEAD2) ? fixed_frame : job.frame;
   assign chunk_left = head_len - FRAME_LEN_W'({chunk, 5'd0});
   assign last_data = (text_left <= LEN_W'(out_block.bytes));
+
+  // The HMAC stage flags a packet's states before its first output beat, so the HMAC
+  // egress waits for that beat before it decides on the write
+  assign start = job_valid && (!HMAC || out_valid);
+  assign drop_start = ingress_egress_key_error[head.packet] ||
+      (HMAC && lane_egress_state_error[head.packet]);
   assign pad_len = window[WINDOW_BYTES-2];
   assign pad_ok = (pad_len == 8'd0) ||
       (window_run[WINDOW_BYTES-3] && window[WINDOW_BYTES-3] == pad_len);
@@ -248,24 +259,25 @@ module arr_esp_egress
         pack_last = (state == EGRESS_HEAD2) && (chunk_left <= FRAME_LEN_W'(BEAT_BYTES));
       end
       EGRESS_DATA: begin
-        pack_valid = out_valid;
+        pack_valid = out_valid && !drop;
         pack_data  = AXI_DATA_W'(swap_block(out_block.data));
         pack_bytes = BEAT_COUNT_W'(out_block.bytes);
         pack_last  = job.hit.inbound && last_data;
-        out_ready  = pack_ready;
+        out_ready  = drop || pack_ready;
       end
       EGRESS_TAG: begin
-        pack_valid = out_valid && !job.hit.inbound;
+        pack_valid = out_valid && !job.hit.inbound && !drop;
         pack_data  = AXI_DATA_W'(swap_block(out_block.data));
         pack_bytes = HMAC ? BEAT_COUNT_W'(out_block.bytes) : BEAT_COUNT_W'(ICV_BYTES);
         pack_last  = HMAC ? out_block.last : 1'b1;
-        out_ready  = job.hit.inbound || pack_ready;
+        out_ready  = job.hit.inbound || drop || pack_ready;
       end
       default: ;
     endcase
   end
 
-  assign fix_start = (state == EGRESS_TAG) && out_valid && job.hit.inbound && !job.tunnel;
+  assign fix_start = (state == EGRESS_TAG) && out_valid && job.hit.inbound && !job.tunnel && !drop;
+  assign data_take = (state == EGRESS_DATA) && out_valid && out_ready;
   assign job_pop   = (state == EGRESS_FINISH) && resp_ready;
   assign resp_push = job_pop;
 
@@ -285,8 +297,8 @@ module arr_esp_egress
     end else begin
       unique case (state)
         EGRESS_IDLE: begin
-          if (job_valid) begin
-            state <= EGRESS_CMD;
+          if (start) begin
+            state <= drop_start ? EGRESS_DATA : EGRESS_CMD;
           end
         end
         EGRESS_CMD: begin
@@ -300,7 +312,7 @@ module arr_esp_egress
           end
         end
         EGRESS_DATA: begin
-          if (out_valid && pack_ready && last_data) begin
+          if (data_take && last_data) begin
             state <= EGRESS_TAG;
           end
         end
@@ -371,6 +383,14 @@ module arr_esp_egress
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop <= 1'b0;
+    end else if (state == EGRESS_IDLE) begin
+      drop <= drop_start;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == EGRESS_IDLE) begin
       chunk <= '0;
@@ -381,7 +401,7 @@ module arr_esp_egress
     if ((state == EGRESS_HEAD || state == EGRESS_HEAD2) && pack_ready) begin
       chunk <= (chunk_left <= FRAME_LEN_W'(BEAT_BYTES)) ? 2'd0 : chunk + 2'd1;
     end
-    if (state == EGRESS_DATA && out_valid && pack_ready) begin
+    if (data_take) begin
       text_left <= text_left - LEN_W'(plain_bytes);
       for (int index = 0; index < WINDOW_BYTES; index++) begin
         window[index] <= joined[index+32'(plain_bytes)];
@@ -396,19 +416,18 @@ module arr_esp_egress
   // Result and write responses
   always_comb begin
     resp_entry = '0;
-    resp_entry.two_writes = job.hit.inbound && !job.tunnel;
+    resp_entry.two_writes = job.hit.inbound && !job.tunnel && !drop;
+    resp_entry.no_write = drop;
     resp_entry.done.hit = job.hit;
     resp_entry.done.ring = job.ring;
     resp_entry.done.soft_lifetime = job.soft_lifetime;
     resp_entry.done.info = job.seq[31:0];
     resp_entry.done.seq_high = job.seq[63:32];
     resp_entry.done.src_len = job.src_len;
-    if (ingress_egress_key_error[head.packet]) begin
+    if (drop) begin
       resp_entry.done.status = ST_UNCORRECTABLE;
     end else if (ingress_egress_read_error[head.packet]) begin
       resp_entry.done.status = ST_BUS_ERROR;
-    end else if (HMAC && lane_egress_state_error[head.packet]) begin
-      resp_entry.done.status = ST_UNCORRECTABLE;
     end else if (job.hit.inbound && !icv_match) begin
       resp_entry.done.status = ST_ICV_MISMATCH;
     end else if (job.hit.inbound && !pad_ok) begin
@@ -468,8 +487,10 @@ module arr_esp_egress
   logic done_in_ready;
 
   assign final_resp = !wait_head.two_writes || first_seen;
-  assign resp_taken = resp_valid && wait_valid && (!final_resp || done_in_ready);
-  assign wait_pop   = resp_taken && final_resp;
+  // A job that wrote nothing leaves without a response
+  assign resp_taken = resp_valid && wait_valid && !wait_head.no_write &&
+      (!final_resp || done_in_ready);
+  assign wait_pop = wait_valid && (wait_head.no_write ? done_in_ready : (resp_taken && final_resp));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,7 +504,7 @@ module arr_esp_egress
 
   always_comb begin
     done_record = wait_head.done;
-    if (write_error || resp.error) begin
+    if (!wait_head.no_write && (write_error || resp.error)) begin
       done_record.status = ST_BUS_ERROR;
     end
     if (done_record.status != ST_SUCCESS) begin

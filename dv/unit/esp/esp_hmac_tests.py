@@ -11,7 +11,7 @@ from esp_model import SA_KEYS, SA_PARAMS, ST_ICV_MISMATCH, ST_MALFORMED, ST_SUCC
 
 ST_UNCORRECTABLE = 10
 from esp_tests import (
-    Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
+    FILL, Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
 )
 from model import hmac_esp, sha
 
@@ -165,7 +165,8 @@ async def null_icv_errors(dut):
 @cocotb.test()
 async def auth_state_error(dut):
     """HMAC states that fail their SECDED check give uncorrectable memory error in both
-    directions, count no inbound packet, and leave the jobs of a sound SA alone."""
+    directions, write nothing to the destination, count no inbound packet, and leave the jobs
+    of a sound SA alone."""
     env = await start(dut, seed=645)
     rng = random.Random(16)
     jobs = []
@@ -178,9 +179,13 @@ async def auth_state_error(dut):
                 packet = inner_packet(rng, 4, rng.randrange(40, 600))
                 job = inbound_job(env, sa, packet, 31 + index) if inbound else outbound_job(env, sa, packet)
                 if sa is broken:
-                    job.expect = dict(status=ST_UNCORRECTABLE)
+                    job.expect = dict(status=ST_UNCORRECTABLE, untouched=True)
                 jobs.append(job)
     await finish(env, jobs)
+    for job in jobs:
+        if job.expect.get("untouched"):
+            assert env.memory.read(job.dst, job.dst_length) == bytes([FILL]) * job.dst_length, \
+                f"job {job.id} wrote its destination"
     assert env.sas[21].state["packets"] == 0 and env.sas[23].state["packets"] == 3
 
 
