@@ -313,11 +313,14 @@ Test                     Checks
 ``retire_throughput``    intake rate and records per cycle with all jobs already done
 ``reset_mid_traffic``    all outputs low in reset, a descriptor held from the first cycle
 ``job_table_errors``     single-bit errors corrected, double-bit errors reported
+``reorder_link_errors``  link word errors: single corrected on the walk and by a scrub,
+                         an injected double halts the ring at its job with no record
 ``pka_blocked``          a PKA that takes no job holds up no other class
 =======================  =================================================================
 
-With all jobs already done, retirement measured 0.856 records per cycle over 64 rings with
-4 jobs each, and 0.471 with 2 rings in the 4-ring build. Both runs use a CQ port that is
+With all jobs already done, retirement measured 0.723 records per cycle over 64 rings with
+4 jobs each (0.856 before the walker read its links from a RAM), and 0.471 with 2 rings in
+the 4-ring build. Both runs use a CQ port that is
 always ready and answers 4 cycles after the last beat. With one write in flight per ring, a single ring retires at
 most four records per round trip of its CQ write.
 
@@ -1939,14 +1942,18 @@ That is the scheduler's result write, which every job passes exactly once.
 
 The scrubber asks each protected memory for one word at a time over a valid and ready
 port (``err_sched_scrub_*``, ``err_sa_scrub_*``) and gets a ``scrub_result_t`` back, which
-names the memory of an uncorrectable word for ``ECC_LAST``. The
+counts the corrected chunks and names the memory of an uncorrectable word for
+``ECC_LAST``. Each ``arr_ecc_ram_1r1w`` counts the chunks it corrected
+(``scrub_result_count``), the owner adds up the counts of the RAMs read by one scrub, and
+``arr_err`` adds the three results of a cycle to ``ECC_CORRECTED`` with saturation. A
+window bank with errors in two chunks therefore counts two. The
 owner holds the request in a flop and issues it to its ``arr_ecc_ram_1r1w`` instances in
 a cycle in which none of them has a read of its own, so the port never costs the owner a
 cycle. Each RAM decodes the word one cycle later and, for a single-bit error, keeps the
 corrected word in a one-entry write-back register. That word is written in the next
 cycle in which the owner does not write, and it is dropped if the owner writes the same
 address first, either in the read cycle, the decode cycle or while it waits. The RAM
-takes no new scrub while a write-back waits. The job table fills both RAMs with zero
+takes no new scrub while a write-back waits. The job table fills its three RAMs with zero
 words after reset, the SA store fills its window banks (1,024 cycles) and the victim
 buffer its 64 words the same way, and the SA store scrubs only once the SA engine has
 finished its initialization, so the scrubber never reads a word that was never written.
@@ -1988,8 +1995,8 @@ Port                           Direction     Meaning
                                              (DMA or engine) with the job's ring
 ``sched_err_wdog_held``        sched to err  timed-out jobs still held by their engine
 ``sched_err_fault_report*``    sched to err  fault-check failure with unit, ring and job
-``sched_err_halt_*``           sched to err  a ring halted, and whether its descriptor word
-                                             was lost
+``sched_err_halt_*``           sched to err  a ring halted, and whether its descriptor or
+                                             link word was lost
 ``host_err_ring_clear_*``      host to err   a ring reset completing
 ``err_host_err*``              err to host   uncorrectable job-table word, a timeout or a
                                              fault-check failure, for the capture
@@ -2104,6 +2111,34 @@ takes it off again at the release, so the reset, the ring's in-flight limit and 
 shared slot pool all see the slot as taken. A hold comes only with a retire and a release
 only in a cycle without one, so one port carries both.
 
+Reorder links
+~~~~~~~~~~~~~
+
+The job results themselves wait for retirement in the job table's result RAM, which had
+SECDED from the start, so no separate record memory needed protecting. What the reorder
+kept in flops was the order: per slot, the next job of the ring, whether that job's CQ
+entry follows, and the slot's ring. A flipped bit there would retire another ring's job or
+skip one, so these now sit in a third SECDED RAM of the job table, ``link_ram`` (256 x 9
+data bits, 14 code bits), scrubbed and injected with the other two.
+
+Only the link word is stored. A done no longer reads the slot's ring; instead the done
+job is compared with the 64 ring heads, since the heads of listed rings are distinct
+slots and at most one matches. The link of the ring's old tail is written when a job joins
+a ring that has jobs in flight.
+
+The RAM reads one cycle after the request, so the walker reads the link of every job it
+takes that has a successor, and in the next cycle takes its head from the RAM output
+instead of ``ring_head``, which is written from the same output. A walk therefore ends
+one cycle after its last take rather than on it, which costs one cycle per batch of four
+(``retire_throughput`` in the scheduler's results). When the walker takes the tail while the ring appends, the
+new head's contiguity is not known yet, and the batch ends there.
+
+An uncorrectable link means the order behind that job is gone. The walker ends the batch
+with ``lost`` set, marks the ring lost and never walks it again, and the completion writer
+retires the batch like one with a lost descriptor word: no record, ``cq_error`` with
+``lost_info``, so the ring halts with ``RING_LOST``, and an error report for the job. The
+jobs behind it keep their slots until a soft reset, because nothing else knows their order.
+
 Not built yet
 -------------
 
@@ -2115,5 +2150,5 @@ These parts of the architecture are not in this build:
   malformed descriptor, and the CBC slots of the lanes are built but not driven,
 * a way to tell a unit to drop a timed-out job. The slot waits for the unit's own done,
   so a unit that never answers keeps its slot until a soft reset,
-* SECDED on the reorder memories (the per-ring lists in ``arr_sched_reorder`` are flops
-  without a check).
+* SECDED on the per-ring list heads and tails of ``arr_sched_reorder`` (64 of each, in
+  flops). The per-slot links are protected, see Reorder links.

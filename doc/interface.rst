@@ -176,8 +176,9 @@ Offset         Name                       Access  Contents
 0x0184         ``RING_HALTED_LO/HI``      RO      bit r set while ring r is halted by a fatal
 0x0188                                            error and not yet reset
 0x018C         ``RING_LOST_LO/HI``        RO      bit r set when ring r halted on an
-0x0190                                            uncorrectable descriptor word, clear when
-                                                  it halted on a failed completion write
+0x0190                                            uncorrectable descriptor or reorder link
+                                                  word, clear when it halted on a failed
+                                                  completion write
 0x0194         ``RING_HALTS``             RW      ring halts, saturating; any write clears it
 =============  =========================  ======  =================================================
 
@@ -208,7 +209,9 @@ Memory  Name                 Next write
                              by ``sa_add``)
 7       replay window        the next write of the first 256 window bits (bank 0), by an
                              inbound commit or a cache fill
-8       reserved             numbered for the reorder memory, not reached in this build
+8       reorder link word    the next link write: a job taking a slot on a ring that already
+                             has jobs in flight, which writes the link word of the ring's
+                             previous job
 9       victim buffer        the next write-back beat entering the victim buffer, from an
                              eviction or ``sa_flush``
 10      HMAC states          the next write of an entry: a fill, or the clearing of an entry
@@ -227,7 +230,8 @@ poison bitmap in about 1,024 cycles after every reset. An injection armed during
 writes is taken by one of them, so tests arm it after initialization.
 
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each
-(121 bits for the descriptor word, 81 for the result word), and so are the SA tag (26
+(121 bits for the descriptor word, 81 for the result word, 14 for the reorder link word),
+and so are the SA tag (26
 bits, of which bits 0 to 19 are data) and the poison bitmap word (72 bits, bits 0 to 63
 data). The other SA words are coded in
 64-bit chunks of 72 code bits, so bit ``72k + j`` is bit ``j`` of chunk ``k``, and bits
@@ -242,8 +246,8 @@ Scrubbing
 With ``SCRUB_CFG.ENABLE`` set the scrubber reads one word every ``INTERVAL`` + 1 cycles
 or more, taking the job table and the SA cache in turn and each in index order from 0.
 A read waits for a cycle in which the memory has no other read. For the job table one
-scrub reads the slot's descriptor and result words. For the SA cache one scrub reads
-entry ``n``'s state, parameters, both key copies, HMAC states and four window banks, the
+scrub reads the slot's descriptor, result and reorder link words. For the SA cache one
+scrub reads entry ``n``'s state, parameters, both key copies, HMAC states and four window banks, the
 tag of the same entry, the poison bitmap word of the same index (word ``i`` holds the bits
 of SAs 64i to 64i + 63), and word ``n`` mod 64 of the victim buffer (slot ``n`` / 8 mod 8,
 beat ``n`` mod 8). The victim buffer is therefore read 16 times in each pass over the SA
@@ -258,14 +262,29 @@ if the block writes the same word first, because that word is newer. An error in
 word the block rewrites between the scrub read and the check is not reported.
 
 An uncorrectable word is counted in ``ECC_UNCORRECTABLE`` and located in ``ECC_LAST``.
-In the SA cache the index is the entry for the state, parameters, keys and tag, and
-1024 plus the word number for the poison bitmap.
+In the job table the index is the slot, and the memory is that of the descriptor, link
+or result word, in this order when more than one is bad. In the SA cache the index is
+the entry for the state, parameters, keys and tag, and 1024 plus the word number for the
+poison bitmap.
 One in the job table is also reported to the first-error capture (unit error manager,
 ``ERR_INFO`` job and ``ERR_ADDR`` the slot). The word is left as it is, and each later
 pass reports it again until the slot is next written. A job whose result word is
 uncorrectable completes with uncorrectable memory error. A job whose descriptor word is
 uncorrectable has no trustworthy completion-queue address, so its record is not written
-and its ring halts as for a failed completion-record write. One in the SA cache is handed
+and its ring halts as for a failed completion-record write.
+
+A slot's reorder link word holds the slot of the next job of its ring and whether that
+job's completion-queue entry follows. It is written when the next job arrives, and it is
+read when the slot's job retires. One found uncorrectable by the scrubber is only
+reported, because the slot may be free or the last of its ring. When the retirement
+reads an uncorrectable one, the order of the ring behind that job is lost. The records
+of the job and of the done jobs ahead of it in the same completion-queue write are not
+written, the ring halts with ``RING_LOST`` set, and the capture gets unit scheduler,
+uncorrectable memory error, the job and its ring, with ``ERR_ADDR`` 0. The jobs behind it
+keep their slots and stay in the ring's in-flight count, so a reset of the ring does not
+finish and only a soft reset recovers it. The other rings go on.
+
+One in the SA cache is handed
 to the SA cache, which reports it (unit SA cache, ``ERR_ADDR`` the entry), invalidates
 the entry, and poisons its SA when the entry's state word is still readable and valid.
 This covers a replay window, so no inbound packet is judged against a lost window. An
@@ -379,12 +398,14 @@ Ring quiesce
 ^^^^^^^^^^^^
 
 A ring whose job hits a fatal condition is halted: a bus error on a completion-record
-write, or a descriptor word of the job table that is uncorrectable when its record is
-built (see Ring commands). The halt stops the ring's fetch, and the jobs already fetched
-drain. They run to the end and their records are dropped. The error manager shows every
-halted ring in ``RING_HALTED`` and its cause in ``RING_LOST`` until the ring's reset
-completes, and counts halts in ``RING_HALTS``. The ring's ``STATUS.HALTED``, ``ERROR`` and
-in-flight count give the rest. Software recovers the ring with the ring reset.
+write, a descriptor word of the job table that is uncorrectable when its record is
+built (see Ring commands), or an uncorrectable reorder link word (see Scrubbing). The halt
+stops the ring's fetch, and the jobs already fetched drain. They run to the end and their
+records are dropped. The error manager shows every halted ring in ``RING_HALTED`` and its
+cause in ``RING_LOST`` until the ring's reset completes, and counts halts in
+``RING_HALTS``. The ring's ``STATUS.HALTED``, ``ERROR`` and in-flight count give the rest.
+Software recovers the ring with the ring reset, except after a lost link, whose stranded
+jobs only a soft reset frees.
 
 DRBG registers
 ~~~~~~~~~~~~~~

@@ -25,7 +25,10 @@ Testbench                   What it covers
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
-                            SECDED, reset in traffic, a stalled DRBG or PKA queue beside the
+                            SECDED, reorder link errors (a single-bit error corrected on the walk
+                            and by a scrub, an injected double-bit error halting the ring at its
+                            job with no record, the jobs behind it left in their slots), reset in
+                            traffic, a stalled DRBG or PKA queue beside the
                             other classes, PKA job fields with the opcode class, engine
                             watchdog timeouts of slow ESP, PKA and DRBG jobs (one timeout
                             record in ring order, the late done dropped, the slot held until
@@ -104,12 +107,13 @@ Testbench                   What it covers
                             by that ring's reset,
                             status counts against random done events, saturation and clear,
                             injection arming for each memory, scrub pacing, order and hold under
-                            back-pressure, scrub result counts and location (memory and index)
-                            from the job table, SA cache and victim buffer ports, reset in traffic
+                            back-pressure, scrub result counts (several corrected chunks in one
+                            result) and location (memory and index) from the job table, SA cache
+                            and victim buffer ports, reset in traffic
                             with an access in the first cycle after it, and ``arr_ecc_ram_1r1w``
                             against a flip-count model under random owner reads and writes,
                             scrubs and injections (repair, dropped repair on a rewrite, stale
-                            results)
+                            results, corrected chunks counted one by one)
 ``dv/unit/pka``             Montgomery products at 256 to 2,048 bits against Python integers,
                             adder and shifter, loop and call-stack corner cases, RSA-1024 CRT with
                             its check and the public operation against ``pow``, a wrong dp, an
@@ -196,7 +200,12 @@ Module                             Tests
                                    the dirty outbound SA and located by the scrubber; double-bit
                                    HMAC states written by the fill of an outbound and an inbound
                                    NULL SA, each job failing with nothing written and the SA
-                                   refused until ``sa_add``
+                                   refused until ``sa_add``; a single-bit reorder link error
+                                   under traffic on two rings (every record in order, one
+                                   correction by the scrubber) and a double-bit one halting its
+                                   ring with ``RING_LOST``, no record for the job or those behind
+                                   it, the other ring completing, ``ECC_LAST`` memory 8 at the
+                                   job's slot, and the ring back after a soft reset
 ``top_watchdog``                   an outbound job's lane read, and then its data write's B response,
                                    held past a DMA watchdog limit of 2,048 cycles while rings 1
                                    and 2 keep completing: the job completes once with timeout in
@@ -373,9 +382,8 @@ by reading the plan, and are kept here until their test exists.
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
   tested at the top level yet.
-* Single- and double-bit errors in the SA parameters at the top level, and in the SA
-  tags, the poison bitmap and the reorder memories once they are protected and reached
-  by injection.
+* Single- and double-bit errors in the SA parameters, tags and poison bitmap at the top
+  level.
 * Zeroize with jobs in flight at the top level.
 * Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
   (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).

@@ -69,6 +69,7 @@ TOP_TESTS = {
         "replay_window_ecc",
         "victim_buffer_ecc",
         "hmac_state_ecc_writes_nothing",
+        "reorder_link_ecc_under_traffic",
     ],
     "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit", "esp_lane_timeout",
                      "pka_timeout_and_late_done", "fault_check_capture", "quiesce_on_fatal_errors",

@@ -1,4 +1,5 @@
-"""SECDED errors injected into the job table and the SA cache, found by reads and by the scrubber."""
+"""SECDED errors injected into the job table, the reorder links and the SA cache, found by reads
+and by the scrubber."""
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -532,3 +533,80 @@ async def hmac_state_ecc_writes_nothing(dut):
     await check_counts(env)
     env.finish()
 
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def reorder_link_ecc_under_traffic(dut):
+    """Errors in the reorder link words, injected while three rings carry traffic. A single-bit
+    error is corrected, so every record comes in order. A double-bit error halts the ring of
+    the job whose link it is: that job and those behind it write no record, the capture and
+    RING_LOST name it, and the other rings complete. A soft reset brings the ring back."""
+    env = await bring_up(dut, seed=67, rings=(0, 1, 2))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    sas = [sa_fields(rng, 1010 + k) for k in range(3)]
+    await add_sas(env, 0, sas)
+
+    # Single-bit error in the link written when a job joins a busy ring
+    await arm(env, H.MEM_REORDER, 4)
+    outbound_traffic(env, 1, [sas[1]], 12)
+    outbound_traffic(env, 2, [sas[2]], 12)
+    await env.doorbell(1)
+    await env.doorbell(2)
+    await env.wait_done()
+    assert await applied(env), "no link write took the injection"
+    assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0
+    assert await env.regs.read(H.REG_RING_HALTS) == 0
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    # Slots are reused in free-list order, so the damaged word is still there for the scrubber
+    await wait_passes(env, 2)
+    assert await env.regs.read(H.REG_ECC_CORRECTED) == 1
+    assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+
+    # Double-bit error. Ring 2 takes the first link write, because its jobs are posted
+    # before ring 1's doorbell.
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    delivered = env.scoreboard.completed[2]
+    await arm(env, H.MEM_REORDER, 2, 9)
+    outbound_traffic(env, 2, [sas[2]], 6)
+    await env.doorbell(2)
+    for _ in range(10_000 // 32):
+        if await applied(env):
+            break
+        await ClockCycles(dut.clk, 32)
+    else:
+        raise AssertionError("no link write took the injection")
+    outbound_traffic(env, 1, [sas[1]], 8)
+    await env.doorbell(1)
+    await env.wait_done([1])
+    await ClockCycles(dut.clk, 3000)
+
+    halted = await env.regs.read(H.REG_RING_HALTED_LO)
+    lost = await env.regs.read(H.REG_RING_LOST_LO)
+    assert halted == 1 << 2 and lost == 1 << 2, f"RING_HALTED 0x{halted:x} RING_LOST 0x{lost:x}"
+    status = await env.regs.read_ring(2, H.RING_STATUS)
+    assert status & H.RING_STATUS_HALTED, f"STATUS 0x{status:x}"
+    assert env.scoreboard.completed[2] == delivered, "ring 2 wrote a record after its link was lost"
+    valid, unit, code, info, _ = await capture(env)
+    assert valid and unit == H.UNIT_SCHED and code == H.ST_UNCORRECTABLE, f"capture unit {unit} code {code}"
+    assert (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT == 2
+    assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    await wait_for(env, H.REG_ECC_UNCORRECTABLE, 1)
+    last = await env.regs.read(H.REG_ECC_LAST)
+    assert last & H.ECC_LAST_VALID and not last & H.ECC_LAST_IN_SA and last_memory(last) == H.MEM_REORDER, f"ECC_LAST 0x{last:08x}"
+    assert last & H.ECC_LAST_INDEX_MASK == info & H.ERR_INFO_JOB_MASK, f"ECC_LAST 0x{last:08x}, ERR_INFO 0x{info:x}"
+
+    # Only a soft reset frees the ring's stranded jobs
+    env.scoreboard.forget()
+    await env.soft_reset()
+    assert not await env.regs.read(H.REG_RING_HALTED_LO)
+    await env.configure()
+    for number in (0, 1, 2):
+        await env.setup_ring(number)
+    fresh = [sa_fields(rng, 1020 + k) for k in range(2)]
+    await add_sas(env, 0, fresh)
+    outbound_traffic(env, 2, fresh, 3)
+    await env.doorbell(2)
+    await env.wait_done()
+    env.finish()

@@ -33,6 +33,7 @@ module arr_err
     input  scrub_result_t             sched_err_scrub_result,
     output logic                      err_sched_inject_info_valid,
     output logic                      err_sched_inject_result_valid,
+    output logic                      err_sched_inject_link_valid,
     output ecc_inject_t               err_sched_inject,
     input  logic                      sched_err_inject_applied,
 
@@ -268,6 +269,7 @@ module arr_err
       inject_flip_q <= '0;
       err_sched_inject_info_valid <= 1'b0;
       err_sched_inject_result_valid <= 1'b0;
+      err_sched_inject_link_valid <= 1'b0;
       err_sa_inject_valid <= 1'b0;
     end else begin
       if (write_inject && !inject_armed_q) begin
@@ -289,8 +291,10 @@ module arr_err
           ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_INFO;
       err_sched_inject_result_valid <= inject_start &&
           ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_JOB_RESULT;
-      // Every memory from the SA state on belongs to the SA cache except the reorder memory.
-      // One it does not reach never applies, so the injection stays armed.
+      err_sched_inject_link_valid <= inject_start &&
+          ecc_memory_e'(host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W]) == MEM_REORDER;
+      // Every memory from the SA state on belongs to the SA cache except the reorder link
+      // word, which sits in the job table.
       err_sa_inject_valid <= inject_start &&
           host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] >= ECC_MEMORY_W'(MEM_SA_STATE) &&
           host_err_reg_write_data[INJECT_MEMORY_LSB+:ECC_MEMORY_W] != ECC_MEMORY_W'(MEM_REORDER);

@@ -62,6 +62,7 @@ module arr_sched
     output scrub_result_t                   sched_err_scrub_result,
     input  logic                            err_sched_inject_info_valid,
     input  logic                            err_sched_inject_result_valid,
+    input  logic                            err_sched_inject_link_valid,
     input  ecc_inject_t                     err_sched_inject,
     output logic                            sched_err_inject_applied,
     input  logic                            err_sched_timeout_valid,
@@ -171,6 +172,13 @@ module arr_sched
   logic batch_valid;
   logic batch_ready;
   batch_t batch;
+  logic link_write_valid;
+  logic [JOB_W-1:0] link_write_job;
+  job_link_t link_write_data;
+  logic link_read_valid;
+  logic [JOB_W-1:0] link_read_job;
+  job_link_t link_read_data;
+  logic link_read_error;
   logic table_read_valid;
   logic [JOB_W-1:0] table_read_job;
   job_info_t table_info;
@@ -516,6 +524,13 @@ module arr_sched
       .read_info_error  (table_info_error),
       .read_result      (table_result),
       .read_result_error(table_result_error),
+      .link_write_valid (link_write_valid),
+      .link_write_job   (link_write_job),
+      .link_write_data  (link_write_data),
+      .link_read_valid  (link_read_valid),
+      .link_read_job    (link_read_job),
+      .link_read_data   (link_read_data),
+      .link_read_error  (link_read_error),
       .scrub_ready        (sched_err_scrub_ready),
       .scrub_valid        (err_sched_scrub_valid),
       .scrub_addr         (err_sched_scrub_addr),
@@ -523,6 +538,7 @@ module arr_sched
       .scrub_result       (sched_err_scrub_result),
       .inject_info_valid  (err_sched_inject_info_valid),
       .inject_result_valid(err_sched_inject_result_valid),
+      .inject_link_valid  (err_sched_inject_link_valid),
       .inject             (err_sched_inject),
       .inject_applied     (sched_err_inject_applied)
   );
@@ -591,6 +607,13 @@ module arr_sched
       .append_contiguous(alloc_contiguous),
       .done_valid       (done_keep_d1),
       .done_job         (done_job_d1),
+      .link_write_valid (link_write_valid),
+      .link_write_job   (link_write_job),
+      .link_write_data  (link_write_data),
+      .link_read_valid  (link_read_valid),
+      .link_read_job    (link_read_job),
+      .link_read_data   (link_read_data),
+      .link_read_error  (link_read_error),
       .resume_valid     (resume_valid),
       .resume_ring      (resume_ring),
       .batch_valid      (batch_valid),

@@ -78,6 +78,7 @@ module arr_sched_cq_writer
   logic t1_valid;
   logic [1:0] t1_index;
   logic t1_last;
+  logic t1_lost;
   batch_t t1_batch;
   cq_record_t t1_record;
 
@@ -206,12 +207,14 @@ module arr_sched_cq_writer
     end
   end
 
-  // Uncorrectable table words
+  // Uncorrectable table words, and the last job of a batch whose ring lost its link
+  assign t1_lost = t1_last && t1_batch.lost;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
     end else begin
-      err_valid <= t1_valid && (table_info_error || table_result_error);
+      err_valid <= t1_valid && (table_info_error || table_result_error || t1_lost);
     end
   end
 
@@ -221,7 +224,7 @@ module arr_sched_cq_writer
       err.code <= ST_UNCORRECTABLE;
       err.ring <= t1_batch.ring;
       err.job  <= t1_batch.jobs[t1_index];
-      err.addr <= table_info_error ? '0 : table_info.cq_addr;
+      err.addr <= (table_info_error || t1_lost) ? '0 : table_info.cq_addr;
     end
   end
 
@@ -239,13 +242,14 @@ module arr_sched_cq_writer
     end
   end
 
-  // A batch whose descriptor word is lost has no trustworthy address, so we retire it
-  // as a failed CQ write, which halts the ring like a bus error would.
+  // A batch whose descriptor word is lost has no trustworthy address, and one whose ring
+  // lost its order has no successor, so we retire it as a failed CQ write, which halts the
+  // ring like a bus error would.
   always_comb begin
     logic bad;
     logic halted;
     write_entry = '0;
-    bad = t2_bad || ((t2_index != '0) && stage_bad);
+    bad = t2_bad || ((t2_index != '0) && stage_bad) || t2_batch.lost;
     halted = ring_halted[t2_batch.ring[RING_INDEX_W-1:0]];
     write_entry.batch = t2_batch;
     write_entry.records = stage_records;

@@ -29,8 +29,16 @@ package arr_sched_pkg;
     logic [31:0] info;
   } job_result_t;
 
+  // Reorder link of a slot: the next job of its ring, and whether that job's CQ entry
+  // follows this one's
+  typedef struct packed {
+    logic [JOB_W-1:0] next;
+    logic             contiguous;
+  } job_link_t;
+
   localparam int unsigned JOB_INFO_W = $bits(job_info_t);
   localparam int unsigned JOB_RESULT_W = $bits(job_result_t);
+  localparam int unsigned JOB_LINK_W = $bits(job_link_t);
 
   typedef struct packed {
     logic [JOB_W-1:0] job;
@@ -51,10 +59,12 @@ package arr_sched_pkg;
   } decoded_t;
 
   // Consecutive done jobs of one ring, oldest first
+  // A lost batch ends where its ring's link word failed its check
   typedef struct packed {
     logic [RING_W-1:0]               ring;
     logic [BATCH_COUNT_W-1:0]        count;
     logic [BATCH_MAX-1:0][JOB_W-1:0] jobs;
+    logic                            lost;
   } batch_t;
 
   // One CQ write, or a batch retired without one

@@ -3,6 +3,8 @@
 // to four consecutive done jobs with adjacent CQ entries, one per cycle, as a batch for
 // the completion writer. A ring stays active from the wake until the walker finds its
 // head not done, so it sits in at most one queue and has at most one batch in flight.
+// The links live in the job table's SECDED link RAM, read one cycle after each take. A
+// link that fails its check ends the batch as lost, and the ring is never walked again.
 module arr_sched_reorder
   import arr_pkg::*;
   import arr_sched_pkg::*;
@@ -10,19 +12,26 @@ module arr_sched_reorder
     parameter int unsigned NUM_RINGS = 64,
     parameter int unsigned NUM_JOBS  = 256
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                append_valid,
-    input  logic   [RING_W-1:0] append_ring,
-    input  logic   [ JOB_W-1:0] append_job,
-    input  logic                append_contiguous,
-    input  logic                done_valid,
-    input  logic   [ JOB_W-1:0] done_job,
-    input  logic                resume_valid,
-    input  logic   [RING_W-1:0] resume_ring,
-    output logic                batch_valid,
-    input  logic                batch_ready,
-    output batch_t              batch
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   append_valid,
+    input  logic      [RING_W-1:0] append_ring,
+    input  logic      [ JOB_W-1:0] append_job,
+    input  logic                   append_contiguous,
+    input  logic                   done_valid,
+    input  logic      [ JOB_W-1:0] done_job,
+    output logic                   link_write_valid,
+    output logic      [ JOB_W-1:0] link_write_job,
+    output job_link_t              link_write_data,
+    output logic                   link_read_valid,
+    output logic      [ JOB_W-1:0] link_read_job,
+    input  job_link_t              link_read_data,
+    input  logic                   link_read_error,
+    input  logic                   resume_valid,
+    input  logic      [RING_W-1:0] resume_ring,
+    output logic                   batch_valid,
+    input  logic                   batch_ready,
+    output batch_t                 batch
 );
 
   localparam int unsigned RING_INDEX_W = (NUM_RINGS > 1) ? $clog2(NUM_RINGS) : 1;
@@ -37,16 +46,18 @@ module arr_sched_reorder
   logic [NUM_RINGS-1:0] ring_empty;
   logic [NUM_RINGS-1:0] ring_active;
 
-  // Per-slot links
-  logic [JOB_W-1:0] job_next[NUM_JOBS];
-  logic [RING_W-1:0] job_ring[NUM_JOBS];
-  logic [NUM_JOBS-1:0] job_contiguous;
+  logic [NUM_RINGS-1:0] ring_lost;
   logic [NUM_JOBS-1:0] job_done;
 
   logic [RING_INDEX_W-1:0] append_index;
-  logic [RING_INDEX_W-1:0] done_ring_index;
+  logic [NUM_RINGS-1:0] wake_match;
   logic [RING_W-1:0] done_ring;
   logic wake;
+
+  // Link read of the last take
+  logic follow_q;
+  logic lost;
+  logic head_contiguous;
 
   logic wake_out_valid;
   logic wake_out_ready;
@@ -68,7 +79,6 @@ module arr_sched_reorder
   logic [JOB_W-1:0] walk_job;
   logic walk_job_done;
   logic take;
-  logic take_last;
   logic finish;
   logic release_ring;
   logic start;
@@ -82,13 +92,20 @@ module arr_sched_reorder
 
   assign append_index = append_ring[RING_INDEX_W-1:0];
 
-  // Wake a ring whose head just turned done
-  assign done_ring = job_ring[done_job[JOB_INDEX_W-1:0]];
-  assign done_ring_index = done_ring[RING_INDEX_W-1:0];
-  assign wake = done_valid
-      && !ring_active[done_ring_index]
-      && !ring_empty[done_ring_index]
-      && (ring_head[done_ring_index] == done_job);
+  // Wake a ring whose head just turned done. Heads of listed rings are distinct slots, so
+  // at most one ring matches.
+  always_comb begin
+    done_ring = '0;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      wake_match[ring] = !ring_active[ring] && !ring_empty[ring] && !ring_lost[ring] &&
+          (ring_head[ring] == done_job);
+      if (wake_match[ring]) begin
+        done_ring = RING_W'(ring);
+      end
+    end
+  end
+
+  assign wake = done_valid && (wake_match != '0);
 
   arr_fifo #(
       .T    (logic [RING_W-1:0]),
@@ -121,25 +138,43 @@ module arr_sched_reorder
   );
 
   // Walker step
+  // After a take with a successor the head comes from the link RAM. A walk never finishes
+  // on a take, so the link read always belongs to the ring being walked.
   assign walk_index = walk_ring[RING_INDEX_W-1:0];
-  assign walk_job = ring_head[walk_index];
+  assign lost = follow_q && link_read_error;
+  assign walk_job = follow_q ? link_read_data.next : ring_head[walk_index];
+  assign head_contiguous = follow_q && link_read_data.contiguous;
 
   // A done report in this very cycle counts, or the wake for it would be lost
   assign walk_job_done = job_done[walk_job[JOB_INDEX_W-1:0]] || (done_valid && (done_job == walk_job));
 
   assign take = walk_valid
       && !ring_empty[walk_index]
+      && !ring_lost[walk_index]
+      && !lost
+      && (walk_count < BATCH_COUNT_W'(BATCH_MAX))
       && walk_job_done
-      && ((walk_count == '0) || job_contiguous[walk_job[JOB_INDEX_W-1:0]]);
-  assign take_last = take && (walk_count == BATCH_COUNT_W'(BATCH_MAX - 1));
-  assign finish = walk_valid && (!take || take_last);
-  assign release_ring = finish && !take && (walk_count == '0);
+      && ((walk_count == '0) || head_contiguous);
+  assign finish = walk_valid && !take;
+  assign release_ring = finish && (walk_count == '0);
+
+  assign link_read_valid = take && (walk_job != ring_tail[walk_index]);
+  assign link_read_job = walk_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      follow_q <= 1'b0;
+    end else begin
+      follow_q <= link_read_valid;
+    end
+  end
 
   always_comb begin
     walk_batch = '0;
     walk_batch.ring = walk_ring;
     walk_batch.jobs = walk_jobs;
     walk_batch.count = walk_count;
+    walk_batch.lost = lost;
     if (take) begin
       walk_batch.jobs[walk_count[1:0]] = walk_job;
       walk_batch.count = walk_count + 1'b1;
@@ -148,7 +183,8 @@ module arr_sched_reorder
 
   assign batch_push = finish && (walk_batch.count != '0);
 
-  // Next ring to walk. A new walk needs a reserved place in the batch FIFO.
+  // Next ring to walk. A new walk needs a reserved place in the batch FIFO, and a lost
+  // ring is walked only to release it.
   assign start = (!walk_valid || finish)
       && (wake_out_valid || resume_out_valid)
       && ((32'(batch_count) + 32'(batch_push)) < BATCH_DEPTH);
@@ -185,7 +221,8 @@ module arr_sched_reorder
     end
   end
 
-  // List heads and tails
+  // List heads and tails. A take of the tail while the ring appends makes the new job the
+  // head, and that job's contiguity is then not known, so the batch ends there.
   always_ff @(posedge clk) begin
     if (append_valid) begin
       if (ring_empty[append_index]) begin
@@ -193,12 +230,12 @@ module arr_sched_reorder
       end
       ring_tail[append_index] <= append_job;
     end
-    if (take) begin
-      if (walk_job != ring_tail[walk_index]) begin
-        ring_head[walk_index] <= job_next[walk_job[JOB_INDEX_W-1:0]];
-      end else if (append_valid && (append_index == walk_index)) begin
-        ring_head[walk_index] <= append_job;
-      end
+    if (follow_q && !lost) begin
+      ring_head[walk_index] <= link_read_data.next;
+    end
+    if (take && (walk_job == ring_tail[walk_index]) && append_valid &&
+        (append_index == walk_index)) begin
+      ring_head[walk_index] <= append_job;
     end
   end
 
@@ -206,7 +243,11 @@ module arr_sched_reorder
     if (!rst_n) begin
       ring_empty  <= '1;
       ring_active <= '0;
+      ring_lost   <= '0;
     end else begin
+      if (lost) begin
+        ring_lost[walk_index] <= 1'b1;
+      end
       if (append_valid) begin
         ring_empty[append_index] <= 1'b0;
       end
@@ -215,7 +256,7 @@ module arr_sched_reorder
         ring_empty[walk_index] <= 1'b1;
       end
       if (wake) begin
-        ring_active[done_ring_index] <= 1'b1;
+        ring_active[done_ring[RING_INDEX_W-1:0]] <= 1'b1;
       end
       if (release_ring) begin
         ring_active[walk_index] <= 1'b0;
@@ -223,16 +264,10 @@ module arr_sched_reorder
     end
   end
 
-  // Slot links
-  always_ff @(posedge clk) begin
-    if (append_valid) begin
-      if (!ring_empty[append_index]) begin
-        job_next[ring_tail[append_index][JOB_INDEX_W-1:0]] <= append_job;
-      end
-      job_ring[append_job[JOB_INDEX_W-1:0]] <= append_ring;
-      job_contiguous[append_job[JOB_INDEX_W-1:0]] <= append_contiguous;
-    end
-  end
+  // Slot links, written into the tail's word when a job joins a listed ring
+  assign link_write_valid = append_valid && !ring_empty[append_index];
+  assign link_write_job   = ring_tail[append_index];
+  assign link_write_data  = '{next: append_job, contiguous: append_contiguous};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -40,7 +40,7 @@ module arr_sched_reorder_checker
   assert property (@(posedge clk) disable iff (!rst_n) batch_push |-> batch_in_ready);
 
   assert_walk_count :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> walk_count < BATCH_COUNT_W'(BATCH_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> walk_count <= BATCH_COUNT_W'(BATCH_MAX));
 
   assert_walk_active :
   assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> ring_active[walk_ring[RING_INDEX_W-1:0]]);

@@ -323,6 +323,7 @@ module arr_top
   scrub_result_t sched_err_scrub_result;
   logic err_sched_inject_info_valid;
   logic err_sched_inject_result_valid;
+  logic err_sched_inject_link_valid;
   ecc_inject_t err_sched_inject;
   logic sched_err_inject_applied;
   logic err_dma_wdog_tick;
@@ -508,6 +509,7 @@ module arr_top
       .sched_err_scrub_result     (sched_err_scrub_result),
       .err_sched_inject_info_valid(err_sched_inject_info_valid),
       .err_sched_inject_result_valid(err_sched_inject_result_valid),
+      .err_sched_inject_link_valid  (err_sched_inject_link_valid),
       .err_sched_inject           (err_sched_inject),
       .sched_err_inject_applied   (sched_err_inject_applied),
       .err_sched_timeout_valid    (err_sched_timeout_valid),
@@ -552,6 +554,7 @@ module arr_top
       .sched_err_scrub_result       (sched_err_scrub_result),
       .err_sched_inject_info_valid  (err_sched_inject_info_valid),
       .err_sched_inject_result_valid(err_sched_inject_result_valid),
+      .err_sched_inject_link_valid  (err_sched_inject_link_valid),
       .err_sched_inject             (err_sched_inject),
       .sched_err_inject_applied     (sched_err_inject_applied),
       .sa_err_scrub_ready           (sa_err_scrub_ready),

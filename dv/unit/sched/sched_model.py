@@ -88,6 +88,7 @@ WR_BEAT = Layout([("data", 256), ("bytes", 6), ("last", 1)])
 WR_RESP = Layout([("job", 8), ("slot", 5), ("error", 1)])
 ERR_EVENT = Layout([("unit", 4), ("code", 8), ("ring", 6), ("job", 8), ("addr", 64)])
 UNIT_SCHED = 1
+MEM_REORDER = 8
 
 
 def esp_body(sa_index, src_len, src_addr, dst_addr, dst_len, src_sg=0, dst_sg=0, iv=bytes(16), res38=0, res56=0):

@@ -193,6 +193,7 @@ class Env:
         dut.err_sched_scrub_addr.value = 0
         dut.err_sched_inject_info_valid.value = 0
         dut.err_sched_inject_result_valid.value = 0
+        dut.err_sched_inject_link_valid.value = 0
         dut.err_sched_inject.value = 0
         dut.err_sched_timeout_valid.value = 0
         dut.err_sched_timeout_job.value = 0
@@ -927,6 +928,81 @@ async def job_table_errors(dut):
     await one_case("result", 2, 3)
     await one_case("info", 2, 4)
     assert env.stats["halts"] == 1 and env.stats["clears"] == 1
+
+
+async def scrub_slot(env, slot):
+    """One scrub of a job table slot through the error manager's port, returning the result as
+    (memory, slot, corrected errors, uncorrectable)."""
+    dut = env.dut
+    dut.err_sched_scrub_addr.value = slot
+    taken = False
+    while not taken:
+        taken = bool(int(dut.sched_err_scrub_ready.value))
+        dut.err_sched_scrub_valid.value = 1
+        await env.step()
+    dut.err_sched_scrub_valid.value = 0
+    for _ in range(50):
+        if int(dut.sched_err_scrub_result_valid.value):
+            value = int(dut.sched_err_scrub_result.value)
+            return value >> 25, (value >> 9) & 0xFFFF, (value >> 1) & 0xFF, value & 1
+        await env.step()
+    raise AssertionError(f"no scrub result for slot {slot}")
+
+
+@cocotb.test()
+async def reorder_link_errors(dut):
+    """Reorder link words: a single-bit error is corrected on the walk and by the scrubber, and
+    an injected double-bit error ends its ring's walk at the job whose link it is. That batch
+    is retired without a record as a halt with the order lost, the capture gets the job, and
+    the jobs behind it stay in their slots."""
+    env = Env(dut, seed=608, fault_rate=0.0, sa_ready=1.0, done_delay=(0, 0), rings=1)
+    env.rings[0].cq_entries = 1024
+    await env.start()
+    link_ram = dut.job_table.link_ram.ram.gen_flops.memory
+    rng = random.Random(8)
+
+    async def held_jobs(count):
+        env.knobs["hold_done"] = True
+        for _ in range(count):
+            env.script.append((0, model.random_valid_descriptor(rng, model.OP_ESP_OUT, rng.getrandbits(32))))
+        await env.run_until(lambda: len(env.held_done) == count, 2000, "held jobs")
+        return [entry[1] for entry in env.held_done]
+
+    # Single-bit errors: one repaired by the scrubber, one corrected by the walk's read
+    jobs = await held_jobs(3)
+    clean = int(link_ram[jobs[0].slot].value)
+    link_ram[jobs[0].slot].value = clean ^ (1 << 4)
+    memory, slot, corrected, uncorrectable = await scrub_slot(env, jobs[0].slot)
+    assert (slot, corrected, uncorrectable) == (jobs[0].slot, 1, 0), f"scrub of the link: {memory} {slot} {corrected} {uncorrectable}"
+    for _ in range(4):
+        await env.step()
+    assert int(link_ram[jobs[0].slot].value) == clean, "the scrubber did not repair the link word"
+    link_ram[jobs[1].slot].value = int(link_ram[jobs[1].slot].value) ^ (1 << 11)
+    env.knobs["hold_done"] = False
+    env.release_done()
+    await env.drain()
+    assert env.stats["halts"] == 0
+
+    # Double-bit error injected into the next link write, made when the second job joins
+    dut.err_sched_inject.value = (2 << 12) | (1 << 11) | 7
+    dut.err_sched_inject_link_valid.value = 1
+    await env.step()
+    dut.err_sched_inject_link_valid.value = 0
+    jobs = await held_jobs(3)
+    memory, slot, corrected, uncorrectable = await scrub_slot(env, jobs[0].slot)
+    assert (memory, slot, uncorrectable) == (model.MEM_REORDER, jobs[0].slot, 1), f"scrub of the link: {memory} {slot} {corrected} {uncorrectable}"
+    env.rings[0].lost_write = [jobs[0]]
+    env.errors_expected += 1
+    env.knobs["hold_done"] = False
+    env.release_done()
+    await env.run_until(lambda: env.stats["halts"] == 1, 2000, "halt")
+    for _ in range(300):
+        await env.step()
+    event = env.err_events[-1]
+    assert event["unit"] == model.UNIT_SCHED and event["code"] == model.ST_UNCORRECTABLE
+    assert event["ring"] == 0 and event["job"] == jobs[0].slot
+    assert jobs[0].retired and not jobs[1].retired and not jobs[2].retired
+    assert not env.rings[0].writes
 
 
 @cocotb.test()
