@@ -114,7 +114,8 @@ class Env:
     def check_reset_outputs(self):
         dut = self.dut
         for name in ("err_sched_scrub_valid", "err_sa_scrub_valid", "err_sched_inject_info_valid",
-                     "err_sched_inject_result_valid", "err_sa_inject_valid", "err_host_err_valid"):
+                     "err_sched_inject_result_valid", "err_sched_inject_link_valid", "err_sa_inject_valid",
+                     "err_host_err_valid"):
             assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
 
     async def write(self, addr, data):
@@ -149,7 +150,8 @@ class Env:
                 self.requests.append(("job", int(dut.err_sched_scrub_addr.value), get_sim_time("ns")))
             if int(dut.err_sa_scrub_valid.value) and int(dut.sa_err_scrub_ready.value):
                 self.requests.append(("sa", int(dut.err_sa_scrub_addr.value), get_sim_time("ns")))
-            for name in ("err_sched_inject_info_valid", "err_sched_inject_result_valid", "err_sa_inject_valid"):
+            for name in ("err_sched_inject_info_valid", "err_sched_inject_result_valid", "err_sched_inject_link_valid",
+                         "err_sa_inject_valid"):
                 if int(getattr(dut, name).value):
                     self.inject_pulses.append((name, dut))
             if int(dut.err_host_err_valid.value):
@@ -209,6 +211,7 @@ async def injection_arm_and_apply(dut):
     targets = {
         MEM_JOB_INFO: "err_sched_inject_info_valid",
         MEM_JOB_RESULT: "err_sched_inject_result_valid",
+        MEM_REORDER: "err_sched_inject_link_valid",
         MEM_SA_STATE: "err_sa_inject_valid",
         MEM_SA_PARAMS: "err_sa_inject_valid",
         MEM_SA_KEYS: "err_sa_inject_valid",
