@@ -187,8 +187,9 @@ Module                      Contents
 ``arr_sched_free_list``     free slot list in a RAM, filled after reset
 ``arr_sched_decode``        validation, dispatch class, expected CQ address per ring
 ``arr_sched_queue``         RAM-backed class queue deep enough for all slots
-``arr_sched_job_table``     descriptor and result words, each with SECDED
-``arr_sched_reorder``       per-ring linked lists, ring wake and resume queues, walker
+``arr_sched_job_table``     descriptor, result and reorder link words, each with SECDED
+``arr_sched_reorder``       per-ring list heads and tails, ring wake and resume queues,
+                            walker
 ``arr_sched_cq_writer``     record assembly, CQ writes, responses, retirement, halt
 ==========================  ============================================================
 
@@ -1760,6 +1761,7 @@ Memory                            Owner             Entries                   SE
 Free slot list                    ``arr_sched``     256 slot numbers          no      flops
 Job table, descriptor word        ``arr_sched``     256                       yes     2 x 2 of 128x64
 Job table, result word            ``arr_sched``     256                       yes     2 x 2 of 128x64
+Job table, reorder link word      ``arr_sched``     256                       yes     flops (3,584 bits)
 Lookup queue                      ``arr_sched``     256                       no      2 x 2 of 128x64
 Immediate queue                   ``arr_sched``     256                       no      flops
 DRBG job queue                    ``arr_sched``     256                       no      2 x 2 of 128x64
