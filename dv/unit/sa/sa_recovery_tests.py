@@ -52,9 +52,9 @@ async def scrub_victim(bench):
             if int(dut.sa_err_victim_result_valid.value):
                 value = int(dut.sa_err_victim_result.value)
                 answered.append(value)
-                if value & 3:
-                    results.append({"memory": value >> 18 & 0xF, "word": value >> 2 & 0xFFFF,
-                                    "corrected": value >> 1 & 1, "uncorrectable": value & 1})
+                if value & 0x1FF:
+                    results.append({"memory": value >> 25 & 0xF, "word": value >> 9 & 0xFFFF,
+                                    "corrected": value >> 1 & 0xFF, "uncorrectable": value & 1})
 
     task = cocotb.start_soon(collect())
     for word in range(VICTIM_WORDS):
