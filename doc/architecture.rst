@@ -1963,7 +1963,12 @@ finished its initialization, so the scrubber never reads a word that was never w
 In the SA store one scrub reads the entry's state, parameters, key copies and its four
 window banks together, and an uncorrectable result joins ``store_error_valid``, so the SA
 engine's existing repair reads the state word, poisons the SA when that word is still
-valid and readable, and clears the tag.
+valid and readable, and clears the tag. After a poison it also writes the state word back
+with the valid bit clear (``install_state_only``), so that the next pass, which finds the
+same damaged word, poisons nothing. The damaged words themselves are not cleared, because
+jobs that passed their lookup may still read the entry, and a zeroed state word would
+hand them sequence number 1. The store drops that write when the ESP has written the word
+since the repair read it.
 
 ``arr_sa`` also passes every accepted SA scrub request to the victim buffer as word
 ``n`` mod 64, and the victim buffer answers on its own result port

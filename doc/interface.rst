@@ -200,7 +200,7 @@ Memory  Name                 Next write
 ======  ===================  =================================================================
 0       job descriptor word  the next descriptor taking a job slot
 1       job result word      the next job whose engine reports its status
-2       SA state word        the next ESP state update, cache fill or cleared entry
+2       SA state word        the next ESP state update, cache fill, cleared entry or repair
 3       SA parameters        the next cache fill or cleared entry
 4       SA keys (lane 0)     the next cache fill or cleared entry
 5       SA tag               the next tag write of any way (cache fill, a way cleared by an SA
@@ -224,7 +224,7 @@ Memory  Name                 Next write
 4 or 7 armed before an ``sa_add`` is taken by the fill of the SA's first job. An entry is
 cleared, and its state, parameters and keys written, when ``sa_delete`` or zeroize drops
 it, and for every entry during the SA cache's initialization after a reset (one entry per
-cycle). A repair clears only the tag (see Scrubbing). The window banks and the victim buffer are written with zeros in
+cycle). A repair writes only the tag and the state word (see Scrubbing). The window banks and the victim buffer are written with zeros in
 the first 1,024 and 64 cycles after a reset, and the SA cache clears its tags and its
 poison bitmap in about 1,024 cycles after every reset. An injection armed during these
 writes is taken by one of them, so tests arm it after initialization.
@@ -288,12 +288,14 @@ One in the SA cache is handed
 to the SA cache, which reports it (unit SA cache, ``ERR_ADDR`` the entry), invalidates
 the entry, and poisons its SA when the entry's state word is still readable and valid.
 This covers a replay window, so no inbound packet is judged against a lost window. The
-repair writes the entry's tag and nothing else, so the damaged word stays in its RAM
-until a fill writes the entry again, and each later pass counts, reports and repairs it
-again, as in the job table. The same holds for a word that a read found before the
-scrubber did. Each repair poisons the SA that the entry's state word names while that
-word is readable, so an SA that ``sa_add`` replaced is refused again after the next pass
-over its old entry, until a fill reuses that entry. An
+repair clears the entry's tag and, when it poisoned an SA, the valid bit of the state
+word, and writes nothing else. The damaged word therefore stays in its RAM until a fill
+writes the entry again, and each later pass counts, reports and repairs it again, as in
+the job table, but these repairs poison nothing, so an SA that ``sa_add`` has replaced in
+the meantime keeps working. The same holds for a word that a read found before the
+scrubber did. A job of the SA that had passed its lookup before the repair can still
+write the state word and set the valid bit again, and the next pass then poisons the SA
+once more. An
 uncorrectable victim buffer word is counted and located (``ECC_LAST`` index the word,
 memory 9) but not reported to the capture by the scrubber, because the slot may be free.
 A held write-back that reads it fails as for a bus error on the write, so its SA is

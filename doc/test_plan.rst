@@ -72,7 +72,9 @@ Testbench                   What it covers
                             zeroize with pins, SECDED in tags and keys, scrubbing and injection
                             of the tags and the poison bitmap (``sa_scrub_tests``: a corrected
                             word written back, an uncorrectable tag repaired, a lost poison word
-                            reported and every SA of it poisoned until ``sa_add``, and scrubs
+                            reported and every SA of it poisoned until ``sa_add``, a damaged
+                            entry found again after ``sa_add`` replaced its SA leaving the new
+                            SA alone, and scrubs
                             beside misses and evictions), the replay window read
                             and written through the ESP port and carried by evictions and fills,
                             and the PKA unwrap port (``unwrap_tests``): records of 8 bytes to the

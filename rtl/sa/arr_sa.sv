@@ -162,6 +162,7 @@ module arr_sa
   logic [SA_ENTRY_W-1:0] install_entry;
   sa_params_t install_params;
   sa_state_word_t install_word;
+  logic install_state_only;
   sa_keys_t install_keys;
   sa_auth_t install_auth;
   logic state_read_valid;
@@ -393,6 +394,7 @@ module arr_sa
       .install_word        (install_word),
       .install_keys        (install_keys),
       .install_auth        (install_auth),
+      .install_state_only  (install_state_only),
       .state_read_valid    (state_read_valid),
       .state_read_ready    (state_read_ready),
       .state_read_entry    (state_read_entry),
@@ -533,6 +535,7 @@ module arr_sa
       .install_word          (install_word),
       .install_keys          (install_keys),
       .install_auth          (install_auth),
+      .install_state_only    (install_state_only),
       .state_read_valid      (state_read_valid),
       .state_read_ready      (state_read_ready),
       .state_read_entry      (state_read_entry),

@@ -50,6 +50,7 @@ module arr_sa_engine
     output sa_state_word_t                     install_word,
     output sa_keys_t                           install_keys,
     output sa_auth_t                           install_auth,
+    output logic                               install_state_only,
     output logic                               state_read_valid,
     input  logic                               state_read_ready,
     output logic           [   SA_ENTRY_W-1:0] state_read_entry,
@@ -160,7 +161,8 @@ module arr_sa_engine
     S_ZERO_KEYS,
     S_REPAIR,
     S_RESTORE,
-    S_REPAIR_TAG
+    S_REPAIR_TAG,
+    S_REPAIR_CLEAR
   } step_e;
 
   step_e step_q;
@@ -223,6 +225,8 @@ module arr_sa_engine
   logic drain_q;
   logic repair_pending;
   logic [SA_ENTRY_W-1:0] repair_pending_entry;
+  logic repair_poisoned_q;
+  sa_state_word_t repair_word;
 
 
   logic [ADDR_W-1:0] record_addr;
@@ -423,14 +427,26 @@ module arr_sa_engine
   // Cache writes: install a fill, or clear an entry (power-up walk, dropped way, repair)
   assign installing = (step_q == S_INSTALL);
   assign clear_entry = (step_q == S_INIT) ? scan_entry_q : evict_entry_q;
-  assign install_valid = installing || (step_q == S_INIT) || (step_q == S_DROP);
+  assign install_valid = installing || (step_q == S_INIT) || (step_q == S_DROP) ||
+      (step_q == S_REPAIR_CLEAR);
+  assign install_state_only = (step_q == S_REPAIR_CLEAR);
   assign install_entry = installing ? job_q.entry : clear_entry;
   assign install_params = installing ? params_next : '0;
   assign install_keys = installing ? keys_q : '0;
   // The key engine holds its result until the next request, which comes after the install
   assign install_auth = installing ? key_result_auth : '0;
-  assign install_word = installing ? record_word : '0;
-  assign tag_write_valid = (install_valid && install_ready) || (step_q == S_REPAIR_TAG);
+  assign install_word = installing ? record_word : (install_state_only ? repair_word : '0);
+  assign tag_write_valid = (install_valid && install_ready && !install_state_only) ||
+      (step_q == S_REPAIR_TAG);
+
+  // A repaired entry keeps its damaged word, so the scrubber finds it again on its next
+  // pass. Its state word loses the valid bit, so that pass poisons nothing, which matters
+  // once sa_add has replaced the SA. The store drops the write if the ESP wrote the word
+  // after our read.
+  always_comb begin
+    repair_word = evict_word;
+    repair_word.valid = 1'b0;
+  end
   assign tag_write_entry = install_entry;
   assign tag_write_tag = installing ? '{valid: 1'b1, sa_index: job_q.sa_index} : '0;
 
@@ -457,6 +473,7 @@ module arr_sa_engine
     if (!rst_n) begin
       step_q <= S_INIT;
       scan_entry_q <= '0;
+      repair_poisoned_q <= 1'b0;
       return_q <= S_IDLE;
       write_kind_q <= WRITE_MARK;
       complete_valid <= 1'b0;
@@ -510,6 +527,7 @@ module arr_sa_engine
         S_IDLE: begin
           if (repair_pending) begin
             evict_entry_q <= repair_pending_entry;
+            repair_poisoned_q <= 1'b0;
             step_q <= S_REPAIR;
           end else if (zeroize_pending_q) begin
             if (lookup_idle && !head_valid) begin
@@ -779,12 +797,20 @@ module arr_sa_engine
 
         // Uncorrectable tag or entry: name the SA from its state word and poison it
         S_REPAIR: begin
+          if (evict_poison && engine_poison_taken) begin
+            repair_poisoned_q <= 1'b1;
+          end
           if (evict_done) begin
             step_q <= S_REPAIR_TAG;
           end
         end
         S_REPAIR_TAG: begin
-          step_q <= S_IDLE;
+          step_q <= repair_poisoned_q ? S_REPAIR_CLEAR : S_IDLE;
+        end
+        S_REPAIR_CLEAR: begin
+          if (install_ready) begin
+            step_q <= S_IDLE;
+          end
         end
 
         default: step_q <= S_IDLE;

@@ -38,6 +38,7 @@ module arr_sa_store
     input  sa_state_word_t                                     install_word,
     input  sa_keys_t                                           install_keys,
     input  sa_auth_t                                           install_auth,
+    input  logic                                               install_state_only,
     input  logic                                               state_read_valid,
     output logic                                               state_read_ready,
     input  logic           [   SA_ENTRY_W-1:0]                 state_read_entry,
@@ -79,6 +80,10 @@ module arr_sa_store
   logic [SA_ENTRY_W-1:0] rd_entry_s1;
   logic wr_valid_s1;
   logic [SA_ENTRY_W-1:0] wr_entry_s1;
+  logic [SA_ENTRY_W-1:0] engine_read_entry_q;
+  logic engine_read_stale_q;
+  logic entry_install;
+  logic state_install;
   sa_state_t wr_state_s1;
   logic window_wr_valid_s1;
   sa_window_t window_wr_s1;
@@ -237,10 +242,31 @@ module arr_sa_store
     end
   end
 
+  // A state-only install rewrites the state word the engine read last, so it is dropped
+  // when the ESP has written that word since the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_read_stale_q <= 1'b0;
+    end else if (state_read_valid && state_read_ready) begin
+      engine_read_stale_q <= wr_valid_s1 && (wr_entry_s1 == state_read_entry);
+    end else if (wr_valid_s1 && (wr_entry_s1 == engine_read_entry_q)) begin
+      engine_read_stale_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_read_valid && state_read_ready) begin
+      engine_read_entry_q <= state_read_entry;
+    end
+  end
+
+  assign entry_install = install_valid && install_ready && !install_state_only;
+  assign state_install = install_valid && !(install_state_only && engine_read_stale_q);
+
   // State RAM ports: the ESP first, the engine in free cycles
   assign state_read_enable = rd_valid_s1 || state_read_valid;
   assign state_read_addr = rd_valid_s1 ? rd_entry_s1 : state_read_entry;
-  assign state_write_enable = wr_valid_s1 || install_valid;
+  assign state_write_enable = wr_valid_s1 || state_install;
   assign state_write_addr = wr_valid_s1 ? wr_entry_s1 : install_entry;
 
   always_comb begin
@@ -282,7 +308,7 @@ module arr_sa_store
       .DEPTH (SA_ENTRIES)
   ) index_ram (
       .clk         (clk),
-      .write_enable(install_valid && install_ready),
+      .write_enable(entry_install),
       .write_addr  (install_entry),
       .write_data  (install_word.sa_index),
       .read_enable (esp_sa_state_wr_valid),
@@ -298,7 +324,7 @@ module arr_sa_store
   ) params_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .write_enable       (install_valid && install_ready),
+      .write_enable       (entry_install),
       .write_addr         (install_entry),
       .write_data         (install_params),
       .read_enable        (rd_valid_s1),
@@ -327,7 +353,7 @@ module arr_sa_store
     ) keys_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .write_enable       (install_valid && install_ready),
+        .write_enable       (entry_install),
         .write_addr         (install_entry),
         .write_data         (install_keys),
         .read_enable        (key_valid_s1[lane]),
@@ -355,7 +381,7 @@ module arr_sa_store
   ) auth_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .write_enable       (install_valid && install_ready),
+      .write_enable       (entry_install),
       .write_addr         (install_entry),
       .write_data         (install_auth),
       .read_enable        (auth_valid_s1),

@@ -9,6 +9,8 @@ from sa_env import (
 )
 from sa_tests import same_set
 
+MEM_SA_PARAMS = 3
+
 
 async def fill(bench, index):
     job = bench.sched.submit(OP_ESP_OUT, index)
@@ -218,4 +220,33 @@ async def poison_word_lost_before_scrub(dut):
     assert await run_job(bench, first.index) == ST_SUCCESS
     assert await run_job(bench, second.index) == ST_UNCORRECTABLE
     assert await bench.scrub_results(word) == [], "the merged word was not written clean"
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def repair_leaves_replaced_sa_alone(dut):
+    """A double-bit error in an entry's parameters is found by the scrubber and the repair
+    poisons the SA. The damaged word stays, so the next pass finds it again, but after
+    sa_add has replaced the SA that second repair must not poison it."""
+    bench = Bench(dut, seed=26)
+    await bench.reset()
+    await bench.load_key()
+    record = SaRecord(5000)
+    bench.add_table_sa(record)
+
+    await bench.inject(MEM_SA_PARAMS, 3, 40)
+    entry = await fill(bench, record.index)
+    await wait_applied(bench, 1)
+    # The ESP model compares what the fill's own job read on the state port, which is the
+    # damaged parameter word
+    assert bench.esp.errors and all(f"SA {record.index} param" in error for error in bench.esp.errors), bench.esp.errors[:3]
+    bench.esp.errors.clear()
+    assert await bench.scrub_results(entry) == [{"addr": entry, "corrected": 0, "uncorrectable": 1}]
+    assert await run_job(bench, record.index) == ST_UNCORRECTABLE
+
+    await sa_add(bench, record, STAGE_BASE)
+    events = len(bench.errors.events)
+    assert await bench.scrub_results(entry) == [{"addr": entry, "corrected": 0, "uncorrectable": 1}]
+    assert [e["code"] for e in bench.errors.events[events:]] == [ST_UNCORRECTABLE]
+    assert await run_job(bench, record.index) == ST_SUCCESS
     bench.check_clean()
