@@ -277,8 +277,14 @@ async def scrub_pacing(dut):
 
     passes_needed = 2 if NUM_JOBS <= 8 else 1
     target = 2 * (NUM_JOBS * passes_needed) + 4
-    while len(env.requests) < min(target, 2 * SA_ENTRIES + 4) and len([r for r in env.requests if r[0] == "job"]) < NUM_JOBS * passes_needed + 2:
+    # Each request takes the interval and a wait for ready, so a stalled timer shows up as
+    # a run far past this bound
+    for _ in range(100 * target):
+        if len(env.requests) >= min(target, 2 * SA_ENTRIES + 4) or len([r for r in env.requests if r[0] == "job"]) >= NUM_JOBS * passes_needed + 2:
+            break
         await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"only {len(env.requests)} scrub requests in {100 * target} cycles")
 
     kinds = [kind for kind, _, _ in env.requests]
     assert all(a != b for a, b in zip(kinds, kinds[1:])), "requests do not alternate"
