@@ -85,8 +85,9 @@ TESTS = {
     "rtl/sched/arr_sched_decode.sv": (SCHED_TEST, "malformed_rules,random_traffic"),
     "rtl/sched/arr_sched_queue.sv": (SCHED_TEST, "ring_independence,random_traffic,slot_exhaustion"),
     "rtl/sched/arr_sched_free_list.sv": (SCHED_TEST, "slot_exhaustion,random_traffic,reset_mid_traffic"),
-    "rtl/sched/arr_sched_job_table.sv": (SCHED_TEST, "job_table_errors,random_traffic"),
-    "rtl/sched/arr_sched_reorder.sv": (SCHED_TEST, "random_traffic,retire_throughput,ring_independence"),
+    "rtl/sched/arr_sched_job_table.sv": (SCHED_TEST, "job_table_errors,reorder_link_errors,random_traffic"),
+    "rtl/sched/arr_sched_reorder.sv": (
+        SCHED_TEST, "random_traffic,retire_throughput,ring_independence,reorder_link_errors"),
     "rtl/sched/arr_sched_cq_writer.sv": (SCHED_TEST, "cq_errors_and_clear,random_traffic"),
     "rtl/sched/arr_sched.sv": (
         SCHED_TEST, "random_traffic,malformed_rules,ring_independence,reset_mid_traffic"),
@@ -113,6 +114,8 @@ TESTS = {
     "rtl/esp/arr_esp_commit.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
+    "rtl/sa/arr_sa_tags.sv": ("dv/unit/sa/test_sa.py::test_sa_scrub", "-"),
+    "rtl/sa/arr_sa_poison.sv": ("dv/unit/sa/test_sa.py::test_sa_scrub", "-"),
     "rtl/sa/arr_sa_events.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
     "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
