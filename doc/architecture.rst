@@ -201,8 +201,9 @@ Module                      Contents
 ``arr_sched_free_list``     free slot list in a RAM, filled after reset
 ``arr_sched_decode``        validation, dispatch class, expected CQ address per ring
 ``arr_sched_queue``         RAM-backed class queue deep enough for all slots
-``arr_sched_job_table``     descriptor and result words, each with SECDED
-``arr_sched_reorder``       per-ring linked lists, ring wake and resume queues, walker
+``arr_sched_job_table``     descriptor, result and reorder link words, each with SECDED
+``arr_sched_reorder``       per-ring list heads and tails, ring wake and resume queues,
+                            walker
 ``arr_sched_cq_writer``     record assembly, CQ writes, responses, retirement, halt
 ==========================  ============================================================
 
@@ -327,11 +328,14 @@ Test                     Checks
 ``retire_throughput``    intake rate and records per cycle with all jobs already done
 ``reset_mid_traffic``    all outputs low in reset, a descriptor held from the first cycle
 ``job_table_errors``     single-bit errors corrected, double-bit errors reported
+``reorder_link_errors``  link word errors: single corrected on the walk and by a scrub,
+                         an injected double halts the ring at its job with no record
 ``pka_blocked``          a PKA that takes no job holds up no other class
 =======================  =================================================================
 
-With all jobs already done, retirement measured 0.856 records per cycle over 64 rings with
-4 jobs each, and 0.471 with 2 rings in the 4-ring build. Both runs use a CQ port that is
+With all jobs already done, retirement measured 0.723 records per cycle over 64 rings with
+4 jobs each (0.856 before the walker read its links from a RAM), and 0.471 with 2 rings in
+the 4-ring build. Both runs use a CQ port that is
 always ready and answers 4 cycles after the last beat. With one write in flight per ring, a single ring retires at
 most four records per round trip of its CQ write.
 
@@ -1831,6 +1835,7 @@ Memory                            Owner             Entries                   SE
 Free slot list                    ``arr_sched``     256 slot numbers          no      flops
 Job table, descriptor word        ``arr_sched``     256                       yes     2 x 2 of 128x64
 Job table, result word            ``arr_sched``     256                       yes     2 x 2 of 128x64
+Job table, reorder link word      ``arr_sched``     256                       yes     flops (3,584 bits)
 Lookup queue                      ``arr_sched``     256                       no      2 x 2 of 128x64
 Immediate queue                   ``arr_sched``     256                       no      flops
 DRBG job queue                    ``arr_sched``     256                       no      2 x 2 of 128x64
@@ -2017,14 +2022,18 @@ That is the scheduler's result write, which every job passes exactly once.
 
 The scrubber asks each protected memory for one word at a time over a valid and ready
 port (``err_sched_scrub_*``, ``err_sa_scrub_*``) and gets a ``scrub_result_t`` back, which
-names the memory of an uncorrectable word for ``ECC_LAST``. The
+counts the corrected chunks and names the memory of an uncorrectable word for
+``ECC_LAST``. Each ``arr_ecc_ram_1r1w`` counts the chunks it corrected
+(``scrub_result_count``), the owner adds up the counts of the RAMs read by one scrub, and
+``arr_err`` adds the three results of a cycle to ``ECC_CORRECTED`` with saturation. A
+window bank with errors in two chunks therefore counts two. The
 owner holds the request in a flop and issues it to its ``arr_ecc_ram_1r1w`` instances in
 a cycle in which none of them has a read of its own, so the port never costs the owner a
 cycle. Each RAM decodes the word one cycle later and, for a single-bit error, keeps the
 corrected word in a one-entry write-back register. That word is written in the next
 cycle in which the owner does not write, and it is dropped if the owner writes the same
 address first, either in the read cycle, the decode cycle or while it waits. The RAM
-takes no new scrub while a write-back waits. The job table fills both RAMs with zero
+takes no new scrub while a write-back waits. The job table fills its three RAMs with zero
 words after reset, the SA store fills its window banks (1,024 cycles) and the victim
 buffer its 64 words the same way, and the SA store scrubs only once the SA engine has
 finished its initialization, so the scrubber never reads a word that was never written.
@@ -2032,7 +2041,12 @@ finished its initialization, so the scrubber never reads a word that was never w
 In the SA store one scrub reads the entry's state, parameters, key copies and its four
 window banks together, and an uncorrectable result joins ``store_error_valid``, so the SA
 engine's existing repair reads the state word, poisons the SA when that word is still
-valid and readable, and clears the tag.
+valid and readable, and clears the tag. After a poison it also writes the state word back
+with the valid bit clear (``install_state_only``), so that the next pass, which finds the
+same damaged word, poisons nothing. The damaged words themselves are not cleared, because
+jobs that passed their lookup may still read the entry, and a zeroed state word would
+hand them sequence number 1. The store drops that write when the ESP has written the word
+since the repair read it.
 
 ``arr_sa`` also passes every accepted SA scrub request to the victim buffer as word
 ``n`` mod 64, and the victim buffer answers on its own result port
@@ -2066,8 +2080,8 @@ Port                           Direction     Meaning
                                              (DMA or engine) with the job's ring
 ``sched_err_wdog_held``        sched to err  timed-out jobs still held by their engine
 ``sched_err_fault_report*``    sched to err  fault-check failure with unit, ring and job
-``sched_err_halt_*``           sched to err  a ring halted, and whether its descriptor word
-                                             was lost
+``sched_err_halt_*``           sched to err  a ring halted, and whether its descriptor or
+                                             link word was lost
 ``host_err_ring_clear_*``      host to err   a ring reset completing
 ``err_host_err*``              err to host   uncorrectable job-table word, a timeout or a
                                              fault-check failure, for the capture
@@ -2182,6 +2196,49 @@ takes it off again at the release, so the reset, the ring's in-flight limit and 
 shared slot pool all see the slot as taken. A hold comes only with a retire and a release
 only in a cycle without one, so one port carries both.
 
+Unit               Cells     Macros  Internal        Ports                         Run
+=================  ========  ======  ==============  ============================  ==========================================================
+``arr_aes_iter``   35,005    0       +830 ps         −277 ps in, +495 ps out       ``make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f
+                                                                                   FLOW_TARGET=1_synth``
+=================  ========  ======  ==============  ============================  ==========================================================
+
+These figures are at the end of synthesis, before the floorplan repair. The runs of
+``arr_dma``, ``arr_hash`` (which needs ``SYNTH_MEMORY_MAX_BITS=8192`` for the SHA round
+constant tables) and ``arr_host`` were stopped in technology mapping on a machine shared
+with other builds, so the other units have no figure from the current tree. The worst internal
+path of ``arr_aes_iter`` is now in the key schedule (``key_size_q`` to ``round_key_q``).
+Its input path runs from ``decrypt`` through the first key step to the key window. Inside
+the key engine and the DRBG core these inputs come from flops through one selection mux,
+so the path is internal there and has the whole cycle.
+=======
+Reorder links
+~~~~~~~~~~~~~
+
+The job results themselves wait for retirement in the job table's result RAM, which had
+SECDED from the start, so no separate record memory needed protecting. What the reorder
+kept in flops was the order: per slot, the next job of the ring, whether that job's CQ
+entry follows, and the slot's ring. A flipped bit there would retire another ring's job or
+skip one, so these now sit in a third SECDED RAM of the job table, ``link_ram`` (256 x 9
+data bits, 14 code bits), scrubbed and injected with the other two.
+
+Only the link word is stored. A done no longer reads the slot's ring; instead the done
+job is compared with the 64 ring heads, since the heads of listed rings are distinct
+slots and at most one matches. The link of the ring's old tail is written when a job joins
+a ring that has jobs in flight.
+
+The RAM reads one cycle after the request, so the walker reads the link of every job it
+takes that has a successor, and in the next cycle takes its head from the RAM output
+instead of ``ring_head``, which is written from the same output. A walk therefore ends
+one cycle after its last take rather than on it, which costs one cycle per batch of four
+(``retire_throughput`` in the scheduler's results). When the walker takes the tail while the ring appends, the
+new head's contiguity is not known yet, and the batch ends there.
+
+An uncorrectable link means the order behind that job is gone. The walker ends the batch
+with ``lost`` set, marks the ring lost and never walks it again, and the completion writer
+retires the batch like one with a lost descriptor word: no record, ``cq_error`` with
+``lost_info``, so the ring halts with ``RING_LOST``, and an error report for the job. The
+jobs behind it keep their slots until a soft reset, because nothing else knows their order.
+
 Synthesis and timing
 --------------------
 
@@ -2223,22 +2280,7 @@ valid, so ``wr_data_ready`` does not follow ``wr_data_valid`` through the packer
 Results
 ~~~~~~~
 
-=================  ========  ======  ==============  ============================  ==========================================================
-Unit               Cells     Macros  Internal        Ports                         Run
-=================  ========  ======  ==============  ============================  ==========================================================
-``arr_aes_iter``   35,005    0       +830 ps         −277 ps in, +495 ps out       ``make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f
-                                                                                   FLOW_TARGET=1_synth``
-=================  ========  ======  ==============  ============================  ==========================================================
-
-These figures are at the end of synthesis, before the floorplan repair. The runs of
-``arr_dma``, ``arr_hash`` (which needs ``SYNTH_MEMORY_MAX_BITS=8192`` for the SHA round
-constant tables) and ``arr_host`` were stopped in technology mapping on a machine shared
-with other builds, so the other units have no figure from the current tree. The worst internal
-path of ``arr_aes_iter`` is now in the key schedule (``key_size_q`` to ``round_key_q``).
-Its input path runs from ``decrypt`` through the first key step to the key window. Inside
-the key engine and the DRBG core these inputs come from flops through one selection mux,
-so the path is internal there and has the whole cycle.
-
+=================  ========  ======  ==============  ============================  ===================================================
 Not built yet
 -------------
 
@@ -2250,5 +2292,5 @@ These parts of the architecture are not in this build:
   malformed descriptor, and the CBC slots of the lanes are built but not driven,
 * a way to tell a unit to drop a timed-out job. The slot waits for the unit's own done,
   so a unit that never answers keeps its slot until a soft reset,
-* SECDED on the reorder memories (the per-ring lists in ``arr_sched_reorder`` are flops
-  without a check).
+* SECDED on the per-ring list heads and tails of ``arr_sched_reorder`` (64 of each, in
+  flops). The per-slot links are protected, see Reorder links.

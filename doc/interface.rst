@@ -145,7 +145,8 @@ Offset         Name                       Access  Contents
 0x0144         ``SCRUB_CFG``              RW      bit 0 enable (reset 1), bits 31:16 interval in
                                                   cycles (reset 256)
 0x0148         ``ECC_CORRECTED``          RW      single-bit errors the scrubber corrected,
-                                                  saturating; any write clears it
+                                                  one per chunk, saturating; any write
+                                                  clears it
 0x014C         ``ECC_UNCORRECTABLE``      RW      uncorrectable words the scrubber found,
                                                   saturating; any write clears it
 0x0150         ``ECC_LAST``               RW      last uncorrectable word the scrubber found:
@@ -175,8 +176,9 @@ Offset         Name                       Access  Contents
 0x0184         ``RING_HALTED_LO/HI``      RO      bit r set while ring r is halted by a fatal
 0x0188                                            error and not yet reset
 0x018C         ``RING_LOST_LO/HI``        RO      bit r set when ring r halted on an
-0x0190                                            uncorrectable descriptor word, clear when
-                                                  it halted on a failed completion write
+0x0190                                            uncorrectable descriptor or reorder link
+                                                  word, clear when it halted on a failed
+                                                  completion write
 0x0194         ``RING_HALTS``             RW      ring halts, saturating; any write clears it
 =============  =========================  ======  =================================================
 
@@ -198,7 +200,7 @@ Memory  Name                 Next write
 ======  ===================  =================================================================
 0       job descriptor word  the next descriptor taking a job slot
 1       job result word      the next job whose engine reports its status
-2       SA state word        the next ESP state update, cache fill or cleared entry
+2       SA state word        the next ESP state update, cache fill, cleared entry or repair
 3       SA parameters        the next cache fill or cleared entry
 4       SA keys (lane 0)     the next cache fill or cleared entry
 5       SA tag               the next tag write of any way (cache fill, a way cleared by an SA
@@ -207,7 +209,9 @@ Memory  Name                 Next write
                              by ``sa_add``)
 7       replay window        the next write of the first 256 window bits (bank 0), by an
                              inbound commit or a cache fill
-8       reserved             numbered for the reorder memory, not reached in this build
+8       reorder link word    the next link write: a job taking a slot on a ring that already
+                             has jobs in flight, which writes the link word of the ring's
+                             previous job
 9       victim buffer        the next write-back beat entering the victim buffer, from an
                              eviction or ``sa_flush``
 10      HMAC states          the next write of an entry: a fill, or the clearing of an entry
@@ -218,15 +222,16 @@ Memory  Name                 Next write
 
 ``sa_add`` writes the table record and not the cache, so an injection for memories 2, 3,
 4 or 7 armed before an ``sa_add`` is taken by the fill of the SA's first job. An entry is
-cleared, and its state, parameters and keys written, when ``sa_delete``, zeroize or a
-repair drops it, and for every entry during the SA cache's initialization after a reset
-(one entry per cycle). The window banks and the victim buffer are written with zeros in
+cleared, and its state, parameters and keys written, when ``sa_delete`` or zeroize drops
+it, and for every entry during the SA cache's initialization after a reset (one entry per
+cycle). A repair writes only the tag and the state word (see Scrubbing). The window banks and the victim buffer are written with zeros in
 the first 1,024 and 64 cycles after a reset, and the SA cache clears its tags and its
 poison bitmap in about 1,024 cycles after every reset. An injection armed during these
 writes is taken by one of them, so tests arm it after initialization.
 
 Code bits count from bit 0 of the stored word. The job words are one SECDED code each
-(121 bits for the descriptor word, 81 for the result word), and so are the SA tag (26
+(121 bits for the descriptor word, 81 for the result word, 14 for the reorder link word),
+and so are the SA tag (26
 bits, of which bits 0 to 19 are data) and the poison bitmap word (72 bits, bits 0 to 63
 data). The other SA words are coded in
 64-bit chunks of 72 code bits, so bit ``72k + j`` is bit ``j`` of chunk ``k``, and bits
@@ -241,8 +246,8 @@ Scrubbing
 With ``SCRUB_CFG.ENABLE`` set the scrubber reads one word every ``INTERVAL`` + 1 cycles
 or more, taking the job table and the SA cache in turn and each in index order from 0.
 A read waits for a cycle in which the memory has no other read. For the job table one
-scrub reads the slot's descriptor and result words. For the SA cache one scrub reads
-entry ``n``'s state, parameters, both key copies, HMAC states and four window banks, the
+scrub reads the slot's descriptor, result and reorder link words. For the SA cache one
+scrub reads entry ``n``'s state, parameters, both key copies, HMAC states and four window banks, the
 tag of the same entry, the poison bitmap word of the same index (word ``i`` holds the bits
 of SAs 64i to 64i + 63), and word ``n`` mod 64 of the victim buffer (slot ``n`` / 8 mod 8,
 beat ``n`` mod 8). The victim buffer is therefore read 16 times in each pass over the SA
@@ -250,23 +255,47 @@ cache, and it reads no word while a write-back or a restore is using the buffer.
 and the poison word are read in a cycle without a lookup, so under steady lookup traffic
 their read can wait until the traffic pauses.
 
-A single-bit error is corrected in place and counted in ``ECC_CORRECTED``. The
+A single-bit error is corrected in place and counted in ``ECC_CORRECTED``, once per chunk,
+so a scrub that corrects two chunks of one word counts two. The
 corrected word is written in the next cycle without another write, and it is dropped
 if the block writes the same word first, because that word is newer. An error in a
 word the block rewrites between the scrub read and the check is not reported.
 
 An uncorrectable word is counted in ``ECC_UNCORRECTABLE`` and located in ``ECC_LAST``.
-In the SA cache the index is the entry for the state, parameters, keys and tag, and
-1024 plus the word number for the poison bitmap.
+In the job table the index is the slot, and the memory is that of the descriptor, link
+or result word, in this order when more than one is bad. In the SA cache the index is
+the entry for the state, parameters, keys and tag, and 1024 plus the word number for the
+poison bitmap.
 One in the job table is also reported to the first-error capture (unit error manager,
 ``ERR_INFO`` job and ``ERR_ADDR`` the slot). The word is left as it is, and each later
 pass reports it again until the slot is next written. A job whose result word is
 uncorrectable completes with uncorrectable memory error. A job whose descriptor word is
 uncorrectable has no trustworthy completion-queue address, so its record is not written
-and its ring halts as for a failed completion-record write. One in the SA cache is handed
+and its ring halts as for a failed completion-record write.
+
+A slot's reorder link word holds the slot of the next job of its ring and whether that
+job's completion-queue entry follows. It is written when the next job arrives, and it is
+read when the slot's job retires. One found uncorrectable by the scrubber is only
+reported, because the slot may be free or the last of its ring. When the retirement
+reads an uncorrectable one, the order of the ring behind that job is lost. The records
+of the job and of the done jobs ahead of it in the same completion-queue write are not
+written, the ring halts with ``RING_LOST`` set, and the capture gets unit scheduler,
+uncorrectable memory error, the job and its ring, with ``ERR_ADDR`` 0. The jobs behind it
+keep their slots and stay in the ring's in-flight count, so a reset of the ring does not
+finish and only a soft reset recovers it. The other rings go on.
+
+One in the SA cache is handed
 to the SA cache, which reports it (unit SA cache, ``ERR_ADDR`` the entry), invalidates
 the entry, and poisons its SA when the entry's state word is still readable and valid.
-This covers a replay window, so no inbound packet is judged against a lost window. An
+This covers a replay window, so no inbound packet is judged against a lost window. The
+repair clears the entry's tag and, when it poisoned an SA, the valid bit of the state
+word, and writes nothing else. The damaged word therefore stays in its RAM until a fill
+writes the entry again, and each later pass counts, reports and repairs it again, as in
+the job table, but these repairs poison nothing, so an SA that ``sa_add`` has replaced in
+the meantime keeps working. The same holds for a word that a read found before the
+scrubber did. A job of the SA that had passed its lookup before the repair can still
+write the state word and set the valid bit again, and the next pass then poisons the SA
+once more. An
 uncorrectable victim buffer word is counted and located (``ECC_LAST`` index the word,
 memory 9) but not reported to the capture by the scrubber, because the slot may be free.
 A held write-back that reads it fails as for a bus error on the write, so its SA is
@@ -377,12 +406,14 @@ Ring quiesce
 ^^^^^^^^^^^^
 
 A ring whose job hits a fatal condition is halted: a bus error on a completion-record
-write, or a descriptor word of the job table that is uncorrectable when its record is
-built (see Ring commands). The halt stops the ring's fetch, and the jobs already fetched
-drain. They run to the end and their records are dropped. The error manager shows every
-halted ring in ``RING_HALTED`` and its cause in ``RING_LOST`` until the ring's reset
-completes, and counts halts in ``RING_HALTS``. The ring's ``STATUS.HALTED``, ``ERROR`` and
-in-flight count give the rest. Software recovers the ring with the ring reset.
+write, a descriptor word of the job table that is uncorrectable when its record is
+built (see Ring commands), or an uncorrectable reorder link word (see Scrubbing). The halt
+stops the ring's fetch, and the jobs already fetched drain. They run to the end and their
+records are dropped. The error manager shows every halted ring in ``RING_HALTED`` and its
+cause in ``RING_LOST`` until the ring's reset completes, and counts halts in
+``RING_HALTS``. The ring's ``STATUS.HALTED``, ``ERROR`` and in-flight count give the rest.
+Software recovers the ring with the ring reset, except after a lost link, whose stranded
+jobs only a soft reset frees.
 
 DRBG registers
 ~~~~~~~~~~~~~~
@@ -638,18 +669,35 @@ Code  Status                      Raised by
 ====  ==========================  =====================================================
 
 A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
-would not fit, an SA entry whose state or parameters fail their SECDED check) writes
-nothing and has ``info`` 0. Such an SA entry is neither used nor updated, the job counts
-nothing against the SA, and the entry is invalidated as for a scrubbed uncorrectable
-entry.
+would not fit, an SA entry whose state, parameters or replay window fail their SECDED
+check) writes nothing and has ``info`` 0. It reads nothing past the packet header that
+was read before dispatch, takes no sequence number and counts nothing against the SA.
+An SA entry that failed its check is neither used nor updated, and it is invalidated as
+for a scrubbed uncorrectable entry.
 
-A job whose key read fails its SECDED check has already passed dispatch. It runs through
-its lane with a zero key over zero text, so its output buffer holds bytes that depend on
-neither the key nor the payload, and it completes with uncorrectable memory error and
-``out_len`` 0. An outbound job keeps the sequence number and byte count it took at
-dispatch, which leaves a gap in the SA's numbers and never a reuse. An inbound one passes
-the commit without changing the window or the counters. The SA is poisoned as for a
-damaged entry, so every later job of the SA fails until ``sa_add`` replaces it.
+The keys and the HMAC states are read after dispatch, when the job has already taken its
+number and its counts. The table gives what a job does when one of its SA reads fails
+its SECDED check.
+
+=====================  =============================  ========================================
+Read that fails        Where                          Effect
+=====================  =============================  ========================================
+state word,            dispatch, before any number    nothing read past the header, nothing
+parameters or window   is assigned                    written, no sequence number, no count
+                                                      and no window change
+cipher key (either     the lane's framer, one job     payload read, nothing written to the
+lane's copy)           ahead of the lane              destination, outbound sequence number
+                                                      and counts kept, inbound window and
+                                                      counts unchanged by the commit
+HMAC states            the HMAC stage, before the     as for the cipher key
+                       packet's first output beat
+=====================  =============================  ========================================
+
+In every case the job completes with uncorrectable memory error and ``out_len`` 0, and the
+SA is poisoned, so every later job of the SA fails until ``sa_add`` replaces it. An
+outbound job that fails on its key or HMAC states leaves a gap in the SA's numbers, never
+a reuse. Its payload runs through the lane as zeros under a zero key, and nothing of it
+reaches memory.
 
 Inbound jobs write their output while
 the ICV is being checked, so a failed inbound job, or any job with a bus error, can leave

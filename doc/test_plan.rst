@@ -25,7 +25,10 @@ Testbench                   What it covers
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
-                            SECDED, reset in traffic, a stalled DRBG or PKA queue beside the
+                            SECDED, reorder link errors (a single-bit error corrected on the walk
+                            and by a scrub, an injected double-bit error halting the ring at its
+                            job with no record, the jobs behind it left in their slots), reset in
+                            traffic, a stalled DRBG or PKA queue beside the
                             other classes, PKA job fields with the opcode class, engine
                             watchdog timeouts of slow ESP, PKA and DRBG jobs (one timeout
                             record in ring order, the late done dropped, the slot held until
@@ -65,7 +68,8 @@ Testbench                   What it covers
                             bit, inbound CBC with each HMAC and key size, and CBC packets with a
                             flipped ICV or ciphertext bit, a wrong pad length under a good ICV
                             and a ciphertext of part blocks, CBC output held until the AES pass
-                            is full, HMAC states with an uncorrectable error, the
+                            is full, HMAC states with an uncorrectable error (nothing
+                            written to the destination), the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
                             200-cycle memory model with 10% ready drops, and there also for
@@ -77,7 +81,9 @@ Testbench                   What it covers
                             zeroize with pins, SECDED in tags and keys, scrubbing and injection
                             of the tags and the poison bitmap (``sa_scrub_tests``: a corrected
                             word written back, an uncorrectable tag repaired, a lost poison word
-                            reported and every SA of it poisoned until ``sa_add``, and scrubs
+                            reported and every SA of it poisoned until ``sa_add``, a damaged
+                            entry found again after ``sa_add`` replaced its SA leaving the new
+                            SA alone, and scrubs
                             beside misses and evictions), the replay window read
                             and written through the ESP port and carried by evictions and fills,
                             and the PKA unwrap port (``unwrap_tests``): records of 8 bytes to the
@@ -112,12 +118,13 @@ Testbench                   What it covers
                             by that ring's reset,
                             status counts against random done events, saturation and clear,
                             injection arming for each memory, scrub pacing, order and hold under
-                            back-pressure, scrub result counts and location (memory and index)
-                            from the job table, SA cache and victim buffer ports, reset in traffic
+                            back-pressure, scrub result counts (several corrected chunks in one
+                            result) and location (memory and index) from the job table, SA cache
+                            and victim buffer ports, reset in traffic
                             with an access in the first cycle after it, and ``arr_ecc_ram_1r1w``
                             against a flip-count model under random owner reads and writes,
                             scrubs and injections (repair, dropped repair on a rewrite, stale
-                            results)
+                            results, corrected chunks counted one by one)
 ``dv/unit/pka``             Montgomery products at 256 to 2,048 bits against Python integers,
                             adder and shifter, loop and call-stack corner cases, RSA-1024 CRT with
                             its check and the public operation against ``pow``, a wrong dp, an
@@ -189,9 +196,11 @@ Module                             Tests
                                    traffic, found by the scrubber and by the retirement read or
                                    the dispatch lookup; status counts against the records; an
                                    uncorrectable dirty outbound SA refused until ``sa_add`` with
-                                   no sequence number reused; the lane 0 key copy corrected on
+                                   no sequence number reused and none taken by the refused jobs,
+                                   which write nothing; the lane 0 key copy corrected on
                                    the key read and by the scrubber, and a double-bit key error
-                                   failing the job that read it and poisoning the SA; a replay
+                                   failing the job that read it, with nothing written to its
+                                   destination, and poisoning the SA; a replay
                                    window corrected while it keeps judging replays, a double-bit
                                    window found by the next dispatch read (that job fails and
                                    later packets are refused) and another found by the scrubber
@@ -199,7 +208,15 @@ Module                             Tests
                                    ``sa_flush`` write-back (the table record holds the model's
                                    sequence number) and by the scrubber, and a double-bit beat
                                    failing the flush with uncorrectable memory error, poisoning
-                                   the dirty outbound SA and located by the scrubber
+                                   the dirty outbound SA and located by the scrubber; double-bit
+                                   HMAC states written by the fill of an outbound and an inbound
+                                   NULL SA, each job failing with nothing written and the SA
+                                   refused until ``sa_add``; a single-bit reorder link error
+                                   under traffic on two rings (every record in order, one
+                                   correction by the scrubber) and a double-bit one halting its
+                                   ring with ``RING_LOST``, no record for the job or those behind
+                                   it, the other ring completing, ``ECC_LAST`` memory 8 at the
+                                   job's slot, and the ring back after a soft reset
 ``top_watchdog``                   an outbound job's lane read, and then its data write's B response,
                                    held past a DMA watchdog limit of 2,048 cycles while rings 1
                                    and 2 keep completing: the job completes once with timeout in

@@ -68,6 +68,8 @@ TOP_TESTS = {
         "sa_key_ecc_fails_job",
         "replay_window_ecc",
         "victim_buffer_ecc",
+        "hmac_state_ecc_writes_nothing",
+        "reorder_link_ecc_under_traffic",
     ],
     "top_watchdog": ["read_held_past_limit", "write_response_held_past_limit", "esp_lane_timeout",
                      "pka_timeout_and_late_done", "fault_check_capture", "quiesce_on_fatal_errors",
@@ -242,20 +244,13 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 CBC_OUT_REFUSED = "the ESP engine's HMAC class refuses outbound AES-CBC jobs with malformed descriptor"
-LATER_PASS_POISONS = "a later scrub pass over a damaged SA entry poisons the SA that sa_add put there in the meantime"
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 416,790 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "outbound AES-CBC with HMAC is not built: the ESP engine refuses its jobs",
-    ("top", "top_spec_status.injection_rules"): "found by the specification tests, see known issues",
     ("top", "top_spec_hmac.outbound_every_pair"): CBC_OUT_REFUSED,
     ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CBC_OUT_REFUSED,
     ("top", "top_spec_hmac.hmac_beside_gcm"): CBC_OUT_REFUSED,
     ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CBC_OUT_REFUSED,
-    ("top", "top_spec_errors.sa_parameters_double_errors"): LATER_PASS_POISONS,
-    ("top", "top_spec_errors.sa_key_double_errors"): "a job whose key read is uncorrectable writes its output buffer; " + LATER_PASS_POISONS,
-    ("top", "top_spec_errors.hmac_state_double_errors"): "a job whose HMAC state read is uncorrectable writes its output buffer; " + LATER_PASS_POISONS,
-    ("top", "top_spec_errors.two_chunks_count_two"): "ECC_CORRECTED counts two corrected chunks of one word once",
-    ("top", "top_spec_errors.reorder_link_errors"): "the reorder link words have no SECDED and injection memory 8 reaches nothing",
 }
 
 

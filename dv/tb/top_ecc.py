@@ -1,4 +1,5 @@
-"""SECDED errors injected into the job table and the SA cache, found by reads and by the scrubber."""
+"""SECDED errors injected into the job table, the reorder links and the SA cache, found by reads
+and by the scrubber."""
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -8,6 +9,8 @@ from model import layouts
 from model.header import H
 from top_esp import add_sas, bring_up
 from top_replay import genuine, inbound_sa
+from top_spec_hmac import add_hmac_sas, esp_job, expect_all, hmac_env, hmac_sa, ip_packet, peer
+from model import hmac_spec
 
 SCRUB_FAST = (1 << H.SCRUB_CFG_INTERVAL_SHIFT) | H.SCRUB_CFG_ENABLE
 SCRUB_OFF = 1 << H.SCRUB_CFG_INTERVAL_SHIFT
@@ -70,6 +73,18 @@ async def check_counts(env):
     counts = await status_counts(env)
     for code in range(12):
         assert counts[code] == env.scoreboard.statuses[code], f"status {code}: count {counts[code]}, records {env.scoreboard.statuses[code]}"
+
+
+def watch_writes(env, job):
+    """Every write that lands in the job's destination, from now on."""
+    landed = []
+    for address, length in job.dst:
+        env.memory.on_write(address, length, lambda at, data: landed.append((at, len(data))))
+    return landed
+
+
+def record_of(env, job):
+    return next(record for expected, record in env.scoreboard.results if expected is job)
 
 
 def last_memory(value):
@@ -190,10 +205,14 @@ async def sa_state_ecc_dirty_outbound(dut):
     for _ in range(4):
         refused.append(env.esp_out(0, victim.index, inner_packet(rng, 300)))
         env.esp_out(1, other.index, inner_packet(rng, 800))
+    landed = [watch_writes(env, job) for job in refused]
     await env.doorbell(0)
     await env.doorbell(1)
     await env.wait_done()
     assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+    # The first of them read the bad state word at dispatch, before a number was assigned
+    assert not any(landed), f"a refused job wrote its destination: {landed}"
+    assert all(record_of(env, job).info == 0 for job in refused), "a refused job took a sequence number"
     valid, unit, code, _, _ = await capture(env)
     assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
 
@@ -259,9 +278,11 @@ async def sa_key_ecc_fails_job(dut):
     failed = env.esp_out(0, victim.index, inner_packet(rng, 700))
     failed.status = H.ST_UNCORRECTABLE
     failed.out_len = 0
+    landed = watch_writes(env, failed)
     await env.doorbell(0)
     await env.wait_done()
     assert await applied(env)
+    assert not landed, f"the job with a bad key wrote its destination: {landed[:4]}"
     valid, unit, code, _, _ = await capture(env)
     assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
     assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL
@@ -464,4 +485,128 @@ async def victim_buffer_ecc(dut):
     await env.wait_done()
     await check_counts(env)
     env.scoreboard.check_sequence_sets()
+    env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def hmac_state_ecc_writes_nothing(dut):
+    """A double-bit error in an SA's HMAC states, written by the fill of its first job, fails
+    that job in each direction with uncorrectable memory error. Neither job writes its
+    destination, the inbound one moves no window, and the SA stays poisoned until sa_add."""
+    env = await hmac_env(dut, seed=66, rings=(0, 1))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    outbound = hmac_sa(rng, 7601, hmac_spec.CIPHER_NULL, H.AUTH_SHA256_128)
+    inbound = hmac_sa(rng, 7602, hmac_spec.CIPHER_NULL, H.AUTH_SHA384_192, inbound=True, replay=True)
+    expect_all(await add_hmac_sas(env, 0, [outbound, inbound]))
+
+    for fields, opcode in ((outbound, H.OP_ESP_OUT), (inbound, H.OP_ESP_IN)):
+        await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+        await arm(env, H.MEM_SA_AUTH, 6, 30)
+        packet = ip_packet(rng, 4, 300)
+        if opcode == H.OP_ESP_IN:
+            packet = peer(fields, packet, 5)
+        # The model takes the SA as poisoned from this job on, which is what the block does
+        env.model.sas[fields.index].poisoned = True
+        failed = esp_job(env, 1, opcode, fields.index, packet)
+        assert failed.status == H.ST_UNCORRECTABLE
+        landed = watch_writes(env, failed)
+        await env.doorbell(1)
+        await env.wait_done()
+        assert await applied(env), "the fill did not take the injection"
+        assert not landed, f"the job with bad HMAC states wrote its destination: {landed[:4]}"
+        valid, unit, code, _, _ = await capture(env)
+        assert valid and code == H.ST_UNCORRECTABLE and unit == H.UNIT_SA, f"capture unit {unit} code {code}"
+
+    # Both SAs refuse until sa_add replaces them
+    refused = [esp_job(env, 1, H.OP_ESP_OUT, outbound.index, ip_packet(rng, 4, 200)),
+               esp_job(env, 1, H.OP_ESP_IN, inbound.index, peer(inbound, ip_packet(rng, 4, 200), 6))]
+    await env.doorbell(1)
+    await env.wait_done()
+    assert all(job.status == H.ST_UNCORRECTABLE for job in refused)
+    expect_all(await add_hmac_sas(env, 0, [outbound, inbound]))
+    jobs = [esp_job(env, 1, H.OP_ESP_OUT, outbound.index, ip_packet(rng, 6, 500)),
+            esp_job(env, 1, H.OP_ESP_IN, inbound.index, peer(inbound, ip_packet(rng, 4, 500), 5))]
+    expect_all(jobs)
+    await env.doorbell(1)
+    await env.wait_done()
+    await check_counts(env)
+    env.finish()
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def reorder_link_ecc_under_traffic(dut):
+    """Errors in the reorder link words, injected while three rings carry traffic. A single-bit
+    error is corrected, so every record comes in order. A double-bit error halts the ring of
+    the job whose link it is: that job and those behind it write no record, the capture and
+    RING_LOST name it, and the other rings complete. A soft reset brings the ring back."""
+    env = await bring_up(dut, seed=67, rings=(0, 1, 2))
+    rng = env.rng
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+    sas = [sa_fields(rng, 1010 + k) for k in range(3)]
+    await add_sas(env, 0, sas)
+
+    # Single-bit error in the link written when a job joins a busy ring
+    await arm(env, H.MEM_REORDER, 4)
+    outbound_traffic(env, 1, [sas[1]], 12)
+    outbound_traffic(env, 2, [sas[2]], 12)
+    await env.doorbell(1)
+    await env.doorbell(2)
+    await env.wait_done()
+    assert await applied(env), "no link write took the injection"
+    assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0
+    assert await env.regs.read(H.REG_RING_HALTS) == 0
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    # Slots are reused in free-list order, so the damaged word is still there for the scrubber
+    await wait_passes(env, 2)
+    assert await env.regs.read(H.REG_ECC_CORRECTED) == 1
+    assert await env.regs.read(H.REG_ECC_UNCORRECTABLE) == 0
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_OFF)
+
+    # Double-bit error. Ring 2 takes the first link write, because its jobs are posted
+    # before ring 1's doorbell.
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    delivered = env.scoreboard.completed[2]
+    await arm(env, H.MEM_REORDER, 2, 9)
+    outbound_traffic(env, 2, [sas[2]], 6)
+    await env.doorbell(2)
+    for _ in range(10_000 // 32):
+        if await applied(env):
+            break
+        await ClockCycles(dut.clk, 32)
+    else:
+        raise AssertionError("no link write took the injection")
+    outbound_traffic(env, 1, [sas[1]], 8)
+    await env.doorbell(1)
+    await env.wait_done([1])
+    await ClockCycles(dut.clk, 3000)
+
+    halted = await env.regs.read(H.REG_RING_HALTED_LO)
+    lost = await env.regs.read(H.REG_RING_LOST_LO)
+    assert halted == 1 << 2 and lost == 1 << 2, f"RING_HALTED 0x{halted:x} RING_LOST 0x{lost:x}"
+    status = await env.regs.read_ring(2, H.RING_STATUS)
+    assert status & H.RING_STATUS_HALTED, f"STATUS 0x{status:x}"
+    assert env.scoreboard.completed[2] == delivered, "ring 2 wrote a record after its link was lost"
+    valid, unit, code, info, _ = await capture(env)
+    assert valid and unit == H.UNIT_SCHED and code == H.ST_UNCORRECTABLE, f"capture unit {unit} code {code}"
+    assert (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT == 2
+    assert await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL
+    await env.regs.write(H.REG_SCRUB_CFG, SCRUB_FAST)
+    await wait_for(env, H.REG_ECC_UNCORRECTABLE, 1)
+    last = await env.regs.read(H.REG_ECC_LAST)
+    assert last & H.ECC_LAST_VALID and not last & H.ECC_LAST_IN_SA and last_memory(last) == H.MEM_REORDER, f"ECC_LAST 0x{last:08x}"
+    assert last & H.ECC_LAST_INDEX_MASK == info & H.ERR_INFO_JOB_MASK, f"ECC_LAST 0x{last:08x}, ERR_INFO 0x{info:x}"
+
+    # Only a soft reset frees the ring's stranded jobs
+    env.scoreboard.forget()
+    await env.soft_reset()
+    assert not await env.regs.read(H.REG_RING_HALTED_LO)
+    await env.configure()
+    for number in (0, 1, 2):
+        await env.setup_ring(number)
+    fresh = [sa_fields(rng, 1020 + k) for k in range(2)]
+    await add_sas(env, 0, fresh)
+    outbound_traffic(env, 2, fresh, 3)
+    await env.doorbell(2)
+    await env.wait_done()
     env.finish()

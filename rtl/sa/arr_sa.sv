@@ -162,6 +162,7 @@ module arr_sa
   logic [SA_ENTRY_W-1:0] install_entry;
   sa_params_t install_params;
   sa_state_word_t install_word;
+  logic install_state_only;
   sa_keys_t install_keys;
   sa_auth_t install_auth;
   logic state_read_valid;
@@ -183,7 +184,7 @@ module arr_sa
   logic store_error_valid;
   logic victim_inject_applied;
   logic [VICTIM_W+2:0] victim_scrub_word;
-  logic victim_scrub_single;
+  scrub_count_t victim_scrub_count;
   logic victim_scrub_double;
   logic [SA_ENTRY_W-1:0] store_error_entry;
 
@@ -393,6 +394,7 @@ module arr_sa
       .install_word        (install_word),
       .install_keys        (install_keys),
       .install_auth        (install_auth),
+      .install_state_only  (install_state_only),
       .state_read_valid    (state_read_valid),
       .state_read_ready    (state_read_ready),
       .state_read_entry    (state_read_entry),
@@ -533,6 +535,7 @@ module arr_sa
       .install_word          (install_word),
       .install_keys          (install_keys),
       .install_auth          (install_auth),
+      .install_state_only    (install_state_only),
       .state_read_valid      (state_read_valid),
       .state_read_ready      (state_read_ready),
       .state_read_entry      (state_read_entry),
@@ -700,7 +703,7 @@ module arr_sa
       .scrub_word     (err_sa_scrub_addr[VICTIM_W+2:0]),
       .scrub_done     (sa_err_victim_result_valid),
       .scrub_done_word(victim_scrub_word),
-      .scrub_single   (victim_scrub_single),
+      .scrub_count    (victim_scrub_count),
       .scrub_double   (victim_scrub_double),
       .inject_valid   (err_sa_inject_valid && err_sa_inject_memory == MEM_VICTIM),
       .inject         (err_sa_inject),
@@ -710,7 +713,7 @@ module arr_sa
   assign sa_err_victim_result = '{
           memory: MEM_VICTIM,
           addr: SCRUB_ADDR_W'(victim_scrub_word),
-          corrected: victim_scrub_single,
+          corrected: victim_scrub_count,
           uncorrectable: victim_scrub_double
       };
 

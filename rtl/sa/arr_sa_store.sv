@@ -38,6 +38,7 @@ module arr_sa_store
     input  sa_state_word_t                                     install_word,
     input  sa_keys_t                                           install_keys,
     input  sa_auth_t                                           install_auth,
+    input  logic                                               install_state_only,
     input  logic                                               state_read_valid,
     output logic                                               state_read_ready,
     input  logic           [   SA_ENTRY_W-1:0]                 state_read_entry,
@@ -79,6 +80,10 @@ module arr_sa_store
   logic [SA_ENTRY_W-1:0] rd_entry_s1;
   logic wr_valid_s1;
   logic [SA_ENTRY_W-1:0] wr_entry_s1;
+  logic [SA_ENTRY_W-1:0] engine_read_entry_q;
+  logic engine_read_stale_q;
+  logic entry_install;
+  logic state_install;
   sa_state_t wr_state_s1;
   logic window_wr_valid_s1;
   sa_window_t window_wr_s1;
@@ -137,27 +142,34 @@ module arr_sa_store
   logic params_scrub_ready;
   logic [NUM_LANES-1:0] keys_scrub_ready;
   logic auth_scrub_ready;
-  logic auth_scrub_single;
   logic auth_scrub_double;
   logic state_scrub_valid;
-  logic state_scrub_single;
   logic state_scrub_double;
-  logic params_scrub_single;
   logic params_scrub_double;
-  logic [NUM_LANES-1:0] keys_scrub_single;
   logic [NUM_LANES-1:0] keys_scrub_double;
-  // Every RAM is issued with the state RAM, so its valid stands for all of them
+  scrub_count_t state_scrub_count;
+  scrub_count_t params_scrub_count;
+  scrub_count_t [NUM_LANES-1:0] keys_scrub_count;
+  scrub_count_t auth_scrub_count;
+  scrub_count_t [WINDOW_BEATS-1:0] window_scrub_count;
+  scrub_count_t scrub_count;
+  // Every RAM is issued with the state RAM, so its valid stands for all of them, and the
+  // counts stand for the single-error flags
   /* verilator lint_off UNUSEDSIGNAL */
   logic params_scrub_valid;
   logic [NUM_LANES-1:0] keys_scrub_valid;
   logic auth_scrub_valid;
+  logic auth_scrub_single;
+  logic state_scrub_single;
+  logic params_scrub_single;
+  logic [NUM_LANES-1:0] keys_scrub_single;
+  logic [WINDOW_BEATS-1:0] window_scrub_single;
   /* verilator lint_on UNUSEDSIGNAL */
   logic state_inject_applied;
   logic params_inject_applied;
   logic [NUM_LANES-1:0] keys_inject_applied;
   logic auth_inject_applied;
   logic [WINDOW_BEATS-1:0] window_scrub_ready;
-  logic [WINDOW_BEATS-1:0] window_scrub_single;
   logic [WINDOW_BEATS-1:0] window_scrub_double;
   logic [WINDOW_BEATS-1:0] window_inject_applied;
   logic window_init_q;
@@ -230,10 +242,31 @@ module arr_sa_store
     end
   end
 
+  // A state-only install rewrites the state word the engine read last, so it is dropped
+  // when the ESP has written that word since the read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_read_stale_q <= 1'b0;
+    end else if (state_read_valid && state_read_ready) begin
+      engine_read_stale_q <= wr_valid_s1 && (wr_entry_s1 == state_read_entry);
+    end else if (wr_valid_s1 && (wr_entry_s1 == engine_read_entry_q)) begin
+      engine_read_stale_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_read_valid && state_read_ready) begin
+      engine_read_entry_q <= state_read_entry;
+    end
+  end
+
+  assign entry_install = install_valid && install_ready && !install_state_only;
+  assign state_install = install_valid && !(install_state_only && engine_read_stale_q);
+
   // State RAM ports: the ESP first, the engine in free cycles
   assign state_read_enable = rd_valid_s1 || state_read_valid;
   assign state_read_addr = rd_valid_s1 ? rd_entry_s1 : state_read_entry;
-  assign state_write_enable = wr_valid_s1 || install_valid;
+  assign state_write_enable = wr_valid_s1 || state_install;
   assign state_write_addr = wr_valid_s1 ? wr_entry_s1 : install_entry;
 
   always_comb begin
@@ -263,6 +296,7 @@ module arr_sa_store
       .scrub_result_valid (state_scrub_valid),
       .scrub_result_single(state_scrub_single),
       .scrub_result_double(state_scrub_double),
+      .scrub_result_count (state_scrub_count),
       .inject_valid       (inject_valid && inject_memory == MEM_SA_STATE),
       .inject             (inject),
       .inject_applied     (state_inject_applied)
@@ -274,7 +308,7 @@ module arr_sa_store
       .DEPTH (SA_ENTRIES)
   ) index_ram (
       .clk         (clk),
-      .write_enable(install_valid && install_ready),
+      .write_enable(entry_install),
       .write_addr  (install_entry),
       .write_data  (install_word.sa_index),
       .read_enable (esp_sa_state_wr_valid),
@@ -290,7 +324,7 @@ module arr_sa_store
   ) params_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .write_enable       (install_valid && install_ready),
+      .write_enable       (entry_install),
       .write_addr         (install_entry),
       .write_data         (install_params),
       .read_enable        (rd_valid_s1),
@@ -304,6 +338,7 @@ module arr_sa_store
       .scrub_result_valid (params_scrub_valid),
       .scrub_result_single(params_scrub_single),
       .scrub_result_double(params_scrub_double),
+      .scrub_result_count (params_scrub_count),
       .inject_valid       (inject_valid && inject_memory == MEM_SA_PARAMS),
       .inject             (inject),
       .inject_applied     (params_inject_applied)
@@ -318,7 +353,7 @@ module arr_sa_store
     ) keys_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .write_enable       (install_valid && install_ready),
+        .write_enable       (entry_install),
         .write_addr         (install_entry),
         .write_data         (install_keys),
         .read_enable        (key_valid_s1[lane]),
@@ -332,6 +367,7 @@ module arr_sa_store
         .scrub_result_valid (keys_scrub_valid[lane]),
         .scrub_result_single(keys_scrub_single[lane]),
         .scrub_result_double(keys_scrub_double[lane]),
+        .scrub_result_count (keys_scrub_count[lane]),
         .inject_valid       (inject_valid && inject_memory == MEM_SA_KEYS && lane == 0),
         .inject             (inject),
         .inject_applied     (keys_inject_applied[lane])
@@ -345,7 +381,7 @@ module arr_sa_store
   ) auth_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .write_enable       (install_valid && install_ready),
+      .write_enable       (entry_install),
       .write_addr         (install_entry),
       .write_data         (install_auth),
       .read_enable        (auth_valid_s1),
@@ -359,6 +395,7 @@ module arr_sa_store
       .scrub_result_valid (auth_scrub_valid),
       .scrub_result_single(auth_scrub_single),
       .scrub_result_double(auth_scrub_double),
+      .scrub_result_count (auth_scrub_count),
       .inject_valid       (inject_valid && inject_memory == MEM_SA_AUTH),
       .inject             (inject),
       .inject_applied     (auth_inject_applied)
@@ -430,6 +467,7 @@ module arr_sa_store
         .scrub_result_valid (window_scrub_valid[bank]),
         .scrub_result_single(window_scrub_single[bank]),
         .scrub_result_double(window_scrub_double[bank]),
+        .scrub_result_count (window_scrub_count[bank]),
         .inject_valid       (inject_valid && inject_memory == MEM_SA_WINDOW && bank == 0),
         .inject             (inject),
         .inject_applied     (window_inject_applied[bank])
@@ -530,6 +568,17 @@ module arr_sa_store
     end
   end
 
+  // Corrected errors of every RAM of the entry
+  always_comb begin
+    scrub_count = state_scrub_count + params_scrub_count + auth_scrub_count;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      scrub_count += keys_scrub_count[lane];
+    end
+    for (int bank = 0; bank < WINDOW_BEATS; bank++) begin
+      scrub_count += window_scrub_count[bank];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (scrub_valid && scrub_ready) begin
       scrub_entry_q <= scrub_entry;
@@ -539,9 +588,7 @@ module arr_sa_store
     end
     if (state_scrub_valid) begin
       scrub_result.addr <= SCRUB_ADDR_W'(scrub_issued_entry_q);
-      scrub_result.corrected <= state_scrub_single || params_scrub_single ||
-                                (|keys_scrub_single) || auth_scrub_single ||
-                                (|window_scrub_single);
+      scrub_result.corrected <= scrub_count;
       scrub_result.uncorrectable <= state_scrub_double || params_scrub_double ||
                                     (|keys_scrub_double) || auth_scrub_double ||
                                     (|window_scrub_double);

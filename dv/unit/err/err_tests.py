@@ -60,7 +60,7 @@ def unpack_inject(value):
 
 
 def pack_scrub(addr, corrected, uncorrectable, memory=0):
-    return (memory << 18) | (addr << 2) | (corrected << 1) | uncorrectable
+    return (memory << 25) | (addr << 9) | (corrected << 1) | uncorrectable
 
 
 def pack_event(unit, code, ring, job, addr=0):
@@ -114,7 +114,8 @@ class Env:
     def check_reset_outputs(self):
         dut = self.dut
         for name in ("err_sched_scrub_valid", "err_sa_scrub_valid", "err_sched_inject_info_valid",
-                     "err_sched_inject_result_valid", "err_sa_inject_valid", "err_host_err_valid"):
+                     "err_sched_inject_result_valid", "err_sched_inject_link_valid", "err_sa_inject_valid",
+                     "err_host_err_valid"):
             assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
 
     async def write(self, addr, data):
@@ -149,7 +150,8 @@ class Env:
                 self.requests.append(("job", int(dut.err_sched_scrub_addr.value), get_sim_time("ns")))
             if int(dut.err_sa_scrub_valid.value) and int(dut.sa_err_scrub_ready.value):
                 self.requests.append(("sa", int(dut.err_sa_scrub_addr.value), get_sim_time("ns")))
-            for name in ("err_sched_inject_info_valid", "err_sched_inject_result_valid", "err_sa_inject_valid"):
+            for name in ("err_sched_inject_info_valid", "err_sched_inject_result_valid", "err_sched_inject_link_valid",
+                         "err_sa_inject_valid"):
                 if int(getattr(dut, name).value):
                     self.inject_pulses.append((name, dut))
             if int(dut.err_host_err_valid.value):
@@ -209,6 +211,7 @@ async def injection_arm_and_apply(dut):
     targets = {
         MEM_JOB_INFO: "err_sched_inject_info_valid",
         MEM_JOB_RESULT: "err_sched_inject_result_valid",
+        MEM_REORDER: "err_sched_inject_link_valid",
         MEM_SA_STATE: "err_sa_inject_valid",
         MEM_SA_PARAMS: "err_sa_inject_valid",
         MEM_SA_KEYS: "err_sa_inject_valid",
@@ -274,8 +277,14 @@ async def scrub_pacing(dut):
 
     passes_needed = 2 if NUM_JOBS <= 8 else 1
     target = 2 * (NUM_JOBS * passes_needed) + 4
-    while len(env.requests) < min(target, 2 * SA_ENTRIES + 4) and len([r for r in env.requests if r[0] == "job"]) < NUM_JOBS * passes_needed + 2:
+    # Each request takes the interval and a wait for ready, so a stalled timer shows up as
+    # a run far past this bound
+    for _ in range(100 * target):
+        if len(env.requests) >= min(target, 2 * SA_ENTRIES + 4) or len([r for r in env.requests if r[0] == "job"]) >= NUM_JOBS * passes_needed + 2:
+            break
         await FallingEdge(dut.clk)
+    else:
+        raise AssertionError(f"only {len(env.requests)} scrub requests in {100 * target} cycles")
 
     kinds = [kind for kind, _, _ in env.requests]
     assert all(a != b for a, b in zip(kinds, kinds[1:])), "requests do not alternate"
@@ -338,20 +347,22 @@ async def scrub_results(dut):
         job_kind = rng.choice(["clean", "corrected", "uncorrectable"])
         sa_kind = rng.choice(["clean", "corrected", "uncorrectable"])
         victim_kind = rng.choice(["clean", "corrected", "uncorrectable"])
+        # A scrub that corrects several chunks reports them all
+        counts = [rng.choice([1, 1, 2, 3, 12]) for _ in range(3)]
         job_memory = rng.choice([MEM_JOB_INFO, MEM_JOB_RESULT])
         sa_memory = rng.choice([MEM_SA_STATE, MEM_SA_PARAMS, MEM_SA_KEYS, MEM_SA_WINDOW])
         dut.sched_err_scrub_result_valid.value = int(job_result)
-        dut.sched_err_scrub_result.value = pack_scrub(job_addr, job_kind == "corrected", job_kind == "uncorrectable",
+        dut.sched_err_scrub_result.value = pack_scrub(job_addr, counts[0] * (job_kind == "corrected"), job_kind == "uncorrectable",
                                                       job_memory)
         dut.sa_err_scrub_result_valid.value = int(sa_result)
-        dut.sa_err_scrub_result.value = pack_scrub(sa_addr, sa_kind == "corrected", sa_kind == "uncorrectable",
+        dut.sa_err_scrub_result.value = pack_scrub(sa_addr, counts[1] * (sa_kind == "corrected"), sa_kind == "uncorrectable",
                                                    sa_memory)
         dut.sa_err_victim_result_valid.value = int(victim_result)
-        dut.sa_err_victim_result.value = pack_scrub(victim_addr, victim_kind == "corrected",
+        dut.sa_err_victim_result.value = pack_scrub(victim_addr, counts[2] * (victim_kind == "corrected"),
                                                           victim_kind == "uncorrectable", MEM_VICTIM)
-        for present, kind in ((job_result, job_kind), (sa_result, sa_kind), (victim_result, victim_kind)):
+        for present, kind, count in zip((job_result, sa_result, victim_result), (job_kind, sa_kind, victim_kind), counts):
             if present:
-                corrected += kind == "corrected"
+                corrected += count * (kind == "corrected")
                 uncorrectable += kind == "uncorrectable"
         if job_result and job_kind == "uncorrectable":
             last = (0, job_memory, job_addr)
