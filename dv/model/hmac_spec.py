@@ -57,11 +57,19 @@ def integrity(sa, covered, seq):
     return hmac.new(sa["auth_key"], covered, digest).digest()[:length]
 
 
+def trailer(sa, payload_length, next_header):
+    pad_length = -(payload_length + 2) % ALIGNMENT[sa["cipher"]]
+    return bytes(range(1, pad_length + 1)) + bytes([pad_length, next_header])
+
+
 def seal(sa, payload, next_header, seq, iv=None):
+    return seal_plain(sa, payload + trailer(sa, len(payload), next_header), seq, iv)
+
+
+def seal_plain(sa, plain, seq, iv=None):
+    """SPI, low word, IV, ciphertext and ICV for plain, which carries its own trailer."""
     iv = default_iv(sa, seq) if iv is None else iv
     assert len(iv) == IV_BYTES[sa["cipher"]]
-    pad_length = -(len(payload) + 2) % ALIGNMENT[sa["cipher"]]
-    plain = payload + bytes(range(1, pad_length + 1)) + bytes([pad_length, next_header])
     if sa["cipher"] == CIPHER_NULL:
         body = plain
     else:
@@ -69,6 +77,34 @@ def seal(sa, payload, next_header, seq, iv=None):
         body = encryptor.update(plain) + encryptor.finalize()
     covered = struct.pack("!II", sa["spi"], seq & 0xFFFFFFFF) + iv + body
     return covered + integrity(sa, covered, seq)
+
+
+def tunnel_packet_with_trailer(sa, inner, plain_tail, seq, iv=None):
+    """A tunnel packet whose plaintext is inner followed by plain_tail (padding, pad length
+    and next header as given), with a good ICV. Used to build padding errors."""
+    from .aead import outer_header
+
+    esp = seal_plain(sa, inner + plain_tail, seq, iv)
+    return outer_header(sa["template"][: 40 if sa["outer_ipv6"] else 20], len(esp)) + esp
+
+
+def with_icv(sa, packet, icv):
+    """packet with its ICV replaced by icv (of any length) and the outer lengths set again."""
+    from .aead import outer_header
+
+    header_length = crypto.ip_header_length(packet)
+    esp = packet[header_length:-icv_bytes(sa)] + icv
+    return outer_header(packet[:header_length], len(esp)) + esp
+
+
+def full_digest(sa, packet, seq):
+    """The HMAC of packet before truncation, for ICV truncation checks."""
+    _, digest, _, _ = AUTHS[sa["auth"]]
+    header_length = crypto.ip_header_length(packet)
+    covered = packet[header_length:-icv_bytes(sa)]
+    if sa["esn"]:
+        covered += (seq >> 32).to_bytes(4, "big")
+    return hmac.new(sa["auth_key"], covered, digest).digest()
 
 
 def own_encapsulate(sa, packet, seq, iv=None):
@@ -85,6 +121,10 @@ def own_encapsulate(sa, packet, seq, iv=None):
     return outer_header(packet[:header_length], len(esp)) + esp
 
 
+# scapy 2.8 hashes the ESN high word after the ciphertext (RFC 4303 section 2.2.1), as the
+# specification does, so outbound packets of ESN SAs are compared with scapy's as well. Its
+# encrypt() takes a sequence number or high word of 0 as "use the SA's own", which is why
+# the association is built with the same values.
 def association(sa, seq, tunnel_header):
     key = sa["key"] + sa["salt"] if sa["cipher"] == CIPHER_CTR else sa["key"]
     return SecurityAssociation(
@@ -123,8 +163,12 @@ def encapsulate(sa, packet, seq, iv=None):
     return ours
 
 
+def outer_header_length(sa, packet):
+    return (40 if sa["outer_ipv6"] else 20) if sa["tunnel"] else crypto.ip_header_length(packet)
+
+
 def outbound_length(sa, packet):
-    header = (40 if sa["outer_ipv6"] else 20) if sa["tunnel"] else crypto.ip_header_length(packet)
+    header = outer_header_length(sa, packet)
     payload = len(packet) if sa["tunnel"] else len(packet) - header
     padded = payload + 2
     padded += -padded % ALIGNMENT[sa["cipher"]]
@@ -161,12 +205,28 @@ def decapsulate(sa, packet, status_codes, high=0):
     if payload_length < 0 or plain[payload_length:-2] != bytes(range(1, pad_length + 1)):
         return crypto.InboundResult(status_codes.ST_BAD_PADDING, seq_low=seq_low)
     payload = plain[:payload_length]
+    if (payload, next_header, plain[payload_length:-2]) != scapy_open(sa, packet, high << 32 | seq_low):
+        raise ModelMismatch(f"HMAC ESP inbound payload for seq low 0x{seq_low:x} differs from scapy's")
     if sa["tunnel"]:
         return crypto.InboundResult(status_codes.ST_SUCCESS, payload, seq_low)
 
     from .aead import restored_header
 
     return crypto.InboundResult(status_codes.ST_SUCCESS, restored_header(packet[:header_length], next_header, len(payload)) + payload, seq_low)
+
+
+def scapy_open(sa, packet, seq):
+    """Payload, next header and padding from scapy's ICV check and decryption.
+
+    We stop at scapy's ESP layer, because its decrypt() then dissects the payload by
+    protocol and rebuilds it, which changes a payload that does not parse (an empty UDP
+    datagram comes back with a fresh UDP header)."""
+    association_ = association(sa, seq, None)
+    esp = crypto.parse_ip(packet)[ESP]
+    association_.auth_algo.verify(esp, association_.auth_key, esn_en=sa["esn"], esn=seq >> 32)
+    opened = association_.crypt_algo.decrypt(association_, esp, association_.crypt_key, association_.auth_algo.icv_size,
+                                              esn_en=sa["esn"], esn=seq >> 32)
+    return bytes(opened.data), opened.nh, bytes(opened.padding)
 
 
 # SA records and the job model for HMAC SAs
@@ -261,6 +321,7 @@ class HmacModel(Model):
             return super()._outbound(expected, sa, src_pieces, destination, src_len)
         sa_dict = fields.as_dict()
         iv = expected.desc[40:56] if fields.cipher == CIPHER_CBC else None
+        drbg_iv = fields.cipher == CIPHER_CBC and bool(expected.desc[1] & H.DESC_FLAG_IV_DRBG)
         packet = gather(self.memory, src_pieces) if src_pieces is not None else None
         length = outbound_length(sa_dict, packet) if packet is not None else 0
         if length > destination[2]:
@@ -286,20 +347,30 @@ class HmacModel(Model):
         if expected.soft and not sa.soft_fired:
             sa.soft_fired = True
             self.sa_irq_expected.append(fields.index)
-        if packet is None or self._hits_bus_error(src_pieces):
+        if drbg_iv and not self.drbg_usable:
+            status = H.ST_FAULT_CHECK
+        elif packet is None or self._hits_bus_error(src_pieces):
             status = H.ST_BUS_ERROR
         else:
             status = self._destination(expected, destination, length)
         if status != H.ST_SUCCESS:
             expected.status = status
             expected.soft = None
+            expected.note = "IV_DRBG with no random word" if status == H.ST_FAULT_CHECK else expected.note
             sa.inexact = True
             return expected
 
         expected.status = H.ST_SUCCESS
         expected.out_len = length
         expected.info = sa.seq & 0xFFFFFFFF
-        expected.packet_for_seq = lambda seq: encapsulate(sa_dict, packet, seq, iv)
+        if drbg_iv:
+            # The IV is whatever the DRBG gave, so the packet is built around the IV found in
+            # the output, and the test checks the IVs against the DRBG model separately
+            header_length = outer_header_length(sa_dict, packet)
+            expected.packet_for_seq = lambda seq: encapsulate(
+                sa_dict, packet, seq, gather(self.memory, expected.dst)[header_length + 8 : header_length + 24])
+        else:
+            expected.packet_for_seq = lambda seq: encapsulate(sa_dict, packet, seq, iv)
         return expected
 
 
