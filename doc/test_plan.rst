@@ -324,10 +324,33 @@ Module                             Tests
                                    first-error capture and its interrupt checked.
                                    The CBC with HMAC statuses are a strict expected failure until
                                    the HMAC pairs are accepted
+``top_spec_cbc``                   AES-CBC and AES-CTR with HMAC from the specification alone:
+                                   every cipher, key size and HMAC in both directions, tunnel
+                                   (IPv4 and IPv6 outer) and transport (IPv4 with and without
+                                   options, IPv6), ESN on and off with low-word rollovers, payloads
+                                   of 0 to 1,500 bytes at odd source and destination addresses over
+                                   flat buffers and SG lists of up to 16 entries with empty entries.
+                                   A one-bit error in every ICV byte of each HMAC, the whole digest
+                                   or a short ICV in its place, and the outbound length of each
+                                   truncation. Pad bytes out of order and pad lengths past the
+                                   payload (bad padding) and 255 pad bytes (success). Scripted
+                                   numbers through the commit with ESN off and on: window edge,
+                                   copies, an ICV failure far ahead that leaves the window, a wrong
+                                   high word, with the flushed window compared. 48 CBC encryptions
+                                   on four SAs of one cache set with 60% W drops, at least 28 of
+                                   them open at once at the memory port (DR-4, DR-6). GCM on two
+                                   rings at 48 Gb/s offered, alone and beside CBC and CTR HMAC rings,
+                                   within 5% (design review case D). CBC IVs with ``IV_DRBG``:
+                                   fault-check failure before instantiate and after a health test
+                                   failure, and otherwise distinct blocks of the CTR_DRBG model's
+                                   output. Strict expected failures while the ESP engine refuses
+                                   AES-CBC and AES-CTR
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
-                                   AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings, outbound
-                                   against 25 Gb/s, a strict expected failure until the HMAC pairs
-                                   are accepted
+                                   AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings with
+                                   200-cycle reads and 10% drops on AR, AW and W, from the first
+                                   doorbell to the last record write, outbound against 25 Gb/s and
+                                   inbound reported. A strict expected failure while the ESP engine
+                                   refuses AES-CBC
 ``top_corners``                    five SAs of one cache set used in turn (four outbound, one
                                    inbound) and a fifth SA beside four kept busy, zeroize with
                                    jobs in flight and jobs rung in while it runs, SLVERR on two
@@ -336,14 +359,17 @@ Module                             Tests
                                    ``drbg`` jobs and a health test failure in the middle of one
 =================================  ================================================================
 
-The two ``top_spec`` modules are written from the interface specification without reading the
+The ``top_spec`` modules are written from the interface specification without reading the
 RTL. Their models are ``dv/model/aead.py``, which builds each ChaCha packet itself and requires
-scapy to give the same bytes, and ``dv/model/pk.py``, which builds the key records from the
+scapy to give the same bytes, ``dv/model/pk.py``, which builds the key records from the
 specification's layouts and takes every result from Python integers or the ``cryptography``
-package, and ``dv/model/hmac_esp.py``, which builds HMAC packets itself and requires scapy to
-agree. An ECDSA signature uses a random nonce, so it is checked by verifying it with the
-package. Until an engine's sources are in the top level's file list, the default build refuses
-its jobs and these cases are strict expected failures there.
+package, and ``dv/model/hmac_spec.py``, which builds HMAC packets itself and requires scapy to
+agree in both directions. Inbound, scapy is followed only up to its ESP layer, because its
+decryption then dissects the payload by protocol and rebuilds some payloads (an empty UDP
+datagram gains a header). CBC IVs from the DRBG are matched against the CTR_DRBG model by
+``dv/model/drbg_iv.py``. An ECDSA signature uses a random nonce, so it is checked by verifying
+it with the package. Until an engine's sources are in the top level's file list, the default
+build refuses its jobs and these cases are strict expected failures there.
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
 by the rules of the interface specification. Where jobs of one SA come from several rings
@@ -357,12 +383,6 @@ Planned tests
 These cases need parts that are not built yet, or were found by the protocol models or
 by reading the plan, and are kept here until their test exists.
 
-* Inbound CBC with HMAC-SHA-256 at 25 Gb/s with AES-GCM traffic on the same lanes,
-  checking that the streaming HMAC jobs are interleaved per packet and that GCM jobs do
-  not wait behind them (hash cluster and CBC slots).
-* 28 CBC encrypt jobs on one lane at the top level under W backpressure, each with its own
-  source and destination byte offsets and SG layout (DR-4, DR-6), once the ESP engine
-  drives the CBC slots.
 * Five SAs in one cache set with continuous traffic on four of them, checking that the
   fifth completes within a bound.
 * A memory that never answers one ID, timing out each of its bursts in turn, is not

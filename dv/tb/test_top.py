@@ -140,6 +140,16 @@ TOP_TESTS = {
         "key_error_at_fill",
         "cbc_hmac_statuses",
     ],
+    "top_spec_cbc": [
+        "outbound_every_algorithm",
+        "inbound_every_algorithm",
+        "icv_errors_and_truncation",
+        "cbc_bad_padding",
+        "replay_window_esn",
+        "cbc_28_in_flight_w_backpressure",
+        "gcm_rate_beside_hmac",
+        "cbc_iv_from_drbg",
+    ],
     "top_corners": [
         "five_sas_one_set",
         "fifth_sa_beside_busy_set",
@@ -206,6 +216,9 @@ DEFAULT_ONLY |= {
     if testcase not in ("chacha_and_gcm_rings", "refused_sas_in_runs", "pka_beside_esp", "pk_opcodes_without_pka", "hmac_beside_gcm")
 }
 
+# The CBC and CTR sweeps do not depend on the build parameters, so the reduced build runs one case
+DEFAULT_ONLY |= {f"top_spec_cbc.{testcase}" for testcase in TOP_TESTS["top_spec_cbc"] if testcase != "cbc_bad_padding"}
+
 # These modules test an engine from the specification. Until the engine's sources are in the top
 # level's file list, the block refuses its jobs, so its cases are strict expected failures in the
 # builds that should run them (the reduced build leaves out the ChaCha lane and the PKA anyway).
@@ -228,6 +241,8 @@ KNOWN_FAILURES = {
     ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
     ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
 }
+KNOWN_FAILURES |= {("top", f"top_spec_cbc.{testcase}"): CTR_CBC_REFUSED for testcase in TOP_TESTS["top_spec_cbc"]}
+KNOWN_FAILURES[("top_reduced", "top_spec_cbc.cbc_bad_padding")] = CTR_CBC_REFUSED
 
 
 

@@ -4,8 +4,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from driver import inner_packet
-from model import crypto, hmac_esp, hmac_spec, layouts
+from model import hmac_spec, layouts
 from model.header import H
+from top_spec_cbc import install
 from top_spec_hmac import add_hmac_sas, esp_job, hmac_env, hmac_sa, peer
 
 CLOCK_HZ = 480e6
@@ -15,16 +16,6 @@ RINGS = 64
 OUTBOUND_PACKETS = 512
 INBOUND_PACKETS = 256
 AUTH = H.AUTH_SHA256_128
-
-
-def install_hmac_sa(env, fields):
-    """Write the sealed table record that a completed sa_add would leave."""
-    material = hmac_esp.sealed_material(fields.key, fields.auth, fields.auth_key)
-    fields.blob = crypto.seal_key(env.device_key, fields.index, material)
-    fields.blob_format = H.BLOB_SEALED
-    fields.blob_length = None
-    env.memory.write(env.model.sa_base + layouts.SA_BYTES * fields.index, layouts.sa_record(fields))
-    env.model.install(fields)
 
 
 async def measure(env, jobs_of_ring, label):
@@ -71,7 +62,7 @@ async def target2_cbc_hmac(dut):
     await add_hmac_sas(env, 0, [outbound[0], inbound[0]])
     env.scoreboard.assert_clean()
     for fields in outbound[1:] + inbound[1:]:
-        install_hmac_sa(env, fields)
+        install(env, fields)
 
     # warm the SA working set
     for ring in range(RINGS):
@@ -83,6 +74,11 @@ async def target2_cbc_hmac(dut):
     await ClockCycles(dut.clk, 100)
 
     inner = [inner_packet(rng, PACKET_BYTES) for _ in range(8)]
+    # the conditions of the target
+    assert (env.memory.latency, env.memory.ready_drop) == (200, 0.10), "memory model away from 200-cycle reads and 10% drops"
+    assert all(len(packet) == PACKET_BYTES for packet in inner)
+    assert all((fields.cipher, len(fields.key), fields.auth, fields.tunnel) == (hmac_spec.CIPHER_CBC, 32, AUTH, True)
+               for fields in outbound)
     jobs_of_ring = {ring: [] for ring in range(RINGS)}
     for count in range(OUTBOUND_PACKETS):
         ring = count % RINGS
