@@ -336,7 +336,7 @@ Module                             Tests
                                    payload (bad padding) and 255 pad bytes (success). Scripted
                                    numbers through the commit with ESN off and on: window edge,
                                    copies, an ICV failure far ahead that leaves the window, a wrong
-                                   high word, with the flushed window compared. 48 CBC encryptions
+                                   high word, with the flushed window compared. 64 CBC encryptions
                                    on four SAs of one cache set with 60% W drops, at least 28 of
                                    them open at once at the memory port (DR-4, DR-6). GCM on two
                                    rings at 48 Gb/s offered, alone and beside CBC and CTR HMAC rings,

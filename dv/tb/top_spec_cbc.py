@@ -394,9 +394,10 @@ def jobs_in_flight(env, jobs):
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def cbc_28_in_flight_w_backpressure(dut):
-    """48 CBC encryptions of 0.9 to 1.5 KB on four SAs of one cache set, each with its own odd
-    source and destination offsets and SG layout, with 60% of W beats held off. At least 28
-    must be open at once, and every packet must be right."""
+    """64 CBC encryptions of 0.9 to 1.5 KB on four SAs of one cache set, each with its own odd
+    source and destination offsets and SG layout, with 60% of W beats held off. Two rings of
+    32 in flight can fill all 28 slots of a lane. At least 28 jobs must be open at once, and
+    every packet must be right."""
     env = await hmac_env(dut, seed=806, rings=(0, 1))
     rng = env.rng
     sizes = [(16, 1), (24, 2), (32, 3), (32, 4)]
@@ -411,7 +412,7 @@ async def cbc_28_in_flight_w_backpressure(dut):
 
     hold_w(env, 0.6, seed=806)
     jobs = []
-    for count in range(48):
+    for count in range(64):
         position = count % 4
         packet = ip_packet(rng, rng.choice((4, 6)), rng.randrange(900, 1461))
         jobs.append(job(env, position % 2, OUT, sa_list[position].index, packet, iv=rng.randbytes(16),
