@@ -212,7 +212,21 @@ def decapsulate(sa, packet, status_codes, high=0):
 
     from .aead import restored_header
 
-    return crypto.InboundResult(status_codes.ST_SUCCESS, restored_header(packet[:header_length], next_header, len(payload)) + payload, seq_low)
+    header = restored_header(packet[:header_length], next_header, len(payload))
+    theirs = scapy_restored_header(sa, packet, high << 32 | seq_low, header_length)
+    if theirs is not None and theirs != header:
+        raise ModelMismatch(f"HMAC ESP transport header for seq low 0x{seq_low:x} differs from scapy's")
+    return crypto.InboundResult(status_codes.ST_SUCCESS, header + payload, seq_low)
+
+
+def scapy_restored_header(sa, packet, seq, header_length):
+    """The IP header scapy's transport-mode decryption writes, or None where scapy cannot
+    dissect the payload behind it."""
+    try:
+        decrypted = association(sa, seq, None).decrypt(crypto.parse_ip(packet), esn_en=sa["esn"], esn=seq >> 32)
+    except struct.error:
+        return None
+    return bytes(decrypted)[:header_length]
 
 
 def scapy_open(sa, packet, seq):
