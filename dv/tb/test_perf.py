@@ -32,9 +32,9 @@ def test_perf_target1():
     )
 
 
-# Target 2 on the same model. The ESP engine does not run AES-CBC yet, so the warm-up jobs
-# complete with malformed descriptor and the case ends before the measurement.
-@pytest.mark.xfail(strict=True, reason="target 2: the ESP engine refuses AES-CBC jobs with malformed descriptor")
+# Target 2 on the same model. AES-CBC with HMAC is not built yet, so the block refuses the
+# run's sa_add and the case ends within a few thousand cycles.
+@pytest.mark.xfail(strict=True, reason="target 2: AES-CBC with HMAC is not built, sa_add refuses the HMAC pairs")
 def test_perf_target2():
     sim.run(
         toplevel="arr_top",
