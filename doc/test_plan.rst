@@ -333,8 +333,10 @@ Module                             Tests
                                    A one-bit error in every ICV byte of each HMAC, the whole digest
                                    or a short ICV in its place, and the outbound length of each
                                    truncation. Pad bytes out of order and pad lengths past the
-                                   payload (bad padding) and 255 pad bytes (success). Scripted
-                                   numbers through the commit with ESN off and on: window edge,
+                                   payload (bad padding), 255 pad bytes (success), and CBC
+                                   ciphertext that is not whole blocks (malformed descriptor, its
+                                   number left free). Scripted numbers through the commit with ESN
+                                   off and on: window edge,
                                    copies, an ICV failure far ahead that leaves the window, a wrong
                                    high word, with the flushed window compared. 64 CBC encryptions
                                    on four SAs of one cache set with 60% W drops, at least 28 of

@@ -88,6 +88,18 @@ def tunnel_packet_with_trailer(sa, inner, plain_tail, seq, iv=None):
     return outer_header(sa["template"][: 40 if sa["outer_ipv6"] else 20], len(esp)) + esp
 
 
+def cbc_off_blocks(sa, inner, seq, iv, change):
+    """A tunnel CBC packet whose ciphertext is change bytes longer (or shorter) than whole
+    blocks, under a good ICV."""
+    from .aead import outer_header
+
+    next_header = crypto.PROTO_IPV4 if inner[0] >> 4 == 4 else crypto.PROTO_IPV6
+    covered = seal(sa, inner, next_header, seq, iv)[: -icv_bytes(sa)]
+    covered = covered + bytes(change) if change > 0 else covered[:change]
+    esp = covered + integrity(sa, covered, seq)
+    return outer_header(sa["template"][: 40 if sa["outer_ipv6"] else 20], len(esp)) + esp
+
+
 def with_icv(sa, packet, icv):
     """packet with its ICV replaced by icv (of any length) and the outer lengths set again."""
     from .aead import outer_header
@@ -328,6 +340,21 @@ class HmacModel(Model):
         device_key = self.device_key
         expected.table_check = lambda raw: check_table_record(raw, staged, sa_index, material, device_key)
         return expected
+
+    def _inbound(self, expected, sa, src_pieces, destination, src_len):
+        fields = sa.fields
+        if fields.cipher == CIPHER_CBC and is_hmac_pair(fields.cipher, fields.auth) and src_pieces is not None \
+                and not self._hits_bus_error(src_pieces):
+            packet = gather(self.memory, src_pieces)
+            header_length = crypto.ip_header_length(packet)
+            body = len(packet) - (header_length or 0) - crypto.ESP_HEADER_BYTES - IV_BYTES[CIPHER_CBC] - icv_bytes(fields.as_dict())
+            # A CBC body that is not whole blocks cannot be parsed, so the job fails at
+            # dispatch and never reaches the commit
+            if header_length is not None and body > 0 and body % 16:
+                expected.status = H.ST_MALFORMED
+                expected.note = "CBC ciphertext not whole blocks"
+                return expected
+        return super()._inbound(expected, sa, src_pieces, destination, src_len)
 
     def _outbound(self, expected, sa, src_pieces, destination, src_len):
         fields = sa.fields

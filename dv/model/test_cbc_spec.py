@@ -118,3 +118,27 @@ def test_iv_drbg_outbound():
     assert expected.packet_for_seq(2) == memory.read(0xA000, expected.out_len)
     memory.write(0xA000 + 28, bytes(16))
     assert expected.packet_for_seq(2) != hmac_spec.encapsulate(fields.as_dict(), packet, 2, iv)
+
+
+def test_cbc_off_blocks_malformed():
+    """Inbound CBC ciphertext that is not whole blocks fails at dispatch, whatever its ICV."""
+    rng = random.Random(15)
+    memory = FlatMemory()
+    model = hmac_spec.HmacModel(memory.read)
+    model.sa_base = 0x4000_0000
+    model.load_device_key(rng.randbytes(32))
+    fields = hmac_spec.HmacSaFields(index=6, key=rng.randbytes(16), salt=rng.randbytes(4), spi=0x99, cipher=hmac_spec.CIPHER_CBC,
+                                    auth=1, auth_key=rng.randbytes(20), inbound=True, replay=True,
+                                    template=bytes(IP(src="192.0.2.1", dst="192.0.2.2")))
+    model.install(fields)
+    for cookie, change in enumerate((5, -4, 1, 0)):
+        if change:
+            packet = hmac_spec.cbc_off_blocks(fields.as_dict(), inner(rng, 50), 7, rng.randbytes(16), change)
+        else:
+            packet = hmac_spec.encapsulate(fields.as_dict(), inner(rng, 50), 7, rng.randbytes(16))
+        address = 0x1000 * (cookie + 1)
+        memory.write(address, packet)
+        desc = layouts.esp_descriptor(H.OP_ESP_IN, cookie, 6, len(packet), address, 0x80000, 400)
+        expected = model.submit(0, cookie, desc, model.sa_base)
+        assert expected.status == (H.ST_SUCCESS if change == 0 else H.ST_MALFORMED), change
+        assert (expected.replay_job is None) == (change != 0)

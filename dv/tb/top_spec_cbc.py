@@ -258,7 +258,8 @@ async def icv_errors_and_truncation(dut):
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def cbc_bad_padding(dut):
     """Pad bytes out of sequence and pad lengths past the payload fail with bad padding and
-    leave the window, and the longest legal padding (255 bytes) passes."""
+    leave the window, and the longest legal padding (255 bytes) passes. CBC ciphertext that
+    is not whole blocks is malformed."""
     env = await hmac_env(dut, seed=804, rings=(0, 1))
     rng = env.rng
     sa_list = [
@@ -305,6 +306,19 @@ async def cbc_bad_padding(dut):
             if status != SUCCESS:
                 later.append((ring, fields, inner, number))
             number += 1
+
+    # CBC ciphertext that is not whole blocks, under a good ICV, is malformed and takes no number
+    for position, fields in enumerate(sa_list):
+        if fields.cipher != CBC:
+            continue
+        number = fields.seq + 100
+        for change in (5, -4, 1):
+            inner = inner_packet(rng, rng.randrange(60, 300))
+            packet = hmac_spec.cbc_off_blocks(fields.as_dict(), inner, number, rng.randbytes(16), change)
+            expected = job(env, position % 2, IN, fields.index, packet)
+            assert expected.status == H.ST_MALFORMED, (fields.index, change, expected.status)
+            jobs.append(expected)
+        later.append((position % 2, fields, inner, number))
 
     # the genuine packets of the refused numbers
     for ring, fields, inner, number in later:
