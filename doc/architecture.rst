@@ -397,8 +397,8 @@ PKA     6   read, write  64 beats     32 beats      PKA, key records, inputs and
 CQ      7   write                     32 beats      scheduler, completion records
 MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
-LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL and CTR with
-                                                    HMAC payload
+LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL, CTR and CBC
+                                                    with HMAC payload
 ======  ==  ===========  ===========  ============  =============================
 
 The PKA stream is tied off in ``arr_top`` when ``PKA_EN`` is 0, and LANE2 stays idle when
@@ -662,8 +662,8 @@ an RSA unwrap a fill takes roughly twice its usual time. The device key never le
 ESP engine
 ----------
 
-``arr_esp`` runs AES-GCM, ChaCha20-Poly1305 and NULL encryption with HMAC in both
-directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
+``arr_esp`` runs AES-GCM, ChaCha20-Poly1305, and NULL and AES-CTR encryption with HMAC in
+both directions, and AES-CBC with HMAC inbound, in tunnel and transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
@@ -678,6 +678,8 @@ Module                   Contents
 ``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
+``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR and CBC decrypt blocks to the
+                         lanes' HMAC port
 ``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
                          chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -769,12 +771,12 @@ as the plaintext passes. A job finishes when all its write responses are back.
 HMAC framer
 ~~~~~~~~~~~
 
-NULL and AES-CTR jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on their own
-DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair as for
-the lanes, built with ``HMAC`` set, with ``arr_esp_hmac`` in the place of the lane. The
-ingress sends a setup block in place of J0 (SA entry, HMAC and text length), the ESP header
-as associated data (SPI and low sequence word, and the IV for CTR), the data blocks, and a
-length block that carries the ESN high word when ESN is on. Outbound the data blocks have
+NULL, AES-CTR and AES-CBC jobs with an HMAC form ``CLASS_HMAC`` and go to one framer on
+their own DMA stream, LANE3. It is the same ``arr_esp_ingress`` and ``arr_esp_egress`` pair
+as for the lanes, built with ``HMAC`` set, with ``arr_esp_hmac_aes`` and ``arr_esp_hmac`` in
+the place of the lane. The ingress sends a setup block in place of J0 (SA entry, HMAC,
+cipher and text length), the ESP header as associated data (SPI and low sequence word, and
+the IV for CTR), the data blocks, and a length block that carries the ESN high word when ESN is on. Outbound the data blocks have
 the trailer merged as for GCM. Inbound the ICV bytes follow the ciphertext as ordinary
 data, and ``arr_esp_hmac`` splits them off by the text length.
 
@@ -789,6 +791,26 @@ other packet behind it. Inbound the ICV bytes are collected in a 32-byte registe
 queued as one or two ICV chunks in front of the closing chunk. The closing chunk carries
 the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
 
+``arr_esp_hmac_aes`` sits between the ingress and ``arr_esp_hmac``. Every block waits in a
+64-entry pass queue in stream order. The data blocks of a CTR packet also go to the HMAC
+port of an AES lane (lane 0 if it has a free input cycle, else lane 1) with the counter
+block of RFC 3686, and their results wait in a 64-entry result queue. A block is sent only
+when the result queue has room for it and every other result still in the lanes, because
+the port returns results a fixed 30 cycles later with no handshake. Both lanes take the
+same time and at most one block is sent per cycle, so results arrive in the order they
+were sent and pair with the head of the pass queue. Outbound the ciphertext from the lane
+is hashed and written. Inbound the ciphertext as read is hashed and the plaintext from the
+lane is written, so ``arr_esp_hmac`` gets the hashed block and the written text side by
+side. The ICV bytes of an inbound packet are taken from the block as read. NULL blocks
+pass the queue with no lane cycle.
+
+Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
+schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
+and the ingress sends the first 16 stream bytes as associated data, which is also where
+the HMAC needs them. The AES pass keeps the last block it took, so each ciphertext block
+goes to the lane with the block before it (the IV for the first) as its chaining value.
+The egress checks the padding over the decrypted trailer as for NULL, after the ICV.
+
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
 (the compare result) or one or two tag beats outbound (12 to 32 ICV bytes), and frees the
@@ -801,8 +823,8 @@ moved by the difference in overhead (8 header bytes, the IV and the ICV against 
 The sums are formed in the first check stage and compared with ``dst_len`` in the second,
 because the SA's HMAC is only known there. An SA whose ``auth`` is not one of the four
 HMACs is refused with malformed descriptor. The ingress shares the first lane's key port
-through an arbiter, as the ChaCha ingress does with the second, so CTR can read its AES
-key.
+through an arbiter, as the ChaCha ingress does with the second, so CTR and CBC can read
+their AES keys.
 
 The class has its own stream because its writes wait on the hash. A stream completes its
 write commands in order, so a packet whose ICV is late would hold up every write queued
@@ -812,11 +834,14 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* AES-CTR and AES-CBC are refused with malformed descriptor. CTR needs the keystream from
-  an AES lane's block port, and CBC the lane's slots.
+* Outbound AES-CBC is refused with malformed descriptor. It needs the lanes' CBC slots,
+  their window bursts on the LANE3 stream and the IV from the descriptor or the DRBG.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
-  at once and the final burst when the ICV returns would remove that wait.
+  at once and the final burst when the ICV returns would remove that wait. With the
+  200-cycle memory model and 10% ready drops, 1,400-byte packets with HMAC-SHA-256 reach
+  21.8 Gb/s (NULL outbound), 22.0 Gb/s (NULL inbound) and 21.6 Gb/s (AES-256-CBC inbound)
+  in ``dv/unit/esp``, with the hash cores 78%, 79% and 77% busy.
 * A packet whose HMAC states fail their SECDED check (``sa_esp_auth_error``) runs on and
   completes with uncorrectable memory error, but its output is still written, because the
   egress has started the packet's write before the states arrive.
@@ -844,6 +869,23 @@ come with a packet's first block and wait in a 16-entry queue until that block l
 the last round.
 
 Only one GCM packet can be open in a lane at a time.
+
+The HMAC port takes the CTR blocks (``LANE_OP_DATA``, with the counter block) and the CBC
+decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer in cycles when neither the block stream nor a CBC slot enters the
+pipeline. Such a block bypasses GHASH and the output FIFO and leaves on
+``lane_esp_hmac_block`` exactly 30 cycles (``HMAC_PORT_LATENCY``) after it was taken. It
+uses no output credit, so the port never changes which cycles the block stream is taken
+in, and a GCM job never waits behind an HMAC job.
+
+=========================  =====  ==============  =========================================
+Port                       Dir    Type            Meaning
+=========================  =====  ==============  =========================================
+``esp_lane_hmac_valid``    in     bit             a CTR or CBC decrypt block is offered
+``lane_esp_hmac_ready``    out    bit             the input cycle is free (from flops)
+``esp_lane_hmac_block``    in     ``lane_in_t``   op, bytes, data, counter, key, key size
+``lane_esp_hmac_valid``    out    bit             result of the block taken 30 cycles ago
+``lane_esp_hmac_block``    out    ``lane_out_t``  bytes, data (the CTR or CBC result), packet
+=========================  =====  ==============  =========================================
 
 CBC in the lane
 ~~~~~~~~~~~~~~~
@@ -1418,12 +1460,23 @@ that product's last issue, which is after the next product's early prologue. The
 asserts that both top words are in range.
 
 At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
-CRT operation with its check takes 420,470 cycles (``ARR_LONG=1``,
+CRT operation with its check takes 416,790 cycles (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
-target 3. The two halves take 1,299 products each at 17 rows of 17 cycles plus the prologue (about
-388,400 cycles, side by side on the two lanes), the check about 22,800 and the rest about
-9,300. A squaring still costs a full product, and a squaring path that drops the repeated
-a_i a_j products is what is left to reach the target.
+target 3. The two halves take 1,298 products each at 17 rows of 17 cycles plus the
+prologue (about 388,100 cycles, side by side on the two lanes), the check about 21,800 and
+the rest about 6,900.
+
+A squaring still costs a full product. Dropping its repeated a_i a_j products alone saves
+nothing in this lane, because every row visits every column for its m_i n_j products, so
+a row stays as long as before. The freed multiplier slots have to carry reduction products
+instead. A pass would take two rows (m_i and m_(i+1), shifting by two words), with one
+cycle for a low column, where only the two m n products fall, and two cycles for a high
+column, where the doubled a_i a_j and a_(i+1) a_(j-1) join them. At 1,024 bits the pass
+over rows i and i+1 takes about 33 - i cycles, so a squaring takes about 225 cycles
+instead of 289, and the two halves would take about 323,000 cycles. It needs a two-word
+quotient formed ahead of each pass (three products), a column stage that sums a column
+over two cycles, a doubled 129-bit product term and the two-word shift. This path is not
+built.
 
 The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
 a four-level carry-save tree that packs the products into seven rows and compresses them
@@ -1445,8 +1498,9 @@ and borrow to D. The adder has three read ports. For a modular add, subtract or 
 whose X, Y and N sit in three different banks (or X is Y and N sits apart), the first pass
 reads a word of each every cycle, forms X+Y as the words land and the corrected word a
 cycle later. Otherwise it reads X, Y and N of a word in turn over three cycles, as the
-shifts, copies and constants always do. Both passes always run, so the time depends only
-on the word count and the operand placement, never on the data.
+shifts always do. A copy or a constant reads only X, one word a cycle, so a copy of w words
+takes about 2w cycles. Both passes always run, so the time depends only on the word count
+and the operand placement, never on the data.
 
 Compare sets the equal and less flags for branches. Copy zero-extends a value to a longer
 size, and constant writes a small value with zeros above it.
@@ -1558,9 +1612,10 @@ P-256 (cycles)                 point add    doubling     add + double    ECDSA s
 =============================  ===========  ===========  ==============  ===============
 one lane, narrow adder         2,159        1,861        4,020           1,380,012
 paired products, wide adder    1,233        1,078        2,311           826,288
+one-word-a-cycle copies        1,233        1,078        2,311           824,182
 =============================  ===========  ===========  ==============  ===============
 
-Both rows come from ``dv/unit/pka`` (``point_add_and_double`` and ``ecdsa_sign_p256``).
+All rows come from ``dv/unit/pka`` (``point_add_and_double`` and ``ecdsa_sign_p256``).
 A product pair takes about 92 cycles, because the 14-cycle row of the quotient loop, not
 the five issued columns, sets the row time at h+1 = 5 words. Two products interleaved on
 one lane, or a shorter quotient loop, are what would shorten it further.
@@ -1605,7 +1660,10 @@ to 4,096, and an ECC size must be the curve's own. It then clears every bank (1,
 cycles, all banks at once), reads the key record from ``key_addr`` and the input from
 ``src_addr`` on the PKA stream, and starts the routine. On success it writes the result
 to ``dst_addr``. It clears the banks again before the completion, whatever the outcome, so
-no key material outlives the job.
+no key material outlives the job. For an RSA job the key read goes out when the first clear
+starts, and the front end holds back the key words (the unwrap port's responses, or the
+read beats of a public record) until the clear has finished. The clear then hides behind
+the read latency and the unwrap. An ECC job clears first and then loads its curve.
 
 A private key record (interface specification, RSA jobs) is wrapped with AES Key Wrap
 under the device key. Its blob goes word by word to the key store's AES core on the
@@ -1648,6 +1706,8 @@ Test                                Checks
                                     from loops, a loop in a called routine, calls four deep, branches
 ``sequencer_stack_limits``          loop and call stack overflow and return underflow stop with error
 ``adder_operations``                modular add and subtract, shifts, compare flags
+``adder_copy_and_constant``         copies that zero-extend or stop short of the slot, a constant,
+                                    nothing written past the size, one read a word
 ``rsa_crt_1024``                    RSA-1024 CRT with check against pow(c, d, n), edge messages
 ``rsa_crt_timing_independent``      same cycle count for very different dp of one size
 ``rsa_crt_fault_and_malformed``     a wrong dp gives fault, c = n gives malformed

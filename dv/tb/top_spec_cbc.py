@@ -198,7 +198,8 @@ async def inbound_every_algorithm(dut):
 async def icv_errors_and_truncation(dut):
     """A one-bit error in every ICV byte, the whole digest or a short ICV in place of the
     truncated one, then the genuine packets of the same numbers, which must all pass because
-    no failure moved the window. Outbound packets show each truncation."""
+    no failure moved the window. Outbound CTR packets show each truncation, and the CBC ones
+    are in the outbound sweep."""
     env = await hmac_env(dut, seed=803, rings=(0, 1))
     rng = env.rng
     # CTR for the two HMACs whose whole digest would leave a CBC body off the block size
@@ -209,7 +210,7 @@ async def icv_errors_and_truncation(dut):
         esn = auth % 2 == 0
         inbound.append(install(env, hmac_sa(rng, 8300 + auth, cipher, auth, key_bytes=key_bytes, inbound=True, replay=True,
                                             esn=esn, seq=start_number(rng, esn))))
-        outbound.append(install(env, hmac_sa(rng, 8310 + auth, cipher, auth, key_bytes=key_bytes, esn=esn,
+        outbound.append(install(env, hmac_sa(rng, 8310 + auth, CTR, auth, key_bytes=key_bytes, esn=esn,
                                              tunnel=auth != 3, seq=start_number(rng, esn))))
 
     forged = []
