@@ -347,9 +347,9 @@ Module                             Tests
                                    payload (bad padding), 255 pad bytes (success), and CBC
                                    ciphertext that is not whole blocks (malformed descriptor, its
                                    number left free). Scripted numbers through the commit with ESN
-                                   off and on: window edge,
-                                   copies, an ICV failure far ahead that leaves the window, a wrong
-                                   high word, with the flushed window compared. 64 CBC encryptions
+                                   off and on: window edge, copies, an ICV failure far ahead that
+                                   leaves the window, a wrong high word, with the flushed window
+                                   compared. 64 CBC encryptions
                                    on four SAs of one cache set with 60% W drops, at least 28 of
                                    them open at once at the memory port (DR-4, DR-6). GCM on two
                                    rings at 48 Gb/s offered, alone and beside CBC and CTR HMAC rings,
@@ -363,7 +363,7 @@ Module                             Tests
                                    200-cycle reads and 10% drops on AR, AW and W, from the first
                                    doorbell to the last record write, outbound against 25 Gb/s and
                                    inbound reported. A strict expected failure while the ESP engine
-                                   refuses AES-CBC
+                                   refuses outbound AES-CBC
 ``top_corners``                    five SAs of one cache set used in turn (four outbound, one
                                    inbound) and a fifth SA beside four kept busy, zeroize with
                                    jobs in flight and jobs rung in while it runs, SLVERR on two
