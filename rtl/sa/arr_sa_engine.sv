@@ -3,10 +3,12 @@
 // We take miss-table entries in allocation order, with their records read ahead by
 // arr_sa_fill_reads. A fill evicts the reserved way into the victim buffer, checks the
 // record (restoring the state from the victim buffer when a write-back of its SA is
-// still held there), opens the sealed keys, sends the open mark and installs the entry,
-// which arr_sa_mark_wait releases once the mark is acknowledged. SA commands, flush-all,
-// zeroize and error repair run here too, so tags, entries and the host table have one
-// writer.
+// still held there) and asks the key engine to open the sealed keys. It then moves to a
+// second context, which sends the open mark and installs the entry once the keys are
+// open, while the next fill is evicted and checked beside the opening. arr_sa_mark_wait
+// releases an installed fill once its mark is acknowledged. SA commands, flush-all,
+// zeroize and error repair run here too, after any opening in flight has finished, so
+// tags, entries and the host table have one writer.
 module arr_sa_engine
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -148,7 +150,6 @@ module arr_sa_engine
     S_KEY_REQUEST,
     S_KEY_WAIT,
     S_WRITE,
-    S_INSTALL,
     S_UNPOISON,
     S_POISON,
     S_FINISH,
@@ -160,7 +161,11 @@ module arr_sa_engine
     S_ZERO_KEYS,
     S_REPAIR,
     S_RESTORE,
-    S_REPAIR_TAG
+    S_REPAIR_TAG,
+    S_READ_TAIL,
+    S_OPENED_WRITE,
+    S_OPENED_INSTALL,
+    S_OPENED_FINISH
   } step_e;
 
   step_e step_q;
@@ -203,7 +208,29 @@ module arr_sa_engine
   // Record
   logic [3:0] beat_q;
   logic read_error_q;
-  sa_keys_t keys_q;
+  logic tail_q;
+  logic tail_request;
+  logic tail_skip;
+
+  // Fill whose keys are being opened. The key engine holds its result until its next
+  // request, which waits until this fill is installed, so the keys and HMAC states are
+  // installed straight from its outputs.
+  logic opened_valid_q;
+  logic opened_result_q;
+  logic opened_ok_q;
+  step_e opened_return_q;
+  // Only the id, job, SA and entry are used, and the rest is left to synthesis to drop
+  /* verilator lint_off UNUSEDSIGNAL */
+  sa_miss_t opened_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sa_params_t opened_params_q;
+  sa_state_word_t opened_word_q;
+  logic [AXI_DATA_W-1:0] opened_mark_q;
+  logic opened_step;
+  logic opened_due;
+  logic handoff;
+  logic head_fill;
+  logic fill_q;
 
   // Scans, zeroize and repair
   logic [SA_ENTRY_W-1:0] scan_entry_q;
@@ -220,14 +247,18 @@ module arr_sa_engine
   logic head_pop;
   logic head_issued;
   logic head_offered;
+  logic tail_wait;
+  logic drop_pending;
   logic drain_q;
   logic repair_pending;
   logic [SA_ENTRY_W-1:0] repair_pending_entry;
 
 
   logic [ADDR_W-1:0] record_addr;
+  logic [ADDR_W-1:0] opened_addr;
   logic installing;
   logic finish_taken;
+  logic opened_finish_taken;
   logic mark_release_valid;
   logic [MISS_W-1:0] mark_release_id;
   logic [SA_ENTRY_W-1:0] clear_entry;
@@ -259,12 +290,30 @@ module arr_sa_engine
       .ahead_enable (!zeroize_pending_q),
       .ahead_sa     (ahead_sa),
       .ahead_pending(ahead_pending),
+      .tail_request (tail_request),
+      .tail_wait    (tail_wait),
+      .drop_pending (drop_pending),
+      .drop_taken   (tail_skip && rd_data_valid && rd_data.last),
       .rd_cmd_valid (rd_cmd_valid),
       .rd_cmd_ready (rd_cmd_ready),
       .rd_cmd       (rd_cmd)
   );
 
   assign record_addr = table_base + ADDR_W'({job_q.sa_index, 9'h0});
+  assign opened_addr = table_base + ADDR_W'({opened_q.sa_index, 9'h0});
+  assign head_fill = head.has_way && (head.op == SA_OP_ESP_OUT || head.op == SA_OP_ESP_IN);
+  assign opened_step = (step_q == S_OPENED_WRITE) || (step_q == S_OPENED_INSTALL) ||
+                       (step_q == S_OPENED_FINISH);
+  assign opened_due = opened_valid_q && opened_result_q;
+  assign handoff = (step_q == S_KEY_REQUEST) && fill_q && key_request_valid && key_request_ready;
+
+  // An HMAC record's first beat asks for the tail read. Beats of reads dropped behind it
+  // are taken and discarded until the tail arrives.
+  assign tail_request = (step_q == S_READ_DATA) && rd_data_valid && rd_data_ready &&
+                        (beat_q == 4'd0) && fill_q && !drain_q && !rd_data.error &&
+                        (rd_data.data[31:24] >= 8'(AUTH_SHA1_96)) &&
+                        (rd_data.data[31:24] <= 8'(AUTH_SHA512_256));
+  assign tail_skip = (step_q == S_READ_TAIL) && drop_pending;
   assign match_sa = job_q.sa_index;
   assign pin_query_entry = job_q.entry;
 
@@ -272,12 +321,11 @@ module arr_sa_engine
       .CHACHA_EN(CHACHA_EN)
   ) record (
       .clk             (clk),
-      .capture_valid   ((rd_data_valid && rd_data_ready) || restore_capture),
+      .capture_valid   ((rd_data_valid && rd_data_ready && !tail_skip) || restore_capture),
       .capture_beat    (restore_capture ? 4'd2 : beat_q),
       .capture_data    (restore_capture ? restore_data : rd_data.data),
       .key_capture     ((step_q == S_KEY_WAIT) && key_result_valid),
       .key_blob        (key_result_blob),
-      .key_keys        (key_result_keys),
       .sa_index        (job_q.sa_index),
       .op              (job_q.op),
       .evict_word      (evict_word),
@@ -291,7 +339,6 @@ module arr_sa_engine
       .staged_malformed(staged_malformed),
       .params          (params_next),
       .install_word    (record_word),
-      .keys            (keys_q),
       .key_size        (key_request_key_size),
       .auth            (key_request_auth),
       .table_long      (table_long),
@@ -306,15 +353,17 @@ module arr_sa_engine
   // Port drives
   assign finish_taken = (step_q == S_FINISH) && (!send_done_q || done_push_ready) && !poison_valid &&
                         !lookup_poison_busy;
-  assign head_pop = finish_taken || (installing && install_ready);
+  assign opened_finish_taken = (step_q == S_OPENED_FINISH) && done_push_ready && !poison_valid &&
+                               !lookup_poison_busy;
+  assign head_pop = finish_taken || handoff;
 
   arr_sa_mark_wait mark_wait (
       .clk            (clk),
       .rst_n          (rst_n),
       .install_valid  (installing && install_ready),
-      .install_id     (job_q.id),
+      .install_id     (opened_q.id),
       .mark_done_valid(mark_done_valid),
-      .hold           (finish_taken || poison_valid || lookup_poison_busy),
+      .hold           (finish_taken || opened_finish_taken || poison_valid || lookup_poison_busy),
       .release_valid  (mark_release_valid),
       .release_id     (mark_release_id)
   );
@@ -330,8 +379,8 @@ module arr_sa_engine
 
   assign restore_hold = (step_q == S_RESTORE);
   assign restore_slot = restore_slot_q;
-  assign eng_cmd_mark = (write_kind_q == WRITE_MARK);
-  assign eng_cmd_sa = job_q.sa_index;
+  assign eng_cmd_mark = opened_step;
+  assign eng_cmd_sa = opened_step ? opened_q.sa_index : job_q.sa_index;
 
   arr_sa_evict evict (
       .clk                 (clk),
@@ -346,7 +395,7 @@ module arr_sa_engine
       .store_error_entry   (store_error_entry),
       .repair_pending      (repair_pending),
       .repair_entry        (repair_pending_entry),
-      .repair_start        ((step_q == S_IDLE) && repair_pending),
+      .repair_start        ((step_q == S_IDLE) && repair_pending && !opened_valid_q),
       .repair_finish       (step_q == S_REPAIR_TAG),
       .entry               (evict_entry_q),
       .sa_index            (evict_sa_q),
@@ -387,19 +436,20 @@ module arr_sa_engine
       .restore_window_addr (restore_window_addr)
   );
 
-  assign rd_data_ready = (step_q == S_READ_DATA) && (!window_write_valid || window_write_ready);
+  assign rd_data_ready = ((step_q == S_READ_DATA) && (!window_write_valid || window_write_ready)) ||
+                         ((step_q == S_READ_TAIL) && !tail_wait);
 
   arr_sa_table_write table_write (
       .clk             (clk),
       .rst_n           (rst_n),
-      .active          (step_q == S_WRITE),
-      .kind            (write_kind_q),
+      .active          ((step_q == S_WRITE) || (step_q == S_OPENED_WRITE)),
+      .kind            (opened_step ? WRITE_MARK : write_kind_q),
       .long_record     (table_long),
-      .job             (job_q.job),
-      .record_addr     (record_addr),
+      .job             (opened_step ? opened_q.job : job_q.job),
+      .record_addr     (opened_step ? opened_addr : record_addr),
       .done            (write_done),
       .error           (write_error),
-      .mark_beat       (mark_beat),
+      .mark_beat       (opened_mark_q),
       .delete_beat     (delete_beat),
       .table_beat_data (table_beat_data),
       .table_beat_bytes(table_beat_bytes),
@@ -416,33 +466,33 @@ module arr_sa_engine
       .eng_resp_error  (eng_resp_error)
   );
 
-  assign key_request_valid = (step_q == S_KEY_REQUEST);
+  assign key_request_valid = (step_q == S_KEY_REQUEST) && !opened_valid_q;
   assign key_request_seal = (job_q.op == SA_OP_ADD);
   assign key_request_index = job_q.sa_index;
 
   // Cache writes: install a fill, or clear an entry (power-up walk, dropped way, repair)
-  assign installing = (step_q == S_INSTALL);
+  assign installing = (step_q == S_OPENED_INSTALL);
   assign clear_entry = (step_q == S_INIT) ? scan_entry_q : evict_entry_q;
   assign install_valid = installing || (step_q == S_INIT) || (step_q == S_DROP);
-  assign install_entry = installing ? job_q.entry : clear_entry;
-  assign install_params = installing ? params_next : '0;
-  assign install_keys = installing ? keys_q : '0;
-  // The key engine holds its result until the next request, which comes after the install
+  assign install_entry = installing ? opened_q.entry : clear_entry;
+  assign install_params = installing ? opened_params_q : '0;
+  assign install_keys = installing ? key_result_keys : '0;
   assign install_auth = installing ? key_result_auth : '0;
-  assign install_word = installing ? record_word : '0;
+  assign install_word = installing ? opened_word_q : '0;
   assign tag_write_valid = (install_valid && install_ready) || (step_q == S_REPAIR_TAG);
   assign tag_write_entry = install_entry;
-  assign tag_write_tag = installing ? '{valid: 1'b1, sa_index: job_q.sa_index} : '0;
+  assign tag_write_tag = installing ? '{valid: 1'b1, sa_index: opened_q.sa_index} : '0;
 
   // Poison updates: write-back failures first, the engine's own when the port is free
   assign engine_poison = (step_q == S_POISON) || (step_q == S_UNPOISON) || evict_poison;
   assign engine_poison_index = evict_poison ? evict_poison_index : job_q.sa_index;
   assign engine_poison_value = (step_q != S_UNPOISON);
 
-  assign done_push = (step_q == S_FINISH) && send_done_q && !poison_valid && !lookup_poison_busy;
+  assign done_push = (((step_q == S_FINISH) && send_done_q) || (step_q == S_OPENED_FINISH)) &&
+                     !poison_valid && !lookup_poison_busy;
   assign done_next = '{
-          job: job_q.job,
-          status: status_q,
+          job: opened_step ? opened_q.job : job_q.job,
+          status: opened_step ? ST_KEY_UNWRAP_FAIL : status_q,
           soft_lifetime: 1'b0,
           out_len: '0,
           info: '0
@@ -468,8 +518,16 @@ module arr_sa_engine
       scan_zeroize_q <= 1'b0;
       wb_error_q <= 1'b0;
       wb_uncorrectable_q <= 1'b0;
+      opened_valid_q <= 1'b0;
+      opened_result_q <= 1'b0;
+      opened_ok_q <= 1'b0;
+      opened_return_q <= S_IDLE;
     end else begin
       complete_valid <= mark_release_valid;
+      if (key_result_valid && opened_valid_q) begin
+        opened_result_q <= 1'b1;
+        opened_ok_q <= key_result_ok;
+      end
       if (mark_release_valid) begin
         complete_id <= mark_release_id;
         complete_replay <= 1'b1;
@@ -507,8 +565,16 @@ module arr_sa_engine
           end
         end
 
+        // An opened fill is finished first. While its keys are being opened only the
+        // next fill may start, and everything else waits for the opening.
         S_IDLE: begin
-          if (repair_pending) begin
+          if (opened_due) begin
+            opened_return_q <= S_IDLE;
+            step_q <= opened_ok_q ? S_OPENED_WRITE : S_OPENED_FINISH;
+          end else if (opened_valid_q &&
+                       !(head_valid && head_fill && !repair_pending && !zeroize_pending_q)) begin
+            step_q <= S_IDLE;
+          end else if (repair_pending) begin
             evict_entry_q <= repair_pending_entry;
             step_q <= S_REPAIR;
           end else if (zeroize_pending_q) begin
@@ -530,6 +596,8 @@ module arr_sa_engine
           wb_error_q <= 1'b0;
           wb_uncorrectable_q <= 1'b0;
           read_error_q <= 1'b0;
+          tail_q <= 1'b0;
+          fill_q <= job_q.has_way && (job_q.op == SA_OP_ESP_OUT || job_q.op == SA_OP_ESP_IN);
           beat_q <= '0;
           evict_entry_q <= job_q.entry;
           evict_sa_q <= job_q.victim_sa;
@@ -624,8 +692,24 @@ module arr_sa_engine
             if (rd_data.error) begin
               read_error_q <= 1'b1;
             end
+            if (tail_request) begin
+              tail_q <= 1'b1;
+            end
             if (rd_data.last) begin
-              step_q <= drain_q ? S_FINISH : (restore_q ? S_RESTORE : S_CHECK);
+              step_q <= drain_q ? S_FINISH :
+                        (tail_q || tail_request) ? S_READ_TAIL :
+                        restore_q ? S_RESTORE : S_CHECK;
+            end
+          end
+        end
+        S_READ_TAIL: begin
+          if (rd_data_valid && rd_data_ready && !tail_skip) begin
+            beat_q <= beat_q + 4'd1;
+            if (rd_data.error) begin
+              read_error_q <= 1'b1;
+            end
+            if (rd_data.last) begin
+              step_q <= restore_q ? S_RESTORE : S_CHECK;
             end
           end
         end
@@ -668,8 +752,20 @@ module arr_sa_engine
           end
         end
 
+        // A fill goes on to the opened context and the next miss starts
         S_KEY_REQUEST: begin
-          if (key_request_ready) begin
+          if (opened_due) begin
+            opened_return_q <= S_KEY_REQUEST;
+            step_q <= opened_ok_q ? S_OPENED_WRITE : S_OPENED_FINISH;
+          end else if (handoff) begin
+            opened_valid_q <= 1'b1;
+            opened_result_q <= 1'b0;
+            opened_q <= job_q;
+            opened_params_q <= params_next;
+            opened_word_q <= record_word;
+            opened_mark_q <= mark_beat;
+            step_q <= S_IDLE;
+          end else if (key_request_valid && key_request_ready) begin
             step_q <= S_KEY_WAIT;
           end
         end
@@ -678,11 +774,8 @@ module arr_sa_engine
             if (!key_result_ok) begin
               status_q <= ST_KEY_UNWRAP_FAIL;
               step_q   <= S_FINISH;
-            end else if (job_q.op == SA_OP_ADD) begin
-              write_kind_q <= WRITE_TABLE;
-              step_q <= S_WRITE;
             end else begin
-              write_kind_q <= WRITE_MARK;
+              write_kind_q <= WRITE_TABLE;
               step_q <= S_WRITE;
             end
           end
@@ -695,19 +788,32 @@ module arr_sa_engine
               status_q <= ST_BUS_ERROR;
               step_q   <= S_FINISH;
             end else begin
-              unique case (write_kind_q)
-                WRITE_MARK: step_q <= S_INSTALL;
-                WRITE_TABLE: step_q <= S_UNPOISON;
-                default: step_q <= S_FINISH;
-              endcase
+              step_q <= (write_kind_q == WRITE_TABLE) ? S_UNPOISON : S_FINISH;
             end
           end
         end
 
-        // The miss is released by arr_sa_mark_wait once the open mark is acknowledged
-        S_INSTALL: begin
+        // Open mark, then install. A mark's error comes back through the victim buffer
+        // as a failed write-back, and arr_sa_mark_wait releases the miss once the mark
+        // is acknowledged.
+        S_OPENED_WRITE: begin
+          if (write_done) begin
+            step_q <= S_OPENED_INSTALL;
+          end
+        end
+        S_OPENED_INSTALL: begin
           if (install_ready) begin
-            step_q <= S_IDLE;
+            opened_valid_q <= 1'b0;
+            step_q <= opened_return_q;
+          end
+        end
+        S_OPENED_FINISH: begin
+          if (opened_finish_taken) begin
+            complete_valid <= 1'b1;
+            complete_id <= opened_q.id;
+            complete_replay <= 1'b0;
+            opened_valid_q <= 1'b0;
+            step_q <= opened_return_q;
           end
         end
 

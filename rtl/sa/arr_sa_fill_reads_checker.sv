@@ -10,6 +10,10 @@ module arr_sa_fill_reads_checker
     input logic            head_offered,
     input logic            rd_cmd_valid,
     input logic            rd_cmd_ready,
+    input logic            tail_select,
+    input logic            tail_request,
+    input logic            drop_taken,
+    input logic [MISS_W:0] drop,
     input logic [MISS_W:0] count,
     input logic [MISS_W:0] issued
 );
@@ -25,7 +29,17 @@ module arr_sa_fill_reads_checker
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> !head_offered);
 
   assert_read_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_cmd_valid |-> issued < count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_cmd_valid && !tail_select) |-> issued < count);
+
+  assert_tail_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_select |-> issued != '0);
+
+  assert_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_taken |-> drop != '0);
+
+  assert_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_request |-> drop == '0);
 
   assert_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,6 +55,10 @@ bind arr_sa_fill_reads arr_sa_fill_reads_checker checker_inst (
     .head_offered(head_offered),
     .rd_cmd_valid(rd_cmd_valid),
     .rd_cmd_ready(rd_cmd_ready),
+    .tail_select (tail_select),
+    .tail_request(tail_request),
+    .drop_taken  (drop_taken),
+    .drop        (drop_q),
     .count       (count_q),
     .issued      (issued_q)
 );

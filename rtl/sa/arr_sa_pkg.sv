@@ -16,15 +16,17 @@ package arr_sa_pkg;
   localparam int unsigned POISON_WORD_W = 64;
   localparam int unsigned POISON_WORD_ADDR_W = $clog2(POISON_WORDS);
 
-  // Bytes read by a fill and by sa_add, up to the end of the longest sealed or wrapped blob.
-  // A fill cannot know its SA's algorithms before the record arrives, so every fill reads
-  // the HMAC length.
-  localparam int unsigned FILL_READ_BYTES = 472;
-  localparam int unsigned STAGED_READ_BYTES = 400;
-
   // Table record bytes written by sa_add, up to the end of the sealed blob
   localparam int unsigned TABLE_BYTES_AEAD = 344;
   localparam int unsigned TABLE_BYTES_HMAC = 472;
+
+  // A fill reads the record in whole beats up to the end of an AEAD blob (beats 0 to
+  // 10), and an HMAC SA's beats 11 to 14 in a second read. sa_add reads up to the end of
+  // the longest wrapped blob.
+  localparam int unsigned FILL_TAIL_OFFSET = 352;
+  localparam int unsigned FILL_READ_BYTES = FILL_TAIL_OFFSET;
+  localparam int unsigned FILL_TAIL_BYTES = TABLE_BYTES_HMAC - FILL_TAIL_OFFSET;
+  localparam int unsigned STAGED_READ_BYTES = 400;
 
   // Key material in the key engine: up to ten AES blocks behind the 16-byte synthetic IV
   localparam int unsigned KEY_TEXT_BLOCKS = 10;

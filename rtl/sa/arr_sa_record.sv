@@ -16,7 +16,6 @@ module arr_sa_record
     input  logic           [  AXI_DATA_W-1:0] capture_data,
     input  logic                              key_capture,
     input  logic           [  KEY_BLOB_W-1:0] key_blob,
-    input  sa_keys_t                          key_keys,
     input  logic           [    SA_IDX_W-1:0] sa_index,
     input  sa_op_e                            op,
     // Valid and dirty of the evicted word are not written back
@@ -33,7 +32,6 @@ module arr_sa_record
     output logic                              staged_malformed,
     output sa_params_t                        params,
     output sa_state_word_t                    install_word,
-    output sa_keys_t                          keys,
     output key_size_e                         key_size,
     output auth_e                             auth,
     output logic                              table_long,
@@ -95,7 +93,6 @@ module arr_sa_record
       endcase
     end
     if (key_capture) begin
-      keys   <= key_keys;
       blob_q <= reverse_bytes(key_blob);
     end
   end

@@ -7,7 +7,8 @@ from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
 
 from sa_env import (
     AUTH_NONE, CIPHER_CBC, CIPHER_CHACHA, CIPHER_CTR, CIPHER_GCM, CIPHER_NULL, HMAC_AUTHS, MEM_SA_AUTH, OP_ADD,
-    OP_ESP_IN, OP_ESP_OUT, STAGE_BASE, ST_KEY_UNWRAP_FAIL, ST_MALFORMED, ST_SUCCESS, ST_UNCORRECTABLE, Bench, SaRecord,
+    OP_ESP_IN, OP_ESP_OUT, STAGE_BASE, ST_KEY_UNWRAP_FAIL, ST_MALFORMED, ST_SUCCESS, ST_UNCORRECTABLE, TABLE_BASE, Bench,
+    SaRecord,
     seal,
 )
 from sa_tests import same_set, wait_for
@@ -328,3 +329,44 @@ async def hmac_state_injected_errors(dut):
     later = bench.sched.submit(OP_ESP_OUT, double.index)
     await bench.wait_quiet([later])
     assert bench.sched.done.get(later) == ST_UNCORRECTABLE
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def hmac_tail_reads_behind_queued_fills(dut):
+    """Eight queued misses, HMAC and GCM SAs in turn, with a 200-cycle read latency. Each HMAC
+    fill reads the rest of its blob in a second read, the reads of the fills behind it are
+    dropped and sent again, and every SA still fills with its own keys and states."""
+    bench = Bench(dut, seed=47, read_latency=(200, 200))
+    await bench.reset()
+    await bench.load_key()
+    rng = bench.rng
+    records = []
+    for position, set_index in enumerate(range(110, 118)):
+        index = same_set(set_index, 1)[0]
+        if position % 2 == 0:
+            cipher, auth, size = rng.choice(PAIRS)
+            record = hmac_record(bench, index, cipher, auth, size)
+        else:
+            record = SaRecord(index, rng=rng)
+        bench.add_table_sa(record)
+        records.append(record)
+    start = len(bench.memory.read_log)
+    jobs = [bench.sched.submit(OP_ESP_OUT, record.index) for record in records]
+    await bench.wait_quiet(jobs, limit=40000)
+    await bench.drain_pins()
+    bench.check_clean()
+    assert all(job in bench.esp.hit_jobs for job in jobs)
+    assert bench.esp.auth_reads == 4
+
+    # One tail read per HMAC SA, none for a GCM SA, and every read of whole beats
+    reads = [cmd for _, cmd in bench.memory.read_log[start:]]
+    for position, record in enumerate(records):
+        address = TABLE_BASE + 512 * record.index
+        heads = [cmd for cmd in reads if cmd["addr"] == address and cmd["offset"] == 0]
+        tails = [cmd for cmd in reads if cmd["addr"] == address and cmd["offset"] == 352]
+        assert heads and all(cmd["length"] == 352 for cmd in heads)
+        assert len(tails) == (1 if position % 2 == 0 else 0)
+        assert all(cmd["length"] == 120 for cmd in tails)
+    dropped = len(reads) - len(records) - 4
+    dut._log.info("%d record reads for 8 fills, %d of them dropped behind a tail read", len(reads), dropped)
+    assert dropped > 0, "no read was dropped behind a tail read"

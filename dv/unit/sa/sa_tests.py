@@ -510,10 +510,9 @@ async def ecc_tag_and_keys(dut):
     assert any(e["code"] == ST_UNCORRECTABLE for e in bench.errors.events)
 
 
-@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1")
-async def thrash_fill_rate(dut):
-    """More SAs than ways in a handful of sets: every job still answers, and the fill
-    rate is measured with a 200-cycle read latency."""
+async def thrash(dut):
+    """More SAs than ways in a handful of sets, 120 jobs, 200-cycle reads. Returns the fills,
+    the cycles and the key engine's busy cycles."""
     bench = Bench(dut, seed=12, read_latency=(200, 200), unpin_delay=(2, 10))
     await bench.reset()
     await bench.load_key()
@@ -524,28 +523,35 @@ async def thrash_fill_rate(dut):
     start_reads = len(bench.memory.read_log)
     start_cycle = bench.memory.cycle
 
-    # Key engine occupancy: cycles from each accepted request to its result
+    # Key engine occupancy: cycles from each accepted request to its result, and the idle
+    # gaps between a result and the next request
     busy = 0
+    gaps = []
     running = True
 
     async def watch_keys():
         nonlocal busy
         open_request = False
+        idle_since = None
         while running:
             await FallingEdge(dut.clk)
             if int(dut.key_request_valid.value) and int(dut.key_request_ready.value):
                 open_request = True
+                if idle_since is not None:
+                    gaps.append(bench.memory.cycle - idle_since)
             if open_request:
                 busy += 1
             if int(dut.key_result_valid.value):
                 open_request = False
+                idle_since = bench.memory.cycle
 
     cocotb.start_soon(watch_keys())
     jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(120)]
     await bench.wait_quiet(jobs, limit=200000)
     running = False
     cycles = bench.memory.cycle - start_cycle
-    fills = len(bench.memory.read_log) - start_reads
+    # Record reads start at byte 0 of the record, and GCM fills have no tail read
+    fills = sum(1 for _, cmd in bench.memory.read_log[start_reads:] if cmd["offset"] == 0)
     await bench.drain_pins()
     bench.check_clean()
     assert all(job in bench.esp.hit_jobs for job in jobs)
@@ -553,7 +559,26 @@ async def thrash_fill_rate(dut):
     dut._log.info("thrash: %d fills in %d cycles, %.2f million fills per second at 480 MHz", fills, cycles, rate / 1e6)
     dut._log.info("thrash: key engine busy %d of %d cycles (%.1f%%), %.1f cycles per opening", busy, cycles,
                   100.0 * busy / cycles, busy / fills)
+    long_gaps = [gap for gap in gaps if gap > 20]
+    dut._log.info("thrash: %d gaps between openings, %d of them over 20 cycles (%d cycles), the rest %d cycles",
+                  len(gaps), len(long_gaps), sum(long_gaps), sum(gaps) - sum(long_gaps))
     assert fills > 40
+    return fills, cycles, busy
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1")
+async def thrash_fill_rate(dut):
+    """Every job of the thrash run answers, and the fill rate is measured."""
+    await thrash(dut)
+
+
+# The key engine is meant to be busy above 90% of the run. Fills whose SA still has a
+# write-back in the victim buffer are not read ahead, so their record reads show.
+@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1", expect_fail=True)
+async def thrash_openings_back_to_back(dut):
+    """The key engine opens the thrash run's fills one after another."""
+    _, cycles, busy = await thrash(dut)
+    assert busy > 0.9 * cycles, "key engine idle between openings"
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
