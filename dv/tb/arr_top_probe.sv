@@ -100,7 +100,7 @@ bind arr_top arr_top_probe #(
         16'(dma.gen_stream[1].stream_unit.gen_read.stored),
         16'(256 - 32'(dma.gen_stream[4].stream_unit.gen_read.credit)),
         16'(256 - 32'(dma.gen_stream[3].stream_unit.gen_read.credit)),
-        16'(32 - 32'(dma.gen_stream[2].stream_unit.gen_read.credit)),
+        16'(128 - 32'(dma.gen_stream[2].stream_unit.gen_read.credit)),
         16'(32 - 32'(dma.gen_stream[1].stream_unit.gen_read.credit)),
         16'(32 - 32'(dma.gen_stream[0].stream_unit.gen_read.credit)),
         16'(dma.gen_stream[8].stream_unit.rd_outstanding),

@@ -525,10 +525,11 @@ package arr_pkg;
     STREAM_CQ    = 4'd7,
     STREAM_MSG   = 4'd8,
     STREAM_DRBG  = 4'd9,
-    STREAM_LANE3 = 4'd10
+    STREAM_LANE3 = 4'd10,
+    STREAM_MARK  = 4'd11
   } stream_e;
 
-  localparam int unsigned NUM_STREAMS = 11;
+  localparam int unsigned NUM_STREAMS = 12;
 
   // DMA command: a byte range of a flat buffer or of an SG list
   typedef struct packed {

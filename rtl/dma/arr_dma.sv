@@ -224,8 +224,28 @@ module arr_dma
     end
   end
 
-  assign rd_bulk_ok = rd_bulk_count < OUTSTANDING_W'(READ_BULK_LIMIT);
-  assign wr_bulk_ok = wr_bulk_count < OUTSTANDING_W'(WRITE_BULK_LIMIT);
+  // SA and MARK bursts past the CONTROL_CAP they share count against the bulk share
+  logic [OUTSTANDING_W-1:0] rd_sa_count;
+  logic [OUTSTANDING_W-1:0] wr_sa_count;
+  logic [OUTSTANDING_W-1:0] rd_sa_borrowed;
+  logic [OUTSTANDING_W-1:0] wr_sa_borrowed;
+  logic [  NUM_STREAMS-1:0] rd_pooled;
+  logic [  NUM_STREAMS-1:0] wr_pooled;
+
+  assign rd_sa_borrowed = (rd_sa_count > OUTSTANDING_W'(CONTROL_CAP)) ?
+      rd_sa_count - OUTSTANDING_W'(CONTROL_CAP) : '0;
+  assign wr_sa_borrowed = (wr_sa_count > OUTSTANDING_W'(CONTROL_CAP)) ?
+      wr_sa_count - OUTSTANDING_W'(CONTROL_CAP) : '0;
+  assign rd_bulk_ok = rd_bulk_count + rd_sa_borrowed < OUTSTANDING_W'(READ_BULK_LIMIT);
+  assign wr_bulk_ok = wr_bulk_count + wr_sa_borrowed < OUTSTANDING_W'(WRITE_BULK_LIMIT);
+
+  always_comb begin
+    rd_pooled = bulk;
+    wr_pooled = bulk;
+    rd_pooled[STREAM_SA] = (rd_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
+    wr_pooled[STREAM_SA] = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
+    wr_pooled[STREAM_MARK] = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
+  end
 
   // AR arbitration
   logic [NUM_STREAMS-1:0] ar_request;
@@ -234,8 +254,10 @@ module arr_dma
   logic ar_any;
   logic rd_bulk_issue;
   logic rd_bulk_done;
+  logic rd_sa_issue;
+  logic rd_sa_done;
 
-  assign ar_request = ar_valid & ~ar_block & ~(bulk &{NUM_STREAMS{!rd_bulk_ok}});
+  assign ar_request = ar_valid & ~ar_block & ~(rd_pooled &{NUM_STREAMS{!rd_bulk_ok}});
 
   arr_rr_arb #(
       .N(NUM_STREAMS)
@@ -254,6 +276,8 @@ module arr_dma
   assign ar_grant = ar_winner & {NUM_STREAMS{ar_in_ready}};
   assign rd_bulk_issue = ar_any && ar_in_ready && bulk[ar_index];
   assign rd_bulk_done = axi_r_valid && axi_r.last && bulk[axi_r.id];
+  assign rd_sa_issue = ar_any && ar_in_ready && (ar_index == INDEX_W'(STREAM_SA));
+  assign rd_sa_done = axi_r_valid && axi_r.last && (axi_r.id == AXI_ID_W'(STREAM_SA));
 
   // AW arbitration
   logic [NUM_STREAMS-1:0] aw_request;
@@ -263,6 +287,8 @@ module arr_dma
   logic aw_path_ready;
   logic wr_bulk_issue;
   logic wr_bulk_done;
+  logic wr_sa_issue;
+  logic wr_sa_done;
 
   assign aw_path_ready = aw_in_ready && worder_ready;
 
@@ -271,7 +297,7 @@ module arr_dma
       unique case (aw_kind[stream])
         WRITE_ISSUE:
         aw_request[stream] = aw_valid[stream] && aw_path_ready && !aw_block[stream] &&
-            (!bulk[stream] || wr_bulk_ok);
+            (!wr_pooled[stream] || wr_bulk_ok);
         WRITE_DISCARD: aw_request[stream] = aw_valid[stream] && worder_ready;
         default: aw_request[stream] = aw_valid[stream];
       endcase
@@ -299,6 +325,10 @@ module arr_dma
   assign worder.discard = (aw_kind[aw_index] == WRITE_DISCARD);
   assign wr_bulk_issue = aw_in_valid && bulk[aw_index];
   assign wr_bulk_done = axi_b_valid && bulk[axi_b.id];
+  assign wr_sa_issue = aw_in_valid &&
+      (aw_index == INDEX_W'(STREAM_SA) || aw_index == INDEX_W'(STREAM_MARK));
+  assign wr_sa_done = axi_b_valid &&
+      (axi_b.id == AXI_ID_W'(STREAM_SA) || axi_b.id == AXI_ID_W'(STREAM_MARK));
 
   // Response watchdog
   arr_dma_watchdog watchdog (
@@ -335,7 +365,15 @@ module arr_dma
     if (!core_reset_n) begin
       rd_bulk_count <= '0;
       wr_bulk_count <= '0;
+      rd_sa_count   <= '0;
+      wr_sa_count   <= '0;
     end else begin
+      if (rd_sa_issue != rd_sa_done) begin
+        rd_sa_count <= rd_sa_done ? rd_sa_count - 1'b1 : rd_sa_count + 1'b1;
+      end
+      if (wr_sa_issue != wr_sa_done) begin
+        wr_sa_count <= wr_sa_done ? wr_sa_count - 1'b1 : wr_sa_count + 1'b1;
+      end
       if (rd_bulk_issue != rd_bulk_done) begin
         rd_bulk_count <= rd_bulk_done ? rd_bulk_count - 1'b1 : rd_bulk_count + 1'b1;
       end

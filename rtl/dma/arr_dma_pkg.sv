@@ -11,6 +11,7 @@ package arr_dma_pkg;
   localparam int unsigned BURST_MAX_BYTES = AXI_MAX_BEATS * BEAT_BYTES;
   localparam int unsigned OUTSTANDING_W = 6;
   localparam int unsigned CONTROL_CAP = 2;
+  localparam int unsigned SA_CAP = 8;
   localparam int unsigned CQ_CAP = 8;
   localparam int unsigned DESC_CAP = 6;
   localparam int unsigned HDR_CAP = 6;
@@ -25,6 +26,12 @@ package arr_dma_pkg;
   // A CQ write waits in the W order behind the lane bursts already granted (about 140
   // cycles at target 1 load), so CQ gets as many writes as the completion writer keeps in
   // flight. With two, records fell behind the jobs and queued up at the end of a run.
+  // The SA stream may have SA_CAP bursts out, so the record reads of all eight miss
+  // entries overlap, but only its first CONTROL_CAP are its own. The rest borrow from
+  // the bulk share, which keeps the totals at 32 while the lanes keep their share
+  // whenever the SA cache is not missing. The SA cache's open marks have an AXI ID of
+  // their own (MARK), so they never wait for write-back responses, and MARK shares the
+  // SA stream's writes.
   localparam int unsigned READ_BULK_LIMIT = 32 - DESC_CAP - CONTROL_CAP - HDR_CAP;
   localparam int unsigned WRITE_BULK_LIMIT = 32 - 2 * CONTROL_CAP - CQ_CAP;
   localparam int unsigned WRITE_ORDER_DEPTH = 32;
@@ -104,8 +111,8 @@ package arr_dma_pkg;
   endfunction
 
   function automatic bit stream_writes(stream_e stream);
-    return stream inside {STREAM_SA, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2,
-                                     STREAM_LANE3, STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG};
+    return stream inside {STREAM_SA, STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_LANE3,
+                                     STREAM_PKA, STREAM_CQ, STREAM_MSG, STREAM_DRBG, STREAM_MARK};
   endfunction
 
   function automatic bit stream_sg(stream_e stream);
@@ -122,12 +129,15 @@ package arr_dma_pkg;
     if (stream == STREAM_HDR) return HDR_CAP;
     if (stream == STREAM_PKA) return PKA_CAP;
     if (stream == STREAM_CQ) return CQ_CAP;
+    if (stream == STREAM_SA || stream == STREAM_MARK) return SA_CAP;
     return stream_bulk(stream) ? BULK_CAP : CONTROL_CAP;
   endfunction
 
   function automatic int unsigned read_buffer_depth(stream_e stream);
     if (stream inside {STREAM_LANE0, STREAM_LANE1, STREAM_LANE2, STREAM_LANE3}) return 256;
     if (stream == STREAM_PKA) return 64;
+    // Eight GCM records of 11 beats, or eight HMAC record heads
+    if (stream == STREAM_SA) return 128;
     return 32;
   endfunction
 

@@ -71,6 +71,15 @@ module arr_sa
     input  logic                                             dma_sa_wr_resp_valid,
     output logic                                             sa_dma_wr_resp_ready,
     input  dma_wr_resp_t                                     dma_sa_wr_resp,
+    output logic                                             sa_dma_mark_cmd_valid,
+    input  logic                                             dma_sa_mark_cmd_ready,
+    output dma_cmd_t                                         sa_dma_mark_cmd,
+    output logic                                             sa_dma_mark_data_valid,
+    input  logic                                             dma_sa_mark_data_ready,
+    output dma_wr_beat_t                                     sa_dma_mark_data,
+    input  logic                                             dma_sa_mark_resp_valid,
+    output logic                                             sa_dma_mark_resp_ready,
+    input  dma_wr_resp_t                                     dma_sa_mark_resp,
     output logic                                             sa_host_err_valid,
     output err_event_t                                       sa_host_err,
     output logic                                             sa_esp_state_error,
@@ -220,69 +229,7 @@ module arr_sa
   logic [AUTH_STATE_W-1:0] hmac_result_inner;
   logic [AUTH_STATE_W-1:0] hmac_result_outer;
 
-  // Victim buffer and write port
-  logic push_valid;
-  logic push_ready;
-  logic [SA_IDX_W-1:0] push_sa;
-  logic [AXI_DATA_W-1:0] push_data;
-  logic push_last;
-  logic push_drop;
-  logic [SA_IDX_W-1:0] match_sa;
-  logic match_pending;
-  logic [SA_IDX_W-1:0] ahead_sa;
-  logic ahead_pending;
-  logic match_current;
-  logic [VICTIM_W-1:0] match_slot;
-  logic restore_hold;
-  logic restore_read;
-  logic restore_ready;
-  logic [VICTIM_W-1:0] restore_slot;
-  logic [2:0] restore_beat;
-  logic [AXI_DATA_W-1:0] restore_data;
-  logic restore_error;
-  logic eng_cmd_mark;
-  logic engine_poison;
-  logic [SA_IDX_W-1:0] engine_poison_index;
-  logic engine_poison_value;
-  logic engine_poison_taken;
-  logic engine_error;
-  err_event_t engine_error_event;
-  logic engine_error_taken;
-  logic engine_done_push;
-  job_done_t engine_done_next;
-  logic engine_done_push_ready;
-  logic mark_done_valid;
-  logic [SA_IDX_W-1:0] eng_cmd_sa;
-  logic victim_empty;
-  logic wb_done_valid;
-  logic [SA_IDX_W-1:0] wb_done_sa;
-  logic wb_done_error;
-  logic wb_ecc_error;
-  logic eng_cmd_valid;
-  logic eng_cmd_ready;
-  dma_cmd_t eng_cmd;
-  logic eng_beat_valid;
-  logic eng_beat_ready;
-  dma_wr_beat_t eng_beat;
-  logic eng_resp_valid;
-  logic eng_resp_error;
-
-  // DMA slices
-  logic rd_cmd_valid;
-  logic rd_cmd_ready;
-  dma_cmd_t rd_cmd;
-  logic rd_data_valid;
-  logic rd_data_ready;
-  dma_rd_beat_t rd_data;
-  logic wr_cmd_valid;
-  logic wr_cmd_ready;
-  dma_cmd_t wr_cmd;
-  logic wr_data_valid;
-  logic wr_data_ready;
-  dma_wr_beat_t wr_data;
-  logic wr_resp_valid;
-  logic wr_resp_ready;
-  dma_wr_resp_t wr_resp;
+  // Ports
   logic error_valid;
   logic error_ready;
   err_event_t error;
@@ -353,153 +300,115 @@ module arr_sa
       .inject_applied (lookup_inject_applied)
   );
 
-  arr_sa_engine #(
+  arr_sa_fill #(
       .CHACHA_EN(CHACHA_EN)
-  ) engine (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .table_base          (host_sa_table_base),
-      .miss_valid          (miss_valid),
-      .miss                (miss),
-      .complete_valid      (complete_valid),
-      .complete_id         (complete_id),
-      .complete_replay     (complete_replay),
-      .tag_write_valid     (tag_write_valid),
-      .tag_write_entry     (tag_write_entry),
-      .tag_write_tag       (tag_write_tag),
-      .poison_valid        (poison_valid),
-      .engine_poison       (engine_poison),
-      .engine_poison_index (engine_poison_index),
-      .engine_poison_value (engine_poison_value),
-      .engine_poison_taken (engine_poison_taken),
-      .engine_error        (engine_error),
-      .engine_error_event  (engine_error_event),
-      .engine_error_taken  (engine_error_taken),
-      .done_push           (engine_done_push),
-      .done_next           (engine_done_next),
-      .done_push_ready     (engine_done_push_ready),
-      .pin_query_entry     (pin_query_entry),
-      .pin_query_zero      (pin_query_zero),
-      .pins_all_zero       (pins_all_zero),
-      .lookup_idle         (lookup_idle),
-      .lookup_poison_busy  (lookup_poison_busy),
-      .repair_valid        (repair_valid),
-      .repair_entry        (repair_entry),
-      .repair_done         (repair_done),
-      .install_valid       (install_valid),
-      .install_ready       (install_ready),
-      .install_entry       (install_entry),
-      .install_params      (install_params),
-      .install_word        (install_word),
-      .install_keys        (install_keys),
-      .install_auth        (install_auth),
-      .state_read_valid    (state_read_valid),
-      .state_read_ready    (state_read_ready),
-      .state_read_entry    (state_read_entry),
-      .state_result_valid  (state_result_valid),
-      .state_result        (state_result),
-      .state_result_error  (state_result_error),
-      .window_write_valid  (window_write_valid),
-      .window_write_ready  (window_write_ready),
-      .window_write_addr   (window_write_addr),
-      .window_write_data   (window_write_data),
-      .window_read_valid   (window_read_valid),
-      .window_read_ready   (window_read_ready),
-      .window_read_addr    (window_read_addr),
-      .window_result_valid (window_result_valid),
-      .window_result       (window_result),
-      .window_result_error (window_result_error),
-      .store_error_valid   (store_error_valid),
-      .store_error_entry   (store_error_entry),
-      .key_loaded          (key_loaded),
-      .key_request_valid   (key_request_valid),
-      .key_request_ready   (key_request_ready),
-      .key_request_seal    (key_request_seal),
-      .key_request_index   (key_request_index),
-      .key_request_key_size(key_request_key_size),
-      .key_request_auth    (key_request_auth),
-      .key_request_blob    (key_request_blob),
-      .key_result_valid    (key_result_valid),
-      .key_result_ok       (key_result_ok),
-      .key_result_blob     (key_result_blob),
-      .key_result_keys     (key_result_keys),
-      .key_result_auth     (key_result_auth),
-      .key_zeroize         (key_zeroize),
-      .push_valid          (push_valid),
-      .push_ready          (push_ready),
-      .push_sa             (push_sa),
-      .push_data           (push_data),
-      .push_last           (push_last),
-      .push_drop           (push_drop),
-      .match_sa            (match_sa),
-      .match_pending       (match_pending),
-      .mark_done_valid     (mark_done_valid),
-      .ahead_sa            (ahead_sa),
-      .ahead_pending       (ahead_pending),
-      .match_current       (match_current),
-      .match_slot          (match_slot),
-      .restore_hold        (restore_hold),
-      .restore_read        (restore_read),
-      .restore_ready       (restore_ready),
-      .restore_slot        (restore_slot),
-      .restore_beat        (restore_beat),
-      .restore_data        (restore_data),
-      .restore_error       (restore_error),
-      .victim_empty        (victim_empty),
-      .wb_done_valid       (wb_done_valid),
-      .wb_done_sa          (wb_done_sa),
-      .wb_done_error       (wb_done_error),
-      .wb_ecc_error        (wb_ecc_error),
-      .eng_cmd_valid       (eng_cmd_valid),
-      .eng_cmd_mark        (eng_cmd_mark),
-      .eng_cmd_sa          (eng_cmd_sa),
-      .eng_cmd_ready       (eng_cmd_ready),
-      .eng_cmd             (eng_cmd),
-      .eng_beat_valid      (eng_beat_valid),
-      .eng_beat_ready      (eng_beat_ready),
-      .eng_beat            (eng_beat),
-      .eng_resp_valid      (eng_resp_valid),
-      .eng_resp_error      (eng_resp_error),
-      .rd_cmd_valid        (rd_cmd_valid),
-      .rd_cmd_ready        (rd_cmd_ready),
-      .rd_cmd              (rd_cmd),
-      .rd_data_valid       (rd_data_valid),
-      .rd_data_ready       (rd_data_ready),
-      .rd_data             (rd_data),
-      .zeroize             (host_sa_zeroize),
-      .zeroize_busy        (sa_host_zeroize_busy),
-      .lookup_stop         (lookup_stop)
-  );
-
-  arr_sa_events events (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .table_base         (host_sa_table_base),
-      .wb_done_valid      (wb_done_valid),
-      .wb_done_sa         (wb_done_sa),
-      .wb_done_error      (wb_done_error),
-      .engine_poison      (engine_poison),
-      .engine_poison_index(engine_poison_index),
-      .engine_poison_value(engine_poison_value),
-      .engine_poison_taken(engine_poison_taken),
-      .poison_valid       (poison_valid),
-      .poison_ready       (poison_ready),
-      .poison_index       (poison_index),
-      .poison_value       (poison_value),
-      .lookup_error_valid (lookup_error_valid),
-      .lookup_error_sa    (lookup_error_sa),
-      .engine_error       (engine_error),
-      .engine_error_event (engine_error_event),
-      .engine_error_taken (engine_error_taken),
-      .error_valid        (error_valid),
-      .error_ready        (error_ready),
-      .error              (error),
-      .done_push          (engine_done_push),
-      .done_next          (engine_done_next),
-      .done_push_ready    (engine_done_push_ready),
-      .done_valid         (engine_done_valid),
-      .done_ready         (engine_done_ready),
-      .done               (engine_done)
+  ) fill (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .table_base            (host_sa_table_base),
+      .miss_valid            (miss_valid),
+      .miss                  (miss),
+      .complete_valid        (complete_valid),
+      .complete_id           (complete_id),
+      .complete_replay       (complete_replay),
+      .tag_write_valid       (tag_write_valid),
+      .tag_write_entry       (tag_write_entry),
+      .tag_write_tag         (tag_write_tag),
+      .poison_valid          (poison_valid),
+      .poison_ready          (poison_ready),
+      .poison_index          (poison_index),
+      .poison_value          (poison_value),
+      .pin_query_entry       (pin_query_entry),
+      .pin_query_zero        (pin_query_zero),
+      .pins_all_zero         (pins_all_zero),
+      .lookup_idle           (lookup_idle),
+      .lookup_poison_busy    (lookup_poison_busy),
+      .repair_valid          (repair_valid),
+      .repair_entry          (repair_entry),
+      .repair_done           (repair_done),
+      .lookup_error_valid    (lookup_error_valid),
+      .lookup_error_sa       (lookup_error_sa),
+      .install_valid         (install_valid),
+      .install_ready         (install_ready),
+      .install_entry         (install_entry),
+      .install_params        (install_params),
+      .install_word          (install_word),
+      .install_keys          (install_keys),
+      .install_auth          (install_auth),
+      .state_read_valid      (state_read_valid),
+      .state_read_ready      (state_read_ready),
+      .state_read_entry      (state_read_entry),
+      .state_result_valid    (state_result_valid),
+      .state_result          (state_result),
+      .state_result_error    (state_result_error),
+      .window_write_valid    (window_write_valid),
+      .window_write_ready    (window_write_ready),
+      .window_write_addr     (window_write_addr),
+      .window_write_data     (window_write_data),
+      .window_read_valid     (window_read_valid),
+      .window_read_ready     (window_read_ready),
+      .window_read_addr      (window_read_addr),
+      .window_result_valid   (window_result_valid),
+      .window_result         (window_result),
+      .window_result_error   (window_result_error),
+      .store_error_valid     (store_error_valid),
+      .store_error_entry     (store_error_entry),
+      .key_loaded            (key_loaded),
+      .key_request_valid     (key_request_valid),
+      .key_request_ready     (key_request_ready),
+      .key_request_seal      (key_request_seal),
+      .key_request_index     (key_request_index),
+      .key_request_key_size  (key_request_key_size),
+      .key_request_auth      (key_request_auth),
+      .key_request_blob      (key_request_blob),
+      .key_result_valid      (key_result_valid),
+      .key_result_ok         (key_result_ok),
+      .key_result_blob       (key_result_blob),
+      .key_result_keys       (key_result_keys),
+      .key_result_auth       (key_result_auth),
+      .key_zeroize           (key_zeroize),
+      .zeroize               (host_sa_zeroize),
+      .zeroize_busy          (sa_host_zeroize_busy),
+      .lookup_stop           (lookup_stop),
+      .error_valid           (error_valid),
+      .error_ready           (error_ready),
+      .error                 (error),
+      .done_valid            (engine_done_valid),
+      .done_ready            (engine_done_ready),
+      .done                  (engine_done),
+      .scrub_valid           (err_sa_scrub_valid && sa_err_scrub_ready),
+      .scrub_word            (err_sa_scrub_addr[VICTIM_W+2:0]),
+      .scrub_done            (sa_err_victim_result_valid),
+      .scrub_done_word       (victim_scrub_word),
+      .scrub_single          (victim_scrub_single),
+      .scrub_double          (victim_scrub_double),
+      .inject_valid          (err_sa_inject_valid && err_sa_inject_memory == MEM_VICTIM),
+      .inject                (err_sa_inject),
+      .inject_applied        (victim_inject_applied),
+      .sa_dma_rd_cmd_valid   (sa_dma_rd_cmd_valid),
+      .dma_sa_rd_cmd_ready   (dma_sa_rd_cmd_ready),
+      .sa_dma_rd_cmd         (sa_dma_rd_cmd),
+      .dma_sa_rd_data_valid  (dma_sa_rd_data_valid),
+      .sa_dma_rd_data_ready  (sa_dma_rd_data_ready),
+      .dma_sa_rd_data        (dma_sa_rd_data),
+      .sa_dma_wr_cmd_valid   (sa_dma_wr_cmd_valid),
+      .dma_sa_wr_cmd_ready   (dma_sa_wr_cmd_ready),
+      .sa_dma_wr_cmd         (sa_dma_wr_cmd),
+      .sa_dma_wr_data_valid  (sa_dma_wr_data_valid),
+      .dma_sa_wr_data_ready  (dma_sa_wr_data_ready),
+      .sa_dma_wr_data        (sa_dma_wr_data),
+      .dma_sa_wr_resp_valid  (dma_sa_wr_resp_valid),
+      .sa_dma_wr_resp_ready  (sa_dma_wr_resp_ready),
+      .dma_sa_wr_resp        (dma_sa_wr_resp),
+      .sa_dma_mark_cmd_valid (sa_dma_mark_cmd_valid),
+      .dma_sa_mark_cmd_ready (dma_sa_mark_cmd_ready),
+      .sa_dma_mark_cmd       (sa_dma_mark_cmd),
+      .sa_dma_mark_data_valid(sa_dma_mark_data_valid),
+      .dma_sa_mark_data_ready(dma_sa_mark_data_ready),
+      .sa_dma_mark_data      (sa_dma_mark_data),
+      .dma_sa_mark_resp_valid(dma_sa_mark_resp_valid),
+      .sa_dma_mark_resp_ready(sa_dma_mark_resp_ready),
+      .dma_sa_mark_resp      (dma_sa_mark_resp)
   );
 
   arr_sa_store store (
@@ -648,65 +557,6 @@ module arr_sa
       .hash_sa_result           (hash_sa_result)
   );
 
-  arr_sa_victim victim (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .table_base     (host_sa_table_base),
-      .push_valid     (push_valid),
-      .push_ready     (push_ready),
-      .push_sa        (push_sa),
-      .push_data      (push_data),
-      .push_last      (push_last),
-      .push_drop      (push_drop),
-      .match_sa       (match_sa),
-      .match_pending  (match_pending),
-      .ahead_sa       (ahead_sa),
-      .ahead_pending  (ahead_pending),
-      .match_current  (match_current),
-      .match_slot     (match_slot),
-      .restore_hold   (restore_hold),
-      .restore_read   (restore_read),
-      .restore_ready  (restore_ready),
-      .restore_slot   (restore_slot),
-      .restore_beat   (restore_beat),
-      .restore_data   (restore_data),
-      .restore_error  (restore_error),
-      .empty          (victim_empty),
-      .wb_done_valid  (wb_done_valid),
-      .wb_done_sa     (wb_done_sa),
-      .wb_done_error  (wb_done_error),
-      .wb_ecc_error   (wb_ecc_error),
-      .eng_cmd_valid  (eng_cmd_valid),
-      .eng_cmd_ready  (eng_cmd_ready),
-      .eng_cmd        (eng_cmd),
-      .eng_cmd_mark   (eng_cmd_mark),
-      .eng_cmd_sa     (eng_cmd_sa),
-      .eng_beat_valid (eng_beat_valid),
-      .eng_beat_ready (eng_beat_ready),
-      .eng_beat       (eng_beat),
-      .eng_resp_valid (eng_resp_valid),
-      .eng_resp_error (eng_resp_error),
-      .mark_done_valid(mark_done_valid),
-      .wr_cmd_valid   (wr_cmd_valid),
-      .wr_cmd_ready   (wr_cmd_ready),
-      .wr_cmd         (wr_cmd),
-      .wr_data_valid  (wr_data_valid),
-      .wr_data_ready  (wr_data_ready),
-      .wr_data        (wr_data),
-      .wr_resp_valid  (wr_resp_valid),
-      .wr_resp_ready  (wr_resp_ready),
-      .wr_resp        (wr_resp),
-      .scrub_valid    (err_sa_scrub_valid && sa_err_scrub_ready),
-      .scrub_word     (err_sa_scrub_addr[VICTIM_W+2:0]),
-      .scrub_done     (sa_err_victim_result_valid),
-      .scrub_done_word(victim_scrub_word),
-      .scrub_single   (victim_scrub_single),
-      .scrub_double   (victim_scrub_double),
-      .inject_valid   (err_sa_inject_valid && err_sa_inject_memory == MEM_VICTIM),
-      .inject         (err_sa_inject),
-      .inject_applied (victim_inject_applied)
-  );
-
   assign sa_err_victim_result = '{
           memory: MEM_VICTIM,
           addr: SCRUB_ADDR_W'(victim_scrub_word),
@@ -747,71 +597,6 @@ module arr_sa
       .out_valid(sa_sched_done_valid),
       .out_ready(sched_sa_done_ready),
       .out_data (sa_sched_done)
-  );
-
-  arr_reg_slice #(
-      .T(dma_cmd_t)
-  ) rd_cmd_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_cmd_valid),
-      .in_ready (rd_cmd_ready),
-      .in_data  (rd_cmd),
-      .out_valid(sa_dma_rd_cmd_valid),
-      .out_ready(dma_sa_rd_cmd_ready),
-      .out_data (sa_dma_rd_cmd)
-  );
-
-  arr_reg_slice #(
-      .T(dma_rd_beat_t)
-  ) rd_data_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dma_sa_rd_data_valid),
-      .in_ready (sa_dma_rd_data_ready),
-      .in_data  (dma_sa_rd_data),
-      .out_valid(rd_data_valid),
-      .out_ready(rd_data_ready),
-      .out_data (rd_data)
-  );
-
-  arr_reg_slice #(
-      .T(dma_cmd_t)
-  ) wr_cmd_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_cmd_valid),
-      .in_ready (wr_cmd_ready),
-      .in_data  (wr_cmd),
-      .out_valid(sa_dma_wr_cmd_valid),
-      .out_ready(dma_sa_wr_cmd_ready),
-      .out_data (sa_dma_wr_cmd)
-  );
-
-  arr_reg_slice #(
-      .T(dma_wr_beat_t)
-  ) wr_data_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_data_valid),
-      .in_ready (wr_data_ready),
-      .in_data  (wr_data),
-      .out_valid(sa_dma_wr_data_valid),
-      .out_ready(dma_sa_wr_data_ready),
-      .out_data (sa_dma_wr_data)
-  );
-
-  arr_reg_slice #(
-      .T(dma_wr_resp_t)
-  ) wr_resp_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (dma_sa_wr_resp_valid),
-      .in_ready (sa_dma_wr_resp_ready),
-      .in_data  (dma_sa_wr_resp),
-      .out_valid(wr_resp_valid),
-      .out_ready(wr_resp_ready),
-      .out_data (wr_resp)
   );
 
   // Scrub results of the store and the lookup share the port, the store first

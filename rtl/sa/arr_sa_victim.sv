@@ -1,11 +1,12 @@
-// Victim buffer, state write-back and the SA stream's write port
+// Victim buffer, state write-back and the SA cache's write ports
 //
 // Evicted and flushed state (record bytes 64-223) is pushed here as five beats and held
 // until the DMA acknowledges its write-back. A later miss on the SA restores its state
-// from the newest copy here instead of the stale host record. The engine's own writes
-// share the write port, and responses are routed back in command order. A write-back or
-// open mark that fails poisons its SA, and so does a write-back that reads a beat with an
-// uncorrectable error, which the scrubber may have reported first.
+// from the newest copy here instead of the stale host record. The engine's table writes
+// share the SA stream's write port, and responses are routed back in command order. Open
+// marks go out on the MARK stream, so their responses never wait behind write-backs. A
+// write-back or open mark that fails poisons its SA, and so does a write-back that reads
+// a beat with an uncorrectable error, which the scrubber may have reported first.
 module arr_sa_victim
   import arr_pkg::*;
   import arr_sa_pkg::*;
@@ -60,6 +61,18 @@ module arr_sa_victim
     /* verilator lint_off UNUSEDSIGNAL */
     input  dma_wr_resp_t                  wr_resp,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          mark_cmd_valid,
+    input  logic                          mark_cmd_ready,
+    output dma_cmd_t                      mark_cmd,
+    output logic                          mark_data_valid,
+    input  logic                          mark_data_ready,
+    output dma_wr_beat_t                  mark_data,
+    input  logic                          mark_resp_valid,
+    output logic                          mark_resp_ready,
+    // Mark responses are matched by order too
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_wr_resp_t                  mark_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          scrub_valid,
     input  logic         [  VICTIM_W+2:0] scrub_word,
     output logic                          scrub_done,
@@ -78,11 +91,8 @@ module arr_sa_victim
   localparam int unsigned BUFFER_W = VICTIM_W + SLOT_BEATS_W;
   localparam int unsigned BUFFER_WORDS = VICTIM_ENTRIES << SLOT_BEATS_W;
 
-  // An open mark is not waited for by the engine, so its response reports like a write-back
   typedef struct packed {
     logic                engine;
-    logic                mark;
-    logic [SA_IDX_W-1:0] sa_index;
     logic [VICTIM_W-1:0] slot;
   } owner_t;
 
@@ -96,9 +106,12 @@ module arr_sa_victim
   logic [VICTIM_ENTRIES-1:0] slot_error_q;
   logic [VICTIM_ENTRIES-1:0] slot_current_q;
   logic restore_take;
-  logic [VICTIM_ENTRIES-1:0] slot_queued_q;
   logic mark_behind;
   logic engine_go;
+  logic mark_owner_ready;
+  logic mark_owner_valid;
+  logic [SA_IDX_W-1:0] mark_owner_sa;
+  logic mark_taken;
   logic [VICTIM_ENTRIES-1:0][SA_IDX_W-1:0] slot_sa_q;
   logic push_open_q;
   logic [VICTIM_W-1:0] push_slot_q;
@@ -285,30 +298,50 @@ module arr_sa_victim
       .count    ()
   );
 
-  // Engine writes go ahead of queued write-backs, except that an open mark waits for a
-  // queued write-back of its own SA. That write-back clears open, so it must land first.
+  // An open mark waits until every write-back of its own SA is acknowledged. A
+  // write-back clears open and the two go out on different AXI IDs, so the mark must not
+  // land first.
   always_comb begin
     mark_behind = 1'b0;
     for (int slot = 0; slot < VICTIM_ENTRIES; slot++) begin
-      if (slot_queued_q[slot] && slot_sa_q[slot] == eng_cmd_sa) begin
+      if (slot_used_q[slot] && slot_sa_q[slot] == eng_cmd_sa) begin
         mark_behind = 1'b1;
       end
     end
   end
 
-  // Write port: one command and its beats at a time
-  assign engine_go = eng_cmd_valid && !(eng_cmd_mark && mark_behind);
-  assign eng_cmd_ready = (write_q == WRITE_IDLE) && wr_cmd_ready && owner_push_ready &&
-                         !(eng_cmd_mark && mark_behind);
+  // Mark port
+  assign mark_cmd_valid = eng_cmd_valid && eng_cmd_mark && !mark_behind && mark_owner_ready;
+  assign mark_cmd = eng_cmd;
+  assign mark_data_valid = eng_cmd_mark && eng_beat_valid;
+  assign mark_data = eng_beat;
+  assign mark_taken = mark_resp_valid && mark_resp_ready;
+  assign mark_resp_ready = mark_owner_valid && !(wr_resp_valid && wr_resp_ready);
+
+  arr_fifo #(
+      .T    (logic [SA_IDX_W-1:0]),
+      .DEPTH(MISS_ENTRIES)
+  ) mark_owner_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mark_cmd_valid && mark_cmd_ready),
+      .in_ready (mark_owner_ready),
+      .in_data  (eng_cmd_sa),
+      .out_valid(mark_owner_valid),
+      .out_ready(mark_taken),
+      .out_data (mark_owner_sa),
+      .count    ()
+  );
+
+  // SA write port: engine writes go ahead of queued write-backs, one command and its
+  // beats at a time
+  assign engine_go = eng_cmd_valid && !eng_cmd_mark;
+  assign eng_cmd_ready = eng_cmd_mark ? (mark_cmd_valid && mark_cmd_ready) :
+                         ((write_q == WRITE_IDLE) && wr_cmd_ready && owner_push_ready);
   assign queue_pop = (write_q == WRITE_IDLE) && !engine_go && queue_valid && wr_cmd_ready &&
                      owner_push_ready && !restore_hold;
-  assign owner_push = (eng_cmd_valid && eng_cmd_ready) || queue_pop;
-  assign owner_next = '{
-          engine: engine_go,
-          mark: engine_go && eng_cmd_mark,
-          sa_index: eng_cmd_sa,
-          slot: queue_slot
-      };
+  assign owner_push = (engine_go && eng_cmd_ready) || queue_pop;
+  assign owner_next = '{engine: engine_go, slot: queue_slot};
 
   always_comb begin
     wr_cmd_valid = 1'b0;
@@ -332,7 +365,7 @@ module arr_sa_victim
 
   assign ram_read = (write_q == WRITE_VICTIM) && !read_pending_q && (!beat_valid_q || wr_data_ready) &&
                     (read_beat_q != 3'(WRITEBACK_BEATS));
-  assign eng_beat_ready = (write_q == WRITE_ENGINE) && wr_data_ready;
+  assign eng_beat_ready = eng_cmd_mark ? mark_data_ready : ((write_q == WRITE_ENGINE) && wr_data_ready);
 
   always_comb begin
     if (write_q == WRITE_ENGINE) begin
@@ -355,7 +388,7 @@ module arr_sa_victim
     end else begin
       unique case (write_q)
         WRITE_IDLE: begin
-          if (eng_cmd_valid && eng_cmd_ready) begin
+          if (engine_go && eng_cmd_ready) begin
             write_q <= WRITE_ENGINE;
           end else if (queue_pop) begin
             write_q <= WRITE_VICTIM;
@@ -412,16 +445,15 @@ module arr_sa_victim
       slot_used_q <= '0;
       slot_error_q <= '0;
       slot_current_q <= '0;
-      slot_queued_q <= '0;
       push_open_q <= 1'b0;
       push_beat_q <= '0;
       eng_resp_valid <= 1'b0;
       mark_done_valid <= 1'b0;
       wb_done_valid <= 1'b0;
     end else begin
-      eng_resp_valid  <= wr_resp_valid && wr_resp_ready && owner.engine && !owner.mark;
-      mark_done_valid <= wr_resp_valid && wr_resp_ready && owner.engine && owner.mark;
-      wb_done_valid   <= wr_resp_valid && wr_resp_ready && (!owner.engine || owner.mark);
+      eng_resp_valid  <= wr_resp_valid && wr_resp_ready && owner.engine;
+      mark_done_valid <= mark_taken;
+      wb_done_valid   <= (wr_resp_valid && wr_resp_ready && !owner.engine) || mark_taken;
       if (push_valid && push_ready) begin
         push_open_q <= !push_last;
         push_beat_q <= push_last ? '0 : push_beat_q + 1'b1;
@@ -443,12 +475,6 @@ module arr_sa_victim
       if (restore_take) begin
         slot_current_q[restore_slot] <= 1'b0;
       end
-      if (push_valid && push_ready && push_last && !push_drop) begin
-        slot_queued_q[push_slot] <= 1'b1;
-      end
-      if (queue_pop) begin
-        slot_queued_q[queue_slot] <= 1'b0;
-      end
       if (read_pending_q && ram_double) begin
         slot_error_q[write_slot_q] <= 1'b1;
       end
@@ -466,9 +492,13 @@ module arr_sa_victim
     end
     if (wr_resp_valid && wr_resp_ready) begin
       eng_resp_error <= wr_resp.error;
-      wb_done_sa <= owner.engine ? owner.sa_index : slot_sa_q[owner.slot];
-      wb_done_error <= wr_resp.error || (!owner.engine && slot_error_q[owner.slot]);
-      wb_ecc_error <= !wr_resp.error && !owner.engine && slot_error_q[owner.slot];
+      wb_done_sa <= slot_sa_q[owner.slot];
+      wb_done_error <= wr_resp.error || slot_error_q[owner.slot];
+      wb_ecc_error <= !wr_resp.error && slot_error_q[owner.slot];
+    end else if (mark_taken) begin
+      wb_done_sa <= mark_owner_sa;
+      wb_done_error <= mark_resp.error;
+      wb_ecc_error <= 1'b0;
     end
   end
 

@@ -16,6 +16,7 @@ rtl/sa/arr_sa_fill_reads.sv
 rtl/sa/arr_sa_mark_wait.sv
 rtl/sa/arr_sa_hmac.sv
 rtl/sa/arr_sa_engine.sv
+rtl/sa/arr_sa_fill.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv
 rtl/sa/arr_sa_lookup_checker.sv

@@ -649,6 +649,15 @@ module arr_top
       .dma_sa_wr_resp_valid   (wr_resp_valid[STREAM_SA]),
       .sa_dma_wr_resp_ready   (wr_resp_ready[STREAM_SA]),
       .dma_sa_wr_resp         (wr_resp[STREAM_SA]),
+      .sa_dma_mark_cmd_valid  (wr_cmd_valid[STREAM_MARK]),
+      .dma_sa_mark_cmd_ready  (wr_cmd_ready[STREAM_MARK]),
+      .sa_dma_mark_cmd        (wr_cmd[STREAM_MARK]),
+      .sa_dma_mark_data_valid (wr_data_valid[STREAM_MARK]),
+      .dma_sa_mark_data_ready (wr_data_ready[STREAM_MARK]),
+      .sa_dma_mark_data       (wr_data[STREAM_MARK]),
+      .dma_sa_mark_resp_valid (wr_resp_valid[STREAM_MARK]),
+      .sa_dma_mark_resp_ready (wr_resp_ready[STREAM_MARK]),
+      .dma_sa_mark_resp       (wr_resp[STREAM_MARK]),
       .sa_host_err_valid      (unit_host_err_valid[ERR_SRC_SA]),
       .sa_host_err            (unit_host_err[ERR_SRC_SA]),
       .sa_esp_state_error     (sa_esp_state_error),
@@ -981,7 +990,8 @@ module arr_top
 
   // Unused directions of one-way streams
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : gen_idle_stream
-    if (stream == STREAM_CQ || stream == STREAM_MSG || stream == STREAM_DRBG) begin : gen_write_only
+    if (stream == STREAM_CQ || stream == STREAM_MSG || stream == STREAM_DRBG ||
+        stream == STREAM_MARK) begin : gen_write_only
       assign rd_cmd_valid[stream]  = 1'b0;
       assign rd_cmd[stream]        = '0;
       assign rd_data_ready[stream] = 1'b1;

@@ -245,8 +245,10 @@ class HostMemory:
         self.write_log = []
         self.cycle = 0
         self.read_queue = deque()
-        self.write_queue = deque()
-        self.response_queue = deque()
+        # The SA stream's write port and the open marks' port, each answering in order
+        self.write_queues = {"wr": deque(), "mark": deque()}
+        self.response_queues = {"wr": deque(), "mark": deque()}
+        self.response_queue = self.response_queues["wr"]
 
     def read(self, addr, length):
         out = bytearray()
@@ -275,7 +277,8 @@ class HostMemory:
 
     def start(self):
         cocotb.start_soon(self._read_side())
-        cocotb.start_soon(self._write_side())
+        cocotb.start_soon(self._write_side("wr"))
+        cocotb.start_soon(self._write_side("mark"))
 
     async def _read_side(self):
         dut = self.dut
@@ -329,45 +332,57 @@ class HostMemory:
                 dut.dma_sa_rd_data.value = pack(RD_BEAT, current)
             data_taken = current is not None and int(dut.sa_dma_rd_data_ready.value)
 
-    async def _write_side(self):
+    async def _write_side(self, port):
+        """One write port: "wr" is the SA stream, "mark" the stream of the open marks."""
         dut = self.dut
-        dut.dma_sa_wr_cmd_ready.value = 0
-        dut.dma_sa_wr_data_ready.value = 0
-        dut.dma_sa_wr_resp_valid.value = 0
-        dut.dma_sa_wr_resp.value = 0
+        cmd_ready_pin = getattr(dut, f"dma_sa_{port}_cmd_ready")
+        data_ready_pin = getattr(dut, f"dma_sa_{port}_data_ready")
+        resp_valid_pin = getattr(dut, f"dma_sa_{port}_resp_valid")
+        resp_pin = getattr(dut, f"dma_sa_{port}_resp")
+        cmd_valid_pin = getattr(dut, f"sa_dma_{port}_cmd_valid")
+        cmd_pin = getattr(dut, f"sa_dma_{port}_cmd")
+        data_valid_pin = getattr(dut, f"sa_dma_{port}_data_valid")
+        data_pin = getattr(dut, f"sa_dma_{port}_data")
+        resp_ready_pin = getattr(dut, f"sa_dma_{port}_resp_ready")
+        write_queue = self.write_queues[port]
+        response_queue = self.response_queues[port]
+        cmd_ready_pin.value = 0
+        data_ready_pin.value = 0
+        resp_valid_pin.value = 0
+        resp_pin.value = 0
         response = None
         response_taken = False
         while True:
             await FallingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 # Writes whose last beat arrived have landed; the rest and all responses are lost
-                self.write_queue.clear()
-                self.response_queue.clear()
+                write_queue.clear()
+                response_queue.clear()
                 response = None
                 response_taken = False
-                dut.dma_sa_wr_cmd_ready.value = 0
-                dut.dma_sa_wr_data_ready.value = 0
-                dut.dma_sa_wr_resp_valid.value = 0
+                cmd_ready_pin.value = 0
+                data_ready_pin.value = 0
+                resp_valid_pin.value = 0
                 continue
             cmd_ready = int(self.rng.random() < self.write_ready_chance)
-            data_ready = int(bool(self.write_queue) and self.rng.random() < self.write_ready_chance)
-            dut.dma_sa_wr_cmd_ready.value = cmd_ready
-            dut.dma_sa_wr_data_ready.value = data_ready
-            if int(dut.sa_dma_wr_data_valid.value) and data_ready and not self.write_queue:
+            data_ready = int(bool(write_queue) and self.rng.random() < self.write_ready_chance)
+            cmd_ready_pin.value = cmd_ready
+            data_ready_pin.value = data_ready
+            if int(data_valid_pin.value) and data_ready and not write_queue:
                 raise AssertionError("write beat without a command")
-            if int(dut.sa_dma_wr_cmd_valid.value) and cmd_ready:
-                cmd = unpack(CMD, int(dut.sa_dma_wr_cmd.value))
-                self.write_queue.append({"cmd": cmd, "data": bytearray()})
-            if int(dut.sa_dma_wr_data_valid.value) and data_ready:
-                beat = unpack(WR_BEAT, int(dut.sa_dma_wr_data.value))
-                assert self.write_queue, "write beat without a command"
-                entry = self.write_queue[0]
+            if int(cmd_valid_pin.value) and cmd_ready:
+                cmd = unpack(CMD, int(cmd_pin.value))
+                write_queue.append({"cmd": cmd, "data": bytearray()})
+            if int(data_valid_pin.value) and data_ready:
+                beat = unpack(WR_BEAT, int(data_pin.value))
+                assert write_queue, "write beat without a command"
+                entry = write_queue[0]
                 entry["data"] += beat["data"].to_bytes(32, "little")[: beat["bytes"]]
                 length = entry["cmd"]["length"]
                 assert len(entry["data"]) <= length, "write longer than its command"
                 assert bool(beat["last"]) == (len(entry["data"]) == length), "last flag misplaced"
                 if beat["last"]:
-                    self.write_queue.popleft()
+                    write_queue.popleft()
                     cmd = entry["cmd"]
                     addr = cmd["addr"] + cmd["offset"]
                     error = self.failing(self.write_error, addr, length)
@@ -375,19 +390,19 @@ class HostMemory:
                         self.write(addr, entry["data"])
                     self.write_log.append((self.cycle, cmd, bytes(entry["data"]), error))
                     delay = self.rng.randint(5, 30)
-                    self.response_queue.append({"time": self.cycle + delay, "addr": addr, "cmd": cmd, "error": error})
+                    response_queue.append({"time": self.cycle + delay, "addr": addr, "cmd": cmd, "error": error})
 
             if response is not None and response_taken:
                 response = None
-            if response is None and self.response_queue:
-                head = self.response_queue[0]
+            if response is None and response_queue:
+                head = response_queue[0]
                 if head["time"] <= self.cycle and not self.held(head["addr"]):
-                    self.response_queue.popleft()
+                    response_queue.popleft()
                     response = head
-            dut.dma_sa_wr_resp_valid.value = int(response is not None)
+            resp_valid_pin.value = int(response is not None)
             if response is not None:
-                dut.dma_sa_wr_resp.value = pack(WR_RESP, {"job": response["cmd"]["job"], "error": int(response["error"])})
-            response_taken = response is not None and int(dut.sa_dma_wr_resp_ready.value)
+                resp_pin.value = pack(WR_RESP, {"job": response["cmd"]["job"], "error": int(response["error"])})
+            response_taken = response is not None and int(resp_ready_pin.value)
 
 
 class Scheduler:
@@ -896,9 +911,9 @@ class Bench:
 
     def dump(self):
         dut = self.dut
-        names = ["engine.step_q", "engine.job_q", "lookup.b_valid_q", "lookup.b_fresh_q", "lookup.entry_active_q",
+        names = ["fill.engine.step_q", "fill.engine.job_q", "lookup.b_valid_q", "lookup.b_fresh_q", "lookup.entry_active_q",
                  "lookup.entry_filling_q", "lookup.replay_valid", "lookup.tag_error", "lookup.poison_init",
-                 "keys.step_q", "keys.loaded_q", "victim.write_q", "victim.slot_used_q", "lookup.req_valid",
+                 "keys.step_q", "keys.loaded_q", "fill.victim.write_q", "fill.victim.slot_used_q", "lookup.req_valid",
                  "lookup.stop", "lookup.do_allocate", "lookup.victim_found", "lookup.free_found", "lookup.locked"]
         for name in names:
             handle = dut

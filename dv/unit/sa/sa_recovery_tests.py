@@ -237,7 +237,7 @@ async def failing_page_does_not_stall(dut):
     for _ in range(3):
         await use_all(bench, others)
     await ClockCycles(dut.clk, 200)
-    assert int(dut.victim.slot_used_q.value) == 0, "victim slots held by failed write-backs"
+    assert int(dut.fill.victim.slot_used_q.value) == 0, "victim slots held by failed write-backs"
     failed = [e for e in bench.errors.events if e["code"] == ST_BUS_ERROR]
     assert {(e["addr"] - TABLE_BASE) // 512 for e in failed} == set(page)
     assert all(e["unit"] == UNIT_SA for e in failed)
@@ -361,7 +361,7 @@ async def mark_under_write_stall(dut):
         nonlocal stalls
         while True:
             await FallingEdge(dut.clk)
-            if int(dut.engine.eng_beat_valid.value) and not int(dut.engine.eng_beat_ready.value):
+            if int(dut.fill.engine.eng_beat_valid.value) and not int(dut.fill.engine.eng_beat_ready.value):
                 stalls += 1
 
     cocotb.start_soon(watch())

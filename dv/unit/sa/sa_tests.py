@@ -181,19 +181,24 @@ async def held_writeback(dut, opcode):
     await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
                                     for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
 
-    # The re-miss reads the record for its parameters and keys, restores the state from
-    # the victim buffer and sends its open mark, whose response waits behind the held one
+    # The re-miss reads the record for its parameters and keys and restores the state
+    # from the victim buffer. Its open mark waits until the write-back is acknowledged,
+    # because the two leave on different AXI IDs and the write-back clears open.
+    def marks():
+        return sum(cmd["addr"] == lo and cmd["offset"] == 64 and cmd["length"] == 32
+                   for _, cmd, _, _ in bench.memory.write_log)
+
     again = bench.sched.submit(opcode, target)
-    await wait_for(dut, lambda: sum(cmd["addr"] == lo and cmd["offset"] == 64 and cmd["length"] == 32
-                                    for _, cmd, _, _ in bench.memory.write_log) == 2, 5000, "open mark of the re-miss")
-    reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
-    assert len(reads) == 2
-    await ClockCycles(dut.clk, 300)
+    await wait_for(dut, lambda: len([cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]) == 2, 5000,
+                   "record read of the re-miss")
+    await ClockCycles(dut.clk, 600)
     assert held_responses(bench), "the write-back response was not held"
+    assert marks() == 1, "open mark sent before the write-back of its SA was acknowledged"
     assert again not in bench.esp.hit_jobs, "state handed out before the open mark was acknowledged"
 
     bench.memory.hold.clear()
     await bench.wait_quiet([again, evictor])
+    assert marks() == 2
     assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
     await bench.drain_pins()
     host = state_of(bench.memory.record(target))
@@ -226,10 +231,10 @@ async def inbound_window_after_held_writeback(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
-async def open_mark_behind_held_writeback(dut):
+async def open_mark_beside_held_writeback(dut):
     """Fills of other SAs go on while a write-back response is held: their records are
-    read, their keys opened and their open marks sent, and their jobs go on as soon as
-    the held response and the marks behind it return."""
+    read, their keys opened and their open marks acknowledged on their own AXI ID, so
+    their jobs start without waiting for the held response."""
     bench = Bench(dut, seed=15)
     await bench.reset()
     await bench.load_key()
@@ -250,15 +255,11 @@ async def open_mark_behind_held_writeback(dut):
                 if cmd["addr"] == TABLE_BASE + 512 * index and cmd["offset"] == 64 and cmd["length"] == 32]
 
     jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in fresh]
-    await wait_for(dut, lambda: all(marked(index) for index in fresh), 5000, "open marks behind the held write-back")
+    await wait_for(dut, lambda: all(job in bench.esp.hit_jobs for job in jobs), 5000, "jobs beside the held write-back")
     assert held_responses(bench), "the write-back response was released early"
-    assert not any(job in bench.esp.hit_jobs for job in jobs), "state handed out before its mark was acknowledged"
 
     bench.memory.hold.clear()
-    released = bench.memory.cycle
     await bench.wait_quiet(jobs + evictors)
-    assert all(job in bench.esp.hit_jobs for job in jobs), [bench.sched.done.get(job) for job in jobs]
-    assert bench.memory.cycle - released < 200, "the fills did not wait ready behind the held response"
     await bench.drain_pins()
     bench.check_clean()
     for index in fresh:
