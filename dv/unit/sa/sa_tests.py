@@ -521,6 +521,9 @@ async def thrash(dut):
     for index in indices:
         bench.add_table_sa(SaRecord(index))
     rng = bench.rng
+
+    # The window starts once the power-up walk over the 1,024 entries is done
+    await wait_for(dut, lambda: not int(dut.lookup.stop.value), 5000, "cache initialization")
     start_reads = len(bench.memory.read_log)
     start_cycle = bench.memory.cycle
 
@@ -528,6 +531,7 @@ async def thrash(dut):
     # gaps between a result and the next request
     busy = 0
     gaps = []
+    span = [None, None]
     running = True
 
     async def watch_keys():
@@ -538,6 +542,7 @@ async def thrash(dut):
             await FallingEdge(dut.clk)
             if int(dut.key_request_valid.value) and int(dut.key_request_ready.value):
                 open_request = True
+                span[0] = bench.memory.cycle if span[0] is None else span[0]
                 if idle_since is not None:
                     gaps.append(bench.memory.cycle - idle_since)
             if open_request:
@@ -545,6 +550,7 @@ async def thrash(dut):
             if int(dut.key_result_valid.value):
                 open_request = False
                 idle_since = bench.memory.cycle
+                span[1] = idle_since
 
     cocotb.start_soon(watch_keys())
     jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(120)]
@@ -563,22 +569,19 @@ async def thrash(dut):
     long_gaps = [gap for gap in gaps if gap > 20]
     dut._log.info("thrash: %d gaps between openings, %d of them over 20 cycles (%d cycles), the rest %d cycles",
                   len(gaps), len(long_gaps), sum(long_gaps), sum(gaps) - sum(long_gaps))
+    opening_span = span[1] - span[0]
+    dut._log.info("thrash: first opening at cycle %d, last result at cycle %d of %d, key engine busy %.1f%% "
+                  "from the first opening to the last result", span[0] - start_cycle, span[1] - start_cycle, cycles,
+                  100.0 * busy / opening_span)
     assert fills > 40
-    return fills, cycles, busy
+    return fills, cycles, busy, opening_span
 
 
 @cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1")
 async def thrash_fill_rate(dut):
-    """Every job of the thrash run answers, and the fill rate is measured."""
-    await thrash(dut)
-
-
-# The key engine is meant to be busy above 90% of the run. Fills whose SA still has a
-# write-back in the victim buffer are not read ahead, so their record reads show.
-@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1", expect_fail=True)
-async def thrash_openings_back_to_back(dut):
-    """The key engine opens the thrash run's fills one after another."""
-    _, cycles, busy = await thrash(dut)
+    """Every job of the thrash run answers, the fill rate is measured, and the openings
+    follow one another: the key engine is busy above 90% of the run."""
+    _, cycles, busy, _ = await thrash(dut)
     assert busy > 0.9 * cycles, "key engine idle between openings"
 
 
