@@ -357,9 +357,13 @@ AW arbiter only when all its beats are buffered, so W does not stall inside a bu
 last burst of each command leaves an entry that becomes the command's write response
 once all its B responses have returned.
 
-Round-robin arbiters pick one AR and one AW per cycle. The control streams SA and MSG
-may have 2 bursts outstanding per direction, CQ 8 writes, DESC and HDR 6 reads each, the
-PKA 4, and the other bulk streams (the lanes, DRBG) 16. The PKA's cap matches its 64-beat read
+Round-robin arbiters pick one AR and one AW per cycle. MSG may have 2 bursts outstanding,
+CQ 8 writes, DESC and HDR 6 reads each, the PKA 4, and the other bulk streams (the lanes,
+DRBG) 16. The SA stream may have 8 reads and 8 writes outstanding, so the record reads of
+all eight miss entries overlap, but only 2 reads and 2 writes are its own. Its bursts past
+those (and the MARK writes, which share the SA stream's two) borrow from the bulk share,
+so the port still never exceeds 32, and the lanes lose nothing while the SA cache is not
+missing. The PKA's cap matches its 64-beat read
 buffer, so a key record read leaves the lanes at least 14 of their 18 reads, and at
 target 1, with no PKA jobs, it costs them nothing. DESC and HDR need the extra reads because every ESP
 job costs one read on each, and with many rings of weight 1 a DESC read often carries a
@@ -372,6 +376,9 @@ of them were still queued when the last packet had been written. With 8, as many
 completion writer keeps in flight, each record leaves as soon as its job is done. All bulk
 streams together get what the control caps leave: 18 reads and 20 writes. That caps the total at
 32 reads and 32 writes and keeps a slot free for every control stream.
+
+The SA read buffer holds 128 beats, because a read burst reserves its space before it is
+issued. Eight fill reads of 11 beats need 88.
 
 A read that returns SLVERR or DECERR, an SG list that runs out, or a misaligned SG list
 turns the rest of the command into phantom bursts. These issue nothing on the bus but
@@ -387,7 +394,7 @@ Stream  ID  Direction    Read buffer  Write buffer  Used by
 ======  ==  ===========  ===========  ============  =============================
 DESC    0   read         32 beats                   host, descriptor bursts
 HDR     1   read         32 beats                   ESP engine, packet headers
-SA      2   read, write  32 beats     32 beats      SA cache, fills, write-backs,
+SA      2   read, write  128 beats    32 beats      SA cache, fills, write-backs,
                                                     table copies
 LANE0   3   read, write  256 beats    64 beats      ESP engine, lane 0 payload
 LANE1   4   read, write  256 beats    64 beats      ESP engine, lane 1 payload
@@ -399,6 +406,7 @@ MSG     8   write                     32 beats      host, interrupt messages
 DRBG    9   write                     32 beats      DRBG, ``drbg`` job output
 LANE3   10  read, write  256 beats    64 beats      ESP engine, NULL and CTR with
                                                     HMAC payload
+MARK    11  write                     32 beats      SA cache, open marks
 ======  ==  ===========  ===========  ============  =============================
 
 The PKA stream is tied off in ``arr_top`` when ``PKA_EN`` is 0, and LANE2 stays idle when
@@ -434,6 +442,8 @@ Module                  Contents
                         requests of the tags and the poison bitmap
 ``arr_sa_tags``         four tag RAMs with SECDED, scrub read and write-back, injection
 ``arr_sa_poison``       poison bitmap RAM, its update queue and read-modify-write
+``arr_sa_fill``         the fill path below (engine, victim buffer, events) and the SA
+                        and MARK stream ports
 ``arr_sa_engine``       sequencer for fills, SA commands, flush-all, zeroize, error repair
 ``arr_sa_fill_reads``   miss queue, record reads issued ahead of the engine
 ``arr_sa_evict``        eviction into the victim buffer, restore from it, repair reads
@@ -441,7 +451,7 @@ Module                  Contents
 ``arr_sa_mark_wait``    installed fills waiting for their open mark's response
 ``arr_sa_store``        parameters, state, keys, HMAC states and replay windows behind the
                         ESP ports
-``arr_sa_victim``       victim buffer, state write-back and the SA stream's write port
+``arr_sa_victim``       victim buffer, state write-back and the SA and MARK write ports
 ``arr_sa_keys``         device key, table key, key unwrap, sealing and derived keys
 ``arr_sa_hmac``         HMAC states of an ``sa_add`` on the hash cluster's SA port
 ``arr_sa_unwrap``       key unwrap server for the PKA, on the key engine's AES core
@@ -452,12 +462,25 @@ Module                  Contents
 The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
 table SA) in one cycle and decides in the next. Each tag word holds the valid bit, the SA
 index and the entry's cipher, so a hit leaves with its dispatch class from the same read. One engine works the miss entries in
-allocation order. A fill evicts the reserved way into the victim buffer, reads the first
-472 bytes of the table record, checks it, opens the sealed keys, sends the open mark for
-the record and installs the entry. The read length is that of an HMAC SA's record for every
-fill, because the engine learns the SA's algorithms only from the record itself. An AES-GCM
-fill therefore reads 4 beats it does not use. Because the engine is the only writer of tags, entries
-and the host table, SA commands, flush-all, zeroize and error repair run there as well.
+allocation order. A fill evicts the reserved way into the victim buffer, reads the table
+record, checks it and asks the key engine to open the sealed keys. The fill then moves to
+a second context in the engine, which waits for the keys, sends the open mark and installs
+the entry, while the first context evicts, restores and checks the next fill. So the next
+opening can start as soon as the key engine has returned the last one, and openings follow
+one another with only the mark and the install between them (about 5 cycles). In the unit
+thrash run (24 AES-GCM SAs over 4 sets, 120 jobs, 200-cycle reads) the key engine is busy
+92.3% of the run at 150.3 cycles per opening, which is 2.95 million fills a second. Because the
+engine is the only writer of tags, entries and the host table, SA commands, flush-all,
+zeroize and error repair run there as well. They start only when no opening is in flight.
+
+A fill first reads 352 bytes (11 beats), which cover the header, the lifetimes, the state,
+the template and a whole AES-GCM or ChaCha20-Poly1305 blob. The engine learns the SA's
+algorithms from the first beat. For an HMAC SA it then asks for the other 120 bytes of the
+blob (4 beats, from byte 352). Records come back in issue order, so the reads of fills
+further back that left before this tail read are dropped as they arrive and sent again
+behind it. For example, with fills A (HMAC), B and C queued and all three read, the stream
+returns A, B, C and then A's tail, so B and C are dropped and read again. Only HMAC fills
+pay for this, and AES-GCM fills read no byte they do not use.
 
 Record reads run ahead of the engine. ``arr_sa_fill_reads`` holds the queued misses and
 issues their reads in queue order. A fill further back is read as soon as nothing in
@@ -478,13 +501,14 @@ poisons its SA.
 The open mark must be in host memory before the SA's state first changes. The engine
 installs the entry as soon as the mark is sent and goes on with the next miss, and
 ``arr_sa_mark_wait`` releases the miss entry to the lookup when the mark's response has
-returned. Until then the way counts as filling, so no job gets a hit on it. All SA writes
-share one AXI ID, so a mark's response comes back after the response of every earlier
-write-back. For example, an SA that is evicted and missed again while its write-back
-response is held is restored at once, but its jobs start only when the held response and
-then its own mark's response have returned. A mark never overtakes a queued write-back of
-its own SA, because that write-back clears ``open``. A mark that fails poisons the SA in
-the same way as a failed write-back.
+returned. Until then the way counts as filling, so no job gets a hit on it. Marks go out on
+the MARK stream, an AXI ID of their own, so a mark's response never waits behind the
+write-backs of other SAs. A write-back of the same SA clears ``open``, so a mark is sent
+only when no write-back of its SA is left in the victim buffer unacknowledged. For
+example, an SA that is evicted and missed again while its write-back response is held is
+restored at once, and its mark goes out when the held response returns. A later
+write-back of an SA always follows its mark's response, because the entry is not released
+before it. A mark that fails poisons the SA in the same way as a failed write-back.
 
 The ESP ports into ``arr_sa_store`` run the same three-stage pipe (input register, RAM
 read, SECDED decode into the output register), so they do not stall, and a state read

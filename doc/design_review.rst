@@ -44,7 +44,7 @@ Faults found in the plan
        start once the mark is acknowledged. A write-back or mark error poisons the SA.
        Every SA state word carries a copy of the SA index and the valid and dirty bits.
        Inbound SAs whose window is lost are poisoned too.
-     - ``victim_restore_on_held_writeback``, ``open_mark_behind_held_writeback``,
+     - ``victim_restore_on_held_writeback``, ``open_mark_beside_held_writeback``,
        ``open_mark_slverr_poisons``, ``writeback_slverr_poisons`` and
        ``ecc_tag_and_keys`` in ``dv/unit/sa``. The replay half is
        ``inbound_window_after_held_writeback`` in ``dv/unit/sa`` (the window written by

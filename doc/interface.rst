@@ -321,7 +321,7 @@ are being sent the manager port's ``rready`` or ``bready`` is held low for a few
 and the timers do not count.
 
 Bursts of the descriptor fetch, the completion-record and interrupt-message writes and
-the SA cache's fills and write-backs are answered in the same way, but the job is not
+the SA cache's fills, write-backs and open marks are answered in the same way, but the job is not
 marked, so their failure is reported as the bus error those paths already produce (a
 failed fetch, a halted ring, a failed fill or a poisoned SA). A soft reset returns
 ``WDOG_DMA`` to its reset value and clears the watchdog. The responses still owed for
@@ -717,7 +717,10 @@ Bytes    Field               Meaning
 Bytes 64-223 are the state. The block writes them back to the table when a dirty entry
 is evicted and on ``sa_flush``. Before an SA's cached state may first change after a
 fill, the block writes bytes 64-95 with ``open`` set and waits for the write to be
-acknowledged. The write-back of an evicted entry clears ``open``. ``sa_flush`` writes
+acknowledged. The write-back of an evicted entry clears ``open``. Open marks use AXI ID 11
+and write-backs ID 2, so the block keeps their order itself: a mark is written only after
+every earlier write-back of its SA has been acknowledged, and a write-back of the SA only
+after its mark has been acknowledged. ``sa_flush`` writes
 the state back with ``open`` still set, because the entry stays cached and may change
 again. A fill that finds ``open`` or ``poisoned`` set poisons the SA.
 
