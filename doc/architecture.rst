@@ -469,7 +469,11 @@ the entry, while the first context evicts, restores and checks the next fill. So
 opening can start as soon as the key engine has returned the last one, and openings follow
 one another with only the mark and the install between them (about 5 cycles). In the unit
 thrash run (24 AES-GCM SAs over 4 sets, 120 jobs, 200-cycle reads) the key engine is busy
-92.3% of the run at 150.3 cycles per opening, which is 2.95 million fills a second. Because the
+92.3% of the run at 150.3 cycles per opening, which is 2.95 million fills a second. At the
+top level (``top_sa_fill``, 512 AES-GCM SAs eight to a set, 640 jobs over 64 rings) the
+cache refills 3.06 million SAs a second and the block completes 3.40 million packets a
+second. There the lookups arrive only as fast as the descriptors are fetched, and up to 6
+record reads were seen within one read latency. Because the
 engine is the only writer of tags, entries and the host table, SA commands, flush-all,
 zeroize and error repair run there as well. They start only when no opening is in flight.
 

@@ -63,6 +63,8 @@ Testbench                   What it covers
                             200-cycle memory model with 10% ready drops
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
+                            open marks beside a held write-back, HMAC tail reads behind queued
+                            fills, the thrash fill rate (``ARR_LONG=1``),
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a
                             ChaCha20-Poly1305 SA and its cipher in the hit, rekey,
                             zeroize with pins, SECDED in tags and keys, scrubbing and injection
@@ -157,6 +159,10 @@ Module                             Tests
 ``top_traffic``                    64 rings of random traffic, SA misses and evictions, rekey under
                                    traffic, interrupt coalescing, full completion queues, ring stop
                                    and reset mid-pipeline
+``top_sa_fill``                    misses over 64 rings, 512 SAs eight to a set (4,096 over all sets
+                                   with ``ARR_LONG=1``) cycling through the cache and a second pass
+                                   over some of them, fill and packet rate, record reads of the miss
+                                   entries overlapping, every record's state after a flush-all
 ``top_errors``                     bus errors on job reads and writes, SLVERR on the last write beat
                                    of a job behind an earlier job, DECERR on a completion write
                                    followed by ``ring_reset``

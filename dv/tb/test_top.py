@@ -74,6 +74,7 @@ TOP_TESTS = {
                      "drbg_timeout_on_stalled_entropy", "sa_fill_timeout"],
     "top_drbg": ["jobs_with_esp_traffic", "health_failure_and_recovery", "entropy_port_resets"],
     "top_target4": ["target4_inbound_gcm"],
+    "top_sa_fill": ["fill_reads_overlap"],
     "top_hmac": ["sa_add_algorithm_pairs"],
     "top_hmac_esp": ["null_every_hmac", "null_icv_error_each_byte", "null_beside_gcm"],
     "top_spec_chacha": [
@@ -168,13 +169,14 @@ if os.environ.get("ARR_LONG") == "1":
     ]
     TOP_TESTS["top_pka_ecc"].append("ecdh_p256_keygen_whole")
 
-# The throughput targets are figures of the shipped default build, and the two eviction soaks
+# The throughput targets are figures of the shipped default build, and the three eviction soaks
 # exercise nothing that the build parameters change, so the reduced build leaves them to the
 # default one to keep CI within its time
 DEFAULT_ONLY = {
     "top_target4.target4_inbound_gcm",
     "top_replay.replay_after_eviction_with_held_writeback",
     "top_traffic.sa_misses_and_evictions",
+    "top_sa_fill.fill_reads_overlap",
     "top_pka.target3_rsa2048",
     "top_chacha.chacha_outbound_rate",
     "top_spec_reset.rst_n_one_edge_mid_traffic",
