@@ -484,7 +484,7 @@ blob (4 beats, from byte 352). Records come back in issue order, so the reads of
 further back that left before this tail read are dropped as they arrive and sent again
 behind it. For example, with fills A (HMAC), B and C queued and all three read, the stream
 returns A, B, C and then A's tail, so B and C are dropped and read again. Only HMAC fills
-pay for this, and AES-GCM fills read no byte they do not use.
+pay for this. An AES-GCM fill reads 8 bytes past its blob, which end its last beat.
 
 Record reads run ahead of the engine. ``arr_sa_fill_reads`` holds the queued misses and
 issues their reads in queue order. A fill further back is read as soon as nothing in
