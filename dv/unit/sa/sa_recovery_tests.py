@@ -373,6 +373,12 @@ async def mark_under_write_stall(dut):
     assert any(cmd["length"] > 32 for _, cmd, _, _ in bench.memory.write_log), "no write-back under the stall"
     assert stalls > 0, "no mark beat was held back"
 
+    # Every mark carries its own SA's state word, so no command went out without its beat
+    for _, cmd, data, _ in bench.memory.write_log:
+        if cmd["offset"] == 64 and cmd["length"] == 32:
+            index = (cmd["addr"] - TABLE_BASE) // 512
+            assert int.from_bytes(data[28:32], "little") == index and data[24] & 1, f"mark of SA {index}"
+
 
 @cocotb.test(timeout_time=800, timeout_unit="us")
 async def repaired_way_refills(dut):
