@@ -181,19 +181,24 @@ async def held_writeback(dut, opcode):
     await wait_for(dut, lambda: any(cmd["length"] == 160 and cmd["addr"] == lo
                                     for _, cmd, _, _ in bench.memory.write_log), 5000, "target write-back")
 
-    # The re-miss reads the record for its parameters and keys, restores the state from
-    # the victim buffer and sends its open mark, whose response waits behind the held one
+    # The re-miss reads the record for its parameters and keys and restores the state
+    # from the victim buffer. Its open mark waits until the write-back is acknowledged,
+    # because the two leave on different AXI IDs and the write-back clears open.
+    def marks():
+        return sum(cmd["addr"] == lo and cmd["offset"] == 64 and cmd["length"] == 32
+                   for _, cmd, _, _ in bench.memory.write_log)
+
     again = bench.sched.submit(opcode, target)
-    await wait_for(dut, lambda: sum(cmd["addr"] == lo and cmd["offset"] == 64 and cmd["length"] == 32
-                                    for _, cmd, _, _ in bench.memory.write_log) == 2, 5000, "open mark of the re-miss")
-    reads = [cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]
-    assert len(reads) == 2
-    await ClockCycles(dut.clk, 300)
+    await wait_for(dut, lambda: len([cmd for _, cmd in bench.memory.read_log if cmd["addr"] == lo]) == 2, 5000,
+                   "record read of the re-miss")
+    await ClockCycles(dut.clk, 600)
     assert held_responses(bench), "the write-back response was not held"
+    assert marks() == 1, "open mark sent before the write-back of its SA was acknowledged"
     assert again not in bench.esp.hit_jobs, "state handed out before the open mark was acknowledged"
 
     bench.memory.hold.clear()
     await bench.wait_quiet([again, evictor])
+    assert marks() == 2
     assert again in bench.esp.hit_jobs, bench.sched.done.get(again)
     await bench.drain_pins()
     host = state_of(bench.memory.record(target))
@@ -226,10 +231,10 @@ async def inbound_window_after_held_writeback(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
-async def open_mark_behind_held_writeback(dut):
+async def open_mark_beside_held_writeback(dut):
     """Fills of other SAs go on while a write-back response is held: their records are
-    read, their keys opened and their open marks sent, and their jobs go on as soon as
-    the held response and the marks behind it return."""
+    read, their keys opened and their open marks acknowledged on their own AXI ID, so
+    their jobs start without waiting for the held response."""
     bench = Bench(dut, seed=15)
     await bench.reset()
     await bench.load_key()
@@ -250,15 +255,11 @@ async def open_mark_behind_held_writeback(dut):
                 if cmd["addr"] == TABLE_BASE + 512 * index and cmd["offset"] == 64 and cmd["length"] == 32]
 
     jobs = [bench.sched.submit(OP_ESP_OUT, index) for index in fresh]
-    await wait_for(dut, lambda: all(marked(index) for index in fresh), 5000, "open marks behind the held write-back")
+    await wait_for(dut, lambda: all(job in bench.esp.hit_jobs for job in jobs), 5000, "jobs beside the held write-back")
     assert held_responses(bench), "the write-back response was released early"
-    assert not any(job in bench.esp.hit_jobs for job in jobs), "state handed out before its mark was acknowledged"
 
     bench.memory.hold.clear()
-    released = bench.memory.cycle
     await bench.wait_quiet(jobs + evictors)
-    assert all(job in bench.esp.hit_jobs for job in jobs), [bench.sched.done.get(job) for job in jobs]
-    assert bench.memory.cycle - released < 200, "the fills did not wait ready behind the held response"
     await bench.drain_pins()
     bench.check_clean()
     for index in fresh:
@@ -510,10 +511,9 @@ async def ecc_tag_and_keys(dut):
     assert any(e["code"] == ST_UNCORRECTABLE for e in bench.errors.events)
 
 
-@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1")
-async def thrash_fill_rate(dut):
-    """More SAs than ways in a handful of sets: every job still answers, and the fill
-    rate is measured with a 200-cycle read latency."""
+async def thrash(dut):
+    """More SAs than ways in a handful of sets, 120 jobs, 200-cycle reads. Returns the fills,
+    the cycles and the key engine's busy cycles."""
     bench = Bench(dut, seed=12, read_latency=(200, 200), unpin_delay=(2, 10))
     await bench.reset()
     await bench.load_key()
@@ -521,31 +521,44 @@ async def thrash_fill_rate(dut):
     for index in indices:
         bench.add_table_sa(SaRecord(index))
     rng = bench.rng
+
+    # The window starts once the power-up walk over the 1,024 entries is done
+    await wait_for(dut, lambda: not int(dut.lookup.stop.value), 5000, "cache initialization")
     start_reads = len(bench.memory.read_log)
     start_cycle = bench.memory.cycle
 
-    # Key engine occupancy: cycles from each accepted request to its result
+    # Key engine occupancy: cycles from each accepted request to its result, and the idle
+    # gaps between a result and the next request
     busy = 0
+    gaps = []
+    span = [None, None]
     running = True
 
     async def watch_keys():
         nonlocal busy
         open_request = False
+        idle_since = None
         while running:
             await FallingEdge(dut.clk)
             if int(dut.key_request_valid.value) and int(dut.key_request_ready.value):
                 open_request = True
+                span[0] = bench.memory.cycle if span[0] is None else span[0]
+                if idle_since is not None:
+                    gaps.append(bench.memory.cycle - idle_since)
             if open_request:
                 busy += 1
             if int(dut.key_result_valid.value):
                 open_request = False
+                idle_since = bench.memory.cycle
+                span[1] = idle_since
 
     cocotb.start_soon(watch_keys())
     jobs = [bench.sched.submit(OP_ESP_OUT, rng.choice(indices)) for _ in range(120)]
     await bench.wait_quiet(jobs, limit=200000)
     running = False
     cycles = bench.memory.cycle - start_cycle
-    fills = len(bench.memory.read_log) - start_reads
+    # Record reads start at byte 0 of the record, and GCM fills have no tail read
+    fills = sum(1 for _, cmd in bench.memory.read_log[start_reads:] if cmd["offset"] == 0)
     await bench.drain_pins()
     bench.check_clean()
     assert all(job in bench.esp.hit_jobs for job in jobs)
@@ -553,7 +566,23 @@ async def thrash_fill_rate(dut):
     dut._log.info("thrash: %d fills in %d cycles, %.2f million fills per second at 480 MHz", fills, cycles, rate / 1e6)
     dut._log.info("thrash: key engine busy %d of %d cycles (%.1f%%), %.1f cycles per opening", busy, cycles,
                   100.0 * busy / cycles, busy / fills)
+    long_gaps = [gap for gap in gaps if gap > 20]
+    dut._log.info("thrash: %d gaps between openings, %d of them over 20 cycles (%d cycles), the rest %d cycles",
+                  len(gaps), len(long_gaps), sum(long_gaps), sum(gaps) - sum(long_gaps))
+    opening_span = span[1] - span[0]
+    dut._log.info("thrash: first opening at cycle %d, last result at cycle %d of %d, key engine busy %.1f%% "
+                  "from the first opening to the last result", span[0] - start_cycle, span[1] - start_cycle, cycles,
+                  100.0 * busy / opening_span)
     assert fills > 40
+    return fills, cycles, busy, opening_span
+
+
+@cocotb.test(timeout_time=4000, timeout_unit="us", skip=os.environ.get("ARR_LONG") != "1")
+async def thrash_fill_rate(dut):
+    """Every job of the thrash run answers, the fill rate is measured, and the openings
+    follow one another: the key engine is busy above 90% of the run."""
+    _, cycles, busy, _ = await thrash(dut)
+    assert busy > 0.9 * cycles, "key engine idle between openings"
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
