@@ -18,8 +18,12 @@ BUILD = Path(os.environ.get("ARR_BUILD", REPO / "build"))
 os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
 os.environ.setdefault("CCACHE_BASEDIR", str(REPO))
 
+# CPUs this process may run on, which under taskset or a container quota is fewer than the
+# machine has
+CPUS = len(os.sched_getaffinity(0))
+
 # C++ jobs per model build
-BUILD_JOBS = int(os.environ.get("ARR_BUILD_JOBS", os.cpu_count() or 1))
+BUILD_JOBS = int(os.environ.get("ARR_BUILD_JOBS", CPUS))
 
 VERILATOR_BUILD_ARGS = [
     "--assert",

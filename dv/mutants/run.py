@@ -175,7 +175,8 @@ def write_results(results, numbers):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="rows run at once")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="rows run at once (default: the CPUs this process may use)")
     parser.add_argument("--build-jobs", type=int, default=2, help="C++ jobs per row's build")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per row")
     arguments = parser.parse_args()
