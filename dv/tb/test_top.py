@@ -168,42 +168,31 @@ if os.environ.get("ARR_LONG") == "1":
     ]
     TOP_TESTS["top_pka_ecc"].append("ecdh_p256_keygen_whole")
 
-# The throughput targets are figures of the shipped default build, and the two eviction soaks
-# exercise nothing that the build parameters change, so the reduced build leaves them to the
-# default one to keep CI within its time
-DEFAULT_ONLY = {
-    "top_target4.target4_inbound_gcm",
-    "top_replay.replay_after_eviction_with_held_writeback",
-    "top_traffic.sa_misses_and_evictions",
-    "top_pka.target3_rsa2048",
-    "top_chacha.chacha_outbound_rate",
-    "top_spec_reset.rst_n_one_edge_mid_traffic",
-    "top_spec_reset.soft_reset_with_read_past_watchdog_limit",
-    "top_spec_reset.ring_stop_and_reset_mid_traffic",
-    "top_spec_reset.ring_reset_clears_queue_state",
-    "top_spec_reset.ring_reset_behind_a_held_fill",
-    "top_spec_reset.ring_reset_after_record_write_timeout",
-    "top_spec_reset.entropy_port_first_cycle",
-    "top_spec_status.error_manager_statuses",
-    "top_spec_status.inbound_timeouts_keep_the_window",
-    "top_spec_status.descriptor_word_error_halts_ring",
-    "top_spec_status.injection_rules",
-    "top_spec_status.parameters_error_at_sa_add",
-    "top_spec_status.key_error_at_fill",
-    "top_spec_status.cbc_hmac_statuses",
-    "top_watchdog.pka_timeout_and_late_done",
-}
-
-# The ECC checks need the PKA, and pk_opcodes_without_pka shows the refusal in the reduced build
-DEFAULT_ONLY |= {f"top_pka_ecc.{testcase}" for testcase in TOP_TESTS["top_pka_ecc"]}
-
-# In the reduced build the ChaCha and PKA cases only show the refusal, and the HMAC algorithms are
-# the same in both builds, so one case of each spec module runs there
-DEFAULT_ONLY |= {
-    f"{module}.{testcase}"
-    for module in ("top_spec_chacha", "top_spec_pka", "top_spec_hmac")
-    for testcase in TOP_TESTS[module]
-    if testcase not in ("chacha_and_gcm_rings", "refused_sas_in_runs", "pka_beside_esp", "pk_opcodes_without_pka", "hmac_beside_gcm")
+# The reduced build (PKA_EN=0 CHACHA_EN=0) differs from the default one in the pk_* route of the
+# scheduler, the PKA stream and random-word port, the key unwrap server, the ChaCha class and
+# its key share, and the CONFIG register. It runs the cases that reach those parts (the refusals,
+# the classes and streams beside the missing engines, resets and power-up) and one case of each
+# engine it keeps. Every other case runs in the default build only.
+REDUCED_CASES = {
+    "top_regs.reset_and_first_access",
+    "top_regs.access_rules",
+    "top_resets.rst_n_mid_traffic",
+    "top_resets.soft_reset_mid_traffic",
+    "top_spec_reset.rst_n_mid_traffic_rings",
+    "top_spec_reset.soft_reset_mid_traffic_rings",
+    "top_pka.pk_opcodes_refused",
+    "top_pka.pka_with_esp_traffic",
+    "top_spec_pka.pk_opcodes_without_pka",
+    "top_spec_pka.pka_beside_esp",
+    "top_chacha.chacha_sa_add",
+    "top_chacha.chacha_mixed_with_gcm",
+    "top_spec_chacha.chacha_and_gcm_rings",
+    "top_spec_chacha.refused_sas_in_runs",
+    # one case per engine kept: AES-GCM, HMAC beside GCM, the DRBG beside ESP
+    "top_esp.inbound_modes",
+    "top_esp.outbound_modes",
+    "top_hmac_esp.null_beside_gcm",
+    "top_drbg.jobs_with_esp_traffic",
 }
 
 # These modules test an engine from the specification. Until the engine's sources are in the top
@@ -226,7 +215,6 @@ KNOWN_FAILURES = {
     ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CTR_CBC_REFUSED,
     ("top", "top_spec_hmac.icv_error_in_each_byte"): CTR_CBC_REFUSED,
     ("top", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
-    ("top_reduced", "top_spec_hmac.hmac_beside_gcm"): CTR_CBC_REFUSED,
 }
 
 
@@ -245,7 +233,7 @@ TOP_CASES = [
     for build_name in sim.TOP_BUILDS
     for module, testcases in TOP_TESTS.items()
     for testcase in testcases
-    if build_name == "top" or f"{module}.{testcase}" not in DEFAULT_ONLY
+    if build_name == "top" or f"{module}.{testcase}" in REDUCED_CASES
 ]
 
 
