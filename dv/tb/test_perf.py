@@ -15,11 +15,22 @@ PROBE = os.environ.get("ARR_PROBE") == "1"
 BUILD_NAME = os.environ.get("ARR_PERF_BUILD", "top_probe" if PROBE else "top")
 
 
-# One pytest case, so a scheduler that spreads cases over workers still runs the model once.
-# Its cocotb tests check that every job succeeds, that IPv4 outer headers over 64 rings reach
-# the target (the IPv6 figure is printed), and that one ring fed alone runs at least at one
-# lane's rate.
-def test_perf_target1():
+# Each measurement of 1,024 packets runs in a case of its own after the same set-up, so the
+# three spread over the workers. Every case checks that each job succeeds. IPv4 outer headers
+# over 64 rings must reach the target, the IPv6 figure is printed, and one ring fed alone must
+# run at least at one lane's rate. The probe build keeps the three in one run, whose windows
+# dv/tb/probe_report.py numbers in order.
+TARGET1_RUNS = {
+    "ipv4": ["target1_gcm_tunnel", "target1_rate"],
+    "ipv6": ["target1_gcm_tunnel"],
+    "one_ring_ipv4": ["target1_gcm_tunnel", "one_ring_rate"],
+}
+if PROBE:
+    TARGET1_RUNS = {"ipv4,ipv6,one_ring_ipv4": None}
+
+
+@pytest.mark.parametrize("measure", list(TARGET1_RUNS))
+def test_perf_target1(measure):
     sim.run(
         toplevel="arr_top",
         file_lists=["rtl/top/top.f"],
@@ -27,7 +38,9 @@ def test_perf_target1():
         test_module="top_perf",
         build_name=BUILD_NAME,
         test_dir=HERE,
+        testcase=TARGET1_RUNS[measure],
         seed=3,
+        extra_env={"ARR_PERF_MEASURE": measure},
         ports_only=True,
     )
 

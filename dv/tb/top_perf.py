@@ -1,5 +1,7 @@
 """Target 1: outbound AES-256-GCM tunnel throughput with 1,400-byte packets."""
 
+import os
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -17,6 +19,10 @@ LANE_GBPS = PACKET_BYTES * 8 * CLOCK_HZ / 91 / 1e9
 
 # Output room for the largest framing here: outer IPv6, ESP header, IV, padding, trailer and ICV
 SLACK = 128
+
+# Measurements of this run. CI runs each in a case of its own, so that the three share no
+# worker, and each then starts from the same warmed state.
+MEASUREMENTS = os.environ.get("ARR_PERF_MEASURE", "ipv4,ipv6,one_ring_ipv4").split(",")
 
 figures = {}
 
@@ -97,9 +103,9 @@ async def target1_gcm_tunnel(dut):
     await ClockCycles(dut.clk, 100)
 
     every_ring = list(range(RINGS))
-    await measure(env, every_ring, ipv4, "ipv4")
-    await measure(env, every_ring, ipv6, "ipv6")
-    await measure(env, [0], ipv4, "one_ring_ipv4")
+    runs = {"ipv4": (every_ring, ipv4), "ipv6": (every_ring, ipv6), "one_ring_ipv4": ([0], ipv4)}
+    for label in MEASUREMENTS:
+        await measure(env, *runs[label], label)
     env.finish()
 
     completed = sum(env.scoreboard.completed.values())
@@ -116,9 +122,9 @@ async def target1_gcm_tunnel(dut):
 async def target1_rate(dut):
     """IPv4 outer headers over 64 rings reach the target. The IPv6 and one-ring figures are reported."""
     assert "ipv4" in figures, "no measurement"
+    others = ", ".join(f"{label} {gbps:.2f}" for label, gbps in figures.items() if label != "ipv4")
     assert figures["ipv4"] >= TARGET_GBPS, (
-        f"IPv4 outer {figures['ipv4']:.2f} Gb/s below {TARGET_GBPS} Gb/s "
-        f"(IPv6 {figures['ipv6']:.2f}, one ring {figures['one_ring_ipv4']:.2f})"
+        f"IPv4 outer {figures['ipv4']:.2f} Gb/s below {TARGET_GBPS} Gb/s ({others or 'no other figure'})"
     )
 
 
