@@ -174,7 +174,8 @@ Module                             Tests
                                    bus errors and 1% forgeries
 ``top_perf``                       target 1 with IPv4 and IPv6 outer headers over 64 rings and
                                    the same packets on one ring, 1,024 packets each, every job
-                                   checked for success against the model
+                                   checked for success against the model. Each of the three runs
+                                   in a pytest case of its own after the same set-up
 ``top_ecc``                        single- and double-bit errors injected into the job table's
                                    descriptor and result words and into the SA state word under
                                    traffic, found by the scrubber and by the retirement read or
@@ -218,17 +219,15 @@ Module                             Tests
                                    descriptor word on ring 5 shown in ``RING_HALTED`` and
                                    ``RING_LOST`` while ring 0 runs, each cleared by its own ring
                                    reset, and all three rings running after
-``top_pka``                        RSA-1024 sign by CRT against the ``cryptography`` PKCS #1 v1.5
-                                   signature, verify and encrypt with its public key (decrypted by
-                                   the package), a wrong dp (fault-check failure), inputs not
-                                   below n, read errors on the key record and the input, a
-                                   corrupted wrap, no device key and a zeroize, unsupported
-                                   operation, size and curve, PKA jobs on rings 60 and 61 while
-                                   ESP runs on rings 0 to 3 and an ``sa_add`` shares the AES core,
-                                   every ``pk_*`` refusal of the reduced build, and target 3
-                                   (RSA-2048, a strict expected failure). Failing jobs are checked
-                                   to write nothing. ``ARR_LONG=1`` adds RSA-2048 public and
-                                   RSA-4096 private and public jobs
+``top_pka``                        no device key and a zeroize (private jobs fail their unwrap,
+                                   public ones run), PKA jobs on rings 60 and 61 while ESP runs on
+                                   rings 0 to 3 and an ``sa_add`` shares the AES core, unsupported
+                                   operation bytes and every ``pk_*`` refusal of the reduced build,
+                                   and target 3 (RSA-2048, a strict expected failure). Failing jobs
+                                   are checked to write nothing. The RSA-1024 signatures, verify,
+                                   encrypt and failure statuses it once ran as well are the jobs
+                                   of ``top_spec_pka``, which keeps them. ``ARR_LONG=1`` adds
+                                   RSA-2048 public and RSA-4096 private and public jobs
 ``top_pka_ecc``                    P-256 and P-384 jobs that end before the ladder, through the
                                    scheduler's PKA class, the unwrap server and the random-word
                                    buffer: shared secrets with off-curve points and coordinates not
@@ -335,6 +334,40 @@ Module                             Tests
                                    of a dirty SA poisoning it until ``sa_add``, write errors on two
                                    ``drbg`` jobs and a health test failure in the middle of one
 =================================  ================================================================
+
+Builds and CI time
+------------------
+
+Every top-level case runs in the shipped default build. The reduced build (``PKA_EN=0
+CHACHA_EN=0``) differs from it in the ``pk_*`` route of the scheduler, the PKA's DMA stream and
+random-word port, the key unwrap server, the ChaCha class and key share of the ESP engine and
+the ``CONFIG`` register, so it runs only the cases that reach those parts, listed in
+``REDUCED_CASES`` in ``dv/tb/test_top.py``:
+
+==============================  ==============================================================
+Reason                          Cases in the reduced build
+==============================  ==============================================================
+refusals                        ``top_pka.pk_opcodes_refused``,
+                                ``top_spec_pka.pk_opcodes_without_pka``,
+                                ``top_chacha.chacha_sa_add``,
+                                ``top_spec_chacha.refused_sas_in_runs``
+classes and streams beside the  ``top_pka.pka_with_esp_traffic``, ``top_spec_pka.pka_beside_esp``,
+missing engines                 ``top_chacha.chacha_mixed_with_gcm``,
+                                ``top_spec_chacha.chacha_and_gcm_rings``
+resets and power-up             ``top_regs`` (both), ``top_resets`` (both),
+                                ``top_spec_reset.rst_n_mid_traffic_rings``,
+                                ``top_spec_reset.soft_reset_mid_traffic_rings``,
+                                ``test_top_power_up``
+one case per engine kept        ``top_esp.outbound_modes`` and ``top_esp.inbound_modes``
+                                (AES-GCM, whose key port is not shared in this build),
+                                ``top_hmac_esp.null_beside_gcm`` (hash cluster),
+                                ``top_drbg.jobs_with_esp_traffic`` (DRBG)
+==============================  ==============================================================
+
+The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
+top-level case carries only the traffic its checks need. The target measurements keep their
+full size. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
+and each mutant row runs the single fastest testcase that kills it.
 
 The two ``top_spec`` modules are written from the interface specification without reading the
 RTL. Their models are ``dv/model/aead.py``, which builds each ChaCha packet itself and requires

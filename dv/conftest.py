@@ -3,19 +3,23 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# The slowest cases of the last full make test, in the order they are started: the P-256 jobs
-# on the PKA's own testbench (1.3 to 2.7 million cycles each, verify the longest), then the
-# top-level RSA and throughput runs of the default build
+# The slowest cases of the last full make test, in the order they are started: target 3 (RSA-2048
+# at the top level, the longest single case), the P-256 jobs on the PKA's own testbench (0.8 to
+# 1.6 million cycles each), the HMAC rate runs on the ESP testbench, and the other top-level runs
+# of the default build that take minutes
 SLOW_CASES = [
-    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256]",
-    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
-    "test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]",
-    "test_pka.py::test_pka_ecc_jobs[ecdh_keygen_timing]",
-    "test_pka.py::test_pka_ecc_jobs[ecdh_shared_held_random]",
     "test_top.py::test_top[top-top_pka.target3_rsa2048]",
-    "test_top.py::test_top[top-top_pka.rsa_1024_jobs]",
-    "test_perf.py::test_perf_target1",
+    "test_pka.py::test_pka_ecc_jobs[ecdh_keygen_timing]",
+    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
+    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256]",
+    "test_perf.py::test_perf_target1[ipv4]",
+    "test_perf.py::test_perf_target1[ipv6]",
+    "test_perf.py::test_perf_target1[one_ring_ipv4]",
     "test_top.py::test_top[top-top_target4.target4_inbound_gcm]",
+    "test_esp.py::test_esp_hmac[null_rate_memory_model]",
+    "test_esp.py::test_esp_hmac[null_rate]",
+    "test_pka.py::test_pka_ecc_jobs[ecdh_shared_held_random]",
+    "test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]",
 ]
 
 

@@ -108,8 +108,8 @@ TOP_TESTS = {
         "sa_add_rules",
         "hmac_beside_gcm",
     ],
-    "top_pka": ["rsa_1024_jobs", "rsa_failures", "rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused",
-                "target3_rsa2048"],
+    # RSA-1024 signing, verify, encrypt and the failure statuses run in top_spec_pka
+    "top_pka": ["rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused", "target3_rsa2048"],
     "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
     "top_chacha": [
         "chacha_sa_add",

@@ -8,7 +8,6 @@ from cocotb.triggers import ClockCycles
 from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import padding, rsa
 
-from axi_mem import SLVERR
 from driver import inner_packet, sa_fields
 from model import layouts, pka
 from model.header import H
@@ -80,18 +79,13 @@ def encrypt_padding(rng, message, length):
 
 
 # Job posting
-def post_rsa(env, ring, operation, size_bits, key_blob, data, read_error=None, curve=0):
+def post_rsa(env, ring, operation, size_bits, key_blob, data):
     key_addr, _ = env.place(key_blob)
     src_addr, _ = env.place(data)
     length = size_bits // 8
     dst_addr = env.buffers.take(length + 64, offset=env.rng.randrange(32))
     env.memory.zero(dst_addr, length)
-    if read_error is not None:
-        start = {"key": key_addr, "src": src_addr}[read_error]
-        end = start + (len(key_blob) if read_error == "key" else len(data))
-        env.memory.inject_error(start, end, SLVERR, "read")
-        env.model.add_bus_error(start, end)
-    desc = layouts.pk_descriptor(H.OP_PK_RSA, env.next_cookie(), operation, curve, size_bits, key_addr,
+    desc = layouts.pk_descriptor(H.OP_PK_RSA, env.next_cookie(), operation, 0, size_bits, key_addr,
                                  src_addr, dst_addr)
     expected = env.post(ring, desc)
     # Only a successful job may write its result, so any other write is a violation
@@ -119,72 +113,6 @@ async def run_jobs(env, rings, cycles):
     for ring in rings:
         await env.doorbell(ring)
     await env.wait_done(rings, timeout_cycles=cycles, stall_cycles=cycles)
-
-
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def rsa_1024_jobs(dut):
-    """Sign by CRT against the package's PKCS #1 v1.5 signature, then verify and encrypt with
-    the public key, on two rings."""
-    env = await pka_bring_up(dut, seed=81)
-    rng = env.rng
-    key = make_key(rng, 1024)
-    blob = pka.wrap_record(env.device_key, private_record(key))
-    message = rng.randbytes(77)
-    encoded = sign_padding(message, 128)
-    signed = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, encoded)
-    await run_jobs(env, [60], 400_000)
-
-    secret = rng.randbytes(40)
-    verified = None
-    if env.model.pka_present:
-        signature = result_of(env, signed)
-        assert signature == key.sign(message, padding.PKCS1v15(), hashes.SHA256()), "signature differs"
-        key.public_key().verify(signature, message, padding.PKCS1v15(), hashes.SHA256())
-        verified = post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), signature)
-    encrypted = post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), encrypt_padding(rng, secret, 128))
-    await run_jobs(env, [61], 200_000)
-
-    if env.model.pka_present:
-        assert result_of(env, verified) == encoded
-        assert key.decrypt(result_of(env, encrypted), padding.PKCS1v15()) == secret
-    env.finish()
-
-
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def rsa_failures(dut):
-    """A wrong dp, an input not below n, a key record read error, a corrupted wrap, and
-    unsupported size, curve and operation each complete with their status and write nothing.
-    A good job after them succeeds."""
-    env = await pka_bring_up(dut, seed=82)
-    rng = env.rng
-    key = make_key(rng, 1024)
-    numbers = key.private_numbers()
-    n = numbers.public_numbers.n
-    good = pka.wrap_record(env.device_key, private_record(key))
-    corrupted = bytearray(good)
-    corrupted[rng.randrange(len(corrupted))] ^= 1 << rng.randrange(8)
-    below = rng.randrange(2, n).to_bytes(128, "big")
-
-    jobs = [
-        post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, pka.wrap_record(env.device_key, private_record(key, numbers.dmp1 ^ 4)), below),
-        post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, good, n.to_bytes(128, "big")),
-        post_rsa(env, 60, pka.OP_RSA_PUBLIC, 1024, public_record(key), (n + 5).to_bytes(128, "big")),
-        post_rsa(env, 61, pka.OP_RSA_PRIVATE, 1024, good, below, read_error="key"),
-        post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), below, read_error="src"),
-        post_rsa(env, 61, pka.OP_RSA_PRIVATE, 1024, bytes(corrupted), below),
-        post_rsa(env, 61, pka.OP_RSA_PRIVATE, 1000, good, below),
-        post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), below, curve=1),
-        post_rsa(env, 61, 2, 1024, public_record(key), below),
-        post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, good, below),
-    ]
-    if env.model.pka_present:
-        wanted = [H.ST_FAULT_CHECK, H.ST_MALFORMED, H.ST_MALFORMED, H.ST_BUS_ERROR, H.ST_BUS_ERROR,
-                  H.ST_KEY_UNWRAP_FAIL, H.ST_MALFORMED, H.ST_MALFORMED, H.ST_MALFORMED, H.ST_SUCCESS]
-        assert [job.status for job in jobs] == wanted, [job.status for job in jobs]
-    await run_jobs(env, list(PKA_RINGS), 1_500_000)
-    if env.model.pka_present:
-        assert result_of(env, jobs[-1]) == pow(int.from_bytes(below, "big"), numbers.d, n).to_bytes(128, "big")
-    env.finish()
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
