@@ -26,9 +26,10 @@ models:
 # then shared. Workers build the unit models with two C++ jobs each to keep memory in bounds.
 # Cases go out one at a time, slowest first (dv/conftest.py), because xdist otherwise hands a
 # worker a run of consecutive cases that can keep it busy long after the others are done.
+# The 40 longest cases are listed at the end. nproc counts the CPUs this process may use.
 JOBS ?= $(shell nproc)
 test: models
-	ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 dv
+	ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations=40 dv
 
 elab:
 	mkdir -p $(BUILD)/elab
