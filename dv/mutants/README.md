@@ -7,7 +7,7 @@ table is committed before any of its rows is run.
 
 ## Running
 
-`make mutants` runs every row, as many at a time as there are cores (`MUTANT_JOBS` changes that). A
+`make mutants` runs every row, as many at a time as there are CPUs the process may use (`MUTANT_JOBS` changes that). A
 single row can be run with `python3 dv/mutants/run.py m07`. For each row the runner copies `rtl/`,
 `dv/` and `include/`, finds the old text, replaces it with the new text and runs the row's pytest
 node in the copy. When the row names cocotb testcases, only those run (through
@@ -23,6 +23,14 @@ same model, and a row that starts after another of its node has finished finds m
 ccache. In a run in table order with three rows at a time on a busy machine, the host rows,
 which compiled side by side, took 620 to 680 s each, while of the sched rows the first took
 282 s and the three after it 84 to 130 s.
+
+The runner first runs the testcases that killed a row last time, and the row's whole selection
+only if they all pass. A killed row records one killer, the fastest testcase of the fastest unit
+testbench that kills it, so a run of the table simulates one testcase per row. A row whose
+killer is narrowed this way is run alone once (`python3 dv/mutants/run.py m48`, with the
+testcase column set to that killer) to show that the killer still fails by itself. `.ci/run`
+starts `make mutants` beside `make test` at a lower priority, so the rows fill the cores that
+the last long top-level cases leave idle.
 
 The old text is normally found on the recorded line. When edits above it have moved it, the
 runner takes the nearest line holding exactly that text and writes the new line number into the
