@@ -28,9 +28,7 @@ The runner first runs the testcases that killed a row last time, and the row's w
 only if they all pass. A killed row records one killer, the fastest testcase of the fastest unit
 testbench that kills it, so a run of the table simulates one testcase per row. A row whose
 killer is narrowed this way is run alone once (`python3 dv/mutants/run.py m48`, with the
-testcase column set to that killer) to show that the killer still fails by itself. `.ci/run`
-starts `make mutants` beside `make test` at a lower priority, so the rows fill the cores that
-the last long top-level cases leave idle.
+testcase column set to that killer) to show that the killer still fails by itself.
 
 The old text is normally found on the recorded line. When edits above it have moved it, the
 runner takes the nearest line holding exactly that text and writes the new line number into the
