@@ -344,25 +344,21 @@ random-word port, the key unwrap server, the ChaCha class and key share of the E
 the ``CONFIG`` register, so it runs only the cases that reach those parts, listed in
 ``REDUCED_CASES`` in ``dv/tb/test_top.py``:
 
-==============================  ==============================================================
-Reason                          Cases in the reduced build
-==============================  ==============================================================
-refusals                        ``top_pka.pk_opcodes_refused``,
-                                ``top_spec_pka.pk_opcodes_without_pka``,
-                                ``top_chacha.chacha_sa_add``,
-                                ``top_spec_chacha.refused_sas_in_runs``
-classes and streams beside the  ``top_pka.pka_with_esp_traffic``, ``top_spec_pka.pka_beside_esp``,
-missing engines                 ``top_chacha.chacha_mixed_with_gcm``,
-                                ``top_spec_chacha.chacha_and_gcm_rings``
-resets and power-up             ``top_regs`` (both), ``top_resets`` (both),
-                                ``top_spec_reset.rst_n_mid_traffic_rings``,
-                                ``top_spec_reset.soft_reset_mid_traffic_rings``,
-                                ``test_top_power_up``
-one case per engine kept        ``top_esp.outbound_modes`` and ``top_esp.inbound_modes``
-                                (AES-GCM, whose key port is not shared in this build),
-                                ``top_hmac_esp.null_beside_gcm`` (hash cluster),
-                                ``top_drbg.jobs_with_esp_traffic`` (DRBG)
-==============================  ==============================================================
+==================  ==========================================================================
+Reason              Cases in the reduced build
+==================  ==========================================================================
+refusals            ``top_pka.pk_opcodes_refused``, ``top_spec_pka.pk_opcodes_without_pka``,
+                    ``top_chacha.chacha_sa_add``, ``top_spec_chacha.refused_sas_in_runs``
+next to the gaps    ``top_pka.pka_with_esp_traffic``, ``top_spec_pka.pka_beside_esp``,
+                    ``top_chacha.chacha_mixed_with_gcm``, ``top_spec_chacha.chacha_and_gcm_rings``
+                    (the classes and streams beside the missing PKA and ChaCha lane)
+resets, power-up    ``top_regs`` (both), ``top_resets`` (both),
+                    ``top_spec_reset.rst_n_mid_traffic_rings``,
+                    ``top_spec_reset.soft_reset_mid_traffic_rings``, ``test_top_power_up``
+engines kept        ``top_esp.outbound_modes`` and ``top_esp.inbound_modes`` (AES-GCM, whose
+                    key port is not shared in this build), ``top_hmac_esp.null_beside_gcm``
+                    (hash cluster), ``top_drbg.jobs_with_esp_traffic`` (DRBG)
+==================  ==========================================================================
 
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
