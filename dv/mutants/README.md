@@ -25,10 +25,11 @@ which compiled side by side, took 620 to 680 s each, while of the sched rows the
 282 s and the three after it 84 to 130 s.
 
 The runner first runs the testcases that killed a row last time, and the row's whole selection
-only if they all pass. A killed row records one killer, the fastest testcase of the fastest unit
-testbench that kills it, so a run of the table simulates one testcase per row. A row whose
-killer is narrowed this way is run alone once (`python3 dv/mutants/run.py m48`, with the
-testcase column set to that killer) to show that the killer still fails by itself.
+only if they all pass. Where one testcase kills a row by itself, the row records only that
+killer, the fastest testcase of the fastest unit testbench, so a run of the table mostly
+simulates one testcase per row. Such a killer is shown by running the row alone once
+(`python3 dv/mutants/run.py m48`, with the testcase column set to that killer). Rows m38 and
+m43 are killed only when their whole node runs, so they keep every killer of that run.
 
 The old text is normally found on the recorded line. When edits above it have moved it, the
 runner takes the nearest line holding exactly that text and writes the new line number into the
