@@ -363,7 +363,7 @@ engines kept        ``top_esp.outbound_modes`` and ``top_esp.inbound_modes`` (AE
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
 full size. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
-and a mutant row runs its fastest killer first (see ``dv/mutants/README.md``).
+and a mutant row runs its fastest killer first (RTL mutants, Running).
 
 The two ``top_spec`` modules are written from the interface specification without reading the
 RTL. Their models are ``dv/model/aead.py``, which builds each ChaCha packet itself and requires
