@@ -28,7 +28,7 @@ The runner first runs the testcases that killed a row last time, and the row's w
 only if they all pass. Where one testcase kills a row by itself, the row records only that
 killer, the fastest testcase of the fastest unit testbench, so a run of the table mostly
 simulates one testcase per row. Such a killer is shown by running the row alone once
-(`python3 dv/mutants/run.py m48`, with the testcase column set to that killer). Rows m37, m38,
+(`python3 dv/mutants/run.py m48`, which runs the recorded killer first). Rows m37, m38,
 m43 and m59 are killed only when their whole node runs, so they keep every killer of that run.
 
 The old text is normally found on the recorded line. When edits above it have moved it, the
