@@ -250,3 +250,73 @@ async def repair_leaves_replaced_sa_alone(dut):
     assert [e["code"] for e in bench.errors.events[events:]] == [ST_UNCORRECTABLE]
     assert await run_job(bench, record.index) == ST_SUCCESS
     bench.check_clean()
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def poison_write_under_lookups(dut):
+    """Jobs of one SA run back to back while sa_add clears the poison bits of other SAs in
+    the same bitmap word. A lookup that reads the word in the cycle the update writes it
+    sees the written word, so every job still hits and nothing is reported or poisoned."""
+    bench = Bench(dut, seed=27, unpin_delay=(2, 10))
+    await bench.reset()
+    await bench.load_key()
+    busy = SaRecord(12290)
+    added = [SaRecord(12289), SaRecord(12300), SaRecord(12330)]
+    word = busy.index >> 6
+    assert all(record.index >> 6 == word for record in added)
+    bench.add_table_sa(busy)
+    assert await run_job(bench, busy.index) == ST_SUCCESS
+
+    # Same-cycle read and write of the word, and a job decided on that read a cycle later
+    poison = dut.lookup.poison
+    lookup = dut.lookup
+    collisions = 0
+    decided = 0
+    watching = True
+
+    async def watch():
+        nonlocal collisions, decided
+        collided = False
+        while watching:
+            await FallingEdge(dut.clk)
+            if collided and (int(lookup.do_hit.value) or int(lookup.do_done.value)):
+                decided += 1
+            collided = (int(poison.write_q.value) and int(poison.ram_read_enable.value)
+                        and not int(poison.steal_q.value)
+                        and int(poison.ram_read_addr.value) == int(poison.ram_write_addr.value) == word)
+            collisions += collided
+
+    cocotb.start_soon(watch())
+    events = len(bench.errors.events)
+
+    # Keep a few jobs queued at all times, so the pipeline reads the word nearly every cycle.
+    # Job numbers wrap within a round, so failures are taken from the completion log.
+    for round_index, record in enumerate(added * 2):
+        stage = STAGE_BASE + round_index * 0x1000
+        bench.memory.write(stage, record.staged_record(bench.device_key))
+        completed = len(bench.sched.done_order)
+        add = bench.sched.submit(OP_ADD, record.index, stage)
+        jobs = []
+        for _ in range(20000):
+            await FallingEdge(dut.clk)
+            if add in bench.sched.done:
+                break
+            while len(bench.sched.queue) < 4:
+                jobs.append(bench.sched.submit(OP_ESP_OUT, busy.index))
+        bench.model(record)
+        await bench.wait_quiet(jobs[-200:], limit=20000)
+        await bench.drain_pins()
+        answers = [(done["job"], done["status"]) for done in bench.sched.done_order[completed:]]
+        assert answers == [(add, ST_SUCCESS)], f"beside the add of SA {record.index}: {answers[:5]}"
+
+    watching = False
+    assert collisions > 0, "no lookup read the poison word in the cycle it was written"
+    assert decided > 0, "no job was decided on a read of the poison word in its write cycle"
+    assert [(e["unit"], e["code"]) for e in bench.errors.events[events:]] == []
+
+    # Nothing of the word is left poisoned
+    for record in [busy] + added:
+        assert await run_job(bench, record.index) == ST_SUCCESS, f"SA {record.index}"
+    dut._log.info("poison word %d read in its write cycle %d times, %d jobs decided on those reads",
+                  word, collisions, decided)
+    bench.check_clean()
