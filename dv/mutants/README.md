@@ -121,10 +121,21 @@ rtl/sa/arr_sa_victim.sv --rows 1 1` and `draw.py err --files rtl/err/arr_err.sv 
 (`arr_err` already had three rows). The victim rows name the SA recovery cases that write
 back, flush and scrub (`TESTS` in `draw.py`).
 
+Later rows came the same way. The HMAC framer's AES pass (`arr_esp_hmac_aes`) added m87 and
+m88, the SA tag and poison RAMs, the error manager and the scheduler's reorder walker m89 to
+m96. Three rows left the table with their lines: m28 (a phase sum in the SA key schedule that
+the iterative AES core no longer has), m72 (the victim buffer's old wait of an open mark behind
+every write-back, which the mark stream replaced) and m88. Row m88 moved the AES pass's
+result-queue limit. It survived, because every result in a lane or in the result queue belongs
+to a block still in the pass queue and the queues are equally deep, so the pass queue's room
+check always stopped a block first. eqy could not show this (its `sat` strategy cuts the
+design at the changed signal), so the redundant check was removed and the checker asserts
+instead that the result queue never overfills.
+
 ## Survivors
 
 A survivor gets a new focused test in its unit's tests, and the row then names that test. A
 survivor that cannot change behaviour is checked with eqy against the original module, for example
 `python3 dv/mutants/equiv.py m02 -G NUM_RINGS=4`. The script reads both trees with `read_slang`
-without the checkers, flattens them and runs the `sat` strategy. The run folder is
+from the whole design's file list without the checkers, flattens them and runs the `sat` strategy. The run folder is
 `build/mutants/<id>/equiv/`.
