@@ -18,18 +18,18 @@ AUTHS = {
 }
 
 
-class CtrCbcRefusedModel(hmac_spec.HmacModel):
-    """The HMAC model for sa_add and the table record, with ESP jobs on CTR and CBC SAs refused
-    as malformed before they change any state, because the ESP engine's HMAC class runs NULL
-    only."""
+class CbcOutRefusedModel(hmac_spec.HmacModel):
+    """The HMAC model for sa_add and the table record, with outbound ESP jobs on CBC SAs refused
+    as malformed before they change any state, because the ESP engine's HMAC class does not
+    encrypt CBC yet."""
 
     def _esp(self, expected, desc, sa_base):
         sa_index = struct.unpack(layouts.ESP_FORMAT, desc)[4]
         sa = self.sas.get(sa_index)
         if (sa is not None and sa.valid and hmac_spec.is_hmac_pair(sa.fields.cipher, sa.fields.auth)
-                and sa.fields.cipher != H.CIPHER_NULL):
+                and sa.fields.cipher == H.CIPHER_AES_CBC and not sa.fields.inbound):
             expected.sa_index = sa_index
-            expected.note = "CTR and CBC refused by the ESP engine"
+            expected.note = "outbound CBC refused by the ESP engine"
             return expected
         return super()._esp(expected, desc, sa_base)
 
@@ -55,10 +55,11 @@ def staged(env, index, cipher, auth, key_bytes, material=None, **options):
 async def sa_add_algorithm_pairs(dut):
     """Every HMAC pair of the interface specification is added with its own key material, and
     its table record holds the sealed AES field and HMAC states of the model. Every pair outside
-    the table is refused. ESP jobs on the CTR and CBC SAs are refused as malformed while the ESP
-    engine's HMAC class runs NULL only, and a GCM SA added behind them still carries packets."""
+    the table is refused. Outbound ESP jobs on the CBC SAs are refused as malformed while the
+    ESP engine's HMAC class does not encrypt CBC, and a GCM SA added behind them still carries
+    packets."""
     env = await bring_up(dut, seed=131)
-    model = CtrCbcRefusedModel(env.memory.read)
+    model = CbcOutRefusedModel(env.memory.read)
     model.sa_base = env.model.sa_base
     model.chacha_enabled = env.model.chacha_enabled
     model.load_device_key(env.model.device_key)
@@ -103,7 +104,7 @@ async def sa_add_algorithm_pairs(dut):
     await env.doorbell(0)
     await env.wait_done()
 
-    # One job on each HMAC SA fills its entry, and those on CTR and CBC SAs are refused at
+    # One job on each HMAC SA fills its entry, and outbound jobs on CBC SAs are refused at
     # dispatch
     jobs = []
     for fields in added:
@@ -113,7 +114,7 @@ async def sa_add_algorithm_pairs(dut):
         else:
             jobs.append(env.esp_out(0, fields.index, packet, slack=128))
     assert all(job.status == H.ST_MALFORMED for job, fields in zip(jobs, added)
-               if fields.cipher != H.CIPHER_NULL)
+               if fields.cipher == H.CIPHER_AES_CBC and not fields.inbound)
 
     good = sa_fields(env.rng, index)
     env.sa_add(0, good)
