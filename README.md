@@ -104,9 +104,9 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.13 Gb/s (54,978 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same with IPv6 outer headers | 99.26 Gb/s (55,458 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
-| Same IPv4 packets on one ring fed alone | 101.00 Gb/s (54,503 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py`), `make perf` |
+| Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.09 Gb/s (54,998 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[ipv4]`), `make perf` |
+| Same with IPv6 outer headers | 98.83 Gb/s (55,702 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[ipv6]`), `make perf` |
+| Same IPv4 packets on one ring fed alone | 100.62 Gb/s (54,710 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[one_ring_ipv4]`), `make perf` |
 | Target 1 run, W-ready cycles that carry a beat (over the probe's window, which includes the pipeline fill and about 250 cycles of polling after the last record) | 98.1% (48,600 beats, 958 ready cycles without one) | `ARR_PROBE=1 make perf` |
 | Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.5 Gb/s of inner payload (107.6 Gb/s counting ESP packets), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
 | ESP engine with lane model, 1,400-byte outbound tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
@@ -156,13 +156,13 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
-The target 1 figures were printed by `dv/tb/test_perf.py` (the test `make test` and `make perf` run) on the final tree. The target 4 figure was printed on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it, and `make test` on the final tree checks the same threshold.
+The target 1 figures were printed by `dv/tb/test_perf.py -s` on the final tree. The target 4 figure was printed on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it, and `make test` on the final tree checks the same threshold.
 
 ## Requirement targets
 
 | Target | Requirement | Status |
 |---|---|---|
-| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met by 0.13%: 100.13 Gb/s with IPv4 outer headers (54,978 cycles for 1,024 packets), 99.26 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`), see Known issues |
+| 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met by 0.09%: 100.09 Gb/s with IPv4 outer headers (54,998 cycles for 1,024 packets, 52 cycles to spare), 98.83 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`), see Known issues |
 | 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: outbound AES-CBC is not built, so the target 2 test (`make test`, `dv/tb/test_perf.py::test_perf_target2`) is a strict expected failure. Inbound AES-256-CBC with HMAC-SHA-256 gives 21.63 Gb/s in `dv/unit/esp` with 200-cycle reads and 10% ready drops (32 packets on one SA, hash cores 77.2% busy, not measured at the top level over 64 rings) |
 | 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 437,494 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 416,790 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
@@ -258,6 +258,7 @@ Features not built, targets missed and checks not run:
 - The HMAC class stays below the target 2 figure in the unit test: 21.8 to 22.0 Gb/s for NULL and 21.6 Gb/s for inbound AES-256-CBC with HMAC-SHA-256 under the memory model, with the hash cores 77% to 79% busy. The HMAC egress writes packets in order and holds later packets' output in a 1,024-beat queue while the oldest hash finishes. A CBC slot also yields a 64-byte hash block about every 117 cycles when its window is read in whole 4-beat bursts, not every 112 as the budget assumes.
 - Target 3 is missed: 437,494 cycles at the top level and 416,790 on the PKA core. The two 1,024-bit halves take 1,298 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,100 cycles side by side), the check about 21,800 and the rest about 6,900, and the top level adds about 20,700, mostly the key record's unwrap (about 18,400). The squaring path is not built. Dropping a squaring's repeated a_i a_j products saves nothing in this lane unless two rows share a pass with a two-word quotient and a column stage that sums a column over two cycles, which is estimated at 225 instead of 289 row cycles per 1,024-bit squaring, about 347,000 cycles on the core (architecture document, PKA).
 - Only `arr_aes_iter` has been synthesized from the current tree. The `arr_dma`, `arr_hash` and `arr_host` runs were stopped in ABC mapping, and `arr_sched`, `arr_sa`, `arr_esp`, `arr_aes_lane`, `arr_chacha_lane`, `arr_pka`, `arr_drbg`, `arr_err` and `arr_top` were not run, so there is no full-size cell count. Open or unconfirmed paths: `arr_sa_lookup`'s `req_ready` is combinational from its decision (−588 ps alone, an `arr_reg_slice` ahead of its stage A would end it in a flop), `arr_hash_dispatch` has a −1.1 ns port-to-port path to be judged inside `arr_hash`, `arr_aes_ghash` has not been run since its −4 ps run, the DMA realigner's `out_ready` follows its `rd_data_ready` port, and the lanes' HMAC port ready follows the GCM stream's valid from the ESP engine in the same cycle.
+- CI is over its time bounds. `.ci/run` on a fresh clone with an empty HOME on 8 cores took 31 min 14 s at a load of 3 to 9 from other work: build 236 s (1,386 CPU-s), `make test` 1,019 s (7,313 CPU-s, 306 passed and 10 strict expected failures), `make mutants` 605 s (3,904 CPU-s, 90 rows: 85 killed, 1 equivalent, 2 waived, and two rows whose lines the merges changed: m23 no longer builds and left the table, and m24 now follows its rewritten line and is killed, run alone after that run, as `dv/mutants/README.md` says). The aim is 25 minutes. The 2-core time was not measured on this tree. From the 12,603 CPU-seconds it would be about 105 minutes, over the 75-minute aim and close to the 120-minute limit. The slowest cases are target 3 (444 s), target 4 (338 s) and the DMA unit test (257 s). `top` and `top_reduced` share almost no compiled objects (5 ccache hits of 775), because every generated file includes a precompiled header of its own model, and `OPT_FAST=-O2` saved 19% of the simulation CPU on the PKA unit model for 10% more build CPU but is not applied.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`, `top_pka_ecc.ecdh_p256_keygen_whole`), because a P-256 job is 0.8 to 1.6 million cycles and the top-level model runs about 1,200 to 1,600 cycles a second. On this build `ecdh_p256` passed (1,596,556 cycles, 3,331 s of wall time on a loaded machine). `ecdsa_p256` and `ecc_rules_and_errors` were stopped without a result, and `ecdsa_p384` and `ecdh_p384` were not run. In `make test` the whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.

@@ -131,6 +131,10 @@ to a block still in the pass queue and the queues are equally deep, so the pass 
 check always stopped a block first. eqy could not show this (its `sat` strategy cuts the
 design at the changed signal), so the redundant check was removed and the checker asserts
 instead that the result queue never overfills.
+Row m23 left because it no longer builds: its new text named the iterative AES core's
+`first_round`, which the core lost when its round key moved into a register. Row m24 follows its
+line, which the SA repair's state-only write split in two, and keeps its fault on the repair
+step's term.
 
 ## Survivors
 
