@@ -5,9 +5,13 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, RisingEdge
-from cocotbext.axi import AxiBus, AxiRam
+from cocotb.queue import Queue
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Event, RisingEdge, Timer
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_channels import AxiBSource, AxiRSource
 from cocotbext.axi.constants import AxiResp
+from cocotbext.axi.memory import Memory
 
 OKAY = int(AxiResp.OKAY)
 SLVERR = int(AxiResp.SLVERR)
@@ -84,6 +88,107 @@ class HoldRule:
         self.released.set()
 
 
+# ClockCycles wakes its task on every edge. On the clock of a memory model, which knows the
+# clock's period and phase, it sleeps on a timer instead and returns at the same edge.
+_timed_clocks = {}
+_stock_wait = ClockCycles._wait
+
+
+async def _timed_wait(self):
+    memory = _timed_clocks.get(self.signal)
+    if memory is None or self.edge_type is not RisingEdge:
+        return await _stock_wait(self)
+    await memory.wait_cycles(self.num_cycles)
+    return self
+
+
+ClockCycles._wait = _timed_wait
+
+
+class Request:
+    """Signal values of one accepted beat, by port name without the prefix."""
+
+    def __init__(self, values):
+        self.__dict__.update(values)
+
+
+class Sink:
+    """One of AR, AW and W, accepting beats into a queue of four with seeded ready drops.
+
+    We only wake on the clock while the DUT holds valid, and sleep on a rising valid
+    otherwise, so an idle port costs nothing. Ready is driven as the stock cocotbext-axi sink
+    drove it under a pause generator: the ready seen at edge k is low when the queue was full
+    after the accept at edge k-1, or when the channel's drop draw of edge k-2 was set. The
+    draws are taken from the memory's generator in the same order as before (AR, AW and W
+    at each edge), so a seed gives the same stalls in the same cycles. Ready is not redrawn
+    while valid is low, because nobody looks at it then.
+    """
+
+    def __init__(self, memory, bus, index, limit=4):
+        self.memory = memory
+        self.index = index
+        self.limit = limit
+        self.valid = next(handle for name, handle in bus._signals.items() if name.endswith("valid"))
+        self.ready = next(handle for name, handle in bus._signals.items() if name.endswith("ready"))
+        self.fields = [(name, handle) for name, handle in bus._signals.items() if not name.endswith(("valid", "ready"))]
+        self.queue = Queue()
+        self.driven = 0
+        self.pop_edge = -1
+        self.pops = 0
+        self.task = None
+        self.ready.setimmediatevalue(0)
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+        self.driven = 0
+        self.ready.value = 0
+        while not self.queue.empty():
+            self.queue.get_nowait()
+
+    async def recv(self):
+        item = await self.queue.get()
+        edge = self.memory.cycle
+        if edge != self.pop_edge:
+            self.pop_edge = edge
+            self.pops = 0
+        self.pops += 1
+        return item
+
+    def _drive(self, edge, queued):
+        """Drive the ready seen at edge + 1, from the queue after the accepts of edge."""
+        ready = int(queued < self.limit and not self.memory.dropped(self.index, edge - 1))
+        if ready != self.driven:
+            self.driven = ready
+            self.ready.value = ready
+
+    async def _run(self):
+        clock_edge = RisingEdge(self.memory.clock)
+        valid_rise = RisingEdge(self.valid)
+        memory = self.memory
+        while True:
+            await clock_edge
+            edge = memory.cycle
+            if self.valid.value:
+                if self.driven:
+                    self.queue.put_nowait(Request({name: int(handle.value) for name, handle in self.fields}))
+                self._drive(edge, self.queue.qsize())
+                continue
+            self._drive(edge, self.queue.qsize())
+
+            # Idle: the DUT raises valid in the evaluation of some later edge, after the
+            # consumers of that edge took their beats, so those pops are added back
+            await valid_rise
+            later = memory.cycle
+            if later != edge:
+                popped = self.pops if self.pop_edge == later else 0
+                self._drive(later, self.queue.qsize() + popped)
+
+
 class ArrMemory:
     def __init__(self, dut, clock, latency=200, ready_drop=0.10, seed=1, prefix="m_axi"):
         self.dut = dut
@@ -93,33 +198,37 @@ class ArrMemory:
         self.rng = random.Random(seed)
 
         # reset is driven from here only, so a DUT reset can leave the memory running
-        self.ram = AxiRam(AxiBus.from_prefix(dut, prefix), clock, reset=None, size=2**62)
-        self.read_if = self.ram.read_if
-        quiet(self.read_if.log, self.ram.write_if.log)
-        self.write_if = self.ram.write_if
-        for stock in (self.read_if._process_read_cr, self.write_if._process_write_cr):
-            stock.cancel()
-        self.read_if._process_read_cr = None
-        self.write_if._process_write_cr = None
-        self.read_if.r_channel.queue_occupancy_limit = 4
-        self.read_if.ar_channel.queue_occupancy_limit = 4
-        self.write_if.aw_channel.queue_occupancy_limit = 4
-        self.write_if.w_channel.queue_occupancy_limit = 4
-        self.write_if.b_channel.queue_occupancy_limit = 4
+        bus = AxiBus.from_prefix(dut, prefix)
+        self.ram = Memory(size=2**62)
+        self.ar_channel = Sink(self, bus.read.ar, 0)
+        self.aw_channel = Sink(self, bus.write.aw, 1)
+        self.w_channel = Sink(self, bus.write.w, 2)
+        self.r_channel = AxiRSource(bus.read.r, clock, None)
+        self.b_channel = AxiBSource(bus.write.b, clock, None)
+        quiet(self.r_channel.log, self.b_channel.log)
+        self.r_channel.queue_occupancy_limit = 4
+        self.b_channel.queue_occupancy_limit = 4
 
         self.error_rules = []
         self.hold_rules = []
         self.allowed_writes = None
+        self._allowed_hit = None
         self.write_listeners = []
         self.violations = []
         self.write_log = []
         self.burst_log = []
         self.read_log = []
-        self.cycle = 0
         self.reads_in_flight = 0
         self.max_reads_in_flight = 0
         self.writes_in_flight = 0
         self.max_writes_in_flight = 0
+
+        # Cycle count from simulation time, anchored on the first two clock edges
+        self._edges_seen = 0
+        self._anchor = None
+        self._period = None
+        cocotb.start_soon(self._find_clock())
+        _timed_clocks[clock] = self
 
         self._tasks = []
         self._pending_reads = collections.deque()
@@ -127,28 +236,79 @@ class ArrMemory:
         self._pending_b = []
         self._b_wake = Event()
 
-        cocotb.start_soon(self._count_cycles())
+        self._draws = bytearray()
+        self._draws_from = None
         self._install_backpressure()
         self._start()
 
-    # backpressure
-    def _drop_pattern(self):
-        while True:
-            yield self.rng.random() < self.ready_drop
+    # cycles
+    async def _find_clock(self):
+        edge = RisingEdge(self.clock)
+        await edge
+        self._edges_seen = 1
+        first = get_sim_time()
+        await edge
+        self._period = get_sim_time() - first
+        self._anchor = get_sim_time()
+        self._edges_seen = 2
 
+    @property
+    def cycle(self):
+        """Rising clock edges so far, counting the edge of the current time step."""
+        if self._period is None:
+            return self._edges_seen
+        return 2 + (get_sim_time() - self._anchor) // self._period
+
+    async def wait_cycles(self, count):
+        """Return at the count-th rising edge from now, as ClockCycles does, sleeping on a timer
+        up to half a period before it."""
+        if count < 3 or self._period is None:
+            edge = RisingEdge(self.clock)
+            for _ in range(count):
+                await edge
+            return
+        now = get_sim_time()
+        last_edge = now - (now - self._anchor) % self._period
+        target = last_edge + count * self._period
+        await Timer(target - self._period // 2 - now, unit="step")
+        await RisingEdge(self.clock)
+
+    # backpressure
     def _install_backpressure(self):
-        for channel in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
-            if self.ready_drop > 0:
-                channel.set_pause_generator(self._drop_pattern())
-            else:
-                channel.clear_pause_generator()
+        """Restart the drop draws, as installing a new pause generator on each channel did.
+
+        Each edge takes three draws, for AR, AW and W, and the first three are taken at once."""
+        self._catch_up(self.cycle)
+        self._draws = bytearray()
+        self._draws_from = self.cycle
+
+    def _catch_up(self, edge):
+        """Take the draws the running generators would have taken up to edge."""
+        if self.ready_drop > 0 and self._draws_from is not None:
+            for _ in range(3 * (edge - self._draws_from + 1) - len(self._draws)):
+                self.rng.random()
+
+    def dropped(self, channel, edge):
+        """Whether the channel's ready drop draw in effect from edge on was set."""
+        if self.ready_drop <= 0:
+            return False
+        start = 3 * (max(edge, self._draws_from) - self._draws_from)
+        if start >= len(self._draws):
+            rng = self.rng
+            probability = self.ready_drop
+            self._draws.extend(rng.random() < probability for _ in range(start + 3 - len(self._draws)))
+        return self._draws[start + channel]
 
     def set_ready_drop(self, probability):
+        self._catch_up(self.cycle)
         self.ready_drop = probability
-        self._install_backpressure()
+        self._draws = bytearray()
+        self._draws_from = self.cycle
 
     # processes
     def _start(self):
+        for sink in self.sinks():
+            sink.start()
         self._tasks = [
             cocotb.start_soon(self._accept_reads()),
             cocotb.start_soon(self._return_reads()),
@@ -157,29 +317,20 @@ class ArrMemory:
         ]
 
     def _stop(self):
+        for sink in self.sinks():
+            sink.stop()
         for task in self._tasks:
             task.cancel()
         self._tasks = []
 
-    async def _count_cycles(self):
-        while True:
-            await RisingEdge(self.clock)
-            self.cycle += 1
-
-    def channels(self):
-        return (
-            self.read_if.ar_channel,
-            self.read_if.r_channel,
-            self.write_if.aw_channel,
-            self.write_if.w_channel,
-            self.write_if.b_channel,
-        )
+    def sinks(self):
+        return (self.ar_channel, self.aw_channel, self.w_channel)
 
     def hold_reset(self, active):
         """Hold the memory system in reset (active=True) and release it; it forgets every burst."""
         if active:
             self._stop()
-            for channel in self.channels():
+            for channel in (self.r_channel, self.b_channel):
                 channel.assert_reset(True)
                 channel.clear()
             self._pending_reads.clear()
@@ -187,7 +338,7 @@ class ArrMemory:
             self.reads_in_flight = 0
             self.writes_in_flight = 0
         else:
-            for channel in self.channels():
+            for channel in (self.r_channel, self.b_channel):
                 channel.assert_reset(False)
             self._install_backpressure()
             self._start()
@@ -244,6 +395,19 @@ class ArrMemory:
 
     def disallow_writes(self, tag):
         self.allowed_writes = [entry for entry in self.allowed_writes if entry[2] != tag]
+        self._allowed_hit = None
+
+    def _allowed(self, address, end):
+        """Whether one allowed range holds [address, end). The range of the last hit is tried
+        first, because beats of a burst land in the same buffer, and then the newest ones."""
+        hit = self._allowed_hit
+        if hit is not None and hit[0] <= address and end <= hit[1]:
+            return True
+        for entry in reversed(self.allowed_writes):
+            if entry[0] <= address and end <= entry[1]:
+                self._allowed_hit = entry
+                return True
+        return False
 
     def on_write(self, start, length, callback):
         self.write_listeners.append((start, start + length, callback))
@@ -277,7 +441,7 @@ class ArrMemory:
 
     # read path
     async def _accept_reads(self):
-        channel = self.read_if.ar_channel
+        channel = self.ar_channel
         while True:
             request = await channel.recv()
             address = int(request.araddr)
@@ -322,7 +486,7 @@ class ArrMemory:
         return None, wake
 
     async def _return_reads(self):
-        channel = self.read_if.r_channel
+        channel = self.r_channel
         while True:
             while not self._pending_reads:
                 self._read_ready.clear()
@@ -330,7 +494,7 @@ class ArrMemory:
             entry, wake = self._next_read()
             if entry is None:
                 if wake is not None and wake > self.cycle + 1:
-                    await ClockCycles(self.clock, wake - self.cycle)
+                    await self.wait_cycles(wake - self.cycle)
                 else:
                     await RisingEdge(self.clock)
                 continue
@@ -352,8 +516,8 @@ class ArrMemory:
 
     # write path
     async def _accept_writes(self):
-        address_channel = self.write_if.aw_channel
-        data_channel = self.write_if.w_channel
+        address_channel = self.aw_channel
+        data_channel = self.w_channel
         while True:
             request = await address_channel.recv()
             accepted = self.cycle
@@ -402,7 +566,7 @@ class ArrMemory:
 
     def _commit(self, address, data):
         end = address + len(data)
-        if self.allowed_writes is not None and not any(low <= address and end <= high for low, high, _ in self.allowed_writes):
+        if self.allowed_writes is not None and not self._allowed(address, end):
             self._violation(f"write of {len(data)} bytes at 0x{address:x} outside every allowed range")
         self.write_log.append((self.cycle, address, bytes(data)))
         self.ram.write(address, data)
@@ -411,7 +575,7 @@ class ArrMemory:
                 callback(address, bytes(data))
 
     async def _return_b(self):
-        channel = self.write_if.b_channel
+        channel = self.b_channel
         while True:
             sent = False
             blocked_ids = set()

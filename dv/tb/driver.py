@@ -113,7 +113,8 @@ class Env:
         self.dut.device_key.value = 0
         self.dut.device_key_valid.value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
+        # The clock toggles in the simulator rather than in a Python task
+        Clock(self.dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
 
     def after_block_reset(self):
         dropped = self.scoreboard.forget()
@@ -130,7 +131,7 @@ class Env:
             status = await self.regs.read(H.REG_STATUS)
             if not status & H.STATUS_SOFT_RESET_BUSY:
                 return self.after_block_reset()
-            await ClockCycles(self.dut.clk, 16)
+            await self.memory.wait_cycles(16)
         raise AssertionError("STATUS.SOFT_RESET_BUSY never cleared")
 
     # global setup
@@ -152,7 +153,7 @@ class Env:
         for _ in range(2000):
             if await self.regs.read(H.REG_KEY_STATUS) & H.KEY_STATUS_LOADED:
                 break
-            await ClockCycles(self.dut.clk, 8)
+            await self.memory.wait_cycles(8)
         else:
             raise AssertionError("KEY_STATUS.LOADED never set")
         self.dut.device_key_valid.value = 0
@@ -194,7 +195,7 @@ class Env:
             status = await self.regs.read_ring(number, H.RING_STATUS)
             if not status & H.RING_STATUS_RESET_BUSY:
                 break
-            await ClockCycles(self.dut.clk, 16)
+            await self.memory.wait_cycles(16)
         else:
             raise AssertionError(f"ring {number} reset never finished")
         ring = self.rings[number]
@@ -333,7 +334,7 @@ class Env:
 
     async def _collect(self):
         while True:
-            await ClockCycles(self.dut.clk, self.poll_cycles)
+            await self.memory.wait_cycles(self.poll_cycles)
             for ring in list(self.rings.values()):
                 if ring.consume:
                     try:
@@ -370,7 +371,7 @@ class Env:
             if now - start > timeout_cycles or now - progress[1] > stall_cycles:
                 left = {number: self.scoreboard.outstanding(number) for number in rings if self.scoreboard.outstanding(number)}
                 raise AssertionError(f"completions missing at cycle {now} (last record at {progress[1]}): {left}")
-            await ClockCycles(self.dut.clk, 64)
+            await self.memory.wait_cycles(64)
         if not self.scoreboard.outstanding():
             self.model.sync_inbound()
 

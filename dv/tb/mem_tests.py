@@ -14,7 +14,7 @@ PROT = AxiProt(0)
 
 
 async def setup(dut, latency=200, ready_drop=0.10):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    Clock(dut.clk, 2, unit="ns", impl="gpi").start()
     dut.rst_n.value = 0
     memory = ArrMemory(dut, dut.clk, latency=latency, ready_drop=ready_drop, seed=5)
     master = AxiMaster(
@@ -76,21 +76,28 @@ async def read_latency_and_depth(dut):
 
 @cocotb.test()
 async def ready_drop_rate(dut):
+    """Ready drops on about one in ten of the cycles in which the master holds valid."""
     memory, master = await setup(dut, latency=10, ready_drop=0.10)
-    low = {"ar": 0, "aw": 0, "w": 0}
-    cycles = 4000
+    memory.write(0x20000, bytes(range(256)) * 64)
+    counts = {channel: [0, 0] for channel in ("ar", "aw", "w")}
 
     async def watch():
-        for _ in range(cycles):
+        while True:
             await RisingEdge(dut.clk)
-            low["ar"] += int(not dut.m_axi_arready.value)
-            low["aw"] += int(not dut.m_axi_awready.value)
-            low["w"] += int(not dut.m_axi_wready.value)
+            for channel, count in counts.items():
+                if getattr(dut, f"m_axi_{channel}valid").value:
+                    count[0] += 1
+                    count[1] += int(not getattr(dut, f"m_axi_{channel}ready").value)
 
     monitor = cocotb.start_soon(watch())
-    await monitor
-    for channel, count in low.items():
-        assert 0.07 * cycles < count < 0.13 * cycles, f"{channel} ready low on {count} of {cycles} cycles"
+    while min(held for held, _ in counts.values()) < 3000:
+        operations = [master.init_write(0x40000 + 512 * k, bytes(512), prot=PROT) for k in range(8)]
+        operations += [master.init_read(0x20000 + 512 * k, 512, prot=PROT) for k in range(8)]
+        for operation in operations:
+            await operation.wait()
+    monitor.cancel()
+    for channel, (held, low) in counts.items():
+        assert 0.07 * held < low < 0.13 * held, f"{channel} ready low on {low} of {held} cycles with valid"
     memory.assert_clean()
 
 

@@ -53,15 +53,18 @@ async def measure(env, rings, sa_of_ring, label):
             await env.doorbell(ring)
         if not any(queues.values()):
             break
-        await ClockCycles(env.dut.clk, 256)
+        await env.memory.wait_cycles(256)
     await env.wait_done(timeout_cycles=2_000_000)
     mark_window(env)
     await ClockCycles(env.dut.clk, 2)
 
+    queues = [(ring.cq_base, ring.cq_base + ring.cq_entries * 16) for ring in env.rings.values()]
+    low = min(start for start, _ in queues)
+    high = max(end for _, end in queues)
     cq_writes = [
         cycle
         for cycle, address, _ in env.memory.write_log[start_log:]
-        if any(ring.cq_base <= address < ring.cq_base + ring.cq_entries * 16 for ring in env.rings.values())
+        if low <= address < high and any(start <= address < end for start, end in queues)
     ]
     cycles = max(cq_writes) - start
     gbps = PACKETS * PACKET_BYTES * 8 * CLOCK_HZ / cycles / 1e9

@@ -711,7 +711,7 @@ async def rst_n_from_power_up(dut):
     dut.entropy_data.value = 0x5A
     dut.device_key.value = 0
     dut.device_key_valid.value = 0
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
     await RisingEdge(dut.clk)
     await idle_in_reset(dut, 8)
     identifier = await accesses_from_first_cycle(env, ring_reg(DOORBELL_RING, H.RING_TAIL), DOORBELL_TAIL)
