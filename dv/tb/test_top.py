@@ -204,24 +204,20 @@ if os.environ.get("ARR_LONG") == "1":
 # scheduler, the PKA stream and random-word port, the key unwrap server, the ChaCha class and
 # its key share, and the CONFIG register. It runs the cases that reach those parts (the refusals,
 # the classes and streams beside the missing engines, resets and power-up) and one case of each
-# engine it keeps. Every other case runs in the default build only.
+# engine it keeps. Where two modules hold the same kind of case, the reduced build runs one.
+# Every other case runs in the default build only.
 REDUCED_CASES = {
     "top_regs.reset_and_first_access",
     "top_regs.access_rules",
-    "top_resets.rst_n_mid_traffic",
-    "top_resets.soft_reset_mid_traffic",
     "top_spec_reset.rst_n_mid_traffic_rings",
     "top_spec_reset.soft_reset_mid_traffic_rings",
     "top_pka.pk_opcodes_refused",
-    "top_pka.pka_with_esp_traffic",
     "top_spec_pka.pk_opcodes_without_pka",
     "top_spec_pka.pka_beside_esp",
     "top_chacha.chacha_sa_add",
-    "top_chacha.chacha_mixed_with_gcm",
     "top_spec_chacha.chacha_and_gcm_rings",
     "top_spec_chacha.refused_sas_in_runs",
     # one case per engine kept: AES-GCM, HMAC beside GCM, the DRBG beside ESP
-    "top_esp.inbound_modes",
     "top_esp.outbound_modes",
     "top_hmac_esp.null_beside_gcm",
     "top_drbg.jobs_with_esp_traffic",
