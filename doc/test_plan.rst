@@ -452,16 +452,21 @@ Reason              Cases in the reduced build
 ==================  ==========================================================================
 refusals            ``top_pka.pk_opcodes_refused``, ``top_spec_pka.pk_opcodes_without_pka``,
                     ``top_chacha.chacha_sa_add``, ``top_spec_chacha.refused_sas_in_runs``
-next to the gaps    ``top_pka.pka_with_esp_traffic``, ``top_spec_pka.pka_beside_esp``,
-                    ``top_chacha.chacha_mixed_with_gcm``, ``top_spec_chacha.chacha_and_gcm_rings``
+next to the gaps    ``top_spec_pka.pka_beside_esp``, ``top_spec_chacha.chacha_and_gcm_rings``
                     (the classes and streams beside the missing PKA and ChaCha lane)
-resets, power-up    ``top_regs`` (both), ``top_resets`` (both),
-                    ``top_spec_reset.rst_n_mid_traffic_rings``,
+resets, power-up    ``top_regs`` (both), ``top_spec_reset.rst_n_mid_traffic_rings``,
                     ``top_spec_reset.soft_reset_mid_traffic_rings``, ``test_top_power_up``
-engines kept        ``top_esp.outbound_modes`` and ``top_esp.inbound_modes`` (AES-GCM, whose
-                    key port is not shared in this build), ``top_hmac_esp.null_beside_gcm``
-                    (hash cluster), ``top_drbg.jobs_with_esp_traffic`` (DRBG)
+engines kept        ``top_esp.outbound_modes`` (AES-GCM, whose key port is not shared in this
+                    build), ``top_hmac_esp.null_beside_gcm`` (hash cluster),
+                    ``top_drbg.jobs_with_esp_traffic`` (DRBG)
 ==================  ==========================================================================
+
+Where two modules hold the same kind of case, the reduced build runs one of them:
+``top_pka.pka_with_esp_traffic`` repeats ``top_spec_pka.pka_beside_esp`` (refused RSA jobs
+beside ESP rings), ``top_chacha.chacha_mixed_with_gcm`` repeats
+``top_spec_chacha.chacha_and_gcm_rings``, and ``top_resets`` repeats the two ``top_spec_reset``
+cases. ``top_esp.inbound_modes`` runs the same AES-GCM lanes as ``outbound_modes``. All of
+them still run in the default build.
 
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
