@@ -164,6 +164,19 @@ SLVERR and DECERR injection, held write responses and held reads). The scoreboar
 per-ring order, exactly once, status, output bytes and length, and that no outbound
 sequence number is ever used twice, across resets too.
 
+The model of ``arr_top`` takes most of the run time, so the testbench keeps Python off the
+clock edges it has no business on. The clock toggles in the simulator, the memory model
+counts cycles from the simulation time and sleeps on a rising valid while a port is idle,
+and ``ClockCycles`` sleeps on a timer up to half a period before the edge it returns at
+(``dv/common/clocks.py``, loaded ahead of every test module, unit tests too). The ready
+drops are drawn from one seeded generator, three draws an edge for AR, AW and W, and the
+ready seen at an edge follows the draw of two edges before, which is where the pause
+generators of cocotbext-axi put them, so a seed drops the same cycles as before. Ready is
+only redrawn while valid is held, which is when a drop can be seen. The first beat of a
+read never comes before 200 cycles after its AR. Before, a burst that fell due in the cycle
+the previous burst's last beat was taken could start a cycle early, depending on the order
+in which cocotb woke two tasks.
+
 =================================  ================================================================
 Module                             Tests
 =================================  ================================================================

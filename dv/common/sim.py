@@ -159,7 +159,7 @@ def run(
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(test_dir)])}
     env.update(extra_env or {})
     results = runner.test(
-        test_module=test_module,
+        test_module=["common.clocks", test_module],
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
         build_dir=build_dir,

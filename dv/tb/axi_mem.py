@@ -88,23 +88,6 @@ class HoldRule:
         self.released.set()
 
 
-# ClockCycles wakes its task on every edge. On the clock of a memory model, which knows the
-# clock's period and phase, it sleeps on a timer instead and returns at the same edge.
-_timed_clocks = {}
-_stock_wait = ClockCycles._wait
-
-
-async def _timed_wait(self):
-    memory = _timed_clocks.get(self.signal)
-    if memory is None or self.edge_type is not RisingEdge:
-        return await _stock_wait(self)
-    await memory.wait_cycles(self.num_cycles)
-    return self
-
-
-ClockCycles._wait = _timed_wait
-
-
 class Request:
     """Signal values of one accepted beat, by port name without the prefix."""
 
@@ -228,7 +211,6 @@ class ArrMemory:
         self._anchor = None
         self._period = None
         cocotb.start_soon(self._find_clock())
-        _timed_clocks[clock] = self
 
         self._tasks = []
         self._pending_reads = collections.deque()
@@ -257,7 +239,11 @@ class ArrMemory:
         """Rising clock edges so far, counting the edge of the current time step."""
         if self._period is None:
             return self._edges_seen
-        return 2 + (get_sim_time() - self._anchor) // self._period
+        edges, phase = divmod(get_sim_time() - self._anchor, self._period)
+        # A timer due on an edge may run before the clock's own callback of that time step
+        if phase == 0 and not self.clock.value:
+            edges -= 1
+        return 2 + edges
 
     async def wait_cycles(self, count):
         """Return at the count-th rising edge from now, as ClockCycles does, sleeping on a timer
@@ -267,10 +253,8 @@ class ArrMemory:
             for _ in range(count):
                 await edge
             return
-        now = get_sim_time()
-        last_edge = now - (now - self._anchor) % self._period
-        target = last_edge + count * self._period
-        await Timer(target - self._period // 2 - now, unit="step")
+        target = self._anchor + (self.cycle + count - 2) * self._period
+        await Timer(target - self._period // 2 - get_sim_time(), unit="step")
         await RisingEdge(self.clock)
 
     # backpressure
