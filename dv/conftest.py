@@ -3,23 +3,23 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# The slowest cases of the last full make test, in the order they are started: target 3 (RSA-2048
-# at the top level, the longest single case), the P-256 jobs on the PKA's own testbench (0.8 to
-# 1.6 million cycles each), the HMAC rate runs on the ESP testbench, and the other top-level runs
-# of the default build that take minutes
+# The slowest cases of the last full make test, in the order they are started. A unit
+# testbench's figure includes the build of its model.
 SLOW_CASES = [
-    "test_top.py::test_top[top-top_pka.target3_rsa2048]",
-    "test_pka.py::test_pka_ecc_jobs[ecdh_keygen_timing]",
-    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
-    "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256]",
-    "test_perf.py::test_perf_target1[ipv4]",
-    "test_perf.py::test_perf_target1[ipv6]",
-    "test_perf.py::test_perf_target1[one_ring_ipv4]",
+    "test_dma.py::test_dma",
     "test_top.py::test_top[top-top_target4.target4_inbound_gcm]",
+    "test_top.py::test_top[top-top_pka.target3_rsa2048]",
+    "test_top.py::test_top[top-top_traffic.sa_misses_and_evictions]",
+    "test_sa.py::test_sa_recovery",
+    "test_esp.py::test_esp[outbound_modes]",
     "test_esp.py::test_esp_hmac[null_rate_memory_model]",
-    "test_esp.py::test_esp_hmac[null_rate]",
-    "test_pka.py::test_pka_ecc_jobs[ecdh_shared_held_random]",
-    "test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]",
+    "test_top.py::test_top[top-top_replay.replay_after_eviction_with_held_writeback]",
+    "test_top.py::test_top[top-top_spec_pka.private_by_crt]",
+    "test_top.py::test_top[top-top_spec_cbc.gcm_rate_beside_hmac]",
+    "test_top.py::test_top[top-top_spec_errors.single_errors_each_memory]",
+    "test_hash.py::test_hash",
+    "test_host.py::test_host",
+    "test_top.py::test_top[top-top_drbg.jobs_with_esp_traffic]",
 ]
 
 
