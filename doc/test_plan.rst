@@ -164,6 +164,19 @@ SLVERR and DECERR injection, held write responses and held reads). The scoreboar
 per-ring order, exactly once, status, output bytes and length, and that no outbound
 sequence number is ever used twice, across resets too.
 
+The model of ``arr_top`` takes most of the run time, so the testbench keeps Python off the
+clock edges it has no business on. The clock toggles in the simulator, the memory model
+counts cycles from the simulation time and sleeps on a rising valid while a port is idle,
+and ``ClockCycles`` sleeps on a timer up to half a period before the edge it returns at
+(``dv/common/clocks.py``, loaded ahead of every test module, unit tests too). The ready
+drops are drawn from one seeded generator, three draws an edge for AR, AW and W, and the
+ready seen at an edge follows the draw of two edges before, which is where the pause
+generators of cocotbext-axi put them, so a seed drops the same cycles as before. Ready is
+only redrawn while valid is held, which is when a drop can be seen. The first beat of a
+read never comes before 200 cycles after its AR. Before, a burst that fell due in the cycle
+the previous burst's last beat was taken could start a cycle early, depending on the order
+in which cocotb woke two tasks.
+
 =================================  ================================================================
 Module                             Tests
 =================================  ================================================================
@@ -452,16 +465,21 @@ Reason              Cases in the reduced build
 ==================  ==========================================================================
 refusals            ``top_pka.pk_opcodes_refused``, ``top_spec_pka.pk_opcodes_without_pka``,
                     ``top_chacha.chacha_sa_add``, ``top_spec_chacha.refused_sas_in_runs``
-next to the gaps    ``top_pka.pka_with_esp_traffic``, ``top_spec_pka.pka_beside_esp``,
-                    ``top_chacha.chacha_mixed_with_gcm``, ``top_spec_chacha.chacha_and_gcm_rings``
+next to the gaps    ``top_spec_pka.pka_beside_esp``, ``top_spec_chacha.chacha_and_gcm_rings``
                     (the classes and streams beside the missing PKA and ChaCha lane)
-resets, power-up    ``top_regs`` (both), ``top_resets`` (both),
-                    ``top_spec_reset.rst_n_mid_traffic_rings``,
+resets, power-up    ``top_regs`` (both), ``top_spec_reset.rst_n_mid_traffic_rings``,
                     ``top_spec_reset.soft_reset_mid_traffic_rings``, ``test_top_power_up``
-engines kept        ``top_esp.outbound_modes`` and ``top_esp.inbound_modes`` (AES-GCM, whose
-                    key port is not shared in this build), ``top_hmac_esp.null_beside_gcm``
-                    (hash cluster), ``top_drbg.jobs_with_esp_traffic`` (DRBG)
+engines kept        ``top_esp.outbound_modes`` (AES-GCM, whose key port is not shared in this
+                    build), ``top_hmac_esp.null_beside_gcm`` (hash cluster),
+                    ``top_drbg.jobs_with_esp_traffic`` (DRBG)
 ==================  ==========================================================================
+
+Where two modules hold the same kind of case, the reduced build runs one of them:
+``top_pka.pka_with_esp_traffic`` repeats ``top_spec_pka.pka_beside_esp`` (refused RSA jobs
+beside ESP rings), ``top_chacha.chacha_mixed_with_gcm`` repeats
+``top_spec_chacha.chacha_and_gcm_rings``, and ``top_resets`` repeats the two ``top_spec_reset``
+cases. ``top_esp.inbound_modes`` runs the same AES-GCM lanes as ``outbound_modes``. All of
+them still run in the default build.
 
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
