@@ -341,6 +341,9 @@ module arr_esp_hmac
   logic [SLOT_W-1:0] pump_index;
   logic pump_any;
   logic chunk_in_ready;
+  logic [SLOTS-1:0] chunk_pending;
+  logic chunk_landed_valid;
+  logic [SLOT_W-1:0] chunk_landed_slot;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     arr_ram_fifo #(
@@ -357,8 +360,29 @@ module arr_esp_hmac
         .ram_count(slot_count[slot])
     );
 
-    // A context without room for a whole chunk would block every chunk behind it at the port
-    assign pump_request[slot] = queue_valid[slot] && hash_lane_room[queue_head[slot].context_id];
+    // A context without room for a whole chunk would block every chunk behind it at the port.
+    // The room bit only counts chunks the cluster has taken, so a slot waits with its next
+    // chunk until the last one has landed and shows in the bit.
+    assign pump_request[slot] = queue_valid[slot] && !chunk_pending[slot] &&
+        hash_lane_room[queue_head[slot].context_id];
+  end
+
+  // One chunk per slot between the pump and the room bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_pending <= '0;
+      chunk_landed_valid <= 1'b0;
+    end else begin
+      chunk_pending <= (chunk_pending & ~(chunk_landed_valid ? SLOTS'(1) << chunk_landed_slot : '0)) |
+          queue_pop;
+      chunk_landed_valid <= lane_hash_chunk_valid && hash_lane_chunk_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_hash_chunk_valid && hash_lane_chunk_ready) begin
+      chunk_landed_slot <= context_slot[lane_hash_chunk.context_id];
+    end
   end
 
   arr_rr_arb #(

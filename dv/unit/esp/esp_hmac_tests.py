@@ -392,6 +392,78 @@ async def refused_combinations(dut):
     await finish(env, jobs)
 
 
+class IdleCores:
+    """Counts the hash cores' idle cycles by cause, one sample a cycle."""
+
+    CAUSES = ("block end", "loading", "no grant", "chunks", "tail", "egress jobs", "slots",
+              "data queue", "opening", "supply")
+
+    def __init__(self, dut):
+        self.cores = [dut.hash.gen_core[k].core for k in range(8)]
+        self.contexts = dut.hash.contexts
+        framer = dut.esp.gen_hmac
+        self.hmac = framer.hmac
+        self.ingress = framer.ingress
+        self.phases = {phase: dict.fromkeys(self.CAUSES, 0) for phase in ("ramp", "steady", "tail")}
+        self.busy = dict.fromkeys(self.phases, 0)
+        self.cycles = dict.fromkeys(self.phases, 0)
+        self.port_stalls = 0
+        self.closed = 0
+        self.total = 0
+
+    def cause(self):
+        """Why a core with nothing granted has nothing to take, the same for every core."""
+        hmac, ingress, contexts = self.hmac, self.ingress, self.contexts
+        if int(contexts.contexts_dispatch_available.value):
+            return "no grant"
+        waiting = int(contexts.context_open.value) & ~int(contexts.context_owned.value)
+        if waiting & ~int(contexts.context_tail_done.value):
+            return "chunks"
+        if self.closed >= self.total:
+            return "tail"
+        intake = int(hmac.intake_state.value)
+        if intake in (1, 2):
+            return "opening"
+        if intake == 0 and int(hmac.ingress_hmac_valid.value) and not int(hmac.slot_take.value):
+            return "slots"
+        if intake == 3 and int(hmac.ingress_hmac_valid.value) and not int(hmac.data_room.value):
+            return "data queue"
+        if (int(ingress.feed_state.value) == 0 and int(ingress.feed_valid.value)
+                and not int(ingress.egress_ingress_ready.value)):
+            return "egress jobs"
+        return "supply"
+
+    def sample(self):
+        shared = None
+        phase_name = "ramp" if self.closed < 8 else "steady" if self.closed < self.total else "tail"
+        self.counts = self.phases[phase_name]
+        self.cycles[phase_name] += 1
+        if int(self.hmac.lane_hash_chunk_valid.value) and not int(self.hmac.hash_lane_chunk_ready.value):
+            self.port_stalls += 1
+        for core in self.cores:
+            phase = int(core.phase.value)
+            if phase == 1:
+                self.busy[phase_name] += 1
+                continue
+            if phase == 2:
+                cause = "block end"
+            elif int(core.next_valid.value) or phase == 3:
+                cause = "loading"
+            else:
+                if shared is None:
+                    shared = self.cause()
+                cause = shared
+            self.counts[cause] += 1
+        self.closed += int(self.hmac.intake_done.value)
+
+    def report(self, log, cycles):
+        for name, counts in self.phases.items():
+            log.info("%s: %d cycles, cores busy %.3f, idle core cycles: %s", name, self.cycles[name],
+                     self.busy[name] / max(1, 8 * self.cycles[name]),
+                     ", ".join(f"{cause} {count}" for cause, count in counts.items() if count))
+        log.info("chunk port stalls %d", self.port_stalls)
+
+
 async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_NULL,
                        directions=(False, True)):
     env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency,
@@ -410,18 +482,26 @@ async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_N
                 jobs.append(outbound_job(env, sa, packet))
         start_cycle = env.cycle
         busy = 0
+        idle = IdleCores(dut)
+        idle.total = RATE_PACKETS
         while any(job.done is None for job in jobs):
             await RisingEdge(dut.clk)
             busy += bin(int(dut.hash_core_busy.value)).count("1")
+            idle.sample()
             assert env.cycle - start_cycle < 200000, "rate run did not finish"
         cycles = env.cycle - start_cycle
         every_job += jobs
         await finish(env, every_job)
         rate = RATE_PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
+        # Steady rate: from the eighth completion to the last
+        ends = sorted(job.done_cycle for job in jobs)
+        steady = (len(ends) - 8) * 1400 * 8 * 480e6 / (ends[-1] - ends[7]) / 1e9
         dut._log.info("%s, %s %s HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
-                      "at 480 MHz, hash cores busy %.3f", label, "inbound" if inbound else "outbound",
+                      "at 480 MHz (%.2f Gb/s from the eighth completion on), hash cores busy %.3f",
+                      label, "inbound" if inbound else "outbound",
                       {CIPHER_NULL: "NULL", CIPHER_AES_CBC: "AES-256-CBC"}[cipher], cycles,
-                      RATE_PACKETS, rate, busy / (8 * cycles))
+                      RATE_PACKETS, rate, steady, busy / (8 * cycles))
+        idle.report(dut._log, cycles)
 
 
 @cocotb.test()
