@@ -833,7 +833,13 @@ of 1,024 beats shared by all slots, so the intake goes on to the next packet whi
 hash is still running. A pump takes one chunk per cycle, round-robin over the slots whose
 head chunk's context has room in the cluster (``hash_lane_room``). Without that check a
 chunk of a full context would wait in the cluster's port and hold up the chunks of every
-other packet behind it. Inbound the ICV bytes are collected in a 32-byte register and
+other packet behind it. The room bit only counts chunks that the cluster has taken, and a
+chunk takes three cycles from the pump to the bit, so each slot keeps at most one chunk on
+the way. The slot may send again in the cycle after the port has taken its chunk and one
+more cycle has passed, and the pump serves other slots in between. A context is then fed
+16 bytes every three cycles, against the 64 bytes per 65 cycles a core needs. Before this
+rule the pump sent up to three chunks past the room, and in the rate tests below a chunk
+waited at the port in about half of all cycles. Inbound the ICV bytes are collected in a 32-byte register and
 queued as one or two ICV chunks in front of the closing chunk. The closing chunk carries
 the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
 
@@ -872,6 +878,11 @@ HMACs is refused with malformed descriptor. The ingress shares the first lane's 
 through an arbiter, as the ChaCha ingress does with the second, so CTR and CBC can read
 their AES keys.
 
+The HMAC egress queues up to 16 jobs (8 for the lane framers), one for every packet number
+and every slot. A job enters it when the ingress starts the packet and leaves when its last
+beat is written, so this depth bounds the packets in the framer. At 8 every core that
+finished a packet waited for the oldest packet to be written and a new one to be opened.
+
 The class has its own stream because its writes wait on the hash. A stream completes its
 write commands in order, so a packet whose ICV is late would hold up every write queued
 behind it. On a shared lane stream that would be GCM or ChaCha output, which the class
@@ -883,14 +894,52 @@ Known limits of this build:
 * Outbound AES-CBC is refused with malformed descriptor. It needs the lanes' CBC slots,
   their window bursts on the LANE3 stream and the IV from the descriptor or the DRBG.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
-  later packets' output waits in the 1,024-beat queue. Writing all but the final burst
-  at once and the final burst when the ICV returns would remove that wait. With the
-  200-cycle memory model and 10% ready drops, 1,400-byte packets with HMAC-SHA-256 reach
-  21.8 Gb/s (NULL outbound), 22.0 Gb/s (NULL inbound) and 21.6 Gb/s (AES-256-CBC inbound)
-  in ``dv/unit/esp``, with the hash cores 78%, 79% and 77% busy.
+  later packets' output waits in the 1,024-beat queue (about 11 packets of 1,400 bytes).
+  With packets of one length the hashes finish nearly in order and the queue never held up
+  the intake in the rate tests. A long packet among short ones would hold the short ones'
+  output for up to its whole hash.
 * A packet whose HMAC states fail their SECDED check (``sa_esp_auth_error``) runs on and
   completes with uncorrectable memory error, but its output is still written, because the
   egress has started the packet's write before the states arrive.
+
+HMAC cycle budget
+~~~~~~~~~~~~~~~~~
+
+A 1,400-byte tunnel packet with HMAC-SHA-256 hashes 1,412 bytes for NULL (ESP header,
+payload, two pad bytes and the trailer) and 1,432 bytes for AES-CBC (with the IV and 16-byte
+padding). Behind the inner state that already covers the key block, both take 23 inner
+blocks with the padding and one outer block, so 24 blocks of 65 cycles, or 1,560 core
+cycles per packet. The eight cores then finish one packet every 195 cycles, which is
+27.6 Gb/s at 480 MHz. Target 2 (25 Gb/s) allows 215 cycles per packet, so the cores must
+run blocks in at least 90.7% of all cycles, and every idle cycle beyond the one at the end
+of each block costs rate. A packet's blocks run one after the other, so a packet takes at
+least 1,560 cycles, and eight packets must be hashing at any time.
+
+The rate tests of ``esp_hmac_tests`` sort every idle core cycle by its cause. The run is
+split into a ramp (until eight packets have left the intake), a steady part and a tail
+(after the last packet has left the intake). The table gives the figures for 32 outbound
+NULL packets under the 200-cycle memory model with 10% ready drops, in core cycles.
+
+===========================  ============  ===========  ===========  ===========
+Cause                        Before, ramp  Before,      After, ramp  After,
+                                           steady                    steady
+===========================  ============  ===========  ===========  ===========
+block end (one per block)    41            580          44           528
+loading the next block       59            143          56           0
+no grant yet                 42            38           36           0
+open context short of data   3,223         1,508        2,165        0
+egress job queue full        1             237          0            0
+HMAC states read and open    150           150          180          0
+nothing from the ingress     3,183         763          3,957        0
+===========================  ============  ===========  ===========  ===========
+
+The steady part went from 91.6% to 98.5% busy, which is the most a core can reach. The
+two causes were the chunks stuck at the port (see HMAC framer) and the 8-job egress queue.
+The tail (about 3,200 core cycles) and the ramp remain. In the ramp the first packet needs
+two 200-cycle reads before its first block, and the packets arrive one per 90 cycles
+because the intake takes one 16-byte block per cycle. In the tail the last packets' hashes
+run alone. A run of 32 packets therefore stays near 23 Gb/s, while a long run such as the
+512 packets of the target 2 test spends a few percent of its time in these two parts.
 
 AES lanes
 ---------
@@ -1216,7 +1265,8 @@ Known limits
 
 A chunk for a context with two blocks waiting blocks the chunks of every other context
 behind it until a core takes one of the two, unless the producer follows
-``hash_lane_room``.
+``hash_lane_room`` and keeps at most one chunk per context on the way, as the HMAC stage
+of the ESP engine does.
 ChaCha20-Poly1305 lane
 ----------------------
 

@@ -71,9 +71,11 @@ Testbench                   What it covers
                             is full, HMAC states with an uncorrectable error (nothing
                             written to the destination), the
                             refused ciphers and HMACs, an output that does not fit, and the
-                            1,400-byte rate with the cores' busy fraction, also under the
-                            200-cycle memory model with 10% ready drops, and there also for
-                            inbound AES-256-CBC
+                            1,400-byte rate with the cores' busy fraction and their idle cycles
+                            by cause, also under the 200-cycle memory model with 10% ready drops,
+                            and there also for inbound AES-256-CBC. The rate from the eighth
+                            completion on must reach the 25 Gb/s of target 2, and no chunk may
+                            wait at the cluster port
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
                             open marks beside a held write-back, HMAC tail reads behind queued

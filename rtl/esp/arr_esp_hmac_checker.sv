@@ -28,7 +28,11 @@ module arr_esp_hmac_checker
     input logic                                             lane_hash_chunk_valid,
     input logic                                             hash_lane_chunk_ready,
     input hash_chunk_t                                      lane_hash_chunk,
-    input logic                                             hash_esp_result_valid
+    input logic                                             hash_esp_result_valid,
+    input logic        [       SLOTS-1:0]                   chunk_pending,
+    input logic        [       SLOTS-1:0]                   queue_pop,
+    input logic                                             chunk_landed_valid,
+    input logic        [      SLOT_W-1:0]                   chunk_landed_slot
 );
 
   assert_slots_bounded :
@@ -68,6 +72,14 @@ module arr_esp_hmac_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       hash_esp_result_valid |-> slots_used != '0 && !slot_result[result_slot]);
 
+  // Each slot has at most one chunk between the pump and the cluster's room bit
+  assert_chunk_landed_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_landed_valid |-> chunk_pending[chunk_landed_slot]);
+
+  assert_pump_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & chunk_pending) == '0);
+
 endmodule
 
 bind arr_esp_hmac arr_esp_hmac_checker #(
@@ -93,5 +105,9 @@ bind arr_esp_hmac arr_esp_hmac_checker #(
     .lane_hash_chunk_valid(lane_hash_chunk_valid),
     .hash_lane_chunk_ready(hash_lane_chunk_ready),
     .lane_hash_chunk      (lane_hash_chunk),
-    .hash_esp_result_valid(hash_esp_result_valid)
+    .hash_esp_result_valid(hash_esp_result_valid),
+    .chunk_pending        (chunk_pending),
+    .queue_pop            (queue_pop),
+    .chunk_landed_valid   (chunk_landed_valid),
+    .chunk_landed_slot    (chunk_landed_slot)
 );

@@ -23,6 +23,9 @@ from model import crypto, hmac_esp, sha
 CIPHER_NULL, CIPHER_AES_GCM, CIPHER_AES_CBC, CIPHER_AES_CTR = 0, 1, 2, 3
 AUTHS = (1, 2, 3, 4)
 RATE_PACKETS = 32
+PACKET_BITS = 1400 * 8
+CLOCK_HZ = 480e6
+TARGET2_GBPS = 25.0
 SA_AUTH = Struct(("inner_state", 512), ("outer_state", 512))
 
 
@@ -393,40 +396,43 @@ async def refused_combinations(dut):
 
 
 class IdleCores:
-    """Counts the hash cores' idle cycles by cause, one sample a cycle."""
+    """Idle cycles of the hash cores by cause, sampled once a cycle. The run is split at the
+    eighth and at the last packet whose closing chunk left the HMAC intake."""
 
-    CAUSES = ("block end", "loading", "no grant", "chunks", "tail", "egress jobs", "slots",
-              "data queue", "opening", "supply")
+    CAUSES = ("block end", "loading", "no grant", "chunks", "egress jobs", "slots", "data queue",
+              "opening", "supply", "tail")
+    PHASES = ("ramp", "steady", "tail")
 
-    def __init__(self, dut):
+    def __init__(self, dut, total):
         self.cores = [dut.hash.gen_core[k].core for k in range(8)]
         self.contexts = dut.hash.contexts
-        framer = dut.esp.gen_hmac
-        self.hmac = framer.hmac
-        self.ingress = framer.ingress
-        self.phases = {phase: dict.fromkeys(self.CAUSES, 0) for phase in ("ramp", "steady", "tail")}
-        self.busy = dict.fromkeys(self.phases, 0)
-        self.cycles = dict.fromkeys(self.phases, 0)
-        self.port_stalls = 0
+        self.hmac = dut.esp.gen_hmac.hmac
+        self.ingress = dut.esp.gen_hmac.ingress
+        self.total = total
         self.closed = 0
-        self.total = 0
+        self.idle = {phase: dict.fromkeys(self.CAUSES, 0) for phase in self.PHASES}
+        self.busy = dict.fromkeys(self.PHASES, 0)
+        self.cycles = dict.fromkeys(self.PHASES, 0)
+        self.port_stalls = 0
 
-    def cause(self):
-        """Why a core with nothing granted has nothing to take, the same for every core."""
+    def starved(self):
+        """Why a core with no block granted has none, the same answer for every such core."""
         hmac, ingress, contexts = self.hmac, self.ingress, self.contexts
         if int(contexts.contexts_dispatch_available.value):
             return "no grant"
-        waiting = int(contexts.context_open.value) & ~int(contexts.context_owned.value)
-        if waiting & ~int(contexts.context_tail_done.value):
+        unowned = int(contexts.context_open.value) & ~int(contexts.context_owned.value)
+        if unowned & ~int(contexts.context_tail_done.value):
             return "chunks"
         if self.closed >= self.total:
             return "tail"
+        # INTAKE_SETUP, INTAKE_AUTH, INTAKE_OPEN, INTAKE_STREAM
         intake = int(hmac.intake_state.value)
+        offered = int(hmac.ingress_hmac_valid.value)
         if intake in (1, 2):
             return "opening"
-        if intake == 0 and int(hmac.ingress_hmac_valid.value) and not int(hmac.slot_take.value):
+        if intake == 0 and offered and not int(hmac.slot_take.value):
             return "slots"
-        if intake == 3 and int(hmac.ingress_hmac_valid.value) and not int(hmac.data_room.value):
+        if intake == 3 and offered and not int(hmac.data_room.value):
             return "data queue"
         if (int(ingress.feed_state.value) == 0 and int(ingress.feed_valid.value)
                 and not int(ingress.egress_ingress_ready.value)):
@@ -434,38 +440,40 @@ class IdleCores:
         return "supply"
 
     def sample(self):
-        shared = None
-        phase_name = "ramp" if self.closed < 8 else "steady" if self.closed < self.total else "tail"
-        self.counts = self.phases[phase_name]
-        self.cycles[phase_name] += 1
+        phase = "ramp" if self.closed < 8 else "steady" if self.closed < self.total else "tail"
+        self.cycles[phase] += 1
         if int(self.hmac.lane_hash_chunk_valid.value) and not int(self.hmac.hash_lane_chunk_ready.value):
             self.port_stalls += 1
+        shared = None
         for core in self.cores:
-            phase = int(core.phase.value)
-            if phase == 1:
-                self.busy[phase_name] += 1
+            # PHASE_IDLE, PHASE_ROUND, PHASE_END, PHASE_WAIT
+            core_phase = int(core.phase.value)
+            if core_phase == 1:
+                self.busy[phase] += 1
                 continue
-            if phase == 2:
+            if core_phase == 2:
                 cause = "block end"
-            elif int(core.next_valid.value) or phase == 3:
+            elif core_phase == 3 or int(core.next_valid.value):
                 cause = "loading"
             else:
-                if shared is None:
-                    shared = self.cause()
+                shared = shared or self.starved()
                 cause = shared
-            self.counts[cause] += 1
+            self.idle[phase][cause] += 1
         self.closed += int(self.hmac.intake_done.value)
 
-    def report(self, log, cycles):
-        for name, counts in self.phases.items():
-            log.info("%s: %d cycles, cores busy %.3f, idle core cycles: %s", name, self.cycles[name],
-                     self.busy[name] / max(1, 8 * self.cycles[name]),
-                     ", ".join(f"{cause} {count}" for cause, count in counts.items() if count))
-        log.info("chunk port stalls %d", self.port_stalls)
+    def report(self, log):
+        for phase in self.PHASES:
+            log.info("%s: %d cycles, cores busy %.3f, idle core cycles: %s", phase,
+                     self.cycles[phase], self.busy[phase] / max(1, 8 * self.cycles[phase]),
+                     ", ".join(f"{cause} {count}" for cause, count in self.idle[phase].items()
+                               if count) or "none")
+        log.info("chunks waiting at the hash cluster port: %d cycles", self.port_stalls)
 
 
 async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_NULL,
                        directions=(False, True)):
+    """Reports the rate over the whole run, which includes the first reads and the last
+    packets' hashes, and checks the rate from the eighth completion on against target 2."""
     env = await start(dut, seed=seed, pressure=pressure, read_latency=read_latency,
                       lane_pressure=0.0)
     rng = random.Random(seed)
@@ -482,8 +490,7 @@ async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_N
                 jobs.append(outbound_job(env, sa, packet))
         start_cycle = env.cycle
         busy = 0
-        idle = IdleCores(dut)
-        idle.total = RATE_PACKETS
+        idle = IdleCores(dut, RATE_PACKETS)
         while any(job.done is None for job in jobs):
             await RisingEdge(dut.clk)
             busy += bin(int(dut.hash_core_busy.value)).count("1")
@@ -492,22 +499,24 @@ async def measure_rate(dut, seed, pressure, read_latency, label, cipher=CIPHER_N
         cycles = env.cycle - start_cycle
         every_job += jobs
         await finish(env, every_job)
-        rate = RATE_PACKETS * 1400 * 8 * 480e6 / cycles / 1e9
-        # Steady rate: from the eighth completion to the last
+        rate = RATE_PACKETS * PACKET_BITS * CLOCK_HZ / cycles / 1e9
         ends = sorted(job.done_cycle for job in jobs)
-        steady = (len(ends) - 8) * 1400 * 8 * 480e6 / (ends[-1] - ends[7]) / 1e9
+        steady = (RATE_PACKETS - 8) * PACKET_BITS * CLOCK_HZ / (ends[-1] - ends[7]) / 1e9
         dut._log.info("%s, %s %s HMAC-SHA-256 1,400 bytes: %d cycles for %d packets, %.2f Gb/s "
-                      "at 480 MHz (%.2f Gb/s from the eighth completion on), hash cores busy %.3f",
+                      "at 480 MHz, %.2f Gb/s from the eighth completion on, hash cores busy %.3f",
                       label, "inbound" if inbound else "outbound",
                       {CIPHER_NULL: "NULL", CIPHER_AES_CBC: "AES-256-CBC"}[cipher], cycles,
                       RATE_PACKETS, rate, steady, busy / (8 * cycles))
-        idle.report(dut._log, cycles)
+        idle.report(dut._log)
+        # Nothing else uses the cluster here, so a waiting chunk went to a context without room
+        assert idle.port_stalls == 0, f"chunks waited {idle.port_stalls} cycles at the cluster port"
+        assert steady >= TARGET2_GBPS, f"{steady:.2f} Gb/s from the eighth completion on"
 
 
 @cocotb.test()
 async def null_rate(dut):
     """Outbound and inbound rate of 1,400-byte NULL with HMAC-SHA-256 tunnel packets and the
-    hash cores' busy fraction, reported and not checked against a target."""
+    hash cores' idle cycles by cause."""
     await measure_rate(dut, 655, 0.0, 20, "20-cycle reads")
 
 
@@ -520,5 +529,5 @@ async def null_rate_memory_model(dut):
 @cocotb.test()
 async def cbc_inbound_rate_memory_model(dut):
     """Inbound AES-256-CBC with HMAC-SHA-256 at 1,400 bytes under the same memory model, with
-    the lanes' HMAC port free in every cycle, reported and not checked against a target."""
+    the lanes' HMAC port free in every cycle."""
     await measure_rate(dut, 657, 0.1, 200, "200-cycle reads, 10% drops", CIPHER_AES_CBC, (True,))
