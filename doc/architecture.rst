@@ -835,13 +835,15 @@ head chunk's context has room in the cluster (``hash_lane_room``). Without that 
 chunk of a full context would wait in the cluster's port and hold up the chunks of every
 other packet behind it. The room bit only counts chunks that the cluster has taken, and a
 chunk takes three cycles from the pump to the bit, so each slot keeps at most one chunk on
-the way. The slot may send again in the cycle after the port has taken its chunk and one
-more cycle has passed, and the pump serves other slots in between. A context is then fed
-16 bytes every three cycles, against the 64 bytes per 65 cycles a core needs. Before this
-rule the pump sent up to three chunks past the room, and in the rate tests below a chunk
-waited at the port in about half of all cycles. Inbound the ICV bytes are collected in a 32-byte register and
-queued as one or two ICV chunks in front of the closing chunk. The closing chunk carries
-the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
+the way. The slot may send again two cycles after the port has taken its chunk, and the
+pump serves other slots in between. A context is then fed 16 bytes every three cycles,
+against the 64 bytes per 65 cycles that a core takes. Without this rule the pump sent up
+to three chunks past the room, and in the rate tests a chunk waited at the port in about
+half of all cycles.
+
+Inbound the ICV bytes are collected in a 32-byte register and queued as one or two ICV
+chunks in front of the closing chunk. The closing chunk carries the ESN high word, so the
+cluster hashes it after the ciphertext without it being sent.
 
 ``arr_esp_hmac_aes`` sits between the ingress and ``arr_esp_hmac``. Every block waits in a
 64-entry pass queue in stream order. The data blocks of a CTR packet also go to the HMAC
@@ -1267,6 +1269,7 @@ A chunk for a context with two blocks waiting blocks the chunks of every other c
 behind it until a core takes one of the two, unless the producer follows
 ``hash_lane_room`` and keeps at most one chunk per context on the way, as the HMAC stage
 of the ESP engine does.
+
 ChaCha20-Poly1305 lane
 ----------------------
 
