@@ -483,7 +483,10 @@ them still run in the default build.
 
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
-full size. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
+full size. ``top_replay.replay_after_eviction_with_held_writeback`` evicts its inbound SA with
+eight SAs of the same set by the SA unit testbench's hash, and falls back to the 1,100 SAs of
+its first version only while the SA's write-back has not shown up, so it still checks the
+eviction under a held write-back and the replays after it. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
 and a mutant row runs its fastest killer first (RTL mutants, Running).
 
 The ``top_spec`` modules are written from the interface specification without reading the

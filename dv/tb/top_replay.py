@@ -10,6 +10,7 @@ from axi_mem import DECERR, SLVERR
 from driver import inner_packet, sa_fields
 from model import crypto, layouts, replay
 from model.header import H
+from top_corners import same_set
 from top_esp import add_sas, bring_up
 
 WINDOW = replay.WINDOW
@@ -382,13 +383,22 @@ async def anti_replay_flag_clear(dut):
     env.finish()
 
 
+def sa_set(index):
+    """Set of an SA index by the SA unit testbench's hash (see top_corners.same_set)."""
+    return (index ^ index >> 8) & 0xFF
+
+
 @cocotb.test(timeout_time=12, timeout_unit="ms")
 async def replay_after_eviction_with_held_writeback(dut):
     env = await bring_up(dut, seed=120, rings=(0, 1))
     rng = env.rng
     target = inbound_sa(rng, 7190, esn=True, top=LOW_WORD + 50)
     env.install_sa(target)
-    others = [sa_fields(rng, 20 + 37 * k, key_bytes=16) for k in range(1100)]
+    # Eight SAs in the target's set by the SA unit testbench's hash evict it in the first
+    # batch. The specification leaves the hash open, so 1,100 more SAs follow until the
+    # target's write-back shows up.
+    crowd = [sa_fields(rng, index, key_bytes=16) for index in same_set(sa_set(target.index), 8, start=0xA0)]
+    others = crowd + [sa_fields(rng, 20 + 37 * k, key_bytes=16) for k in range(1100)]
     for fields in others:
         env.install_sa(fields)
 
@@ -408,11 +418,13 @@ async def replay_after_eviction_with_held_writeback(dut):
 
     cocotb.start_soon(release_later())
     for start in range(0, len(others), 16):
-        while env.room(1) < 16:
-            await ClockCycles(dut.clk, 64)
         for fields in others[start : start + 16]:
             env.esp_out(1, fields.index, inner_packet(rng, 64))
         await env.doorbell(1)
+        await env.wait_done([1])
+        if hold.hits:
+            break
+    await hold.released.wait()
     jobs = [env.esp_in(1, target.index, packets[number]) for number in (53, 55, 51)]
     jobs.append(env.esp_in(1, target.index, genuine(rng, target, LOW_WORD + 56)))
     assert statuses(jobs) == [REPLAY, REPLAY, REPLAY, SUCCESS]
