@@ -486,7 +486,10 @@ top-level case carries only the traffic its checks need. The target measurements
 full size. ``top_replay.replay_after_eviction_with_held_writeback`` evicts its inbound SA with
 eight SAs of the same set by the SA unit testbench's hash, and falls back to the 1,100 SAs of
 its first version only while the SA's write-back has not shown up, so it still checks the
-eviction under a held write-back and the replays after it. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
+eviction under a held write-back and the replays after it. ``top_sa_fill.fill_reads_overlap``
+uses 32 sets of eight SAs and refills 64 of them, half its first size: every SA still
+outnumbers the four ways of its set, the second pass still refills from written-back records,
+and the record reads overlap six deep in the first 46,000 cycles, where two are required. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
 and a mutant row runs its fastest killer first (RTL mutants, Running).
 
 The ``top_spec`` modules are written from the interface specification without reading the

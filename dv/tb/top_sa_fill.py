@@ -24,11 +24,11 @@ def sa_index(set_index, k):
 async def fill_reads_overlap(dut):
     """Nearly every job misses: the SAs outnumber the ways of their sets, each is used once per
     pass, and fills evict dirty entries. The second pass refills SAs from their written-back
-    records. By default 512 SAs share 64 sets (8 to a set) and the second pass takes 128 of
+    records. By default 256 SAs share 32 sets (8 to a set) and the second pass takes 64 of
     them. ARR_LONG=1 runs 4,096 SAs over all 256 sets, twice."""
     long_run = os.environ.get("ARR_LONG") == "1"
-    sets, per_set = (256, 16) if long_run else (64, 8)
-    second_pass = sets * per_set if long_run else 128
+    sets, per_set = (256, 16) if long_run else (32, 8)
+    second_pass = sets * per_set if long_run else 64
     env = Env(dut, seed=81)
     await env.start()
     await env.configure()
