@@ -489,7 +489,11 @@ its first version only while the SA's write-back has not shown up, so it still c
 eviction under a held write-back and the replays after it. ``top_sa_fill.fill_reads_overlap``
 uses 32 sets of eight SAs and refills 64 of them, half its first size: every SA still
 outnumbers the four ways of its set, the second pass still refills from written-back records,
-and the record reads overlap six deep in the first 46,000 cycles, where two are required. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
+and the record reads overlap six deep in the first 46,000 cycles, where two are required.
+``top_traffic.sa_misses_and_evictions`` takes eight SAs in each of 40 sets by the same hash
+instead of 1,100 SAs spread over the cache, so the last four rounds evict the first four. The
+first SA is still written back twice under its held write-back and read again from the table,
+and the tampered SA and the 120 repeated SAs are checked as before. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
 and a mutant row runs its fastest killer first (RTL mutants, Running).
 
 The ``top_spec`` modules are written from the interface specification without reading the

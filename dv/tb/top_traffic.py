@@ -68,8 +68,13 @@ async def random_traffic_64_rings(dut):
 async def sa_misses_and_evictions(dut):
     env = await bring_up(dut, seed=32, rings=(0, 1))
     rng = env.rng
-    count = 1100
-    sa_list = [sa_fields(rng, 10 + 37 * k, key_bytes=rng.choice([16, 32])) for k in range(count)]
+    # Eight SAs in each of 40 sets by the SA unit testbench's hash (the index's low byte XOR
+    # its high byte), in rounds over the sets, so the last four rounds evict the first four.
+    # The specification leaves the hash open: if it changes, every check still runs, but
+    # fewer SAs are evicted.
+    sets = range(0x10, 0x38)
+    sa_list = [sa_fields(rng, k << 8 | (number ^ k), key_bytes=rng.choice([16, 32])) for k in range(1, 9) for number in sets]
+    count = len(sa_list)
     for fields in sa_list:
         env.install_sa(fields)
     tampered = sa_fields(rng, 9)
@@ -97,6 +102,8 @@ async def sa_misses_and_evictions(dut):
     jobs += [lambda f=fields: env.esp_out(1, f.index, inner_packet(rng, 64)) for fields in sa_list[:repeat]]
     await feed(env, 1, jobs, batch=16)
     await env.wait_done(timeout_cycles=3_000_000)
+    dut._log.info("first SA: %d write-backs held, %d record reads", hold.hits,
+                  sum(1 for _, _, base, _ in env.memory.read_log if base == record))
     assert env.scoreboard.statuses[H.ST_KEY_UNWRAP_FAIL] == 1
     for fields in sa_list[:repeat]:
         assert env.model.sas[fields.index].seq == 2
