@@ -3,6 +3,7 @@
 import collections
 import logging
 import random
+from types import SimpleNamespace
 
 import cocotb
 from cocotb.queue import Queue
@@ -115,6 +116,9 @@ class Sink:
         self.ready = next(handle for name, handle in bus._signals.items() if name.endswith("ready"))
         self.fields = [(name, handle) for name, handle in bus._signals.items() if not name.endswith(("valid", "ready"))]
         self.queue = Queue()
+        self.pattern = None
+        self.pattern_values = []
+        self.pattern_from = 0
         self.driven = 0
         self.pop_edge = -1
         self.pops = 0
@@ -142,9 +146,24 @@ class Sink:
         self.pops += 1
         return item
 
+    def set_pause_generator(self, generator=None):
+        """Drop ready by a pattern of its own from this edge on, one value an edge, instead of by
+        the memory's draws (set_ready_drop goes back to those)."""
+        self.pattern = generator
+        self.pattern_values = []
+        self.pattern_from = self.memory.cycle
+
+    def dropped(self, edge):
+        if self.pattern is None:
+            return self.memory.dropped(self.index, edge)
+        offset = max(edge - self.pattern_from, 0)
+        while len(self.pattern_values) <= offset:
+            self.pattern_values.append(bool(next(self.pattern)))
+        return self.pattern_values[offset]
+
     def _drive(self, edge, queued):
         """Drive the ready seen at edge + 1, from the queue after the accepts of edge."""
-        ready = int(queued < self.limit and not self.memory.dropped(self.index, edge - 1))
+        ready = int(queued < self.limit and not self.dropped(edge - 1))
         if ready != self.driven:
             self.driven = ready
             self.ready.value = ready
@@ -189,6 +208,9 @@ class ArrMemory:
         self.r_channel = AxiRSource(bus.read.r, clock, None)
         self.b_channel = AxiBSource(bus.write.b, clock, None)
         quiet(self.r_channel.log, self.b_channel.log)
+        # The channels by interface, under the names cocotbext-axi's AxiRam gives them
+        self.read_if = SimpleNamespace(ar_channel=self.ar_channel, r_channel=self.r_channel)
+        self.write_if = SimpleNamespace(aw_channel=self.aw_channel, w_channel=self.w_channel, b_channel=self.b_channel)
         self.r_channel.queue_occupancy_limit = 4
         self.b_channel.queue_occupancy_limit = 4
 
@@ -265,6 +287,8 @@ class ArrMemory:
         self._catch_up(self.cycle)
         self._draws = bytearray()
         self._draws_from = self.cycle
+        for sink in self.sinks():
+            sink.pattern = None
 
     def _catch_up(self, edge):
         """Take the draws the running generators would have taken up to edge."""
@@ -288,6 +312,8 @@ class ArrMemory:
         self.ready_drop = probability
         self._draws = bytearray()
         self._draws_from = self.cycle
+        for sink in self.sinks():
+            sink.pattern = None
 
     # processes
     def _start(self):
