@@ -485,7 +485,17 @@ them still run in the default build.
 
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
-full size. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
+full size. ``top_replay.replay_after_eviction_with_held_writeback`` evicts its inbound SA with
+eight SAs of the same set by the SA unit testbench's hash, and falls back to the 1,100 SAs of
+its first version only while the SA's write-back has not shown up, so it still checks the
+eviction under a held write-back and the replays after it. ``top_sa_fill.fill_reads_overlap``
+uses 32 sets of eight SAs and refills 64 of them, half its first size: every SA still
+outnumbers the four ways of its set, the second pass still refills from written-back records,
+and the record reads overlap six deep in the first 46,000 cycles, where two are required.
+``top_traffic.sa_misses_and_evictions`` takes eight SAs in each of 40 sets by the same hash
+instead of 1,100 SAs spread over the cache, so the last four rounds evict the first four. The
+first SA is still written back twice under its held write-back and read again from the table,
+and the tampered SA and the 120 repeated SAs are checked as before. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
 and a mutant row runs its fastest killer first (RTL mutants, Running).
 
 The ``top_spec`` modules are written from the interface specification without reading the
