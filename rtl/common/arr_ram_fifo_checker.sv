@@ -1,6 +1,5 @@
 // RAM FIFO invariants
 module arr_ram_fifo_checker #(
-    parameter int unsigned WIDTH   = 8,
     parameter int unsigned DEPTH   = 64,
     parameter int unsigned COUNT_W = 7
 ) (
@@ -8,16 +7,10 @@ module arr_ram_fifo_checker #(
     input logic               rst_n,
     input logic               in_valid,
     input logic               out_valid,
-    input logic               out_ready,
-    input logic [  WIDTH-1:0] out_data,
     input logic [COUNT_W-1:0] ram_count,
     input logic               skid_valid,
     input logic               read_pending
 );
-
-  logic output_stalled;
-
-  assign output_stalled = out_valid && !out_ready;
 
   assert_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ram_count < COUNT_W'(DEPTH));
@@ -32,16 +25,9 @@ module arr_ram_fifo_checker #(
   assert_read_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> !skid_valid);
 
-  assert_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> out_valid);
-
-  assert_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> $stable(out_data));
-
 endmodule
 
 bind arr_ram_fifo arr_ram_fifo_checker #(
-    .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W)
 ) checker_inst (
@@ -49,9 +35,17 @@ bind arr_ram_fifo arr_ram_fifo_checker #(
     .rst_n       (rst_n),
     .in_valid    (in_valid),
     .out_valid   (out_valid),
-    .out_ready   (out_ready),
-    .out_data    (out_data),
     .ram_count   (ram_count),
     .skid_valid  (skid_valid),
     .read_pending(read_pending)
+);
+
+bind arr_ram_fifo arr_handshake_checker #(
+    .WIDTH(WIDTH)
+) handshake_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (out_valid),
+    .ready  (out_ready),
+    .payload(out_data)
 );

@@ -1,4 +1,4 @@
-// Weighted arbiter invariants
+// Credit rules of the weighted arbiter
 module arr_wrr_arb_checker #(
     parameter int unsigned N = 4,
     parameter int unsigned WEIGHT_W = 8
@@ -6,7 +6,6 @@ module arr_wrr_arb_checker #(
     input logic                clk,
     input logic                rst_n,
     input logic [       N-1:0] request,
-    input logic [       N-1:0] grant,
     input logic [WEIGHT_W-1:0] grant_credit,
     input logic                advance,
     input logic [WEIGHT_W-1:0] advance_credit,
@@ -14,15 +13,6 @@ module arr_wrr_arb_checker #(
     input logic                holder_valid,
     input logic [WEIGHT_W-1:0] holder_credit
 );
-
-  assert_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
-
-  assert_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
-
-  assert_grant_when_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant != '0));
 
   assert_credit_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant_credit != '0));
@@ -43,11 +33,20 @@ bind arr_wrr_arb arr_wrr_arb_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .request       (request),
-    .grant         (grant),
     .grant_credit  (grant_credit),
     .advance       (advance),
     .advance_credit(advance_credit),
     .advance_count (advance_count),
     .holder_valid  (holder_valid),
     .holder_credit (holder_credit)
+);
+
+// The grant rules of the plain arbiter hold here too
+bind arr_wrr_arb arr_rr_arb_checker #(
+    .N(N)
+) grant_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(request),
+    .grant  (grant)
 );

@@ -1,6 +1,7 @@
 rtl/common/arr_pkg.sv
 rtl/common/arr_secded_pkg.sv
 rtl/common/arr_fifo.sv
+rtl/common/arr_handshake_checker.sv
 rtl/common/arr_fifo_checker.sv
 rtl/common/arr_ram_fifo.sv
 rtl/common/arr_ram_fifo_checker.sv
@@ -15,7 +16,6 @@ rtl/common/arr_ecc_ram_1r1w_checker.sv
 rtl/common/arr_reset_sync.sv
 rtl/common/arr_rr_arb.sv
 rtl/common/arr_reg_slice.sv
-rtl/common/arr_reg_slice_checker.sv
 rtl/common/arr_rr_arb_checker.sv
 rtl/common/arr_secded_enc.sv
 rtl/common/arr_secded_dec.sv
