@@ -1,4 +1,4 @@
-// CBC slot handshakes and window invariants
+// CBC slot lifetime and window invariants
 module arr_aes_cbc_slots_checker #(
     parameter int unsigned COUNT_W = 4,
     parameter int unsigned BEATS_W = 3,
@@ -19,9 +19,6 @@ module arr_aes_cbc_slots_checker #(
     input logic                                            esp_lane_cbc_read_valid,
     input logic                                            lane_esp_cbc_read_ready,
     input logic               [   arr_pkg::CBC_SLOT_W-1:0] esp_lane_cbc_read_slot,
-    input logic                                            lane_esp_cbc_data_valid,
-    input logic                                            esp_lane_cbc_data_ready,
-    input arr_pkg::cbc_beat_t                              lane_esp_cbc_data,
     input logic                                            cbc_lane_pick,
     input logic                                            pick_return,
     input logic                                            lane_cbc_soon_valid,
@@ -51,26 +48,6 @@ module arr_aes_cbc_slots_checker #(
   assign open_fire  = esp_lane_cbc_open_valid && lane_esp_cbc_open_ready;
   assign write_fire = esp_lane_cbc_write_valid && lane_esp_cbc_write_ready;
   assign read_fire  = esp_lane_cbc_read_valid && lane_esp_cbc_read_ready;
-
-  // Reset
-  assert_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lane_esp_cbc_open_ready &&
-      !lane_esp_cbc_write_ready && !lane_esp_cbc_read_ready && !lane_esp_cbc_data_valid);
-
-  // Handshakes
-  assert_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      esp_lane_cbc_read_valid && !lane_esp_cbc_read_ready |=>
-      esp_lane_cbc_read_valid && $stable(
-      esp_lane_cbc_read_slot
-  ));
-
-  assert_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lane_esp_cbc_data_valid && !esp_lane_cbc_data_ready |=>
-      lane_esp_cbc_data_valid && $stable(
-      lane_esp_cbc_data
-  ));
 
   // Slot lifetime
   assert_open_closed_slot :
@@ -182,9 +159,6 @@ bind arr_aes_cbc_slots arr_aes_cbc_slots_checker #(
     .esp_lane_cbc_read_valid (esp_lane_cbc_read_valid),
     .lane_esp_cbc_read_ready (lane_esp_cbc_read_ready),
     .esp_lane_cbc_read_slot  (esp_lane_cbc_read_slot),
-    .lane_esp_cbc_data_valid (lane_esp_cbc_data_valid),
-    .esp_lane_cbc_data_ready (esp_lane_cbc_data_ready),
-    .lane_esp_cbc_data       (lane_esp_cbc_data),
     .cbc_lane_pick           (cbc_lane_pick),
     .pick_return             (pick_return),
     .lane_cbc_soon_valid     (lane_cbc_soon_valid),
@@ -201,4 +175,27 @@ bind arr_aes_cbc_slots arr_aes_cbc_slots_checker #(
     .response_count          (response_count),
     .response_valid          (response_valid),
     .response_ready          (response_ready)
+);
+
+bind arr_aes_cbc_slots arr_handshake_checker #(
+    .WIDTH          (arr_pkg::CBC_SLOT_W),
+    .CHANNELS       (3),
+    .RESET_READY_LOW(3'b111)
+) request_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  ({esp_lane_cbc_open_valid, esp_lane_cbc_write_valid, esp_lane_cbc_read_valid}),
+    .ready  ({lane_esp_cbc_open_ready, lane_esp_cbc_write_ready, lane_esp_cbc_read_ready}),
+    .payload({open_slot, write_slot, esp_lane_cbc_read_slot})
+);
+
+bind arr_aes_cbc_slots arr_handshake_checker #(
+    .WIDTH          ($bits(arr_pkg::cbc_beat_t)),
+    .RESET_VALID_LOW(1'b1)
+) data_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (lane_esp_cbc_data_valid),
+    .ready  (esp_lane_cbc_data_ready),
+    .payload(lane_esp_cbc_data)
 );

@@ -1,58 +1,28 @@
-// AES lane handshakes and flow-control invariants
+// AES lane flow-control invariants
 module arr_aes_lane_checker #(
     parameter int unsigned OUT_DEPTH = 64,
     parameter int unsigned CREDIT_W = 7,
     parameter int unsigned POWERS_DEPTH = 16,
     parameter int unsigned POWERS_W = 5
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              esp_lane_valid,
-    input logic                              lane_esp_ready,
-    input arr_pkg::lane_in_t                 esp_lane_block,
-    input logic                              lane_esp_valid,
-    input logic                              esp_lane_ready,
-    input arr_pkg::lane_out_t                lane_esp_block,
-    input logic               [CREDIT_W-1:0] credit_count,
-    input logic               [CREDIT_W-1:0] out_ram_count,
-    input logic                              merge_valid,
-    input logic                              ghash_tag_valid,
-    input logic                              beat_delayed_valid,
-    input logic                              powers_push_valid,
-    input logic                              powers_read,
-    input logic               [POWERS_W-1:0] powers_count,
-    input logic                              stream_accept,
-    input logic                              cbc_lane_issue_valid,
-    input logic                              lane_cbc_exit_valid,
-    input logic                              finish_beat_valid,
-    input logic                              finish_valid,
-    input logic                              hmac_accept,
-    input logic                              lane_esp_hmac_valid
+    input logic                clk,
+    input logic                rst_n,
+    input logic [CREDIT_W-1:0] credit_count,
+    input logic [CREDIT_W-1:0] out_ram_count,
+    input logic                merge_valid,
+    input logic                ghash_tag_valid,
+    input logic                beat_delayed_valid,
+    input logic                powers_push_valid,
+    input logic                powers_read,
+    input logic [POWERS_W-1:0] powers_count,
+    input logic                stream_accept,
+    input logic                cbc_lane_issue_valid,
+    input logic                lane_cbc_exit_valid,
+    input logic                finish_beat_valid,
+    input logic                finish_valid,
+    input logic                hmac_accept,
+    input logic                lane_esp_hmac_valid
 );
-
-  // Reset
-  // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
-  assert_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lane_esp_ready && !lane_esp_valid);
-
-  // Handshakes
-  logic input_stalled;
-  logic output_stalled;
-
-  assign input_stalled  = esp_lane_valid && !lane_esp_ready;
-  assign output_stalled = lane_esp_valid && !esp_lane_ready;
-
-  assert_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) input_stalled |=> esp_lane_valid);
-
-  assert_input_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) input_stalled |=> $stable(esp_lane_block));
-
-  assert_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> lane_esp_valid);
-
-  assert_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> $stable(lane_esp_block));
 
   // Output reservation
   assert_credit_bound :
@@ -118,12 +88,6 @@ bind arr_aes_lane arr_aes_lane_checker #(
 ) checker_inst (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .esp_lane_valid      (esp_lane_valid),
-    .lane_esp_ready      (lane_esp_ready),
-    .esp_lane_block      (esp_lane_block),
-    .lane_esp_valid      (lane_esp_valid),
-    .esp_lane_ready      (esp_lane_ready),
-    .lane_esp_block      (lane_esp_block),
     .credit_count        (credit_count),
     .out_ram_count       (out_ram_count),
     .merge_valid         (merge_valid),
@@ -139,4 +103,26 @@ bind arr_aes_lane arr_aes_lane_checker #(
     .finish_valid        (finish_valid),
     .hmac_accept         (hmac_accept),
     .lane_esp_hmac_valid (lane_esp_hmac_valid)
+);
+
+bind arr_aes_lane arr_handshake_checker #(
+    .WIDTH          ($bits(arr_pkg::lane_in_t)),
+    .RESET_READY_LOW(1'b1)
+) input_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (esp_lane_valid),
+    .ready  (lane_esp_ready),
+    .payload(esp_lane_block)
+);
+
+bind arr_aes_lane arr_handshake_checker #(
+    .WIDTH          ($bits(arr_pkg::lane_out_t)),
+    .RESET_VALID_LOW(1'b1)
+) output_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (lane_esp_valid),
+    .ready  (esp_lane_ready),
+    .payload(lane_esp_block)
 );

@@ -1,4 +1,4 @@
-// ChaCha20-Poly1305 lane handshakes, packet order and buffer bounds
+// ChaCha20-Poly1305 lane packet order and buffer bounds
 module arr_chacha_lane_checker #(
     parameter int unsigned BEAT_COUNT_W = 7,
     parameter int unsigned CONTEXT_COUNT_W = 4,
@@ -10,10 +10,13 @@ module arr_chacha_lane_checker #(
     input logic                                                             rst_n,
     input logic                                                             esp_lane_valid,
     input logic                                                             lane_esp_ready,
-    input arr_chacha_pkg::chacha_lane_in_t                                  esp_lane_block,
     input logic                                                             lane_esp_valid,
     input logic                                                             esp_lane_ready,
+    // Only the framing fields of a block are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input arr_chacha_pkg::chacha_lane_in_t                                  esp_lane_block,
     input arr_chacha_pkg::chacha_lane_out_t                                 lane_esp_block,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                             [             BEAT_COUNT_W-1:0] beat_count,
     input logic                             [          CONTEXT_COUNT_W-1:0] context_count,
     input logic                             [        KEYSTREAM_COUNT_W-1:0] keystream_reserved,
@@ -35,33 +38,11 @@ module arr_chacha_lane_checker #(
   import arr_pkg::*;
   import arr_chacha_pkg::*;
 
-  // Reset
-  // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
-  assert_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lane_esp_ready && !lane_esp_valid);
-
-  // Handshakes
-  logic input_stalled;
-  logic output_stalled;
   logic input_taken;
   logic output_taken;
 
-  assign input_stalled = esp_lane_valid && !lane_esp_ready;
-  assign output_stalled = lane_esp_valid && !esp_lane_ready;
-  assign input_taken = esp_lane_valid && lane_esp_ready;
+  assign input_taken  = esp_lane_valid && lane_esp_ready;
   assign output_taken = lane_esp_valid && esp_lane_ready;
-
-  assert_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) input_stalled |=> esp_lane_valid);
-
-  assert_input_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) input_stalled |=> $stable(esp_lane_block));
-
-  assert_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> lane_esp_valid);
-
-  assert_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) output_stalled |=> $stable(lane_esp_block));
 
   // Input packet order: setup, AAD, data, length
   typedef enum logic [1:0] {
@@ -256,4 +237,26 @@ bind arr_chacha_lane arr_chacha_lane_checker #(
     .keystream_valid    (keystream_valid),
     .poly_out_valid     (poly_out_valid),
     .icv_valid          (icv_valid)
+);
+
+bind arr_chacha_lane arr_handshake_checker #(
+    .WIDTH          ($bits(arr_chacha_pkg::chacha_lane_in_t)),
+    .RESET_READY_LOW(1'b1)
+) input_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (esp_lane_valid),
+    .ready  (lane_esp_ready),
+    .payload(esp_lane_block)
+);
+
+bind arr_chacha_lane arr_handshake_checker #(
+    .WIDTH          ($bits(arr_chacha_pkg::chacha_lane_out_t)),
+    .RESET_VALID_LOW(1'b1)
+) output_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (lane_esp_valid),
+    .ready  (esp_lane_ready),
+    .payload(lane_esp_block)
 );

@@ -4,6 +4,8 @@ module arr_axi_checker
 (
     input logic    clk,
     input logic    rst_n,
+    // Payloads are checked only in the fields these rules use
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic    m_aw_valid,
     input logic    m_aw_ready,
     input axi_ax_t m_aw,
@@ -19,41 +21,11 @@ module arr_axi_checker
     input logic    m_r_valid,
     input logic    m_r_ready,
     input axi_r_t  m_r
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned IDS = 1 << AXI_ID_W;
   localparam int unsigned LEN_QUEUE = 64;
-
-  // Handshake rules
-  assert_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ar_valid && !m_ar_ready |=> m_ar_valid);
-
-  assert_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ar_valid && !m_ar_ready |=> m_ar == $past(
-      m_ar
-  ));
-
-  assert_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_aw_valid && !m_aw_ready |=> m_aw_valid);
-
-  assert_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_aw_valid && !m_aw_ready |=> m_aw == $past(
-      m_aw
-  ));
-
-  assert_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_w_valid && !m_w_ready |=> m_w_valid);
-
-  assert_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_w_valid && !m_w_ready |=> m_w == $past(
-      m_w
-  ));
-
-  // Quiet in reset
-  // Power-up values can still show in the first sampled cycle of reset, so the check starts with the second
-  assert_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_ar_valid && !m_aw_valid && !m_w_valid
-      && !m_r_ready && !m_b_ready);
 
   // Burst shape
   assert_ar_shape :
@@ -87,11 +59,8 @@ module arr_axi_checker
   logic [5:0] aw_lead;
   logic [5:0] w_lead;
 
-  logic unused_payload;
-
-  assign unused_payload = ^{m_b.resp, m_r.data, m_r.resp};
   assign aw_lead = aw_count - w_burst;
-  assign w_lead = w_burst - aw_count;
+  assign w_lead  = w_burst - aw_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,4 +151,40 @@ bind arr_dma arr_axi_checker axi_checker (
     .m_r_valid (m_r_valid),
     .m_r_ready (m_r_ready),
     .m_r       (m_r)
+);
+
+// Manager port, quiet in reset
+bind arr_dma arr_handshake_checker #(
+    .WIDTH          ($bits(axi_ax_t)),
+    .CHANNELS       (2),
+    .RESET_VALID_LOW(2'b11)
+) axi_address_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  ({m_ar_valid, m_aw_valid}),
+    .ready  ({m_ar_ready, m_aw_ready}),
+    .payload({m_ar, m_aw})
+);
+
+bind arr_dma arr_handshake_checker #(
+    .WIDTH          ($bits(axi_w_t)),
+    .RESET_VALID_LOW(1'b1)
+) axi_w_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (m_w_valid),
+    .ready  (m_w_ready),
+    .payload(m_w)
+);
+
+bind arr_dma arr_handshake_checker #(
+    .WIDTH          ($bits(axi_r_t)),
+    .CHANNELS       (2),
+    .RESET_READY_LOW(2'b11)
+) axi_response_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  ({m_r_valid, m_b_valid}),
+    .ready  ({m_r_ready, m_b_ready}),
+    .payload({m_r, $bits(axi_r_t)'(m_b)})
 );

@@ -13,9 +13,6 @@ module arr_dma_watchdog_checker
     input logic                                      b_discard,
     input logic                                      synth_beat,
     input logic                                      b_synth,
-    input logic                                      timeout_valid,
-    input logic                                      timeout_ready,
-    input logic [      JOB_W-1:0]                    timeout_job,
     input logic [NUM_STREAMS-1:0]                    rd_fire,
     input logic [NUM_STREAMS-1:0]                    wr_fire,
     input logic [NUM_STREAMS-1:0]                    len_valid,
@@ -35,12 +32,6 @@ module arr_dma_watchdog_checker
 
   assert_b_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) b_synth |-> !(b_in_valid && !b_discard));
-
-  assert_report_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      timeout_valid && !timeout_ready |=> timeout_valid && $stable(
-      timeout_job
-  ));
 
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : gen_stream
     // No newer response of a stream may overtake its stand-ins
@@ -79,28 +70,35 @@ module arr_dma_watchdog_checker
 endmodule
 
 bind arr_dma_watchdog arr_dma_watchdog_checker watchdog_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .r_in_valid   (r_in_valid),
-    .r_in_id      (r_in.id),
-    .r_discard    (r_discard),
-    .b_in_valid   (b_in_valid),
-    .b_in_id      (b_in.id),
-    .b_discard    (b_discard),
-    .synth_beat   (synth_beat),
-    .b_synth      (b_synth),
-    .timeout_valid(timeout_valid),
-    .timeout_ready(timeout_ready),
-    .timeout_job  (timeout_job),
-    .rd_fire      (rd_fire),
-    .wr_fire      (wr_fire),
-    .len_valid    (len_valid),
-    .rd_issue     (rd_issue),
-    .wr_issue     (wr_issue),
-    .rd_live      (rd_live),
-    .rd_real      (rd_real),
-    .rd_synth     (rd_synth),
-    .wr_live      (wr_live),
-    .wr_real      (wr_real),
-    .wr_synth     (wr_synth)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .r_in_valid(r_in_valid),
+    .r_in_id   (r_in.id),
+    .r_discard (r_discard),
+    .b_in_valid(b_in_valid),
+    .b_in_id   (b_in.id),
+    .b_discard (b_discard),
+    .synth_beat(synth_beat),
+    .b_synth   (b_synth),
+    .rd_fire   (rd_fire),
+    .wr_fire   (wr_fire),
+    .len_valid (len_valid),
+    .rd_issue  (rd_issue),
+    .wr_issue  (wr_issue),
+    .rd_live   (rd_live),
+    .rd_real   (rd_real),
+    .rd_synth  (rd_synth),
+    .wr_live   (wr_live),
+    .wr_real   (wr_real),
+    .wr_synth  (wr_synth)
+);
+
+bind arr_dma_watchdog arr_handshake_checker #(
+    .WIDTH(JOB_W)
+) report_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (timeout_valid),
+    .ready  (timeout_ready),
+    .payload(timeout_job)
 );

@@ -1,4 +1,4 @@
-// DRBG handshakes and output rules
+// DRBG job count and output rules
 module arr_drbg_checker
   import arr_pkg::*;
 (
@@ -10,11 +10,6 @@ module arr_drbg_checker
     input logic       drbg_sched_job_ready,
     input logic       drbg_sched_done_valid,
     input logic       sched_drbg_done_ready,
-    input job_done_t  drbg_sched_done,
-    input logic       drbg_dma_wr_cmd_valid,
-    input logic       dma_drbg_wr_cmd_ready,
-    input logic       drbg_dma_wr_data_valid,
-    input logic       dma_drbg_wr_data_ready,
     input logic       drbg_rand_valid,
     input rand_word_t drbg_rand_word,
     input logic       usable
@@ -38,22 +33,6 @@ module arr_drbg_checker
   assert_done_has_job :
   assert property (@(posedge clk) disable iff (!rst_n) drbg_sched_done_valid |-> open_jobs == 2'd1);
 
-  // Held requests
-  assert_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drbg_sched_done_valid && !sched_drbg_done_ready |=> drbg_sched_done_valid
-      && $stable(
-      drbg_sched_done
-  ));
-
-  assert_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drbg_dma_wr_cmd_valid && !dma_drbg_wr_cmd_ready |=> drbg_dma_wr_cmd_valid);
-
-  assert_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drbg_dma_wr_data_valid && !dma_drbg_wr_data_ready |=> drbg_dma_wr_data_valid);
-
   // A failed source is never sampled, and nothing random leaves an unusable state
   assert_no_sample_after_failure :
   assert property (@(posedge clk) disable iff (!rst_n) health_failed |-> !entropy_ready);
@@ -69,20 +48,36 @@ module arr_drbg_checker
 endmodule
 
 bind arr_drbg arr_drbg_checker checker_inst (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .entropy_ready         (entropy_ready),
-    .health_failed         (health_failed),
-    .sched_drbg_job_valid  (sched_drbg_job_valid),
-    .drbg_sched_job_ready  (drbg_sched_job_ready),
-    .drbg_sched_done_valid (drbg_sched_done_valid),
-    .sched_drbg_done_ready (sched_drbg_done_ready),
-    .drbg_sched_done       (drbg_sched_done),
-    .drbg_dma_wr_cmd_valid (drbg_dma_wr_cmd_valid),
-    .dma_drbg_wr_cmd_ready (dma_drbg_wr_cmd_ready),
-    .drbg_dma_wr_data_valid(drbg_dma_wr_data_valid),
-    .dma_drbg_wr_data_ready(dma_drbg_wr_data_ready),
-    .drbg_rand_valid       (drbg_rand_valid),
-    .drbg_rand_word        (drbg_rand_word),
-    .usable                (usable)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .entropy_ready        (entropy_ready),
+    .health_failed        (health_failed),
+    .sched_drbg_job_valid (sched_drbg_job_valid),
+    .drbg_sched_job_ready (drbg_sched_job_ready),
+    .drbg_sched_done_valid(drbg_sched_done_valid),
+    .sched_drbg_done_ready(sched_drbg_done_ready),
+    .drbg_rand_valid      (drbg_rand_valid),
+    .drbg_rand_word       (drbg_rand_word),
+    .usable               (usable)
+);
+
+bind arr_drbg arr_handshake_checker #(
+    .WIDTH($bits(job_done_t))
+) done_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (drbg_sched_done_valid),
+    .ready  (sched_drbg_done_ready),
+    .payload(drbg_sched_done)
+);
+
+bind arr_drbg arr_handshake_checker #(
+    .WIDTH($bits(dma_wr_beat_t)),
+    .CHANNELS(2)
+) dma_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  ({drbg_dma_wr_cmd_valid, drbg_dma_wr_data_valid}),
+    .ready  ({dma_drbg_wr_cmd_ready, dma_drbg_wr_data_ready}),
+    .payload({$bits(dma_wr_beat_t)'(drbg_dma_wr_cmd), drbg_dma_wr_data})
 );

@@ -1,72 +1,25 @@
-// SA cache port rules: held transfers, fixed port latency
+// Beat shape, fixed port latency and repair of the SA cache
 module arr_sa_checker
   import arr_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            hit_valid,
-    input logic                            hit_ready,
-    input sa_hit_t                         hit,
-    input logic                            done_valid,
-    input logic                            done_ready,
-    input job_done_t                       done,
-    input logic                            rd_cmd_valid,
-    input logic                            rd_cmd_ready,
-    input dma_cmd_t                        rd_cmd,
-    input logic                            wr_cmd_valid,
-    input logic                            wr_cmd_ready,
-    input dma_cmd_t                        wr_cmd,
-    input logic                            wr_data_valid,
-    input logic                            wr_data_ready,
-    input dma_wr_beat_t                    wr_data,
-    input logic                            state_rd_valid,
-    input logic                            state_rd_result,
-    input logic         [   NUM_LANES-1:0] key_rd_valid,
-    input logic         [   NUM_LANES-1:0] key_rd_result,
-    input logic                            auth_rd_valid,
-    input logic                            auth_rd_result,
-    input logic                            hmac_request_valid,
-    input logic                            hmac_request_ready,
-    input auth_e                           hmac_request_auth,
-    input logic         [AUTH_STATE_W-1:0] hmac_request_key,
-    input logic                            state_error,
-    input logic         [   NUM_LANES-1:0] key_error,
-    input logic                            store_error
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    wr_data_valid,
+    input logic [BEAT_COUNT_W-1:0] wr_data_bytes,
+    input logic                    state_rd_valid,
+    input logic                    state_rd_result,
+    input logic [   NUM_LANES-1:0] key_rd_valid,
+    input logic [   NUM_LANES-1:0] key_rd_result,
+    input logic                    auth_rd_valid,
+    input logic                    auth_rd_result,
+    input logic                    state_error,
+    input logic [   NUM_LANES-1:0] key_error,
+    input logic                    store_error
 );
-
-  assert_hit_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hit_valid && !hit_ready) |=> (hit_valid && $stable(
-      hit
-  )));
-
-  assert_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (done_valid && !done_ready) |=> (done_valid && $stable(
-      done
-  )));
-
-  assert_rd_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_cmd_valid && !rd_cmd_ready) |=> (rd_cmd_valid && $stable(
-      rd_cmd
-  )));
-
-  assert_wr_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_cmd_valid && !wr_cmd_ready) |=> (wr_cmd_valid && $stable(
-      wr_cmd
-  )));
-
-  assert_wr_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_data_valid && !wr_data_ready) |=> (wr_data_valid && $stable(
-      wr_data
-  )));
 
   assert_wr_data_dense :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_data_valid |-> (wr_data.bytes != '0 && wr_data.bytes <= BEAT_COUNT_W'(32)));
+      wr_data_valid |-> (wr_data_bytes != '0 && wr_data_bytes <= BEAT_COUNT_W'(32)));
 
   assert_state_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,13 +50,6 @@ module arr_sa_checker
       auth_rd_valid, SA_PORT_LATENCY
   ));
 
-  assert_hmac_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (hmac_request_valid && !hmac_request_ready) |=> (hmac_request_valid && $stable(
-      hmac_request_auth
-  ) && $stable(
-      hmac_request_key
-  )));
   assert_state_error_repaired :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_rd_result && state_error |-> store_error);
@@ -111,34 +57,81 @@ module arr_sa_checker
 endmodule
 
 bind arr_sa arr_sa_checker checker_inst (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .hit_valid         (sa_esp_hit_valid),
-    .hit_ready         (esp_sa_hit_ready),
-    .hit               (sa_esp_hit),
-    .done_valid        (sa_sched_done_valid),
-    .done_ready        (sched_sa_done_ready),
-    .done              (sa_sched_done),
-    .rd_cmd_valid      (sa_dma_rd_cmd_valid),
-    .rd_cmd_ready      (dma_sa_rd_cmd_ready),
-    .rd_cmd            (sa_dma_rd_cmd),
-    .wr_cmd_valid      (sa_dma_wr_cmd_valid),
-    .wr_cmd_ready      (dma_sa_wr_cmd_ready),
-    .wr_cmd            (sa_dma_wr_cmd),
-    .wr_data_valid     (sa_dma_wr_data_valid),
-    .wr_data_ready     (dma_sa_wr_data_ready),
-    .wr_data           (sa_dma_wr_data),
-    .state_rd_valid    (esp_sa_state_rd_valid),
-    .state_rd_result   (sa_esp_state_rd_valid),
-    .key_rd_valid      (esp_sa_key_rd_valid),
-    .key_rd_result     (sa_esp_key_valid),
-    .auth_rd_valid     (esp_sa_auth_rd_valid),
-    .auth_rd_result    (sa_esp_auth_valid),
-    .hmac_request_valid(hmac_request_valid),
-    .hmac_request_ready(hmac_request_ready),
-    .hmac_request_auth (hmac_request_auth),
-    .hmac_request_key  (hmac_request_key),
-    .state_error       (sa_esp_state_error),
-    .key_error         (sa_esp_key_error),
-    .store_error       (store_error_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_data_valid  (sa_dma_wr_data_valid),
+    .wr_data_bytes  (sa_dma_wr_data.bytes),
+    .state_rd_valid (esp_sa_state_rd_valid),
+    .state_rd_result(sa_esp_state_rd_valid),
+    .key_rd_valid   (esp_sa_key_rd_valid),
+    .key_rd_result  (sa_esp_key_valid),
+    .auth_rd_valid  (esp_sa_auth_rd_valid),
+    .auth_rd_result (sa_esp_auth_valid),
+    .state_error    (sa_esp_state_error),
+    .key_error      (sa_esp_key_error),
+    .store_error    (store_error_valid)
+);
+
+
+bind arr_sa arr_handshake_checker #(
+    .WIDTH($bits(sa_hit_t))
+) hit_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (sa_esp_hit_valid),
+    .ready  (esp_sa_hit_ready),
+    .payload(sa_esp_hit)
+);
+
+bind arr_sa arr_handshake_checker #(
+    .WIDTH($bits(job_done_t))
+) done_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (sa_sched_done_valid),
+    .ready  (sched_sa_done_ready),
+    .payload(sa_sched_done)
+);
+
+bind arr_sa arr_handshake_checker #(
+    .WIDTH   ($bits(dma_cmd_t)),
+    .CHANNELS(2)
+) dma_cmd_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  ({sa_dma_rd_cmd_valid, sa_dma_wr_cmd_valid}),
+    .ready  ({dma_sa_rd_cmd_ready, dma_sa_wr_cmd_ready}),
+    .payload({sa_dma_rd_cmd, sa_dma_wr_cmd})
+);
+
+bind arr_sa arr_handshake_checker #(
+    .WIDTH($bits(dma_wr_beat_t))
+) dma_data_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (sa_dma_wr_data_valid),
+    .ready  (dma_sa_wr_data_ready),
+    .payload(sa_dma_wr_data)
+);
+
+bind arr_sa arr_handshake_checker #(
+    .WIDTH($bits(auth_e) + AUTH_STATE_W)
+) hmac_request_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (hmac_request_valid),
+    .ready  (hmac_request_ready),
+    .payload({hmac_request_auth, hmac_request_key})
+);
+
+// The tag RAMs share the scrub port rules of the SECDED RAM
+bind arr_sa_tags arr_ecc_ram_1r1w_checker tags_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .scrub_valid     (scrub_valid),
+    .scrub_ready     (scrub_ready),
+    .read_enable     (read_enable),
+    .fix_valid_q     (fix_valid_q),
+    .write_enable    (write_valid),
+    .ram_write_enable(ram_write_enable)
 );

@@ -9,7 +9,6 @@ module arr_sa_fill_reads_checker
     input logic            head_pop,
     input logic            head_offered,
     input logic            rd_cmd_valid,
-    input logic            rd_cmd_ready,
     input logic            tail_select,
     input logic            tail_request,
     input logic            drop_taken,
@@ -41,10 +40,6 @@ module arr_sa_fill_reads_checker
   assert_one_tail :
   assert property (@(posedge clk) disable iff (!rst_n) tail_request |-> drop == '0);
 
-  assert_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_cmd_valid && !rd_cmd_ready) |=> rd_cmd_valid);
-
 endmodule
 
 bind arr_sa_fill_reads arr_sa_fill_reads_checker checker_inst (
@@ -54,11 +49,19 @@ bind arr_sa_fill_reads arr_sa_fill_reads_checker checker_inst (
     .head_pop    (head_pop),
     .head_offered(head_offered),
     .rd_cmd_valid(rd_cmd_valid),
-    .rd_cmd_ready(rd_cmd_ready),
     .tail_select (tail_select),
     .tail_request(tail_request),
     .drop_taken  (drop_taken),
     .drop        (drop_q),
     .count       (count_q),
     .issued      (issued_q)
+);
+
+// A waiting read may still change from a head to a tail read, so only its valid is held
+bind arr_sa_fill_reads arr_handshake_checker read_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (rd_cmd_valid),
+    .ready  (rd_cmd_ready),
+    .payload(1'b0)
 );

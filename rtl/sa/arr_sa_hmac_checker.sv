@@ -1,13 +1,10 @@
-// HMAC state requester handshakes and chunk counts
+// HMAC state requester chunk counts and key clearing
 module arr_sa_hmac_checker
   import arr_hash_pkg::*;
 (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      hmac_engine_result_valid,
-    input logic                      engine_hmac_result_ready,
-    input logic        [STATE_W-1:0] hmac_engine_result_inner,
-    input logic        [STATE_W-1:0] hmac_engine_result_outer,
     input logic                      sa_hash_chunk_valid,
     input logic                      hash_sa_chunk_ready,
     input hash_chunk_t               sa_hash_chunk,
@@ -17,27 +14,16 @@ module arr_sa_hmac_checker
     input logic        [STATE_W-1:0] key_q
 );
 
-  logic result_stalled;
   logic chunk_fire;
   logic open_fire;
   logic [3:0] chunks_sent;
 
-  assign result_stalled = hmac_engine_result_valid && !engine_hmac_result_ready;
   assign chunk_fire = sa_hash_chunk_valid && hash_sa_chunk_ready;
-  assign open_fire = sa_hash_open_valid && hash_sa_open_ready;
+  assign open_fire  = sa_hash_open_valid && hash_sa_open_ready;
 
   logic unused_chunk;
   assign unused_chunk = ^{sa_hash_chunk.context_id, sa_hash_chunk.kind, sa_hash_chunk.bytes,
                           sa_hash_chunk.icv_half, sa_hash_chunk.data};
-
-  assert_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_stalled |=> hmac_engine_result_valid &&
-                         $stable(
-      hmac_engine_result_inner
-  ) && $stable(
-      hmac_engine_result_outer
-  ));
 
   assert_no_open_while_sending :
   assert property (@(posedge clk) disable iff (!rst_n) !(sa_hash_open_valid && sa_hash_chunk_valid));
@@ -69,9 +55,6 @@ bind arr_sa_hmac arr_sa_hmac_checker checker_inst (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .hmac_engine_result_valid(hmac_engine_result_valid),
-    .engine_hmac_result_ready(engine_hmac_result_ready),
-    .hmac_engine_result_inner(hmac_engine_result_inner),
-    .hmac_engine_result_outer(hmac_engine_result_outer),
     .sa_hash_chunk_valid     (sa_hash_chunk_valid),
     .hash_sa_chunk_ready     (hash_sa_chunk_ready),
     .sa_hash_chunk           (sa_hash_chunk),
@@ -79,4 +62,14 @@ bind arr_sa_hmac arr_sa_hmac_checker checker_inst (
     .hash_sa_open_ready      (hash_sa_open_ready),
     .alg_q                   (alg_q),
     .key_q                   (key_q)
+);
+
+bind arr_sa_hmac arr_handshake_checker #(
+    .WIDTH(2 * STATE_W)
+) result_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (hmac_engine_result_valid),
+    .ready  (engine_hmac_result_ready),
+    .payload({hmac_engine_result_inner, hmac_engine_result_outer})
 );

@@ -20,7 +20,6 @@ rtl/sa/arr_sa_fill.sv
 rtl/sa/arr_sa.sv
 rtl/sa/arr_sa_checker.sv
 rtl/sa/arr_sa_lookup_checker.sv
-rtl/sa/arr_sa_tags_checker.sv
 rtl/sa/arr_sa_unwrap_checker.sv
 rtl/sa/arr_sa_fill_reads_checker.sv
 rtl/sa/arr_sa_mark_wait_checker.sv

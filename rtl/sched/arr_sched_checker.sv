@@ -1,4 +1,4 @@
-// Port protocol and slot ownership of the scheduler
+// Port shapes and slot ownership of the scheduler
 module arr_sched_checker
   import arr_pkg::*;
 #(
@@ -9,39 +9,34 @@ module arr_sched_checker
 ) (
     // A reduced build uses only the low bits of slot and ring numbers
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       desc_valid,
-    input logic                       desc_ready,
-    input logic         [ RING_W-1:0] desc_ring,
-    input logic                       free_init_done,
-    input logic         [COUNT_W-1:0] free_count,
-    input logic                       free_head_valid,
-    input logic                       sa_req_valid,
-    input logic                       sa_req_ready,
-    input sa_req_t                    sa_req,
-    input logic                       esp_job_valid,
-    input logic         [  JOB_W-1:0] esp_job_id,
-    input logic                       cmd_valid,
-    input logic                       cmd_ready,
-    input dma_cmd_t                   cmd,
-    input logic                       data_valid,
-    input logic                       data_ready,
-    input dma_wr_beat_t               data,
-    input logic                       retire_valid,
-    input logic         [        2:0] retire_count,
-    input logic                       alloc_valid,
-    input logic         [  JOB_W-1:0] alloc_job,
-    input logic         [        1:0] alloc_route,
-    input logic                       done_valid,
-    input logic         [  JOB_W-1:0] done_job,
-    input logic                       free_valid,
-    input logic         [  JOB_W-1:0] free_job,
-    input logic                       timeout_valid,
-    input logic         [  JOB_W-1:0] timeout_job,
-    input logic                       timeout_abandoned,
-    input logic         [COUNT_W-1:0] lookup_count,
-    input logic         [COUNT_W-1:0] immediate_count
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   desc_valid,
+    input logic                   desc_ready,
+    input logic     [ RING_W-1:0] desc_ring,
+    input logic                   free_init_done,
+    input logic     [COUNT_W-1:0] free_count,
+    input logic                   free_head_valid,
+    input logic                   sa_req_valid,
+    input sa_req_t                sa_req,
+    input logic                   esp_job_valid,
+    input logic     [  JOB_W-1:0] esp_job_id,
+    input logic                   cmd_valid,
+    input dma_cmd_t               cmd,
+    input logic                   retire_valid,
+    input logic     [        2:0] retire_count,
+    input logic                   alloc_valid,
+    input logic     [  JOB_W-1:0] alloc_job,
+    input logic     [        1:0] alloc_route,
+    input logic                   done_valid,
+    input logic     [  JOB_W-1:0] done_job,
+    input logic                   free_valid,
+    input logic     [  JOB_W-1:0] free_job,
+    input logic                   timeout_valid,
+    input logic     [  JOB_W-1:0] timeout_job,
+    input logic                   timeout_abandoned,
+    input logic     [COUNT_W-1:0] lookup_count,
+    input logic     [COUNT_W-1:0] immediate_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -126,24 +121,6 @@ module arr_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(lookup_count) + 32'(immediate_count) <= NUM_JOBS);
 
-  // Output handshakes hold until taken
-  assert_sa_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sa_req_valid && !sa_req_ready |=> sa_req_valid && $stable(
-      sa_req
-  ));
-
-  assert_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_ready |=> cmd_valid && $stable(
-      cmd
-  ));
-
-  assert_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      data_valid && !data_ready |=> data_valid && $stable(
-      data
-  ));
-
   assert_cmd_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> cmd.length inside {LEN_W'(16), LEN_W'(32), LEN_W'(48), LEN_W'(64)});
@@ -156,37 +133,62 @@ bind arr_sched arr_sched_checker #(
     .COUNT_W  ($clog2(NUM_JOBS + 1)),
     .PKA_EN   (PKA_EN)
 ) checker_inst (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .desc_valid     (host_sched_desc_valid),
-    .desc_ready     (sched_host_desc_ready),
-    .desc_ring      (host_sched_desc.ring),
-    .free_init_done (free_init_done),
-    .free_count     (free_count),
-    .free_head_valid(free_head_valid),
-    .sa_req_valid   (sched_sa_req_valid),
-    .sa_req_ready   (sa_sched_req_ready),
-    .sa_req         (sched_sa_req),
-    .esp_job_valid  (sched_esp_job_valid),
-    .esp_job_id     (sched_esp_job_id),
-    .cmd_valid      (sched_dma_wr_cmd_valid),
-    .cmd_ready      (dma_sched_wr_cmd_ready),
-    .cmd            (sched_dma_wr_cmd),
-    .data_valid     (sched_dma_wr_data_valid),
-    .data_ready     (dma_sched_wr_data_ready),
-    .data           (sched_dma_wr_data),
-    .retire_valid   (sched_host_retire_valid),
-    .retire_count   (sched_host_retire.count),
-    .alloc_valid    (alloc_valid),
-    .alloc_job      (alloc.job),
-    .alloc_route    (alloc.route),
-    .done_valid     (done_keep_d1),
-    .done_job       (done_job_d1),
-    .free_valid     (free_valid),
-    .free_job       (free_job),
-    .timeout_valid  (err_sched_timeout_valid),
-    .timeout_job    (err_sched_timeout_job),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .desc_valid       (host_sched_desc_valid),
+    .desc_ready       (sched_host_desc_ready),
+    .desc_ring        (host_sched_desc.ring),
+    .free_init_done   (free_init_done),
+    .free_count       (free_count),
+    .free_head_valid  (free_head_valid),
+    .sa_req_valid     (sched_sa_req_valid),
+    .sa_req           (sched_sa_req),
+    .esp_job_valid    (sched_esp_job_valid),
+    .esp_job_id       (sched_esp_job_id),
+    .cmd_valid        (sched_dma_wr_cmd_valid),
+    .cmd              (sched_dma_wr_cmd),
+    .retire_valid     (sched_host_retire_valid),
+    .retire_count     (sched_host_retire.count),
+    .alloc_valid      (alloc_valid),
+    .alloc_job        (alloc.job),
+    .alloc_route      (alloc.route),
+    .done_valid       (done_keep_d1),
+    .done_job         (done_job_d1),
+    .free_valid       (free_valid),
+    .free_job         (free_job),
+    .timeout_valid    (err_sched_timeout_valid),
+    .timeout_job      (err_sched_timeout_job),
     .timeout_abandoned(dma_timeout_abandoned),
-    .lookup_count   (lookup_count),
-    .immediate_count(immediate_count)
+    .lookup_count     (lookup_count),
+    .immediate_count  (immediate_count)
+);
+
+bind arr_sched arr_handshake_checker #(
+    .WIDTH($bits(sa_req_t))
+) sa_req_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (sched_sa_req_valid),
+    .ready  (sa_sched_req_ready),
+    .payload(sched_sa_req)
+);
+
+bind arr_sched arr_handshake_checker #(
+    .WIDTH($bits(dma_cmd_t))
+) dma_cmd_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (sched_dma_wr_cmd_valid),
+    .ready  (dma_sched_wr_cmd_ready),
+    .payload(sched_dma_wr_cmd)
+);
+
+bind arr_sched arr_handshake_checker #(
+    .WIDTH($bits(dma_wr_beat_t))
+) dma_data_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (sched_dma_wr_data_valid),
+    .ready  (dma_sched_wr_data_ready),
+    .payload(sched_dma_wr_data)
 );

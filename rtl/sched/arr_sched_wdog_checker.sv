@@ -1,4 +1,4 @@
-// Timeout request handshake and slot release of the engine watchdog
+// Timeout requests and slot release of the engine watchdog
 module arr_sched_wdog_checker
   import arr_pkg::*;
 #(
@@ -7,25 +7,20 @@ module arr_sched_wdog_checker
     input logic                clk,
     input logic                rst_n,
     input logic                timeout_valid,
-    input logic                timeout_ready,
-    input logic    [JOB_W-1:0] timeout_job,
+    input logic [   JOB_W-1:0] timeout_job,
     input logic                done_valid,
     input logic                done_timeout,
     input logic                done_drop,
     input logic                free_valid,
-    input logic    [JOB_W-1:0] free_job,
+    input logic [   JOB_W-1:0] free_job,
     input logic                late_done,
     input logic                timeout_accept,
-    input logic    [  JOB_W:0] held_count,
+    input logic [     JOB_W:0] held_count,
     input logic [NUM_JOBS-1:0] abandoned_q,
     input logic [NUM_JOBS-1:0] held_q
 );
 
   localparam int unsigned JOB_INDEX_W = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
-
-  assert_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      timeout_valid && !timeout_ready |=> timeout_valid && $stable(timeout_job));
 
   assert_request_slot :
   assert property (@(posedge clk) disable iff (!rst_n) timeout_valid |-> 32'(timeout_job) < NUM_JOBS);
@@ -46,7 +41,9 @@ module arr_sched_wdog_checker
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) <= NUM_JOBS);
 
   assert_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) == 32'($countones(abandoned_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_count) == 32'($countones(
+      abandoned_q
+  )));
 
   assert_release_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,7 +57,6 @@ bind arr_sched_wdog arr_sched_wdog_checker #(
     .clk           (clk),
     .rst_n         (rst_n),
     .timeout_valid (timeout_valid),
-    .timeout_ready (timeout_ready),
     .timeout_job   (timeout_job),
     .done_valid    (done_valid),
     .done_timeout  (done_timeout),
@@ -72,4 +68,14 @@ bind arr_sched_wdog arr_sched_wdog_checker #(
     .held_count    (held_count),
     .abandoned_q   (abandoned_q),
     .held_q        (held_q)
+);
+
+bind arr_sched_wdog arr_handshake_checker #(
+    .WIDTH(JOB_W)
+) request_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (timeout_valid),
+    .ready  (timeout_ready),
+    .payload(timeout_job)
 );
