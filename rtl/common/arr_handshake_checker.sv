@@ -1,10 +1,8 @@
-// Valid/ready rules shared by every unit port
+// Valid/ready rules of one or more channels of equal payload width
 //
-// One instance watches CHANNELS channels of equal payload width. An offered item must stay
-// offered and unchanged until it is taken. A channel whose bit is set in RESET_VALID_LOW or
-// RESET_READY_LOW must also keep that signal low in reset, from the second sampled cycle on,
-// because power-up values can still show in the first. A channel without a ready is bound
-// with its ready tied high.
+// A channel whose bit is set in RESET_VALID_LOW or RESET_READY_LOW also keeps that signal low
+// in reset from the second sampled cycle on, because power-up values can still show in the
+// first. A channel without a ready is bound with its ready tied high.
 module arr_handshake_checker #(
     parameter int unsigned                WIDTH           = 1,
     parameter int unsigned                CHANNELS        = 1,

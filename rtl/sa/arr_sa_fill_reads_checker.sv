@@ -57,11 +57,12 @@ bind arr_sa_fill_reads arr_sa_fill_reads_checker checker_inst (
     .issued      (issued_q)
 );
 
-// A waiting read may still change from a head to a tail read, so only its valid is held
-bind arr_sa_fill_reads arr_handshake_checker read_checker (
+bind arr_sa_fill_reads arr_handshake_checker #(
+    .WIDTH($bits(dma_cmd_t))
+) read_checker (
     .clk    (clk),
     .rst_n  (rst_n),
     .valid  (rd_cmd_valid),
     .ready  (rd_cmd_ready),
-    .payload(1'b0)
+    .payload(rd_cmd)
 );
