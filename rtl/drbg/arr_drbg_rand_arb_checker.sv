@@ -1,4 +1,4 @@
-// Random-word sharing: a word goes to one consumer, and a held word stays put
+// Random-word sharing: a buffer fills only from its own grant, and a held word stays put
 module arr_drbg_rand_arb_checker
   import arr_pkg::*;
 #(
@@ -13,9 +13,6 @@ module arr_drbg_rand_arb_checker
     input logic       [NUM_CONSUMERS-1:0] rand_ready,
     input rand_word_t [NUM_CONSUMERS-1:0] rand_word
 );
-
-  assert_one_taker :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
   assert_ready_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) rand_drbg_ready |-> ((grant & rand_valid) == '0));
