@@ -98,6 +98,15 @@ Shared modules live in ``rtl/common``: the package ``arr_pkg``, the RAM wrappers
 ``arr_rr_arb`` and ``arr_wrr_arb``, the SECDED encoder and decoder, ``arr_reset_sync``
 and the iterative AES core ``arr_aes_iter`` used by the key engine.
 
+Assertions sit in checker modules (files ending in ``_checker.sv``) that are bound to the
+RTL, so synthesis and ``make elab`` never read them. The valid/ready rules that every port
+shares are written once, in ``arr_handshake_checker``: an offered item stays offered and
+unchanged until it is taken, and a port can also require its valid or its ready to stay
+low in reset. One instance watches any number of channels of one payload width, so a unit
+binds it once per channel type (the DMA, for example, binds one instance for the read and
+write commands of all its streams). The unit's own checker keeps only the rules that
+belong to that unit, such as beat shapes, bounds, ordering and latencies.
+
 Unit links
 ~~~~~~~~~~
 
