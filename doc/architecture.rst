@@ -93,8 +93,8 @@ AES lanes           ``arr_aes_lane``     two 28-stage AES pipelines with GHASH a
 ChaCha lane         ``arr_chacha_lane``  ChaCha20 ring and Poly1305 (``CHACHA_EN=1``)
 ==================  ===================  ====================================================
 
-Shared modules live in ``rtl/common``: the package ``arr_pkg``, the RAM wrappers
-``arr_ram_1rw`` and ``arr_ram_1r1w``, ``arr_fifo``, ``arr_reg_slice``, the arbiters
+Shared modules live in ``rtl/common``: the package ``arr_pkg``, the RAM wrapper
+``arr_ram_1r1w`` with its macro tiling, ``arr_fifo``, ``arr_reg_slice``, the arbiters
 ``arr_rr_arb`` and ``arr_wrr_arb``, the SECDED encoder and decoder, ``arr_reset_sync``
 and the iterative AES core ``arr_aes_iter`` used by the key engine.
 
@@ -1891,7 +1891,7 @@ that software sees are in the interface specification (Ring commands).
 Memories
 --------
 
-All RAMs go through ``arr_ram_1rw`` or ``arr_ram_1r1w``. Both have a one-cycle read, and a
+All RAMs go through ``arr_ram_1r1w``. It has a one-cycle read, and a
 read of the address being written returns the old word. ``arr_sa_ecc_ram`` and
 ``arr_ecc_ram_1r1w`` add SECDED around the 1R1W wrapper. ``arr_ecc_ram_1r1w`` also has the
 scrub port and the error injection of the error manager, and holds the job table words and
@@ -1915,9 +1915,7 @@ per macro. Each macro there has a simulation model of our own in ``rtl/common/ma
 because the platform ships only black boxes and a register file model with a different
 port list. The models hold read data while ``ren_in`` is low and return the old word when
 one row is read and written in the same cycle, which the wrapper relies on. Synthesis
-leaves the models out and takes the macros from the platform libraries. ``arr_ram_1rw``
-has no instance in this build and no macro tiling, and it stops at elaboration above
-4,096 bits.
+leaves the models out and takes the macros from the platform libraries.
 
 ================================  ================  ========================  ======  ============================
 Memory                            Owner             Entries                   SECDED  Built from

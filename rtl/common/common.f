@@ -5,7 +5,6 @@ rtl/common/arr_handshake_checker.sv
 rtl/common/arr_fifo_checker.sv
 rtl/common/arr_ram_fifo.sv
 rtl/common/arr_ram_fifo_checker.sv
-rtl/common/arr_ram_1rw.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeregfile_128x64.sv
