@@ -708,8 +708,8 @@ an RSA unwrap a fill takes roughly twice its usual time. The device key never le
 ESP engine
 ----------
 
-``arr_esp`` runs AES-GCM, ChaCha20-Poly1305, and NULL and AES-CTR encryption with HMAC in
-both directions, and AES-CBC with HMAC inbound, in tunnel and transport mode, with IPv4 and IPv6 headers.
+``arr_esp`` runs AES-GCM, ChaCha20-Poly1305, and NULL, AES-CTR and AES-CBC encryption with
+HMAC in both directions, in tunnel and transport mode, with IPv4 and IPv6 headers.
 
 =======================  =================================================================
 Module                   Contents
@@ -724,8 +724,8 @@ Module                   Contents
 ``arr_esp_commit``       per-SA commit order of inbound results
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
-``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR and CBC decrypt blocks to the
-                         lanes' HMAC port
+``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR and CBC blocks to the lanes' HMAC
+                         port, 16 CBC encrypt chains, 2,048-block window
 ``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
                          chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -850,6 +850,13 @@ lane is written, so ``arr_esp_hmac`` gets the hashed block and the written text 
 side. The ICV bytes of an inbound packet are taken from the block as read. NULL blocks
 pass the queue with no lane cycle.
 
+Outbound CBC sends the IV as a second associated-data block behind the ESP header, and the
+dispatch frame carries the descriptor's IV behind SPI and sequence number (the frame is 96
+bytes, enough for a 60-byte IPv4 header, 8 header bytes and 16 IV bytes). Dispatch pads the
+text to 16 bytes and adds the difference to the GCM-sized output length. The AES pass sends
+each plaintext block as a counter block of zero data whose counter is the plaintext XOR the
+chaining value, so the port returns the ciphertext as it is.
+
 Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
 schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
 and the ingress sends the first 16 stream bytes as associated data, which is also where
@@ -880,8 +887,9 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* Outbound AES-CBC is refused with malformed descriptor. It needs the lanes' CBC slots,
-  their window bursts on the LANE3 stream and the IV from the descriptor or the DRBG.
+* Outbound AES-CBC encrypts one block at a time, each block waiting for the ciphertext of
+  the one before (about 32 cycles a block), and jobs with ``IV_DRBG`` are refused with
+  malformed descriptor.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
   at once and the final burst when the ICV returns would remove that wait. With the

@@ -1013,8 +1013,8 @@ has 8 header bytes, a 16-byte IV, 1,408 bytes of ciphertext and a 16-byte ICV be
 outer header. Inbound HMAC jobs go through the same commit and the same check order as
 AES-GCM jobs, so an ICV mismatch leaves the window and the inbound counters unchanged. An
 inbound AES-CBC packet whose ciphertext is not a whole number of 16-byte blocks is malformed
-descriptor. In this build the ESP engine runs NULL and AES-CTR encryption with each of the
-four HMACs in both directions and AES-CBC inbound, and outbound jobs on an AES-CBC SA
+descriptor. In this build the ESP engine runs NULL, AES-CTR and AES-CBC encryption with each
+of the four HMACs in both directions, and outbound jobs on an AES-CBC SA with ``IV_DRBG`` set
 complete with malformed descriptor.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.

@@ -68,7 +68,9 @@ Testbench                   What it covers
                             bit, inbound CBC with each HMAC and key size, and CBC packets with a
                             flipped ICV or ciphertext bit, a wrong pad length under a good ICV
                             and a ciphertext of part blocks, CBC output held until the AES pass
-                            is full, HMAC states with an uncorrectable error (nothing
+                            is full, outbound CBC with each HMAC and key size at odd source and
+                            destination offsets, every pad length, 32 packets under held and
+                            then 30% W ready, and read and write errors in mid-packet, HMAC states with an uncorrectable error (nothing
                             written to the destination), the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
@@ -306,8 +308,7 @@ Module                             Tests
                                    alone: every pair in both directions and modes, CBC payloads of
                                    12 to 64 bytes over scatter-gather, a bad ICV byte in each
                                    position of the 32-byte and 12-byte ICVs, the ``sa_add`` rules,
-                                   and HMAC rings beside GCM rings. The cases with outbound CBC jobs
-                                   are strict expected failures while the ESP engine refuses them
+                                   and HMAC rings beside GCM rings
 ``top_chacha``                     ChaCha20-Poly1305 ``sa_add`` (and refusal of short keys), outbound
                                    in tunnel (IPv4 and IPv6 outer) and transport mode with ESN on and
                                    off at lengths around the block edges, inbound from scapy with an
@@ -404,14 +405,14 @@ Module                             Tests
                                    within 5% (design review case D). CBC IVs with ``IV_DRBG``:
                                    fault-check failure before instantiate and after a health test
                                    failure, and otherwise distinct blocks of the CTR_DRBG model's
-                                   output. The cases with outbound AES-CBC jobs are strict
-                                   expected failures while the ESP engine refuses them
+                                   output. ``cbc_iv_from_drbg`` is a strict expected failure
+                                   while the ESP engine refuses ``IV_DRBG`` on outbound CBC jobs
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings with
                                    200-cycle reads and 10% drops on AR, AW and W, from the first
                                    doorbell to the last record write, outbound against 25 Gb/s and
-                                   inbound reported. A strict expected failure while the ESP engine
-                                   refuses outbound AES-CBC
+                                   inbound reported. A strict expected failure while outbound CBC
+                                   encrypts one block at a time
 ``top_corners``                    five SAs of one cache set used in turn (four outbound, one
                                    inbound) and a fifth SA beside four kept busy, zeroize with
                                    jobs in flight and jobs rung in while it runs, SLVERR on two

@@ -45,9 +45,9 @@ def test_perf_target1(measure):
     )
 
 
-# Target 2 on the same model. Outbound AES-CBC with HMAC is not built yet, so the block
-# completes the run's outbound jobs with malformed descriptor.
-@pytest.mark.xfail(strict=True, reason="target 2: outbound AES-CBC with HMAC is not built, its jobs complete with malformed descriptor")
+# Target 2 on the same model. Outbound AES-CBC encrypts one block at a time, far below the
+# target rate.
+@pytest.mark.xfail(strict=True, reason="target 2: outbound AES-CBC encrypts one block at a time, about 32 cycles a block")
 def test_perf_target2():
     sim.run(
         toplevel="arr_top",

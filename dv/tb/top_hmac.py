@@ -1,12 +1,10 @@
 """SA records for the HMAC algorithm pairs at the top level."""
 
-import struct
-
 import cocotb
 from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
 
 from driver import inner_packet, sa_fields
-from model import crypto, hmac_spec, layouts
+from model import crypto, hmac_spec
 from model.header import H
 from top_esp import bring_up
 
@@ -16,22 +14,6 @@ AUTHS = {
     H.AUTH_SHA384_192: "SHA384_192",
     H.AUTH_SHA512_256: "SHA512_256",
 }
-
-
-class CbcOutRefusedModel(hmac_spec.HmacModel):
-    """The HMAC model for sa_add and the table record, with outbound ESP jobs on CBC SAs refused
-    as malformed before they change any state, because the ESP engine's HMAC class does not
-    encrypt CBC yet."""
-
-    def _esp(self, expected, desc, sa_base):
-        sa_index = struct.unpack(layouts.ESP_FORMAT, desc)[4]
-        sa = self.sas.get(sa_index)
-        if (sa is not None and sa.valid and hmac_spec.is_hmac_pair(sa.fields.cipher, sa.fields.auth)
-                and sa.fields.cipher == H.CIPHER_AES_CBC and not sa.fields.inbound):
-            expected.sa_index = sa_index
-            expected.note = "outbound CBC refused by the ESP engine"
-            return expected
-        return super()._esp(expected, desc, sa_base)
 
 
 def hmac_material(rng, aes_key, auth):
@@ -55,11 +37,10 @@ def staged(env, index, cipher, auth, key_bytes, material=None, **options):
 async def sa_add_algorithm_pairs(dut):
     """Every HMAC pair of the interface specification is added with its own key material, and
     its table record holds the sealed AES field and HMAC states of the model. Every pair outside
-    the table is refused. Outbound ESP jobs on the CBC SAs are refused as malformed while the
-    ESP engine's HMAC class does not encrypt CBC, and a GCM SA added behind them still carries
-    packets."""
+    the table is refused. One ESP job on each added SA runs against the model, and a GCM SA
+    added behind them still carries packets."""
     env = await bring_up(dut, seed=131)
-    model = CbcOutRefusedModel(env.memory.read)
+    model = hmac_spec.HmacModel(env.memory.read)
     model.sa_base = env.model.sa_base
     model.chacha_enabled = env.model.chacha_enabled
     model.load_device_key(env.model.device_key)
@@ -104,8 +85,7 @@ async def sa_add_algorithm_pairs(dut):
     await env.doorbell(0)
     await env.wait_done()
 
-    # One job on each HMAC SA fills its entry, and outbound jobs on CBC SAs are refused at
-    # dispatch
+    # One job on each HMAC SA fills its entry
     jobs = []
     for fields in added:
         packet = inner_packet(env.rng, env.rng.randrange(40, 400))
@@ -113,8 +93,7 @@ async def sa_add_algorithm_pairs(dut):
             jobs.append(env.esp_in(0, fields.index, packet, slack=128))
         else:
             jobs.append(env.esp_out(0, fields.index, packet, slack=128))
-    assert all(job.status == H.ST_MALFORMED for job, fields in zip(jobs, added)
-               if fields.cipher == H.CIPHER_AES_CBC and not fields.inbound)
+    assert all(job.status == H.ST_SUCCESS for job, fields in zip(jobs, added) if not fields.inbound)
 
     good = sa_fields(env.rng, index)
     env.sa_add(0, good)

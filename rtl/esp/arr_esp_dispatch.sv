@@ -198,6 +198,7 @@ module arr_esp_dispatch
     auth_e                       auth;
     logic [4:0]                  iv_len;
     logic                        cbc;
+    logic [3:0]                  cbc_pad;
     logic [5:0]                  icv_len;
     logic [LEN_W:0]              hmac_text_len;
     logic [LEN_W:0]              hmac_out_len;
@@ -221,6 +222,8 @@ module arr_esp_dispatch
   logic [LEN_W-1:0] gcm_out_len;
   logic [6:0] hmac_delta;
   logic [6:0] hmac_overhead;
+  logic [3:0] cbc_payload;
+  logic [3:0] cbc_extra;
 
   always_comb begin
     checked = '0;
@@ -260,18 +263,23 @@ module arr_esp_dispatch
     hmac_overhead = 7'(ESP_HDR_BYTES) + 7'(checked.iv_len) + 7'(checked.icv_len);
     hmac_delta = hmac_overhead - 7'(ESP_HDR_IV_BYTES + ICV_BYTES);
     checked.hmac_text_len = {1'b0, op_s4.body_len_transport} - (LEN_W + 1)'(hmac_overhead);
+    // CBC pads to 16 bytes where GCM pads to 4, which adds 0, 4, 8 or 12 bytes
+    cbc_payload = sa_esp_params.tunnel ? op_s4.src_len[3:0] : op_s4.body_len_transport[3:0];
+    checked.cbc_pad = 4'd14 - cbc_payload;
+    cbc_extra = checked.cbc ? {checked.cbc_pad[3:2], 2'b00} : 4'd0;
     if (op_s4.hit.inbound) begin
       checked.hmac_out_len = sa_esp_params.tunnel ? checked.hmac_text_len :
           ({1'b0, op_s4.src_len} - (LEN_W + 1)'(hmac_overhead));
     end else begin
-      checked.hmac_out_len = {1'b0, gcm_out_len} + {{(LEN_W - 6) {hmac_delta[6]}}, hmac_delta};
+      checked.hmac_out_len = {1'b0, gcm_out_len} + {{(LEN_W - 6) {hmac_delta[6]}}, hmac_delta} +
+          (LEN_W + 1)'(cbc_extra);
     end
     if (checked.hmac) begin
       mode_fit = 1'b1;
     end
     checked.malformed = mode_bad || !mode_fit || (op_s4.hit.inbound != sa_esp_params.inbound) ||
         !cipher_supported(sa_esp_params.cipher, CHACHA_EN) ||
-        (sa_esp_params.cipher == CIPHER_AES_CBC && !op_s4.hit.inbound) ||
+        (checked.cbc && !op_s4.hit.inbound && op_s4.iv_drbg) ||
         (sa_esp_params.cipher != op_s4.hit.cipher) ||
         (op_s4.hit.inbound && op_s4.spi != sa_esp_params.spi);
     checked.exhausted = sa_esp_params.esn ? (&state_current.seq) :
@@ -315,9 +323,9 @@ module arr_esp_dispatch
   esp_dispatched_t record;
   logic [FRAME_LEN_W-1:0] ip_len_out;
   logic [FRAME_BYTES*8-1:0] frame;
-  logic [127:0] esp_header;
+  logic [191:0] esp_header;
   logic [LEN_W-1:0] payload_len;
-  logic [1:0] pad_len;
+  logic [3:0] pad_len;
   logic hmac_short;
   logic hmac_long;
   logic hmac_malformed;
@@ -395,14 +403,20 @@ module arr_esp_dispatch
     state_new.packets = checked_s5.packets_next;
     state_new.soft_fired = checked_s5.state_old.soft_fired || soft_reached;
 
-    // Outbound frame: IP header, SPI, low sequence word and the 8-byte IV
+    // Outbound frame: IP header, SPI, low sequence word and the IV, which is the 64-bit number
+    // for GCM and CTR and the descriptor's 16 bytes for CBC
     payload_len = checked_s5.tunnel ? op.src_len : op.body_len_transport;
-    pad_len = 2'd2 - payload_len[1:0];
+    pad_len = checked_s5.cbc ? checked_s5.cbc_pad : {2'b00, 2'd2 - payload_len[1:0]};
     ip_len_out = op.ip_len;
     if (outbound && checked_s5.tunnel) begin
       ip_len_out = checked_s5.outer_ipv6 ? FRAME_LEN_W'(40) : FRAME_LEN_W'(20);
     end
-    esp_header = swap_block({checked_s5.spi, checked_s5.seq_next[31:0], checked_s5.seq_next});
+    esp_header = {
+      64'd0, swap_block({checked_s5.spi, checked_s5.seq_next[31:0], checked_s5.seq_next})
+    };
+    if (checked_s5.cbc) begin
+      esp_header[191:64] = op.iv;
+    end
     frame = '0;
     for (int index = 0; index < IP_MAX_BYTES; index++) begin
       if (FRAME_LEN_W'(index) < ip_len_out) begin
@@ -414,7 +428,7 @@ module arr_esp_dispatch
     if (outbound) begin
       for (int words = 5; words <= 15; words++) begin
         if (ip_len_out == FRAME_LEN_W'(4 * words)) begin
-          frame[32*words+:128] = esp_header;
+          frame[32*words+:192] = esp_header;
         end
       end
     end
@@ -439,7 +453,8 @@ module arr_esp_dispatch
     record.frame = frame;
     if (outbound) begin
       record.seq = checked_s5.seq_next;
-      record.iv = checked_s5.seq_next;
+      record.iv = checked_s5.cbc ? op.iv : {64'd0, checked_s5.seq_next};
+      record.iv_drbg = checked_s5.cbc && op.iv_drbg;
       record.read_offset = checked_s5.tunnel ? '0 : LEN_W'(op.ip_len);
       record.read_len = payload_len;
       record.payload_len = payload_len;

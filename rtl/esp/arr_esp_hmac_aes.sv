@@ -49,6 +49,7 @@ module arr_esp_hmac_aes
   // Packet cipher, taken from the setup block
   logic packet_cipher;
   logic packet_cbc;
+  logic packet_encrypt;
   logic [127:0] chain;
   // Only the cipher of the setup block is read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -61,16 +62,12 @@ module arr_esp_hmac_aes
     if (!rst_n) begin
       packet_cipher <= 1'b0;
       packet_cbc <= 1'b0;
+      packet_encrypt <= 1'b0;
     end else if (aes_ingress_ready && ingress_aes_block.op == LANE_OP_J0) begin
       packet_cipher <= (block_setup.cipher == CIPHER_AES_CTR) ||
           (block_setup.cipher == CIPHER_AES_CBC);
       packet_cbc <= (block_setup.cipher == CIPHER_AES_CBC);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aes_ingress_ready) begin
-      chain <= ingress_aes_block.data;
+      packet_encrypt <= (block_setup.cipher == CIPHER_AES_CBC) && !ingress_aes_block.inbound;
     end
   end
 
@@ -83,12 +80,52 @@ module arr_esp_hmac_aes
   logic issue;
   logic result_valid_in;
   logic [127:0] result_data_in;
+  logic encrypt_block;
+  logic encrypt_wait;
+  logic encrypt_follow;
+  logic [COUNT_W-1:0] inflight;
 
   assign block_cipher = packet_cipher && (ingress_aes_block.op == LANE_OP_DATA);
+  assign encrypt_block = block_cipher && packet_encrypt;
   assign pass_room = (pass_count < COUNT_W'(DEPTH - 1));
-  assign lane_free = |lane_esp_hmac_ready;
+  assign lane_free = (|lane_esp_hmac_ready) &&
+      (!encrypt_block || (inflight == '0 && !encrypt_wait));
   assign aes_ingress_ready = ingress_aes_valid && pass_room && (!block_cipher || lane_free);
   assign issue = aes_ingress_ready && block_cipher;
+
+  // CBC encrypt chains on the ciphertext of the block before, so each block waits until the
+  // lanes are empty and the first result back is its own
+  // The last result of a packet can come back after the next packet's IV has set the chain,
+  // so only a result with no other block taken since its issue becomes the chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      encrypt_wait <= 1'b0;
+      encrypt_follow <= 1'b0;
+      inflight <= '0;
+    end else begin
+      if (issue && encrypt_block) begin
+        encrypt_wait <= 1'b1;
+      end else if (result_valid_in) begin
+        encrypt_wait <= 1'b0;
+      end
+      if (issue && encrypt_block) begin
+        encrypt_follow <= 1'b1;
+      end else if (aes_ingress_ready) begin
+        encrypt_follow <= 1'b0;
+      end
+      if (issue != result_valid_in) begin
+        inflight <= issue ? inflight + 1'b1 : inflight - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aes_ingress_ready && !encrypt_block) begin
+      chain <= ingress_aes_block.data;
+    end else if (encrypt_wait && encrypt_follow && result_valid_in) begin
+      chain <= result_data_in;
+    end
+  end
 
   // The first lane with a free cycle takes the block
   logic lane_taken;
@@ -103,7 +140,12 @@ module arr_esp_hmac_aes
 
   always_comb begin
     esp_lane_hmac_block = ingress_aes_block;
-    if (packet_cbc) begin
+    // An encrypt block goes as a counter block of zero data, which returns the ciphertext
+    if (packet_encrypt) begin
+      esp_lane_hmac_block.op = LANE_OP_DATA;
+      esp_lane_hmac_block.data = '0;
+      esp_lane_hmac_block.counter = ingress_aes_block.data ^ chain;
+    end else if (packet_cbc) begin
       esp_lane_hmac_block.op = LANE_OP_CBC_DEC;
       esp_lane_hmac_block.counter = chain;
     end

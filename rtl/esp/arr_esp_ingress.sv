@@ -58,9 +58,10 @@ module arr_esp_ingress
     logic         error;
   } lane_keys_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FEED_J0,
     FEED_AAD,
+    FEED_IV,
     FEED_DATA,
     FEED_LEN
   } feed_state_e;
@@ -238,7 +239,7 @@ module arr_esp_ingress
   logic [31:0] block_counter;
   logic [LEN_W-1:0] text_left;
   logic [LEN_W-1:0] stream_left;
-  logic [2:0] trailer_sent;
+  logic [4:0] trailer_sent;
   logic half;
   logic [127:0] icv;
   logic [4:0] icv_fill;
@@ -247,6 +248,7 @@ module arr_esp_ingress
   logic [(1<<LANE_PACKET_W)-1:0] key_error;
   logic iv_pending;
   logic cbc_inbound;
+  logic cbc_outbound;
 
   logic start;
   logic data_needed;
@@ -258,7 +260,7 @@ module arr_esp_ingress
   logic [127:0] text_le;
   logic [127:0] icv_bytes;
   logic [127:0] icv_next;
-  logic [2:0] trailer_index;
+  logic [4:0] trailer_index;
   logic icv_only;
   logic block_valid;
   logic consume;
@@ -266,6 +268,8 @@ module arr_esp_ingress
 
   // An inbound CBC packet of the HMAC framer reads its IV as the first stream block
   assign cbc_inbound = HMAC && job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
+  // An outbound CBC packet sends its IV as a second AAD block, behind the ESP header
+  assign cbc_outbound = HMAC && !job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
 
   assign start = (feed_state == FEED_J0) && feed_valid && keys_valid && egress_ingress_ready &&
       lane_in_ready;
@@ -285,10 +289,10 @@ module arr_esp_ingress
     if (!job.hit.inbound) begin
       for (int index = 0; index < 16; index++) begin
         if (5'(index) >= payload_bytes) begin
-          trailer_index = 3'(5'(index) - payload_bytes) + trailer_sent;
-          if (trailer_index < 3'(job.pad_len)) begin
+          trailer_index = (5'(index) - payload_bytes) + trailer_sent;
+          if (trailer_index < 5'(job.pad_len)) begin
             text_le[8*index+:8] = 8'(trailer_index) + 8'd1;
-          end else if (trailer_index == 3'(job.pad_len)) begin
+          end else if (trailer_index == 5'(job.pad_len)) begin
             text_le[8*index+:8] = 8'(job.pad_len);
           end else begin
             text_le[8*index+:8] = job.next_header;
@@ -326,14 +330,14 @@ module arr_esp_ingress
     end
     block.packet = packet;
     // The SA record keeps the salt little-endian, so its first nonce byte sits in bits [7:0]
-    block.counter = {swap_word(job.salt), job.iv, block_counter};
+    block.counter = {swap_word(job.salt), job.iv[63:0], block_counter};
     block_valid = 1'b0;
     consume = 1'b0;
     unique case (feed_state)
       FEED_J0: begin
         block.op = LANE_OP_J0;
         block.first = 1'b1;
-        block.counter = {swap_word(job.salt), job.iv, 32'd1};
+        block.counter = {swap_word(job.salt), job.iv[63:0], 32'd1};
         if (HMAC) begin
           block.data = hmac_setup_t'{
               entry: job.hit.entry,
@@ -349,7 +353,7 @@ module arr_esp_ingress
         block.op = LANE_OP_AAD;
         if (HMAC) begin
           block.bytes = 5'(ESP_HDR_BYTES) + ((job.hit.cipher == CIPHER_AES_CTR) ? 5'd8 : 5'd0);
-          block.data  = {job.spi, job.seq[31:0], job.iv};
+          block.data  = {job.spi, job.seq[31:0], job.iv[63:0]};
         end else if (job.esn) begin
           block.bytes = 5'd12;
           block.data  = {job.spi, job.seq[63:32], job.seq[31:0], 32'd0};
@@ -357,6 +361,12 @@ module arr_esp_ingress
           block.bytes = 5'd8;
           block.data  = {job.spi, job.seq[31:0], 64'd0};
         end
+        block_valid = lane_in_ready;
+      end
+      FEED_IV: begin
+        block.op = LANE_OP_AAD;
+        block.bytes = 5'd16;
+        block.data = swap_block(job.iv);
         block_valid = lane_in_ready;
       end
       FEED_DATA: begin
@@ -412,6 +422,11 @@ module arr_esp_ingress
         end
         FEED_AAD: begin
           if (lane_in_ready) begin
+            feed_state <= cbc_outbound ? FEED_IV : FEED_DATA;
+          end
+        end
+        FEED_IV: begin
+          if (lane_in_ready) begin
             feed_state <= FEED_DATA;
           end
         end
@@ -462,7 +477,7 @@ module arr_esp_ingress
         half <= !last_half;
       end
       if (!job.hit.inbound) begin
-        trailer_sent <= trailer_sent + 3'(block_bytes - payload_bytes);
+        trailer_sent <= trailer_sent + (block_bytes - payload_bytes);
       end else if (consume) begin
         icv <= icv_next;
         icv_fill <= icv_fill + (stream_bytes - block_bytes);

@@ -75,7 +75,11 @@ module arr_esp_parse
     parsed.protocol = is_ipv6 ? fetch_parse_job.header[6*8+:8] : fetch_parse_job.header[9*8+:8];
     parsed.spi = swap_word(esp_fields[31:0]);
     parsed.seq_lo = swap_word(esp_fields[63:32]);
-    parsed.iv = {swap_word(esp_fields[95:64]), swap_word(esp_fields[127:96])};
+    // Inbound the IV is the packet's, outbound the descriptor's (CBC only)
+    parsed.iv = fetch_parse_job.hit.inbound ?
+        {64'd0, swap_word(esp_fields[95:64]), swap_word(esp_fields[127:96])} :
+        fetch_parse_job.params.iv;
+    parsed.iv_drbg = fetch_parse_job.params.iv_drbg;
 
     // Outbound tunnel needs only a known inner version, transport a whole IP header
     parsed.tunnel_bad = !is_ipv4 && !is_ipv6;

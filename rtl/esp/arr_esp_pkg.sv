@@ -7,7 +7,7 @@ package arr_esp_pkg;
   localparam int unsigned FETCH_BYTES = HDR_FETCH_BYTES;
   localparam int unsigned FETCH_BEATS = FETCH_BYTES / BEAT_BYTES;
   localparam int unsigned FETCH_OUT_BYTES = 64;
-  localparam int unsigned FRAME_BYTES = 80;
+  localparam int unsigned FRAME_BYTES = 96;
   localparam int unsigned IP_MAX_BYTES = 60;
   localparam int unsigned ESP_HDR_IV_BYTES = 16;
   localparam int unsigned ICV_BYTES = 16;
@@ -39,8 +39,7 @@ package arr_esp_pkg;
     return (cipher == CIPHER_NULL) || (cipher == CIPHER_AES_CTR) || (cipher == CIPHER_AES_CBC);
   endfunction
 
-  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them. Dispatch also
-  // refuses outbound CBC, which needs the lanes' CBC slots.
+  // Ciphers of no enabled class are queued as GCM, and dispatch refuses them
   function automatic esp_class_e cipher_class(input cipher_e cipher, input bit chacha_en);
     if (chacha_en && cipher == CIPHER_CHACHA) begin
       return CLASS_CHACHA;
@@ -124,7 +123,8 @@ package arr_esp_pkg;
     logic [7:0]                protocol;
     logic [31:0]               spi;
     logic [31:0]               seq_lo;
-    logic [63:0]               iv;
+    logic [127:0]              iv;
+    logic                      iv_drbg;
     logic                      bus_error;
     logic                      tunnel_bad;
     logic                      transport_bad;
@@ -155,7 +155,8 @@ package arr_esp_pkg;
     logic [31:0]              spi;
     logic [31:0]              salt;
     logic [63:0]              seq;
-    logic [63:0]              iv;
+    logic [127:0]             iv;
+    logic                     iv_drbg;
     logic [ADDR_W-1:0]        src_addr;
     logic [SG_COUNT_W-1:0]    src_sg_count;
     logic [ADDR_W-1:0]        dst_addr;
@@ -165,7 +166,7 @@ package arr_esp_pkg;
     logic [LEN_W-1:0]         read_len;
     logic [LEN_W-1:0]         payload_len;
     logic [LEN_W-1:0]         text_len;
-    logic [1:0]               pad_len;
+    logic [3:0]               pad_len;
     logic [7:0]               next_header;
     logic [LEN_W-1:0]         out_len;
     logic                     ipv6;

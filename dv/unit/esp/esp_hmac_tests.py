@@ -11,8 +11,8 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from scapy.all import raw
 
 import esp_model
-from esp_model import (SA_KEYS, SA_PARAMS, ST_BAD_PADDING, ST_ICV_MISMATCH, ST_MALFORMED,
-                       ST_SUCCESS, Struct, decrypt_key)
+from esp_model import (SA_KEYS, SA_PARAMS, ST_BAD_PADDING, ST_BUS_ERROR, ST_ICV_MISMATCH,
+                       ST_MALFORMED, ST_SUCCESS, Struct, decrypt_key)
 
 ST_UNCORRECTABLE = 10
 from esp_tests import (
@@ -59,15 +59,23 @@ class HmacSecurityAssociation(SecurityAssociationModel):
                     template=raw(self.outer), esn=self.esn)
 
 
-def outbound_job(env, sa, packet):
+def outbound_job(env, sa, packet, offsets=(0, 0)):
+    """An outbound job and its expected packet. A CBC job carries its own random IV in the
+    descriptor."""
     seq = sa.expected_seq + 1
-    output = hmac_esp.encapsulate(sa.model(), raw(packet), seq)
+    iv = sa.iv_source.randbytes(16) if sa.cipher == CIPHER_AES_CBC else None
+    output = hmac_esp.encapsulate(sa.model(), raw(packet), seq, iv)
     assert len(output) == hmac_esp.outbound_length(sa.model(), raw(packet))
     sa.expected_seq = seq
     sa.expected_packets += 1
     sa.expected_bytes += len(raw(packet))
-    job = Job(sa, raw(packet), expect=dict(status=ST_SUCCESS, output=output, info=seq & 0xFFFFFFFF))
+    job = Job(sa, raw(packet), expect=dict(status=ST_SUCCESS, output=output, info=seq & 0xFFFFFFFF),
+              iv=iv or bytes(16), offsets=offsets)
     return env.submit(job)
+
+
+def odd_offsets(rng):
+    return (1 + 2 * rng.randrange(16), 1 + 2 * rng.randrange(16))
 
 
 def inbound_job(env, sa, packet, seq, corrupt=None):
@@ -109,7 +117,7 @@ def hmac_sa(env, rng, entry, inbound, tunnel, auth, esn=False, outer_ipv6=False,
 MODES = ((True, False, 4), (True, True, 6), (False, False, 4), (False, False, 6))
 
 
-async def outbound_sweep(dut, seed, cipher):
+async def outbound_sweep(dut, seed, cipher, offsets=lambda rng: (0, 0)):
     """Every HMAC outbound, tunnel over IPv4 and IPv6 and transport, ESN on and off."""
     env = await start(dut, seed=seed, lane_pressure=0.3)
     rng = random.Random(seed)
@@ -124,7 +132,8 @@ async def outbound_sweep(dut, seed, cipher):
                 entry += 1
                 for _ in range(2):
                     length = rng.choice((0, rng.randrange(1, 1500)))
-                    jobs.append(outbound_job(env, sa, inner_packet(rng, version, length)))
+                    jobs.append(outbound_job(env, sa, inner_packet(rng, version, length),
+                                             offsets(rng)))
     await finish(env, jobs)
     for sa in env.sas.values():
         assert sa.state["seq"] == sa.expected_seq
@@ -290,8 +299,8 @@ def repadded(sa, data, pad_length):
 async def cbc_inbound_errors(dut):
     """Inbound AES-CBC with a flipped ICV or ciphertext bit (ICV mismatch), a wrong pad length
     under a good ICV (bad padding) and a ciphertext that is not whole blocks (malformed
-    descriptor). None of them moves the window or counts, outbound CBC is refused, and NULL and
-    CTR packets pass beside them."""
+    descriptor). None of them moves the window or counts, and outbound CBC, NULL and CTR
+    packets pass beside them."""
     env = await start(dut, seed=682, lane_pressure=0.3)
     rng = random.Random(18)
     jobs = []
@@ -315,8 +324,7 @@ async def cbc_inbound_errors(dut):
         jobs.append(env.submit(Job(sa, short, expect=dict(status=ST_MALFORMED))))
         jobs.append(inbound_job(env, sa, inner_packet(rng, 6, 100), 200))
     outbound = hmac_sa(env, rng, 9, False, True, 2, cipher=CIPHER_AES_CBC)
-    jobs.append(env.submit(Job(outbound, raw(inner_packet(rng, 4, 100)),
-                               expect=dict(status=ST_MALFORMED))))
+    jobs.append(outbound_job(env, outbound, inner_packet(rng, 4, 100)))
     # NULL and CTR packets between them
     for cipher in (CIPHER_NULL, CIPHER_AES_CTR):
         other = hmac_sa(env, rng, 10 + cipher, True, True, 2, seq=50, cipher=cipher, key_size=1)
@@ -373,12 +381,12 @@ async def auth_state_error(dut):
 
 @cocotb.test()
 async def refused_combinations(dut):
-    """Outbound CBC, an HMAC SA without an HMAC and an output that does not fit are refused with
-    malformed descriptor."""
+    """HMAC SAs without an HMAC and an output that does not fit are refused with malformed
+    descriptor."""
     env = await start(dut, seed=644)
     rng = random.Random(14)
     jobs = []
-    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 2), (CIPHER_AES_CTR, 0),
+    for entry, (cipher, auth) in enumerate(((CIPHER_AES_CBC, 0), (CIPHER_AES_CTR, 0),
                                             (CIPHER_NULL, 0), (CIPHER_NULL, 5))):
         sa = HmacSecurityAssociation(entry, 700 + entry, rng, False, True, cipher, 2)
         sa.auth = auth
@@ -442,3 +450,77 @@ async def cbc_inbound_rate_memory_model(dut):
     """Inbound AES-256-CBC with HMAC-SHA-256 at 1,400 bytes under the same memory model, with
     the lanes' HMAC port free in every cycle, reported and not checked against a target."""
     await measure_rate(dut, 657, 0.1, 200, "200-cycle reads, 10% drops", CIPHER_AES_CBC, (True,))
+
+
+@cocotb.test()
+async def cbc_outbound(dut):
+    """Outbound AES-CBC with every HMAC and key size, both modes, ESN on and off, payloads of 0
+    to 1,500 bytes at odd source and destination offsets, against scapy, with the lanes' HMAC
+    port busy in 30% of the cycles."""
+    env = await outbound_sweep(dut, 691, CIPHER_AES_CBC, odd_offsets)
+    assert env.hmac_port.taken > 0
+
+
+@cocotb.test()
+async def cbc_outbound_lengths(dut):
+    """Every payload length from 0 to 47 bytes and around the block edges up to 1,500 in tunnel
+    and transport mode, so that every pad length from 0 to 15 is seen, beside CTR packets."""
+    env = await start(dut, seed=692, lane_pressure=0.2)
+    rng = random.Random(21)
+    tunnel = hmac_sa(env, rng, 0, False, True, 1, cipher=CIPHER_AES_CBC, key_size=0)
+    transport = hmac_sa(env, rng, 1, False, False, 3, esn=True, seq=0xFFFFFFFE,
+                        cipher=CIPHER_AES_CBC, key_size=1)
+    ctr = hmac_sa(env, rng, 2, False, True, 2, cipher=CIPHER_AES_CTR, key_size=2)
+    lengths = list(range(48)) + [1500 - k for k in range(16)] + [rng.randrange(48, 1484) for _ in range(8)]
+    jobs = []
+    for position, length in enumerate(lengths):
+        sa = transport if position % 2 else tunnel
+        jobs.append(outbound_job(env, sa, inner_packet(rng, 4 if position % 3 else 6, length),
+                                 odd_offsets(rng)))
+        if position % 8 == 0:
+            jobs.append(outbound_job(env, ctr, inner_packet(rng, 4, rng.randrange(0, 600))))
+    await finish(env, jobs)
+    for sa in env.sas.values():
+        assert sa.state["seq"] == sa.expected_seq
+
+
+@cocotb.test()
+async def cbc_outbound_w_backpressure(dut):
+    """32 outbound AES-256-CBC packets of 900 to 1,460 bytes on four SAs with the write data
+    ready held low first and then in 70% of the cycles. Every packet must be right."""
+    env = await start(dut, seed=693, lane_pressure=0.1)
+    rng = random.Random(22)
+    sa_list = [hmac_sa(env, rng, entry, False, entry % 2 == 0, auth, esn=entry >= 2,
+                       seq=(3 << 32) + 7 if entry >= 2 else 7, cipher=CIPHER_AES_CBC, key_size=2)
+               for entry, auth in enumerate(AUTHS)]
+    env.writes[FRAMER_HMAC].ready_rate = 0.0
+    jobs = [outbound_job(env, sa_list[index % 4], inner_packet(rng, rng.choice((4, 6)), rng.randrange(900, 1461)),
+                         odd_offsets(rng))
+            for index in range(32)]
+    await ClockCycles(dut.clk, 6000)
+    assert all(job.done is None for job in jobs), "a job finished while its writes were held"
+    env.writes[FRAMER_HMAC].ready_rate = 0.3
+    await finish(env, jobs)
+
+
+@cocotb.test()
+async def cbc_outbound_bus_errors(dut):
+    """A read error in the middle of an outbound CBC payload and a write error in the middle of
+    its output complete those jobs with bus error. They keep their sequence numbers, and the
+    packets around them are right."""
+    env = await start(dut, seed=694, lane_pressure=0.2)
+    rng = random.Random(23)
+    sa = hmac_sa(env, rng, 0, False, True, 2, cipher=CIPHER_AES_CBC, key_size=2)
+    jobs = []
+    for error in ("none", "read", "none", "write", "read", "none"):
+        job = outbound_job(env, sa, inner_packet(rng, 4, rng.randrange(600, 1400)), odd_offsets(rng))
+        if error == "read":
+            env.memory.read_errors.append((job.src + 500, job.src + 501))
+            job.expect = dict(status=ST_BUS_ERROR)
+        elif error == "write":
+            env.memory.write_errors.append((job.dst + 400, job.dst + 401))
+            job.expect = dict(status=ST_BUS_ERROR)
+        jobs.append(job)
+    await finish(env, jobs)
+    assert sa.state["seq"] == sa.expected_seq
+    assert env.errors_reported == 3, f"{env.errors_reported} error events for 3 failed jobs"

@@ -94,11 +94,13 @@ def inner_packet(rng, version, length, options=False):
 
 
 class Job:
-    def __init__(self, sa, data, dst_len=None, expect=None):
+    def __init__(self, sa, data, dst_len=None, expect=None, iv=bytes(16), offsets=(0, 0)):
         self.sa = sa
         self.data = data
         self.dst_len = dst_len
         self.expect = expect or {}
+        self.iv = iv
+        self.offsets = offsets
         self.id = None
         self.done = None
 
@@ -168,8 +170,8 @@ class Environment:
 
     def submit(self, job):
         job.id = self.free_ids.pop(0)
-        job.src = self.buffer()
-        job.dst = self.buffer()
+        job.src = self.buffer() + job.offsets[0]
+        job.dst = self.buffer() + job.offsets[1]
         self.memory.write(job.src, job.data)
         length = job.dst_len if job.dst_len is not None else len(job.data) + 128
         job.dst_length = length
@@ -205,7 +207,7 @@ class Environment:
                 dut.sched_esp_job_id.value = job.id
                 dut.sched_esp_job.value = ESP_JOB.pack(
                     src_addr=job.src, src_len=len(job.data), dst_addr=job.dst, dst_len=job.dst_length,
-                    ring=job.id % 64)
+                    iv=int.from_bytes(job.iv, "little"), ring=job.id % 64)
                 job.written = cycle
             head = self.pending_hits[0] if self.pending_hits else None
             self.hit_valid = int(head is not None and getattr(head, "written", 0) and
