@@ -857,6 +857,15 @@ text to 16 bytes and adds the difference to the GCM-sized output length. The AES
 each plaintext block as a counter block of zero data whose counter is the plaintext XOR the
 chaining value, so the port returns the ciphertext as it is.
 
+A job with ``IV_DRBG`` takes its IV from the DRBG's random port (consumer 1 of
+``arr_drbg_rand_arb``) when the ingress starts it, in job order. The ingress writes the word
+into the frame that it hands to the egress and sends it as the IV block. A fault word fails
+the job as a key that failed its check does: the packet runs through the AES pass and the
+hash to keep the stream in step, the egress writes nothing, and the job completes with
+fault-check failure. The job waits at the ingress until a word is there, and the arbiter
+offers a fault word whenever the DRBG cannot serve, so a failed or uninstantiated DRBG never
+holds the framer.
+
 Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
 schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
 and the ingress sends the first 16 stream bytes as associated data, which is also where
@@ -888,8 +897,7 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 Known limits of this build:
 
 * Outbound AES-CBC encrypts one block at a time, each block waiting for the ciphertext of
-  the one before (about 32 cycles a block), and jobs with ``IV_DRBG`` are refused with
-  malformed descriptor.
+  the one before (about 32 cycles a block).
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
   at once and the final burst when the ICV returns would remove that wait. With the
@@ -1929,13 +1937,13 @@ not depend on that input within the cycle.
 
 The random-word port feeds ``arr_drbg_rand_arb`` in ``arr_top``, which keeps a one-word
 buffer per consumer and fills the empty ones in round-robin order. Buffer 0 is the PKA's
-and buffer 1 is for the CBC IV path, whose ready is tied low until it is built. Every
+and buffer 1 feeds the CBC IVs of the ESP engine's HMAC framer. Every
 output is a flop, and a consumer that is slow to take its word never holds up another
 one. A buffered word that no longer matches the DRBG's state is dropped: a good word as
 soon as the DRBG fails or is uninstantiated, and a fault word once it is usable again.
 Each consumer therefore sees a fault word while the DRBG cannot serve it, and a fresh
-good word afterwards. With both consumers idle, as now, the two buffers take two words
-after each instantiate and the 16-word buffer still fills with two refills.
+good word afterwards. With both consumers idle, the two buffers take two words after each
+instantiate and the 16-word buffer still fills with two refills.
 
 ====================  ===============================================================
 Module                Contents

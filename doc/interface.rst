@@ -664,7 +664,8 @@ Code  Status                      Raised by
 10    uncorrectable memory error  double-bit error in the SA entry (state, parameters
                                   or replay window, read at dispatch, or the key read
                                   for the lane) or in the job slot, or a poisoned SA
-11    fault-check failure         PKA result check; a ``drbg`` job while the DRBG is
+11    fault-check failure         PKA result check; a ``drbg`` job, or an outbound
+                                  AES-CBC job with ``IV_DRBG``, while the DRBG is
                                   not instantiated or has failed its health test
 ====  ==========================  =====================================================
 
@@ -1013,9 +1014,11 @@ has 8 header bytes, a 16-byte IV, 1,408 bytes of ciphertext and a 16-byte ICV be
 outer header. Inbound HMAC jobs go through the same commit and the same check order as
 AES-GCM jobs, so an ICV mismatch leaves the window and the inbound counters unchanged. An
 inbound AES-CBC packet whose ciphertext is not a whole number of 16-byte blocks is malformed
-descriptor. In this build the ESP engine runs NULL, AES-CTR and AES-CBC encryption with each
-of the four HMACs in both directions, and outbound jobs on an AES-CBC SA with ``IV_DRBG`` set
-complete with malformed descriptor.
+descriptor. An outbound AES-CBC job with ``IV_DRBG`` takes the next 16-byte block of the
+DRBG's output that no other job or unit has taken, so no two jobs get the same IV. While the
+DRBG is not instantiated, has failed its health test or has been zeroized, such a job
+completes with fault-check failure and writes nothing, but it has taken its sequence number
+and counts against its SA like a job that fails on a bus error.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.

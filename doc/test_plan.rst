@@ -70,7 +70,9 @@ Testbench                   What it covers
                             and a ciphertext of part blocks, CBC output held until the AES pass
                             is full, outbound CBC with each HMAC and key size at odd source and
                             destination offsets, every pad length, 32 packets under held and
-                            then 30% W ready, and read and write errors in mid-packet, HMAC states with an uncorrectable error (nothing
+                            then 30% W ready, read and write errors in mid-packet, and
+                            ``IV_DRBG`` jobs with good and fault words beside jobs that must
+                            take none, HMAC states with an uncorrectable error (nothing
                             written to the destination), the
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
@@ -405,8 +407,7 @@ Module                             Tests
                                    within 5% (design review case D). CBC IVs with ``IV_DRBG``:
                                    fault-check failure before instantiate and after a health test
                                    failure, and otherwise distinct blocks of the CTR_DRBG model's
-                                   output. ``cbc_iv_from_drbg`` is a strict expected failure
-                                   while the ESP engine refuses ``IV_DRBG`` on outbound CBC jobs
+                                   output
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings with
                                    200-cycle reads and 10% drops on AR, AW and W, from the first

@@ -239,7 +239,6 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 KNOWN_FAILURES = {
     ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 416,790 cycles for RSA-2048 CRT with its check",
-    ("top", "top_spec_cbc.cbc_iv_from_drbg"): "the ESP engine refuses outbound AES-CBC jobs with IV_DRBG with malformed descriptor",
 }
 
 

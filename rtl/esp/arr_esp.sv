@@ -107,7 +107,10 @@ module arr_esp
     input  logic            [   CONTEXTS-1:0]                 hash_lane_room,
     input  logic                                              hash_esp_result_valid,
     output logic                                              esp_hash_result_ready,
-    input  hash_result_t                                      hash_esp_result
+    input  hash_result_t                                      hash_esp_result,
+    input  logic                                              drbg_esp_rand_valid,
+    output logic                                              esp_drbg_rand_ready,
+    input  rand_word_t                                        drbg_esp_rand_word
 );
 
   // Class queues
@@ -438,6 +441,10 @@ module arr_esp
     logic [LANE_PACKET_W-1:0] ingress_egress_packet;
     logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_read_error;
     logic [(1<<LANE_PACKET_W)-1:0] ingress_egress_key_error;
+    // Only the HMAC framer draws random IVs
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic rand_unused_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     arr_esp_ingress ingress (
         .clk                         (clk),
@@ -460,6 +467,9 @@ module arr_esp
         .sa_esp_key_valid            (key_framer_valid[lane]),
         .sa_esp_keys                 (key_framer_keys[lane]),
         .sa_esp_key_error            (key_framer_error[lane]),
+        .drbg_ingress_rand_valid     (1'b0),
+        .ingress_drbg_rand_ready     (rand_unused_ready),
+        .drbg_ingress_rand_word      ('0),
         .esp_lane_valid              (esp_lane_valid[lane]),
         .lane_esp_ready              (lane_esp_ready[lane]),
         .esp_lane_block              (esp_lane_block[lane]),
@@ -512,6 +522,7 @@ module arr_esp
     lane_in_t chacha_block;
     logic dequeue_unused_valid;
     logic [LEN_W-1:0] dequeue_unused_bytes;
+    logic rand_unused_ready;
     /* verilator lint_on UNUSEDSIGNAL */
 
     arr_esp_ingress ingress (
@@ -535,6 +546,9 @@ module arr_esp
         .sa_esp_key_valid            (key_framer_valid[FRAMER_CHACHA]),
         .sa_esp_keys                 (key_framer_keys[FRAMER_CHACHA]),
         .sa_esp_key_error            (key_framer_error[FRAMER_CHACHA]),
+        .drbg_ingress_rand_valid     (1'b0),
+        .ingress_drbg_rand_ready     (rand_unused_ready),
+        .drbg_ingress_rand_word      ('0),
         .esp_lane_valid              (esp_chacha_valid),
         .lane_esp_ready              (chacha_esp_ready),
         .esp_lane_block              (chacha_block),
@@ -666,6 +680,9 @@ module arr_esp
         .sa_esp_key_valid            (key_framer_valid[FRAMER_HMAC]),
         .sa_esp_keys                 (key_framer_keys[FRAMER_HMAC]),
         .sa_esp_key_error            (key_framer_error[FRAMER_HMAC]),
+        .drbg_ingress_rand_valid     (drbg_esp_rand_valid),
+        .ingress_drbg_rand_ready     (esp_drbg_rand_ready),
+        .drbg_ingress_rand_word      (drbg_esp_rand_word),
         .esp_lane_valid              (ingress_aes_valid),
         .lane_esp_ready              (aes_ingress_ready),
         .esp_lane_block              (ingress_aes_block),

@@ -279,7 +279,6 @@ module arr_esp_dispatch
     end
     checked.malformed = mode_bad || !mode_fit || (op_s4.hit.inbound != sa_esp_params.inbound) ||
         !cipher_supported(sa_esp_params.cipher, CHACHA_EN) ||
-        (checked.cbc && !op_s4.hit.inbound && op_s4.iv_drbg) ||
         (sa_esp_params.cipher != op_s4.hit.cipher) ||
         (op_s4.hit.inbound && op_s4.spi != sa_esp_params.spi);
     checked.exhausted = sa_esp_params.esn ? (&state_current.seq) :

@@ -425,7 +425,7 @@ module arr_esp_egress
     resp_entry.done.seq_high = job.seq[63:32];
     resp_entry.done.src_len = job.src_len;
     if (drop) begin
-      resp_entry.done.status = ST_UNCORRECTABLE;
+      resp_entry.done.status = (job.status == ST_FAULT_CHECK) ? ST_FAULT_CHECK : ST_UNCORRECTABLE;
     end else if (ingress_egress_read_error[head.packet]) begin
       resp_entry.done.status = ST_BUS_ERROR;
     end else if (job.hit.inbound && !icv_match) begin

@@ -37,6 +37,9 @@ module arr_esp_ingress
     input  logic                                     sa_esp_key_valid,
     input  sa_keys_t                                 sa_esp_keys,
     input  logic                                     sa_esp_key_error,
+    input  logic                                     drbg_ingress_rand_valid,
+    output logic                                     ingress_drbg_rand_ready,
+    input  rand_word_t                               drbg_ingress_rand_word,
     output logic                                     esp_lane_valid,
     input  logic                                     lane_esp_ready,
     output lane_in_t                                 esp_lane_block,
@@ -249,6 +252,9 @@ module arr_esp_ingress
   logic iv_pending;
   logic cbc_inbound;
   logic cbc_outbound;
+  logic iv_random;
+  logic [127:0] iv_block;
+  esp_dispatched_t egress_job;
 
   logic start;
   logic data_needed;
@@ -270,9 +276,11 @@ module arr_esp_ingress
   assign cbc_inbound = HMAC && job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
   // An outbound CBC packet sends its IV as a second AAD block, behind the ESP header
   assign cbc_outbound = HMAC && !job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
+  assign iv_random = cbc_outbound && job.iv_drbg;
 
   assign start = (feed_state == FEED_J0) && feed_valid && keys_valid && egress_ingress_ready &&
-      lane_in_ready;
+      lane_in_ready && (!iv_random || drbg_ingress_rand_valid);
+  assign ingress_drbg_rand_ready = start && iv_random;
 
   always_comb begin
     block_bytes = (text_left >= LEN_W'(16)) ? 5'd16 : 5'(text_left);
@@ -366,7 +374,7 @@ module arr_esp_ingress
       FEED_IV: begin
         block.op = LANE_OP_AAD;
         block.bytes = 5'd16;
-        block.data = swap_block(job.iv);
+        block.data = iv_block;
         block_valid = lane_in_ready;
       end
       FEED_DATA: begin
@@ -400,7 +408,24 @@ module arr_esp_ingress
   assign beat_ready = consume && last_half;
   assign feed_pop = (feed_state == FEED_LEN) && lane_in_ready;
   assign ingress_egress_valid = start;
-  assign ingress_egress_job = job;
+  assign ingress_egress_job = egress_job;
+
+  // A random IV goes into the frame behind the ESP header. A fault word fails the job, which
+  // then runs on to keep the stream in step and writes nothing, like a key that failed its
+  // check.
+  always_comb begin
+    egress_job = job;
+    if (iv_random) begin
+      for (int words = 5; words <= 15; words++) begin
+        if (job.ip_len == FRAME_LEN_W'(4 * words)) begin
+          egress_job.frame[32*words+64+:128] = swap_block(drbg_ingress_rand_word.data);
+        end
+      end
+      if (drbg_ingress_rand_word.fault) begin
+        egress_job.status = ST_FAULT_CHECK;
+      end
+    end
+  end
   assign ingress_egress_packet = packet;
   assign ingress_select_dequeue_valid = feed_pop;
   assign ingress_select_dequeue_bytes = job.text_len;
@@ -417,7 +442,7 @@ module arr_esp_ingress
           if (start) begin
             feed_state <= FEED_AAD;
             read_error[packet] <= 1'b0;
-            key_error[packet] <= keys.error;
+            key_error[packet] <= keys.error || (iv_random && drbg_ingress_rand_word.fault);
           end
         end
         FEED_AAD: begin
@@ -463,6 +488,7 @@ module arr_esp_ingress
       icv_fill <= '0;
       block_counter <= HMAC ? 32'd1 : 32'd2;
       iv_pending <= cbc_inbound;
+      iv_block <= iv_random ? drbg_ingress_rand_word.data : swap_block(job.iv);
     end
     if (feed_state == FEED_DATA && consume) begin
       iv_pending <= 1'b0;

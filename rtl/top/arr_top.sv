@@ -167,7 +167,7 @@ module arr_top
   rand_word_t drbg_rand_word;
   logic rand_drbg_ready;
 
-  // Random-word consumers. The CBC IV path takes the second word buffer once it is built.
+  // Random-word consumers: the PKA and the CBC IVs of the ESP engine's HMAC framer
   localparam int unsigned RAND_PKA = 0;
   localparam int unsigned RAND_CBC_IV = 1;
   localparam int unsigned NUM_RAND_CONSUMERS = 2;
@@ -818,7 +818,10 @@ module arr_top
       .hash_lane_room        (hash_lane_room),
       .hash_esp_result_valid (hash_esp_result_valid),
       .esp_hash_result_ready (esp_hash_result_ready),
-      .hash_esp_result       (hash_esp_result)
+      .hash_esp_result       (hash_esp_result),
+      .drbg_esp_rand_valid   (rand_consumer_valid[RAND_CBC_IV]),
+      .esp_drbg_rand_ready   (rand_consumer_ready[RAND_CBC_IV]),
+      .drbg_esp_rand_word    (rand_consumer_word[RAND_CBC_IV])
   );
 
   // AES lanes
@@ -936,7 +939,6 @@ module arr_top
       .rand_word      (rand_consumer_word)
   );
 
-  assign rand_consumer_ready[RAND_CBC_IV] = 1'b0;
 
   // PKA
   if (PKA_EN) begin : gen_pka

@@ -83,6 +83,9 @@ module esp_hmac_tb
     input logic sa_esp_auth_valid,
     input sa_auth_t sa_esp_auth,
     input logic sa_esp_auth_error,
+    input logic drbg_esp_rand_valid,
+    output logic esp_drbg_rand_ready,
+    input rand_word_t drbg_esp_rand_word,
     output logic [NUM_CORES-1:0] hash_core_busy
 );
 
@@ -189,7 +192,10 @@ module esp_hmac_tb
       .hash_lane_room(hash_lane_room),
       .hash_esp_result_valid(hash_esp_result_valid),
       .esp_hash_result_ready(esp_hash_result_ready),
-      .hash_esp_result(hash_esp_result)
+      .hash_esp_result(hash_esp_result),
+      .drbg_esp_rand_valid(drbg_esp_rand_valid),
+      .esp_drbg_rand_ready(esp_drbg_rand_ready),
+      .drbg_esp_rand_word(drbg_esp_rand_word)
   );
 
   arr_hash hash (

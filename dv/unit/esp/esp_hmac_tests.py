@@ -15,6 +15,7 @@ from esp_model import (SA_KEYS, SA_PARAMS, ST_BAD_PADDING, ST_BUS_ERROR, ST_ICV_
                        ST_MALFORMED, ST_SUCCESS, Struct, decrypt_key)
 
 ST_UNCORRECTABLE = 10
+ST_FAULT_CHECK = 11
 from esp_tests import (
     FILL, FRAMER_HMAC, Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start, track,
 )
@@ -524,3 +525,49 @@ async def cbc_outbound_bus_errors(dut):
     await finish(env, jobs)
     assert sa.state["seq"] == sa.expected_seq
     assert env.errors_reported == 3, f"{env.errors_reported} error events for 3 failed jobs"
+
+
+@cocotb.test()
+async def cbc_outbound_iv_drbg(dut):
+    """Outbound CBC jobs with IV_DRBG take the next random word as their IV, in job order, and a
+    fault word fails its job with fault-check failure, writing nothing but keeping its number.
+    Jobs with the descriptor's IV and CTR jobs with the flag take no word."""
+    env = await start(dut, seed=695, lane_pressure=0.2)
+    rng = random.Random(24)
+    cbc = hmac_sa(env, rng, 0, False, True, 2, cipher=CIPHER_AES_CBC, key_size=2)
+    transport = hmac_sa(env, rng, 1, False, False, 4, esn=True, seq=(2 << 32) + 5,
+                        cipher=CIPHER_AES_CBC, key_size=0)
+    ctr = hmac_sa(env, rng, 2, False, True, 1, cipher=CIPHER_AES_CTR, key_size=1)
+    plan = ["drbg", "fault", "descriptor", "ctr", "drbg", "drbg", "fault", "descriptor", "drbg"]
+    jobs = []
+    for position, kind in enumerate(plan):
+        sa = transport if position % 2 else cbc
+        packet = raw(inner_packet(rng, rng.choice((4, 6)), rng.randrange(0, 900)))
+        if kind == "ctr":
+            job = outbound_job(env, ctr, inner_packet(rng, 4, 200))
+            job.iv_drbg = True
+        elif kind == "descriptor":
+            job = outbound_job(env, sa, inner_packet(rng, 4, rng.randrange(0, 900)))
+        else:
+            seq = sa.expected_seq + 1
+            sa.expected_seq = seq
+            sa.expected_packets += 1
+            sa.expected_bytes += len(packet)
+            word = rng.getrandbits(128)
+            env.rand_words.append((word, int(kind == "fault")))
+            if kind == "fault":
+                expect = dict(status=ST_FAULT_CHECK, untouched=True)
+            else:
+                output = hmac_esp.encapsulate(sa.model(), packet, seq, word.to_bytes(16, "big"))
+                expect = dict(status=ST_SUCCESS, output=output, info=seq & 0xFFFFFFFF)
+            job = env.submit(Job(sa, packet, expect=expect, iv=rng.randbytes(16), iv_drbg=True,
+                                 offsets=odd_offsets(rng)))
+        jobs.append(job)
+    await finish(env, jobs)
+    assert not env.rand_words and len(env.rand_taken) == 6, f"{len(env.rand_taken)} words taken"
+    for job in jobs:
+        if job.expect.get("untouched"):
+            assert env.memory.read(job.dst, job.dst_length) == bytes([FILL]) * job.dst_length, \
+                f"job {job.id} wrote its destination"
+    for sa in (cbc, transport, ctr):
+        assert sa.state["seq"] == sa.expected_seq

@@ -94,12 +94,14 @@ def inner_packet(rng, version, length, options=False):
 
 
 class Job:
-    def __init__(self, sa, data, dst_len=None, expect=None, iv=bytes(16), offsets=(0, 0)):
+    def __init__(self, sa, data, dst_len=None, expect=None, iv=bytes(16), offsets=(0, 0),
+                 iv_drbg=False):
         self.sa = sa
         self.data = data
         self.dst_len = dst_len
         self.expect = expect or {}
         self.iv = iv
+        self.iv_drbg = iv_drbg
         self.offsets = offsets
         self.id = None
         self.done = None
@@ -158,6 +160,11 @@ class Environment:
                                                            LANE_OUT.width)
             for name in ("lane_esp_hmac_ready", "lane_esp_hmac_valid"):
                 self.bits[name] = PortArray(getattr(dut, name), LANES, 1)
+        # The DRBG's random-word buffer for CBC IVs: (128-bit word, fault) pairs, taken in order
+        self.rand_port = hasattr(dut, "drbg_esp_rand_valid")
+        self.rand_words = []
+        self.rand_taken = []
+        self.rand_valid = 0
 
     def add_sa(self, sa):
         self.sas[sa.entry] = sa
@@ -207,7 +214,7 @@ class Environment:
                 dut.sched_esp_job_id.value = job.id
                 dut.sched_esp_job.value = ESP_JOB.pack(
                     src_addr=job.src, src_len=len(job.data), dst_addr=job.dst, dst_len=job.dst_length,
-                    iv=int.from_bytes(job.iv, "little"), ring=job.id % 64)
+                    iv=int.from_bytes(job.iv, "little"), iv_drbg=int(job.iv_drbg), ring=job.id % 64)
                 job.written = cycle
             head = self.pending_hits[0] if self.pending_hits else None
             self.hit_valid = int(head is not None and getattr(head, "written", 0) and
@@ -266,6 +273,12 @@ class Environment:
                     self.bits["lane_esp_hmac_ready"].set(lane, self.hmac_port.ready[lane])
                     self.bits["lane_esp_hmac_valid"].set(lane, int(due[lane] is not None))
                     self.arrays["lane_esp_hmac_block"].set(lane, due[lane] or 0)
+            if self.rand_port:
+                self.rand_valid = int(bool(self.rand_words))
+                dut.drbg_esp_rand_valid.value = self.rand_valid
+                if self.rand_words:
+                    word, fault = self.rand_words[0]
+                    dut.drbg_esp_rand_word.value = word << 1 | fault
             for port in list(self.arrays.values()) + list(self.bits.values()):
                 port.drive()
             done_ready = int(self.rng.random() < self.done_ready_rate)
@@ -278,6 +291,8 @@ class Environment:
             # Handshakes seen at this edge
             if self.hit_valid and int(dut.esp_sa_hit_ready.value):
                 self.pending_hits.pop(0)
+            if self.rand_valid and int(dut.esp_drbg_rand_ready.value):
+                self.rand_taken.append(self.rand_words.pop(0))
             if int(dut.esp_sa_state_rd_valid.value):
                 sa = self.sas[int(dut.esp_sa_state_rd_entry.value)]
                 self.state_reads.append((cycle + SA_LATENCY, sa.params(), SA_STATE.pack(sa.state),
