@@ -838,24 +838,41 @@ queued as one or two ICV chunks in front of the closing chunk. The closing chunk
 the ESN high word, so the cluster hashes it after the ciphertext without it being sent.
 
 ``arr_esp_hmac_aes`` sits between the ingress and ``arr_esp_hmac``. Every block waits in a
-64-entry pass queue in stream order. The data blocks of a CTR packet also go to the HMAC
-port of an AES lane (lane 0 if it has a free input cycle, else lane 1) with the counter
-block of RFC 3686, and their results wait in a 64-entry result queue. A block is sent only
-when the result queue has room for it and every other result still in the lanes, because
-the port returns results a fixed 30 cycles later with no handshake. Both lanes take the
-same time and at most one block is sent per cycle, so results arrive in the order they
-were sent and pair with the head of the pass queue. Outbound the ciphertext from the lane
-is hashed and written. Inbound the ciphertext as read is hashed and the plaintext from the
-lane is written, so ``arr_esp_hmac`` gets the hashed block and the written text side by
-side. The ICV bytes of an inbound packet are taken from the block as read. NULL blocks
-pass the queue with no lane cycle.
+window of 2,048 entries in stream order and leaves in that order once it is done. The window
+is three RAMs indexed by the entry (the block's fields, the block as taken, and the lane
+result) and a done bit per entry. The data blocks of a CTR packet go to the HMAC port of an
+AES lane (lane 0 if it has a free input cycle, else lane 1) as they are taken, with the
+counter block of RFC 3686. The port returns each result a fixed 30 cycles later with no
+handshake, and at most one block is sent per cycle, so results come back in the order they
+were sent. A 32-entry tag queue holds the window entry of every block in the lanes, and each
+result is written to its entry and marks it done. Outbound the ciphertext from the lane is
+hashed and written. Inbound the ciphertext as read is hashed and the plaintext from the lane
+is written, so ``arr_esp_hmac`` gets the hashed block and the written text side by side. The
+ICV bytes of an inbound packet are taken from the block as read. NULL blocks and every block
+that is not data are done as soon as they are taken.
 
-Outbound CBC sends the IV as a second associated-data block behind the ESP header, and the
-dispatch frame carries the descriptor's IV behind SPI and sequence number (the frame is 96
-bytes, enough for a 60-byte IPv4 header, 8 header bytes and 16 IV bytes). Dispatch pads the
-text to 16 bytes and adds the difference to the GCM-sized output length. The AES pass sends
-each plaintext block as a counter block of zero data whose counter is the plaintext XOR the
-chaining value, so the port returns the ciphertext as it is.
+Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
+schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
+and the ingress sends the first 16 stream bytes as associated data, which is also where
+the HMAC needs them. The AES pass keeps the last block it took, so each ciphertext block
+goes to the lane with the block before it (the IV for the first) as its chaining value.
+The egress checks the padding over the decrypted trailer as for NULL, after the ICV.
+
+Outbound CBC cannot stream, because each block needs the ciphertext of the one before. The
+ingress sends the IV as a second associated-data block behind the ESP header, and the
+dispatch frame carries the IV behind SPI and sequence number (the frame is 96 bytes, enough
+for a 60-byte IPv4 header, 8 header bytes and 16 IV bytes). Dispatch pads the text to 16
+bytes and adds the difference to the GCM-sized output length. When the first data block of
+a packet is taken, the packet gets one of 16 chains, which holds the window entry of its
+next block, the blocks left, the chaining value (the IV at first) and the key. A chain whose
+next block is in the window and that has no block in the lanes can be picked, round-robin,
+and the picked block is read from the window in that cycle and sent in the next, ahead of
+any CTR block. It goes as a counter block of zero data whose counter is the plaintext XOR
+the chaining value, so the port returns the ciphertext as it is. The result becomes the
+chain's chaining value and is written to the block's entry. A chain is free again when the
+result of its last block is back. The window's block RAM has one read port, so the pick and
+the output take turns when both want it. A block goes around a chain in 32 cycles (pick,
+send, 30 in the lane), so 16 chains give at most half a block per cycle.
 
 A job with ``IV_DRBG`` takes its IV from the DRBG's random port (consumer 1 of
 ``arr_drbg_rand_arb``) when the ingress starts it, in job order. The ingress writes the word
@@ -866,12 +883,42 @@ fault-check failure. The job waits at the ingress until a word is there, and the
 offers a fault word whenever the DRBG cannot serve, so a failed or uninstantiated DRBG never
 holds the framer.
 
-Inbound CBC takes the same path with ``LANE_OP_CBC_DEC`` blocks and the SA's decrypt key
-schedule. The parse keeps only 8 IV bytes, so dispatch starts the payload read at the IV
-and the ingress sends the first 16 stream bytes as associated data, which is also where
-the HMAC needs them. The AES pass keeps the last block it took, so each ciphertext block
-goes to the lane with the block before it (the IV for the first) as its chaining value.
-The egress checks the padding over the decrypted trailer as for NULL, after the ICV.
+We drive the lanes' HMAC port rather than their CBC slots. The slots would need per-slot
+read and write commands of 128 bytes on the LANE3 stream, each with its own realignment
+state, and a hash feed from the slots' output windows, which is a second framer beside the
+one that already runs CTR and CBC decrypt on the port. The HMAC port needs only the chains
+and a window deep enough to hold the text of every packet that a chain is working on, and
+it keeps the egress, the hash feed and the write order of the other HMAC ciphers. The cost is
+the window RAMs (2,048 x 128 twice and 2,048 x 14), against the slots' windows, which stay
+unused in this build.
+
+The target 2 budget at 480 MHz, for 1,400-byte tunnel packets with AES-256-CBC and
+HMAC-SHA-256:
+
+==========================  ===================================================================
+Resource                    Need for 25 Gb/s (one packet every 215 cycles)
+==========================  ===================================================================
+AES lanes' HMAC port        88 blocks a packet (1,400 payload, 6 pad and 2 trailer bytes), 0.41
+                            blocks a cycle, which needs 13 of the 16 chains busy. Both lanes
+                            have every input cycle free when no GCM traffic runs.
+Window                      92 entries a packet (setup, two associated-data blocks, 88 data
+                            blocks, length block), 1,472 entries for 16 chains
+Hash cluster                1,432 hashed bytes, 23 SHA-256 blocks for the inner hash and 1 for
+                            the outer, 65 cycles each on one of 8 cores, 195 cycles of the 8
+                            cores a packet, so the cores must be 91% busy
+Packets in the framer       about 2,800 cycles of encryption, the hash of the blocks that
+                            waited in the window behind earlier packets, and the write, about
+                            4,000 cycles, so about 19 packets between ingress and egress, where
+                            the egress takes 16
+DMA (LANE3)                 1,400 bytes read and 1,468 written a packet, 7 bytes a cycle each
+                            way
+DRBG                        one 16-byte word a packet with ``IV_DRBG``, against one block
+                            every 16 cycles that a generate gives
+==========================  ===================================================================
+
+The packets in the framer and the hash cluster are the tightest. The cores are 77% to 79%
+busy in the NULL and inbound CBC rate runs of ``dv/unit/esp``, which is about 22 Gb/s, and
+outbound CBC reaches less (see the known limits below).
 
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
@@ -896,8 +943,15 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* Outbound AES-CBC encrypts one block at a time, each block waiting for the ciphertext of
-  the one before (about 32 cycles a block).
+* Outbound AES-256-CBC with HMAC-SHA-256 reaches 12.9 Gb/s for 32 packets of 1,400 bytes in
+  ``dv/unit/esp`` under the 200-cycle memory model with 10% ready drops, with the hash cores
+  46% busy. A packet is in the framer for the 88 chained blocks of its encryption (about 2,800
+  cycles) and then for most of its hash, because the window and the HMAC stage hand on the
+  packets in order and a packet's blocks reach the hash only once the packets ahead of it have
+  left. The egress takes at most 16 jobs (the 4-bit lane packet number), so at most 16
+  packets are in the framer, which holds the rate near 16 packets per 4,000 cycles or so.
+  Feeding the hash from the chains as the ciphertext comes back, or more packet numbers, would
+  raise it.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue. Writing all but the final burst
   at once and the final burst when the ICV returns would remove that wait. With the
@@ -1026,6 +1080,9 @@ Credit and done pulses are never held, so the framer must count them in the cycl
 are shown. The framer keeps the DMA realignment state of each slot's source and
 destination, so the lane sees only dense beats. The bound checker
 (``arr_aes_cbc_slots_checker``) asserts each of these rules.
+
+The ESP engine does not drive the slots in this build. Its HMAC framer chains outbound CBC
+blocks through the HMAC port instead (see HMAC framer).
 
 Measured in ``dv/unit/aes`` (see the test plan), one packet alone runs at one block per
 29 cycles when each output beat is read as soon as it is announced. When the framer
@@ -1910,6 +1967,9 @@ Lane output FIFO                  ``arr_aes_lane``  64                        no
 GHASH powers queue                ``arr_aes_lane``  16                        no      1 x 12 of 32x46
 CBC input windows                 ``arr_aes_lane``  2 banks of 112 x 129      no      1 x 3 of 128x64 per bank
 CBC output windows                ``arr_aes_lane``  112 x 128 and 112 x 130   no      1 x 2 and 1 x 3 of 128x64
+HMAC AES pass window, fields      ``arr_esp``       2,048 x 14                no      16 x 1 of 128x64
+HMAC AES pass window, blocks      ``arr_esp``       2,048 x 128               no      16 x 2 of 128x64
+HMAC AES pass window, results     ``arr_esp``       2,048 x 128               no      16 x 2 of 128x64
 CBC keys and IVs                  ``arr_aes_lane``  28 x 386                  no      1 x 9 of 32x46
 CBC chaining values               ``arr_aes_lane``  28 x 128                  no      flops (3,584 bits)
 ================================  ================  ========================  ======  ============================

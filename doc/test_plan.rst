@@ -77,7 +77,7 @@ Testbench                   What it covers
                             refused ciphers and HMACs, an output that does not fit, and the
                             1,400-byte rate with the cores' busy fraction, also under the
                             200-cycle memory model with 10% ready drops, and there also for
-                            inbound AES-256-CBC
+                            inbound and outbound AES-256-CBC
 ``dv/unit/sa``              AES core against FIPS-197, fills, hits under misses, evictions and
                             write-back, victim buffer with a held write-back, open mark and poison,
                             open marks beside a held write-back, HMAC tail reads behind queued

@@ -740,8 +740,12 @@ module arr_esp
         .hash_esp_result        (hash_esp_result)
     );
 
+    // Outbound CBC keeps a packet in the AES pass for about 90 chained blocks, so the egress
+    // takes as many jobs as the 4-bit packet numbers allow, which lets the ingress start the
+    // packets that keep the chains busy
     arr_esp_egress #(
-        .HMAC(1'b1)
+        .HMAC     (1'b1),
+        .JOB_DEPTH(1 << LANE_PACKET_W)
     ) egress (
         .clk                      (clk),
         .rst_n                    (rst_n),

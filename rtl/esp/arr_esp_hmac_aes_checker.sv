@@ -1,15 +1,18 @@
 // Lane issue and result rules of the HMAC framer's AES pass
 module arr_esp_hmac_aes_checker #(
-    parameter int unsigned LANES   = 2,
-    parameter int unsigned DEPTH   = 64,
-    parameter int unsigned COUNT_W = 7
+    parameter int unsigned LANES     = 2,
+    parameter int unsigned DEPTH     = 2048,
+    parameter int unsigned COUNT_W   = 12,
+    parameter int unsigned TAG_DEPTH = 32,
+    parameter int unsigned TAG_W     = 6
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic [  LANES-1:0] esp_lane_hmac_valid,
     input logic [  LANES-1:0] lane_esp_hmac_ready,
     input logic [  LANES-1:0] lane_esp_hmac_valid,
-    input logic [COUNT_W-1:0] result_count,
+    input logic [COUNT_W-1:0] window_count,
+    input logic [  TAG_W-1:0] tag_count,
     input logic               aes_hmac_valid,
     input logic               hmac_aes_ready
 );
@@ -25,26 +28,29 @@ module arr_esp_hmac_aes_checker #(
   assert_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_esp_hmac_valid));
 
-  // Results still in the lanes, counted here because the pass itself only relies on the
-  // pass queue's room
-  logic [COUNT_W:0] in_flight;
+  // Results still in the lanes, counted here and held against the pass's tag queue
+  logic [TAG_W:0] in_flight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= '0;
     end else begin
-      in_flight <= in_flight + (COUNT_W + 1)'(|esp_lane_hmac_valid)
-          - (COUNT_W + 1)'(|lane_esp_hmac_valid);
+      in_flight <= in_flight + (TAG_W + 1)'(|esp_lane_hmac_valid)
+          - (TAG_W + 1)'(|lane_esp_hmac_valid);
     end
   end
 
   assert_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) |lane_esp_hmac_valid |-> in_flight != '0);
 
-  // Every result in flight has its place in the result queue
-  assert_result_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (COUNT_W + 1)'(result_count) + in_flight <= (COUNT_W + 1)'(DEPTH));
+  assert_tag_per_result :
+  assert property (@(posedge clk) disable iff (!rst_n) (TAG_W + 1)'(tag_count) == in_flight);
+
+  assert_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_count) <= TAG_DEPTH);
+
+  assert_window_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(window_count) < DEPTH);
 
   assert_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,16 +59,19 @@ module arr_esp_hmac_aes_checker #(
 endmodule
 
 bind arr_esp_hmac_aes arr_esp_hmac_aes_checker #(
-    .LANES  (arr_pkg::NUM_LANES),
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .LANES    (arr_pkg::NUM_LANES),
+    .DEPTH    (DEPTH),
+    .COUNT_W  (COUNT_W),
+    .TAG_DEPTH(TAG_DEPTH),
+    .TAG_W    ($clog2(TAG_DEPTH + 1))
 ) checker_inst (
     .clk                (clk),
     .rst_n              (rst_n),
     .esp_lane_hmac_valid(esp_lane_hmac_valid),
     .lane_esp_hmac_ready(lane_esp_hmac_ready),
     .lane_esp_hmac_valid(lane_esp_hmac_valid),
-    .result_count       (result_count),
+    .window_count       (window_count),
+    .tag_count          (tag_count),
     .aes_hmac_valid     (aes_hmac_valid),
     .hmac_aes_ready     (hmac_aes_ready)
 );

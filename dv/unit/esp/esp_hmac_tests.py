@@ -447,6 +447,13 @@ async def null_rate_memory_model(dut):
 
 
 @cocotb.test()
+async def cbc_outbound_rate_memory_model(dut):
+    """Outbound AES-256-CBC with HMAC-SHA-256 at 1,400 bytes under the same memory model, with
+    the lanes' HMAC port free in every cycle, reported and not checked against a target."""
+    await measure_rate(dut, 658, 0.1, 200, "200-cycle reads, 10% drops", CIPHER_AES_CBC, (False,))
+
+
+@cocotb.test()
 async def cbc_inbound_rate_memory_model(dut):
     """Inbound AES-256-CBC with HMAC-SHA-256 at 1,400 bytes under the same memory model, with
     the lanes' HMAC port free in every cycle, reported and not checked against a target."""
