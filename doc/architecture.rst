@@ -943,9 +943,10 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* Outbound AES-256-CBC with HMAC-SHA-256 reaches 12.9 Gb/s for 32 packets of 1,400 bytes in
-  ``dv/unit/esp`` under the 200-cycle memory model with 10% ready drops, with the hash cores
-  46% busy. A packet is in the framer for the 88 chained blocks of its encryption (about 2,800
+* Outbound AES-256-CBC with HMAC-SHA-256 reaches 19.4 Gb/s in the target 2 run (512 tunnel
+  packets of 1,400 bytes over 64 rings, 200-cycle reads, 10% ready drops), against 25 Gb/s,
+  and 12.9 Gb/s for 32 packets in ``dv/unit/esp`` under the same memory model, where the hash
+  cores are 46% busy. A packet is in the framer for the 88 chained blocks of its encryption (about 2,800
   cycles) and then for most of its hash, because the window and the HMAC stage hand on the
   packets in order and a packet's blocks reach the hash only once the packets ahead of it have
   left. The egress takes at most 16 jobs (the 4-bit lane packet number), so at most 16
