@@ -37,6 +37,9 @@ module arr_esp_ingress
     input  logic                                     sa_esp_key_valid,
     input  sa_keys_t                                 sa_esp_keys,
     input  logic                                     sa_esp_key_error,
+    input  logic                                     drbg_ingress_rand_valid,
+    output logic                                     ingress_drbg_rand_ready,
+    input  rand_word_t                               drbg_ingress_rand_word,
     output logic                                     esp_lane_valid,
     input  logic                                     lane_esp_ready,
     output lane_in_t                                 esp_lane_block,
@@ -58,9 +61,10 @@ module arr_esp_ingress
     logic         error;
   } lane_keys_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     FEED_J0,
     FEED_AAD,
+    FEED_IV,
     FEED_DATA,
     FEED_LEN
   } feed_state_e;
@@ -238,7 +242,7 @@ module arr_esp_ingress
   logic [31:0] block_counter;
   logic [LEN_W-1:0] text_left;
   logic [LEN_W-1:0] stream_left;
-  logic [2:0] trailer_sent;
+  logic [4:0] trailer_sent;
   logic half;
   logic [127:0] icv;
   logic [4:0] icv_fill;
@@ -247,6 +251,10 @@ module arr_esp_ingress
   logic [(1<<LANE_PACKET_W)-1:0] key_error;
   logic iv_pending;
   logic cbc_inbound;
+  logic cbc_outbound;
+  logic iv_random;
+  logic [127:0] iv_block;
+  esp_dispatched_t egress_job;
 
   logic start;
   logic data_needed;
@@ -258,7 +266,7 @@ module arr_esp_ingress
   logic [127:0] text_le;
   logic [127:0] icv_bytes;
   logic [127:0] icv_next;
-  logic [2:0] trailer_index;
+  logic [4:0] trailer_index;
   logic icv_only;
   logic block_valid;
   logic consume;
@@ -266,9 +274,13 @@ module arr_esp_ingress
 
   // An inbound CBC packet of the HMAC framer reads its IV as the first stream block
   assign cbc_inbound = HMAC && job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
+  // An outbound CBC packet sends its IV as a second AAD block, behind the ESP header
+  assign cbc_outbound = HMAC && !job.hit.inbound && (job.hit.cipher == CIPHER_AES_CBC);
+  assign iv_random = cbc_outbound && job.iv_drbg;
 
   assign start = (feed_state == FEED_J0) && feed_valid && keys_valid && egress_ingress_ready &&
-      lane_in_ready;
+      lane_in_ready && (!iv_random || drbg_ingress_rand_valid);
+  assign ingress_drbg_rand_ready = start && iv_random;
 
   always_comb begin
     block_bytes = (text_left >= LEN_W'(16)) ? 5'd16 : 5'(text_left);
@@ -285,10 +297,10 @@ module arr_esp_ingress
     if (!job.hit.inbound) begin
       for (int index = 0; index < 16; index++) begin
         if (5'(index) >= payload_bytes) begin
-          trailer_index = 3'(5'(index) - payload_bytes) + trailer_sent;
-          if (trailer_index < 3'(job.pad_len)) begin
+          trailer_index = (5'(index) - payload_bytes) + trailer_sent;
+          if (trailer_index < 5'(job.pad_len)) begin
             text_le[8*index+:8] = 8'(trailer_index) + 8'd1;
-          end else if (trailer_index == 3'(job.pad_len)) begin
+          end else if (trailer_index == 5'(job.pad_len)) begin
             text_le[8*index+:8] = 8'(job.pad_len);
           end else begin
             text_le[8*index+:8] = job.next_header;
@@ -326,14 +338,14 @@ module arr_esp_ingress
     end
     block.packet = packet;
     // The SA record keeps the salt little-endian, so its first nonce byte sits in bits [7:0]
-    block.counter = {swap_word(job.salt), job.iv, block_counter};
+    block.counter = {swap_word(job.salt), job.iv[63:0], block_counter};
     block_valid = 1'b0;
     consume = 1'b0;
     unique case (feed_state)
       FEED_J0: begin
         block.op = LANE_OP_J0;
         block.first = 1'b1;
-        block.counter = {swap_word(job.salt), job.iv, 32'd1};
+        block.counter = {swap_word(job.salt), job.iv[63:0], 32'd1};
         if (HMAC) begin
           block.data = hmac_setup_t'{
               entry: job.hit.entry,
@@ -349,7 +361,7 @@ module arr_esp_ingress
         block.op = LANE_OP_AAD;
         if (HMAC) begin
           block.bytes = 5'(ESP_HDR_BYTES) + ((job.hit.cipher == CIPHER_AES_CTR) ? 5'd8 : 5'd0);
-          block.data  = {job.spi, job.seq[31:0], job.iv};
+          block.data  = {job.spi, job.seq[31:0], job.iv[63:0]};
         end else if (job.esn) begin
           block.bytes = 5'd12;
           block.data  = {job.spi, job.seq[63:32], job.seq[31:0], 32'd0};
@@ -357,6 +369,12 @@ module arr_esp_ingress
           block.bytes = 5'd8;
           block.data  = {job.spi, job.seq[31:0], 64'd0};
         end
+        block_valid = lane_in_ready;
+      end
+      FEED_IV: begin
+        block.op = LANE_OP_AAD;
+        block.bytes = 5'd16;
+        block.data = iv_block;
         block_valid = lane_in_ready;
       end
       FEED_DATA: begin
@@ -390,7 +408,24 @@ module arr_esp_ingress
   assign beat_ready = consume && last_half;
   assign feed_pop = (feed_state == FEED_LEN) && lane_in_ready;
   assign ingress_egress_valid = start;
-  assign ingress_egress_job = job;
+  assign ingress_egress_job = egress_job;
+
+  // A random IV goes into the frame behind the ESP header. A fault word fails the job, which
+  // then runs on to keep the stream in step and writes nothing, like a key that failed its
+  // check.
+  always_comb begin
+    egress_job = job;
+    if (iv_random) begin
+      for (int words = 5; words <= 15; words++) begin
+        if (job.ip_len == FRAME_LEN_W'(4 * words)) begin
+          egress_job.frame[32*words+64+:128] = swap_block(drbg_ingress_rand_word.data);
+        end
+      end
+      if (drbg_ingress_rand_word.fault) begin
+        egress_job.status = ST_FAULT_CHECK;
+      end
+    end
+  end
   assign ingress_egress_packet = packet;
   assign ingress_select_dequeue_valid = feed_pop;
   assign ingress_select_dequeue_bytes = job.text_len;
@@ -407,10 +442,15 @@ module arr_esp_ingress
           if (start) begin
             feed_state <= FEED_AAD;
             read_error[packet] <= 1'b0;
-            key_error[packet] <= keys.error;
+            key_error[packet] <= keys.error || (iv_random && drbg_ingress_rand_word.fault);
           end
         end
         FEED_AAD: begin
+          if (lane_in_ready) begin
+            feed_state <= cbc_outbound ? FEED_IV : FEED_DATA;
+          end
+        end
+        FEED_IV: begin
           if (lane_in_ready) begin
             feed_state <= FEED_DATA;
           end
@@ -448,6 +488,7 @@ module arr_esp_ingress
       icv_fill <= '0;
       block_counter <= HMAC ? 32'd1 : 32'd2;
       iv_pending <= cbc_inbound;
+      iv_block <= iv_random ? drbg_ingress_rand_word.data : swap_block(job.iv);
     end
     if (feed_state == FEED_DATA && consume) begin
       iv_pending <= 1'b0;
@@ -462,7 +503,7 @@ module arr_esp_ingress
         half <= !last_half;
       end
       if (!job.hit.inbound) begin
-        trailer_sent <= trailer_sent + 3'(block_bytes - payload_bytes);
+        trailer_sent <= trailer_sent + (block_bytes - payload_bytes);
       end else if (consume) begin
         icv <= icv_next;
         icv_fill <= icv_fill + (stream_bytes - block_bytes);
