@@ -1398,23 +1398,25 @@ operand memory, starts the routine and writes the result. ``arr_top`` connects i
 scheduler's PKA queue, the PKA stream, the key store's unwrap server and a random-word
 buffer, and leaves it out when ``PKA_EN`` is 0. The unit also has its own testbench.
 
-======================  ============================================================
-Module                  Contents
-======================  ============================================================
-``arr_pka_pkg``         instruction format, operand memory map, stream types, ports
-``arr_pka_ucode_pkg``   the microcode routines as named instruction constants
-``arr_pka_curve_pkg``   P-256 and P-384 constants and their load order
-``arr_pka``             the unit: front end, ECC loads and core
-``arr_pka_job``         job front end: clears, key record, input, result, completion
-``arr_pka_job_decode``  job decode (routine, sizes, lengths) and key record layouts
-``arr_pka_ecc_load``    curve constants and random words into operand memory
-``arr_pka_core``        the core and its host access ports
-``arr_pka_mem``         eight operand banks with read and write crossbars
-``arr_pka_mont``        one Montgomery lane with two 64x64 multipliers
-``arr_pka_mul64``       the pipelined 64x64 multiplier
-``arr_pka_addsub``      modular add and subtract, compare, copy, shifts by one bit
-``arr_pka_seq``         sequencer with loops, call stack and the exponent registers
-======================  ============================================================
+========================  ============================================================
+Module                    Contents
+========================  ============================================================
+``arr_pka_pkg``           instruction format, operand memory map, stream types, ports
+``arr_pka_ucode_pkg``     the microcode routines as named instruction constants
+``arr_pka_curve_pkg``     P-256 and P-384 constants and their load order
+``arr_pka``               the unit: front end, ECC loads and core
+``arr_pka_job``           job front end: clears, key record, input, result, completion
+``arr_pka_job_decode``    job decode (routine, sizes, lengths) and key record layouts
+``arr_pka_ecc_load``      curve constants and random words into operand memory
+``arr_pka_core``          the core and its host access ports
+``arr_pka_mem``           eight operand banks with read and write crossbars
+``arr_pka_mont``          one Montgomery lane with two 64x64 multipliers: slot issue and
+                          operands
+``arr_pka_mont_column``   the lane's column, carry and top stages and its accumulator
+``arr_pka_mul64``         the pipelined 64x64 multiplier
+``arr_pka_addsub``        modular add and subtract, compare, copy, shifts by one bit
+``arr_pka_seq``           sequencer with loops, call stack and the exponent registers
+========================  ============================================================
 
 Operand memory
 ~~~~~~~~~~~~~~
@@ -1471,10 +1473,11 @@ Montgomery lanes
 ~~~~~~~~~~~~~~~~
 
 A lane computes D = A B 2^(-64 rows) mod N word-serially (CIOS). Row i adds a_i B and
-m_i N to the accumulator, one column per cycle, and shifts it down a word. The a_i b_j
-products go to one multiplier and the m_i n_j products to the other. The accumulator
-is an ``arr_ram_1r1w`` of the lane's own, read one column ahead and written with the
-result of the previous column.
+m_i N to the accumulator, one column per slot, and shifts it down a word. The a_i b_j
+products go to one multiplier and the m_i n_j products to the other. ``arr_pka_mont``
+issues the slots and feeds the multipliers, and ``arr_pka_mont_column`` sums the columns
+into the accumulator, which is a pair of ``arr_ram_1r1w`` (even and odd words) of the
+lane's own, read one column ahead and written with the result of the previous column.
 
 The quotient digit m_(i+1) of the next row is needed when that row starts, which is
 before the current row has finished. We therefore form it as::
@@ -1484,7 +1487,49 @@ before the current row has finished. We therefore form it as::
 where T0 is the new low word, known after the current row's second column. Both products
 go through the multipliers in one spare slot of the row, at position 8, and (b0 n') is
 formed once in the prologue of each multiplication. A row therefore takes
-max(issued columns + 1, 14) cycles and a multiplication 10 + rows × that.
+max(issued columns + 1, 14) cycles and a multiplication 10 + rows × that, less one cycle,
+because the last row needs no spare slot.
+
+Squaring
+~~~~~~~~
+
+``SQR`` squares a value (A and B name the same slot). Row i then adds a_i² in column i and
+2 a_i a_j in column j for every j > i, and nothing in the columns below i, whose products
+earlier rows have already added. The doubled word is formed as B is read, by shifting it
+left one bit and taking in bit 63 of the word below, so every product stays 64 x 64.
+Column 0 of every row after the first has no a_i term, so the spare slot forms
+m(i+1) = T0 n' alone.
+
+The columns below i still carry m_i n_j, and the lane issues them two to a slot: the even
+column's n_j comes from the N bank, and the odd column's from a copy of the odd words of
+N that the lane takes while row 0 reads every column. The column stage sums the lower
+column as before and the upper one (accumulator word, its m_i n_(j+1) product and the
+lower column's high word) beside it. The carry stage adds the upper column three times,
+for each carry the lower column can pass up (at most 2, because it holds at most three
+words), and picks one. From row 2 on, column 1 lands in the first slot, so the spare slot
+moves to position 7 and the row may end a cycle earlier, at 13. The last row writes its
+words to operand memory, one a cycle, so it issues its columns singly.
+
+For a squaring of h+1 words (h issued columns) row i takes::
+
+  row 0 and 1           max(h + 1, 14)
+  row i, 2 <= i < h     max(h + 1 - floor(i/2), 13)
+  row h (last)          max(h, 14)
+
+At 1,024 bits (h = 16) the rows take 244 cycles instead of 289, and a squaring 267 cycles
+from start to halt instead of 312. At 2,048 bits (33 words) a squaring takes 871 cycles.
+
+The top column of a squaring takes 2 a_top plus bit 63 of the word below it, which is 0 to
+3 times a_i, so the lane keeps 3 a_i beside a_i. The top stage grows to 67 bits and the top
+word to three bits, because a squaring row can leave up to 6N in the accumulator. The
+final result is the same as that of a product, below 2N.
+
+The operation order never depends on a key bit. The microcode names a squaring by its
+place in the fixed-window schedule (``SQR`` instead of ``MUL``), and a squaring's time
+depends only on its size.
+
+Lazy reduction
+~~~~~~~~~~~~~~
 
 The lanes keep results lazily reduced. With operands below 2N and R > 4N the result is
 below 2N, so no final subtraction is needed. This is why a half of h words runs with
@@ -1497,32 +1542,22 @@ the command's ``narrow`` bit, and the lane issues only cols - 1 columns to the
 multipliers. The top column is formed without them: its a_i b_top term is a_i or zero and
 its m_i n_top term is zero. The top stage adds a_i (when b_top is 1) and the previous
 row's top word to the carries of the last issued column, and gives two words, the top
-column and the small word above it. In the last row the second word goes to memory one
-cycle after the first. For a 1,024-bit half (17 words) a row takes 17 cycles instead of 18.
+column and the small word above it. The top column's word is kept in a register for the
+next row rather than in the accumulator. In the last row the second word goes to memory
+one cycle after the first. For a 1,024-bit half (17 words) a row takes 17 cycles instead
+of 18.
 
-The lane reads the top words of B and N at prologue count 8 rather than with b0. B is
-often the previous product's result, and its top word is written up to nine cycles after
-that product's last issue, which is after the next product's early prologue. The checker
-asserts that both top words are in range.
+The lane reads the top words of B and N at prologue count 8 rather than with b0, and for a
+squaring bit 63 of the word below the top at count 9. B is often the previous product's
+result, and its top word is written up to nine cycles after that product's last issue,
+which is after the next product's early prologue. The checker asserts that both top words
+are in range.
 
-At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
-CRT operation with its check takes 416,790 cycles (``ARR_LONG=1``,
+At 2,048 bits (33 words) one product takes 1,111 cycles from start to halt. The RSA-2048
+CRT operation with its check takes 366,569 cycles (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
-target 3. The two halves take 1,298 products each at 17 rows of 17 cycles plus the
-prologue (about 388,100 cycles, side by side on the two lanes), the check about 21,800 and
-the rest about 6,900.
-
-A squaring still costs a full product. Dropping its repeated a_i a_j products alone saves
-nothing in this lane, because every row visits every column for its m_i n_j products, so
-a row stays as long as before. The freed multiplier slots have to carry reduction products
-instead. A pass would take two rows (m_i and m_(i+1), shifting by two words), with one
-cycle for a low column, where only the two m n products fall, and two cycles for a high
-column, where the doubled a_i a_j and a_(i+1) a_(j-1) join them. At 1,024 bits the pass
-over rows i and i+1 takes about 33 - i cycles, so a squaring takes about 225 cycles
-instead of 289, and the two halves would take about 323,000 cycles. It needs a two-word
-quotient formed ahead of each pass (three products), a column stage that sums a column
-over two cycles, a doubled 129-bit product term and the two-word shift. This path is not
-built.
+target 3. Each half takes 1,024 squarings and 274 other products, side by side on the two
+lanes, and the check 16 squarings and 3 products at 2,048 bits on lane 0.
 
 The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
 a four-level carry-save tree that packs the products into seven rows and compresses them
@@ -1530,10 +1565,13 @@ to two, and a carry-select adder in 32-bit blocks. Each stage has at most one 16
 multiply or one 32-bit add with a short carry-select chain, which fits the 2,083 ps cycle
 at the slow corner. In the lane, the column stage compresses five words to two, and the
 carry stage adds them with the three-bit carry of the previous column, a 67-bit carry-select
-add. Beside it the carry stage sums the two high words of the column for the top stage. The
-top stage adds that sum, the column carry and a base register (previous top word plus the
-a_i select), which is formed when the last column is issued, so it stays a two-word add as
-before.
+add. The upper column of a pair is compressed from three words to two beside it, and its
+three sums are formed in parallel with the lower column's add, so the pair adds only a
+three-way select after that add. Beside it the carry stage sums the two high words of the
+column for the top stage. The top stage adds that sum, the column carry and a base register
+(previous top word plus the a_i select), which is formed when the last column is issued, so
+it stays a two-word add as before. The 3 a_i of a squaring's top select is formed a cycle
+after a_i is read, well before the last column.
 
 Adder and shifter
 ~~~~~~~~~~~~~~~~~
@@ -1584,8 +1622,8 @@ Field               Meaning
 ``imm``             loop count, constant value or HALT status
 ==================  ======================================================================
 
-The operations are ``MUL``, ``MULW`` (multiply by the table entry that the exponent window
-selects, then shift the window out), ``MULB``, the adder operations ``MODADD``,
+The operations are ``MUL``, ``SQR`` (square, see Squaring), ``MULW`` (multiply by the table
+entry that the exponent window selects, then shift the window out), ``MULB``, the adder operations ``MODADD``,
 ``MODSUB``, ``CMP``, ``COPY``, ``CONST``, ``SHL1`` and ``SHR1``, the exponent operations
 ``EXPINIT``, ``EXPLOAD``, ``EXPNORM`` and ``EXPSHIFT``, ``LADDER``, and ``LOOP``,
 ``CALL``, ``RET``, ``BRANCH`` and ``HALT``.
@@ -1748,6 +1786,10 @@ Test                                Checks
                                     extreme operands, result below 2N, time independent of the data
 ``montgomery_top_word_extremes``    dual products at 256, 640, 1,024 and 2,048 bits with top words
                                     of A and B of 0 and 1 and the largest and smallest moduli
+``montgomery_squaring``             dual squarings at 256 to 4,096 bits, odd word counts among them,
+                                    of 0, 1, N - 1, N, values up to 2N - 1, all-ones top words, bit
+                                    63 set in every word, the largest and smallest moduli, time
+                                    independent of the data
 ``sequencer_loops_and_calls``       loop counts 0, 1 and 3, shared and separate loop ends, calls
                                     from loops, a loop in a called routine, calls four deep, branches
 ``sequencer_stack_limits``          loop and call stack overflow and return underflow stop with error

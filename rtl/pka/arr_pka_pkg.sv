@@ -87,8 +87,11 @@ package arr_pka_pkg;
   // A * B < 2^(64 rows) * N. The result is below 2N. nprime holds -N^-1 mod 2^64, which the
   // microcode keeps in the last word of the modulus slot. With narrow set, the top word of
   // B must be 0 or 1 and that of N zero, and the lane forms the top column without the
-  // multipliers, so a row takes one cycle less.
+  // multipliers, so a row takes one cycle less. With square set, A and B name the same
+  // operand, the command must be narrow with rows equal to cols, and the lane skips the
+  // repeated a_i * a_j products.
   typedef struct packed {
+    logic                    square;
     logic                    narrow;
     word_addr_t              a;
     word_addr_t              b;
@@ -98,6 +101,42 @@ package arr_pka_pkg;
     logic [WORD_COUNT_W-1:0] rows;
     logic [WORD_COUNT_W-1:0] cols;
   } mont_cmd_t;
+
+  // Lane slots, one issued to the multipliers per cycle and followed down the lane. A column
+  // slot carries one column, or two adjacent columns of a squaring row (pair) that hold only
+  // m * n products. The a_i operand mode tells how the B word enters the a_i product.
+  typedef enum logic [1:0] {
+    SLOT_COLUMN,
+    SLOT_SPARE,
+    SLOT_BETA,
+    SLOT_FIRST_M
+  } mont_slot_kind_e;
+
+  typedef enum logic [2:0] {
+    AB_PLAIN,
+    AB_DOUBLE_FIRST,
+    AB_DOUBLE,
+    AB_ZERO,
+    AB_PAIR
+  } mont_ab_mode_e;
+
+  typedef struct packed {
+    logic                    valid;
+    mont_slot_kind_e         kind;
+    mont_ab_mode_e           ab_mode;
+    logic                    pair;
+    logic [WORD_COUNT_W-1:0] col;
+    logic                    first_row;
+    logic                    last_row;
+    logic                    last_col;
+    logic                    narrow;
+    logic                    top_double;
+    logic                    top_carry_in;
+    word_addr_t              d;
+  } mont_slot_t;
+
+  // Top stage width: the top column of a squaring adds up to 3 a_i
+  localparam int unsigned MONT_TOP_W = WORD_W + 3;
 
   // Adder and shifter commands, one word a cycle when X, Y and N sit in three banks and one
   // every three cycles otherwise
@@ -157,7 +196,8 @@ package arr_pka_pkg;
     OP_BRANCH   = 5'd17,
     OP_HALT     = 5'd18,
     OP_LADDER   = 5'd19,
-    OP_MULB     = 5'd20
+    OP_MULB     = 5'd20,
+    OP_SQR      = 5'd21
   } opcode_e;
 
   // Operand sizes in words, from the job's half size h and full size f

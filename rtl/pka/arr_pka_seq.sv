@@ -114,6 +114,7 @@ module arr_pka_seq
       lane_cmd[lane].rows = rows_words;
       lane_cmd[lane].cols = cols_words;
       lane_cmd[lane].narrow = (instr.cols == SIZE_HALF_LAZY) || (instr.cols == SIZE_FULL_LAZY);
+      lane_cmd[lane].square = (instr.opcode == OP_SQR);
     end
   end
 
@@ -159,7 +160,7 @@ module arr_pka_seq
   // operands and results in four different banks for that offset.
   logic lane1_issue;
 
-  assign is_multiply = (instr.opcode == OP_MUL) || (instr.opcode == OP_MULW);
+  assign is_multiply = (instr.opcode inside {OP_MUL, OP_MULW, OP_SQR});
   assign is_adder = (instr.opcode inside {OP_MODADD, OP_MODSUB, OP_CMP, OP_COPY, OP_CONST,
                                           OP_SHR1, OP_SHL1});
   assign lanes_ready = lane_cmd_ready[0] && (instr.dual ? lane_cmd_ready[1] : !lane_busy[1]);
@@ -168,7 +169,7 @@ module arr_pka_seq
 
   always_comb begin
     case (instr.opcode)
-      OP_MUL, OP_MULW: can_issue = lanes_ready && !add_busy;
+      OP_MUL, OP_MULW, OP_SQR: can_issue = lanes_ready && !add_busy;
       OP_MULB: can_issue = lane1_issue;
       OP_MODADD, OP_MODSUB, OP_CMP, OP_COPY, OP_CONST, OP_SHR1, OP_SHL1:
       can_issue = lanes_idle && add_cmd_ready;

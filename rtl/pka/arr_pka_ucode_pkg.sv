@@ -266,9 +266,17 @@ package arr_pka_ucode_pkg;
 
   localparam instr_t RET = return_op();
 
+  function automatic instr_t sqr(input operand_t x, input operand_t n, input operand_t d,
+                                 input size_e size, input logic dual);
+    instr_t instr;
+    instr = mul(x, x, n, d, size, size, dual);
+    instr.opcode = OP_SQR;
+    return instr;
+  endfunction
+
   // Half-size products of the CRT exponentiation, on both sides
   function automatic instr_t square(input operand_t x, input operand_t d);
-    return mul(x, x, '{bank: MODULUS0, slot: 4'd0}, d, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
+    return sqr(x, '{bank: MODULUS0, slot: 4'd0}, d, SIZE_HALF_LAZY, 1'b1);
   endfunction
 
   function automatic instr_t table_step(input logic [SLOT_W-1:0] index);
@@ -367,6 +375,7 @@ package arr_pka_ucode_pkg;
   localparam logic [PC_W-1:0] TEST_RETURN_EMPTY = 9'd137;
   localparam logic [PC_W-1:0] TEST_ADDER = 9'd140;
   localparam logic [PC_W-1:0] TEST_COPY = 9'd148;
+  localparam logic [PC_W-1:0] MODSQR = 9'd152;
   localparam logic [PC_W-1:0] EC_MALFORMED = 9'd160;
   localparam logic [PC_W-1:0] EC_FAULT = 9'd161;
   localparam logic [PC_W-1:0] EC_INVALID = 9'd162;
@@ -483,6 +492,10 @@ package arr_pka_ucode_pkg;
       9'd149:  return copy(table_entry(2), SIZE_HALF_LAZY, TEMP_B, SIZE_HALF_LAZY);
       9'd150:  return constant(8'd77, TEMP_C, SIZE_FULL);
       9'd151:  return halt(HALT_OK);
+
+      // One squaring on both sides, X1 = X0^2 * 2^(-64 rows) mod PRIME
+      9'd152:  return sqr(X0, PRIME, X1, SIZE_HALF_LAZY, 1'b1);
+      9'd153:  return halt(HALT_OK);
       default: return halt(HALT_FAULT);
     endcase
   endfunction
@@ -968,7 +981,7 @@ package arr_pka_ucode_pkg;
       9'd66: return exponent_op(OP_EXPNORM, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
       9'd67: return copy(BASE_MONT, SIZE_FULL_LAZY, X0, SIZE_FULL_LAZY);
       9'd68: return loop(COUNT_EXP_BITS, 8'd0, SIZE_ONE, POWER_END);
-      9'd69: return mul(X0, X0, MODULUS, X1, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
+      9'd69: return sqr(X0, MODULUS, X1, SIZE_FULL_LAZY, 1'b0);
       9'd70: return branch(COND_EXP_CLEAR, POWER_SKIP);
       9'd71: return mul(X1, BASE_MONT, MODULUS, X0, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
       9'd72: return branch(COND_ALWAYS, POWER_END);

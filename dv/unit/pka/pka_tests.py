@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from pka_env import (HALT_FAULT, HALT_MALFORMED, HALT_OK, MODMUL, MODULUS, TABLE, TEST_ADDER,
+from pka_env import (HALT_FAULT, HALT_MALFORMED, HALT_OK, MODMUL, MODSQR, MODULUS, TABLE, TEST_ADDER,
                      TEST_CALL_OVERFLOW, TEST_COPY, TEST_FLOW, TEST_LOOP_OVERFLOW,
                      TEST_RETURN_EMPTY, WORK, PkaCore)
 
@@ -85,6 +85,56 @@ async def montgomery_top_word_extremes(dut):
                 assert a < 2 * n and b < 2 * n
             cycle_counts.append(await montgomery_case(core, bits, list(operands)))
         assert len(set(cycle_counts)) == 1, f"{bits} bits: cycle count depends on data {cycle_counts}"
+
+
+async def squaring_case(core, operands):
+    """One dual MODSQR; operands is a list of (a, n) per side."""
+    half = core.half_words
+    for side, (a, n) in enumerate(operands):
+        assert a < 2 * n
+        await core.write_slot(side, MODULUS, PRIME, n, nprime_of=n)
+        await core.write_slot(side, WORK, X0, a)
+    status, error, cycles = await core.run(MODSQR)
+    assert (status, error) == (HALT_OK, 0)
+    r_inverse = pow(1 << (64 * (half + 1)), -1, operands[0][1] * operands[1][1])
+    for side, (a, n) in enumerate(operands):
+        result = await core.read_value(side, WORK, X1, half + 1)
+        assert result % n == a * a * r_inverse % n, f"{64 * half} bits side {side}: a = {a:#x}"
+        assert result < 2 * n, f"{64 * half} bits side {side}: result not below 2N"
+    return cycles
+
+
+@cocotb.test()
+async def montgomery_squaring(dut):
+    """Squarings at every operand width from 256 to 4,096 bits, odd word counts among them:
+    0, 1, N - 1, N, unreduced values up to 2N - 1, top words of all ones, every word with bit
+    63 set, the largest and smallest moduli of the size, and random values. The time depends
+    on the size only."""
+    rng = random.Random(33)
+    for bits in (256, 320, 384, 512, 576, 640, 1024, 1088, 2048, 2112, 4096):
+        half = bits // 64
+        core = PkaCore(dut, half, 6 if half + 2 <= 64 else 7, 5)
+        if bits == 256:
+            await core.reset()
+        top = 1 << bits
+        largest = top - 1
+        smallest = (top >> 1) + 1
+        high_bits = sum(1 << (64 * i + 63) for i in range(half))
+        n1 = random_modulus(rng, bits)
+        n2 = random_modulus(rng, bits)
+        cases = [
+            ((0, n1), (1, n2)),
+            ((n1 - 1, n1), (2 * n2 - 1, n2)),
+            ((2 * largest - 1, largest), (2 * smallest - 1, smallest)),
+            ((largest, n1), (top, n2)),
+            ((high_bits, n1), (top + high_bits, largest)),
+            ((n1, n1), (top - 1 - (1 << 63), smallest)),
+            ((rng.randrange(2 * n1), n1), (rng.randrange(2 * n2), n2)),
+            ((rng.randrange(top, 2 * n1) if 2 * n1 > top else n1 + 1, n1), (rng.randrange(n2), n2)),
+        ]
+        cycle_counts = [await squaring_case(core, list(operands)) for operands in cases]
+        assert len(set(cycle_counts)) == 1, f"{bits} bits: cycle count depends on data {cycle_counts}"
+        dut._log.info("Montgomery squaring at %d bits: %d cycles from start to halt", bits, cycle_counts[0])
 
 
 @cocotb.test()

@@ -170,11 +170,9 @@ async def rsa_crt_2048_cycles(dut):
     dut._log.info("RSA-2048 CRT with check: %d cycles from start to halt (target 400,000)", cycles)
 
 
-@cocotb.test(skip=SHORT_RUN, expect_fail=True)
+@cocotb.test(skip=SHORT_RUN)
 async def rsa_crt_2048_target(dut):
-    """Known miss: the RSA-2048 CRT operation with its check takes more than 400,000 cycles,
-    because squarings use the full product path. The test turns into a failure once the
-    target is met, so that the known-issue entry is removed with it."""
+    """The RSA-2048 CRT operation with its check takes at most 400,000 cycles on the core."""
     assert "rsa2048_crt" in measured, "rsa_crt_2048_cycles did not run first"
     assert measured["rsa2048_crt"] <= 400_000
 
