@@ -239,7 +239,6 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
 CBC_OUT_REFUSED = "the ESP engine's HMAC class refuses outbound AES-CBC jobs with malformed descriptor"
 KNOWN_FAILURES = {
-    ("top", "top_pka.target3_rsa2048"): "target 3: the PKA core alone takes 416,790 cycles for RSA-2048 CRT with its check",
     ("top", "top_spec_status.cbc_hmac_statuses"): "outbound AES-CBC with HMAC is not built: the ESP engine refuses its jobs",
     ("top", "top_spec_hmac.outbound_every_pair"): CBC_OUT_REFUSED,
     ("top", "top_spec_hmac.cbc_lengths_and_scatter_gather"): CBC_OUT_REFUSED,
