@@ -124,6 +124,8 @@ TESTS = {
     "rtl/aes/arr_aes_cbc_slots.sv": ("dv/unit/aes/test_aes.py::test_cbc_slots", "-"),
     "rtl/pka/arr_pka_ecc_load.sv": ("dv/unit/pka/test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]", "-"),
     "rtl/pka/arr_pka_job_decode.sv": ("dv/unit/pka/test_pka.py::test_pka_jobs", "-"),
+    "rtl/pka/arr_pka_mont_column.sv": (
+        "dv/unit/pka/test_pka.py::test_pka_datapath", "montgomery_squaring,montgomery_random"),
 }
 UNIT_TESTS = {
     "aes": (AES_TEST, "gcm_outbound_key_sizes,gcm_inbound_icv,cbc_chains,gcm_random_backpressure"),

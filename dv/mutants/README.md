@@ -81,7 +81,10 @@ ring quiesce state four with `draw.py err --files rtl/err/arr_err_wdog.sv
 rtl/err/arr_err_quiesce.sv --rows 2 2`. The PKA's job decode (`arr_pka_job_decode`) added
 four with `draw.py pka --files rtl/pka/arr_pka_job_decode.sv`. They run the RSA job tests,
 except the row on the ECC public-key layout, which only verify jobs use, so its test column
-names the unit's ECC failure case instead. Three rows left the table when their lines were
+names the unit's ECC failure case instead. The Montgomery lane's column, carry and top
+stages (`arr_pka_mont_column`) added four with `draw.py pka --files
+rtl/pka/arr_pka_mont_column.sv`, run by the squaring and product cases of the PKA datapath
+test. Three rows left the table when their lines were
 rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch classes
 replaced, a hash dispatch row on the HMAC role choice, and a PKA adder row on the scratch
 write of the first candidate, which the adder now writes together with the second.
@@ -98,7 +101,7 @@ write of the first candidate, which the adder now writes together with the secon
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 + 1 + 2 | 2 + 1 + 2 |
-| pka | 2 + 2 + 2 | 1 + 2 + 2 |
+| pka | 2 + 2 + 2 + 2 | 1 + 2 + 2 + 2 |
 | drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
