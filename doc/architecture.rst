@@ -1487,8 +1487,17 @@ before the current row has finished. We therefore form it as::
 where T0 is the new low word, known after the current row's second column. Both products
 go through the multipliers in one spare slot of the row, at position 8, and (b0 n') is
 formed once in the prologue of each multiplication. A row therefore takes
-max(issued columns + 1, 14) cycles and a multiplication 10 + rows × that, less one cycle,
-because the last row needs no spare slot.
+max(issued columns + 1, 14) cycles and a multiplication 10 + rows × that.
+
+The prologue forms (b0 n') and then m0 = a0 (b0 n') before row 0. In an exponentiation
+the B of each product is the previous result of the same lane, and the spare slot of that
+product's last row forms T0 n' = d0 n', which is the next (b0 n'). The sequencer marks such
+a product as chained: its B is the lane's last result, with the same modulus and size, and
+no adder operation or lone lane 1 product has run since. The lane then takes (b0 n') from
+that spare slot, and the prologue only forms m0, in 5 cycles instead of 10. A chained
+product must have at least 4 issued columns, because it takes the top word of B and bit 63
+of the word below it from the top stage at row 0 position 2 (its prologue ends before the
+previous product has written them to memory).
 
 Squaring
 ~~~~~~~~
@@ -1514,10 +1523,10 @@ For a squaring of h+1 words (h issued columns) row i takes::
 
   row 0 and 1           max(h + 1, 14)
   row i, 2 <= i < h     max(h + 1 - floor(i/2), 13)
-  row h (last)          max(h, 14)
+  row h (last)          max(h + 1, 14)
 
-At 1,024 bits (h = 16) the rows take 244 cycles instead of 289, and a squaring 267 cycles
-from start to halt instead of 312. At 2,048 bits (33 words) a squaring takes 871 cycles.
+At 1,024 bits (h = 16) the rows take 245 cycles instead of 289, and a squaring 268 cycles
+from start to halt instead of 312. At 2,048 bits (33 words) a squaring takes 872 cycles.
 
 The top column of a squaring takes 2 a_top plus bit 63 of the word below it, which is 0 to
 3 times a_i, so the lane keeps 3 a_i beside a_i. The top stage grows to 67 bits and the top
@@ -1547,14 +1556,14 @@ next row rather than in the accumulator. In the last row the second word goes to
 one cycle after the first. For a 1,024-bit half (17 words) a row takes 17 cycles instead
 of 18.
 
-The lane reads the top words of B and N at prologue count 8 rather than with b0, and for a
-squaring bit 63 of the word below the top at count 9. B is often the previous product's
+Without a chain, the lane reads the top words of B and N at prologue count 8 rather than
+with b0, and for a squaring bit 63 of the word below the top at count 9. B is often the previous product's
 result, and its top word is written up to nine cycles after that product's last issue,
 which is after the next product's early prologue. The checker asserts that both top words
 are in range.
 
-At 2,048 bits (33 words) one product takes 1,111 cycles from start to halt. The RSA-2048
-CRT operation with its check takes 366,569 cycles (``ARR_LONG=1``,
+At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
+CRT operation with its check takes 361,494 cycles (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
 target 3. Each half takes 1,024 squarings and 274 other products, side by side on the two
 lanes, and the check 16 squarings and 3 products at 2,048 bits on lane 0.
@@ -1803,8 +1812,7 @@ Test                                Checks
                                     pass the check
 ``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
 ``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count (``ARR_LONG=1``)
-``rsa_crt_2048_target``             the cycle count against 400,000, an expected failure (see README,
-                                    ``ARR_LONG=1``)
+``rsa_crt_2048_target``             the cycle count against 400,000 (``ARR_LONG=1``)
 ``rsa_crt_4096``                    RSA-4096 CRT with check (``ARR_LONG=1``)
 ``rsa_private_and_public_jobs``     jobs from job port to completion, results written big-endian
 ``rsa_job_failures``                corrupted wrap, wrong dp, c = n, bad size and operation, read

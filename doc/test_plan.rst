@@ -127,8 +127,9 @@ Testbench                   What it covers
                             against a flip-count model under random owner reads and writes,
                             scrubs and injections (repair, dropped repair on a rewrite, stale
                             results, corrected chunks counted one by one)
-``dv/unit/pka``             Montgomery products at 256 to 2,048 bits against Python integers,
-                            adder and shifter, loop and call-stack corner cases, RSA-1024 CRT with
+``dv/unit/pka``             Montgomery products at 256 to 2,048 bits and squarings at 256 to
+                            4,096 bits with edge operands against Python integers, adder and
+                            shifter, loop and call-stack corner cases, RSA-1024 CRT with
                             its check and the public operation against ``pow``, a wrong dp, an
                             input not below n, inputs that are multiples of p or q, timing
                             independence of the exponent, the RSA-2048
@@ -255,7 +256,7 @@ Module                             Tests
                                    public ones run), PKA jobs on rings 60 and 61 while ESP runs on
                                    rings 0 to 3 and an ``sa_add`` shares the AES core, unsupported
                                    operation bytes and every ``pk_*`` refusal of the reduced build,
-                                   and target 3 (RSA-2048, a strict expected failure). Failing jobs
+                                   and target 3 (RSA-2048 against 400,000 cycles). Failing jobs
                                    are checked to write nothing. The RSA-1024 signatures, verify,
                                    encrypt and failure statuses it once ran as well are the jobs
                                    of ``top_spec_pka``, which keeps them. ``ARR_LONG=1`` adds

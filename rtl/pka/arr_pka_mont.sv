@@ -31,6 +31,9 @@ module arr_pka_mont
   localparam int unsigned SPARE_POSITION = MUL_LATENCY + 4;
   localparam int unsigned SPARE_TO_ROW = MUL_LATENCY + 2;
   localparam int unsigned PROLOGUE_CYCLES = 2 * MUL_LATENCY + 2;
+  localparam int unsigned CHAINED_PROLOGUE_CYCLES = MUL_LATENCY + 1;
+  localparam int unsigned CHAINED_MIN_COLS = 4;
+  localparam int unsigned TOP_TAKE_POSITION = 2;
   localparam int unsigned POSITION_W = 7;
   localparam int unsigned COPY_DEPTH = 64;
   localparam int unsigned COPY_ADDR_W = $clog2(COPY_DEPTH);
@@ -50,12 +53,15 @@ module arr_pka_mont
 
   logic [WORD_COUNT_W-1:0] issue_cols;
   logic [POSITION_W-1:0] prologue_count;
+  logic prologue_chained;
   logic [WORD_COUNT_W-1:0] row;
   logic [POSITION_W-1:0] position;
   logic [WORD_COUNT_W-1:0] column;
 
   logic [WORD_W-1:0] nprime;
   logic [WORD_W-1:0] beta;
+  logic [WORD_W-1:0] beta_chained;
+  logic beta_chained_valid;
   logic [WORD_W-1:0] a_current;
   logic [WORD_W-1:0] a_next;
   logic [WORD_W+1:0] a_triple;
@@ -76,8 +82,9 @@ module arr_pka_mont
   assign spare_position = (paired_row && row >= WORD_COUNT_W'(2)) ?
       POSITION_W'(SPARE_POSITION - 1) : POSITION_W'(SPARE_POSITION);
 
-  // Issue sequence. The last row needs no spare slot. A row ends once every column has been
-  // issued and the quotient loop has had its cycles.
+  // Issue sequence. A row ends once every column has been issued and the quotient loop has
+  // had its cycles. The spare slot of the last row forms T0 n' = d0 n', which is b0 n' of a
+  // chained next product.
   logic spare_slot;
   logic column_read;
   logic pair_read;
@@ -86,7 +93,7 @@ module arr_pka_mont
   logic columns_done;
   logic last_position;
 
-  assign spare_slot = (position == spare_position) && !last_row;
+  assign spare_slot = (position == spare_position);
   assign column_read = (state == STATE_ROWS) && !spare_slot && (column < issue_cols);
   assign pair_read = column_read && paired_row && (column + 1'b1 < low_cols);
   assign spare_read = (state == STATE_ROWS) && spare_slot;
@@ -99,7 +106,8 @@ module arr_pka_mont
   // Top words of B and N, read at the end of the prologue of a narrow product, and bit 63 of
   // the word below the top of B for a squaring. The reads must not come earlier, because the
   // previous product writes its own top words up to nine cycles after its last issue, and B
-  // is often that result.
+  // is often that result. A chained product takes both from the top stage instead, early in
+  // row 0, when the previous product's top stage is done and its own has not begun.
   localparam int unsigned TOP_READ_COUNT = PROLOGUE_CYCLES - 2;
   localparam int unsigned BELOW_READ_COUNT = PROLOGUE_CYCLES - 1;
 
@@ -111,9 +119,16 @@ module arr_pka_mont
   logic b_below_msb;
 
   assign top_read = (state == STATE_PROLOGUE) && (prologue_count == POSITION_W'(TOP_READ_COUNT))
-      && cmd_q.narrow;
+      && cmd_q.narrow && !prologue_chained;
   assign below_read = (state == STATE_PROLOGUE)
-      && (prologue_count == POSITION_W'(BELOW_READ_COUNT)) && cmd_q.square;
+      && (prologue_count == POSITION_W'(BELOW_READ_COUNT)) && cmd_q.square && !prologue_chained;
+
+  logic top_take;
+  logic [2:0] top_word;
+  logic top_msb;
+
+  assign top_take = (state == STATE_ROWS) && prologue_chained && (row == '0)
+      && (position == POSITION_W'(TOP_TAKE_POSITION));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,12 +147,29 @@ module arr_pka_mont
     if (below_read_s1) begin
       b_below_msb <= mem_data_b[WORD_W-1];
     end
+    if (top_take) begin
+      b_top_bit   <= top_word[0];
+      b_below_msb <= top_msb;
+    end
   end
+
+  // A chained product skips b0 n', so its prologue only forms m0
+  logic accept_chained;
+  logic prologue_first_m;
+  logic prologue_last;
+
+  assign accept_chained = cmd.chained && beta_chained_valid
+      && (cmd.cols - WORD_COUNT_W'(cmd.narrow) >= WORD_COUNT_W'(CHAINED_MIN_COLS));
+  assign prologue_first_m = (state == STATE_PROLOGUE) && (prologue_count == (prologue_chained ?
+      POSITION_W'(0) : POSITION_W'(MUL_LATENCY + 1)));
+  assign prologue_last = prologue_count == (prologue_chained ?
+      POSITION_W'(CHAINED_PROLOGUE_CYCLES - 1) : POSITION_W'(PROLOGUE_CYCLES - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= STATE_IDLE;
       prologue_count <= '0;
+      prologue_chained <= 1'b0;
       row <= '0;
       position <= '0;
       column <= '0;
@@ -147,11 +179,12 @@ module arr_pka_mont
           if (cmd_valid) begin
             state <= STATE_PROLOGUE;
             prologue_count <= '0;
+            prologue_chained <= accept_chained;
           end
         end
         STATE_PROLOGUE: begin
           prologue_count <= prologue_count + 1'b1;
-          if (prologue_count == POSITION_W'(PROLOGUE_CYCLES - 1)) begin
+          if (prologue_last) begin
             state <= STATE_ROWS;
             row <= '0;
             position <= '0;
@@ -191,7 +224,7 @@ module arr_pka_mont
     mem_read_a = '0;
     mem_read_b = '0;
     mem_read_n = '0;
-    if (state == STATE_PROLOGUE && prologue_count == '0) begin
+    if (state == STATE_PROLOGUE && prologue_count == '0 && !prologue_chained) begin
       mem_read_b.valid = 1'b1;
       mem_read_b.addr  = cmd_q.b;
       mem_read_n.valid = 1'b1;
@@ -210,7 +243,7 @@ module arr_pka_mont
       mem_read_b.addr = cmd_q.b;
       mem_read_b.addr.offset = cmd_q.b.offset + BANK_ADDR_W'(issue_cols) - 1'b1;
     end
-    if (state == STATE_PROLOGUE && prologue_count == POSITION_W'(MUL_LATENCY + 1)) begin
+    if (prologue_first_m) begin
       mem_read_a.valid = 1'b1;
       mem_read_a.addr  = cmd_q.a;
     end
@@ -222,7 +255,7 @@ module arr_pka_mont
       mem_read_n.addr = cmd_q.n;
       mem_read_n.addr.offset = cmd_q.n.offset + BANK_ADDR_W'(column);
     end
-    if (spare_read) begin
+    if (spare_read && !last_row) begin
       mem_read_a.valid = 1'b1;
       mem_read_a.addr = cmd_q.a;
       mem_read_a.addr.offset = cmd_q.a.offset + BANK_ADDR_W'(row) + 1'b1;
@@ -256,11 +289,11 @@ module arr_pka_mont
       slot_s1 <= '0;
     end else begin
       slot_s1 <= '0;
-      if (state == STATE_PROLOGUE && prologue_count == '0) begin
+      if (state == STATE_PROLOGUE && prologue_count == '0 && !prologue_chained) begin
         slot_s1.valid <= 1'b1;
         slot_s1.kind  <= SLOT_BETA;
       end
-      if (state == STATE_PROLOGUE && prologue_count == POSITION_W'(MUL_LATENCY + 1)) begin
+      if (prologue_first_m) begin
         slot_s1.valid <= 1'b1;
         slot_s1.kind  <= SLOT_FIRST_M;
       end
@@ -332,9 +365,13 @@ module arr_pka_mont
           product_ab_operands = '{a: mem_data_a, b: beta};
         end
         SLOT_SPARE: begin
-          // A squaring row from row 1 on has no a_i term in column 0
+          // A squaring row from row 1 on has no a_i term in column 0, and the last row has no
+          // next row
           product_ab_issue = 1'b1;
-          product_ab_operands = '{a: mem_data_a, b: cmd_q.square ? '0 : beta};
+          product_ab_operands = '{
+              a: mem_data_a,
+              b: (cmd_q.square || slot_s1.last_row) ? '0 : beta
+          };
           product_mn_issue = 1'b1;
           product_mn_operands = '{a: t0_next, b: nprime};
         end
@@ -456,6 +493,12 @@ module arr_pka_mont
     if (slot_x.valid && slot_x.kind == SLOT_BETA) begin
       beta <= product_mn[WORD_W-1:0];
     end
+    if (cmd_valid && cmd_ready && accept_chained) begin
+      beta <= beta_chained;
+    end
+    if (slot_x.valid && slot_x.kind == SLOT_SPARE && slot_x.last_row) begin
+      beta_chained <= product_mn[WORD_W-1:0];
+    end
     if (slot_x.valid && slot_x.kind == SLOT_FIRST_M) begin
       m_current <= product_ab[WORD_W-1:0];
     end
@@ -467,6 +510,16 @@ module arr_pka_mont
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beta_chained_valid <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      beta_chained_valid <= 1'b0;
+    end else if (slot_x.valid && slot_x.kind == SLOT_SPARE && slot_x.last_row) begin
+      beta_chained_valid <= 1'b1;
+    end
+  end
+
   // Top column select: a_i times the top word of B, which is 0 or 1 in narrow mode. In a
   // squaring row below the top, the doubled top word also takes bit 63 of the word below it,
   // so a_i is taken 0 to 3 times. The top of the previous row and the select are added when
@@ -474,7 +527,6 @@ module arr_pka_mont
   logic [1:0] top_multiple;
   logic [WORD_W+1:0] top_select;
   logic [MONT_TOP_W-1:0] top_base;
-  logic [2:0] top_word;
 
   always_comb begin
     if (slot_s1.top_double) begin
@@ -511,6 +563,7 @@ module arr_pka_mont
       .top_base        (top_base),
       .t0_next         (t0_next),
       .top_word        (top_word),
+      .top_msb         (top_msb),
       .busy            (column_busy),
       .mem_write       (mem_write)
   );

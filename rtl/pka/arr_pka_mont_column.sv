@@ -22,6 +22,7 @@ module arr_pka_mont_column
     input  logic       [       MONT_TOP_W-1:0] top_base,
     output logic       [           WORD_W-1:0] t0_next,
     output logic       [MONT_TOP_W-WORD_W-1:0] top_word,
+    output logic                               top_msb,
     output logic                               busy,
     output mem_write_t                         mem_write
 );
@@ -298,6 +299,8 @@ module arr_pka_mont_column
       mem_write.data = word_z;
     end
   end
+
+  assign top_msb = word_top[WORD_W-1];
 
   assign busy = slot_y.valid || slot_z.valid || top_valid || upper_valid;
 

@@ -89,8 +89,11 @@ package arr_pka_pkg;
   // B must be 0 or 1 and that of N zero, and the lane forms the top column without the
   // multipliers, so a row takes one cycle less. With square set, A and B name the same
   // operand, the command must be narrow with rows equal to cols, and the lane skips the
-  // repeated a_i * a_j products.
+  // repeated a_i * a_j products. With chained set, B is the lane's previous result, with
+  // the same modulus and size and no memory write since, and the lane may take b0 * n' from
+  // that product instead of forming it.
   typedef struct packed {
+    logic                    chained;
     logic                    square;
     logic                    narrow;
     word_addr_t              a;

@@ -95,6 +95,14 @@ module arr_pka_seq
     return addr;
   endfunction
 
+  // Product chains. Each lane remembers its last product's result until an adder operation,
+  // a lone lane 1 product or a product without it may have written memory.
+  logic [1:0] chain_valid;
+  word_addr_t chain_d[2];
+  word_addr_t chain_nprime[2];
+  logic [WORD_COUNT_W-1:0] chain_cols[2];
+  logic [1:0] chain_narrow;
+
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       operand_t a_operand;
@@ -115,6 +123,10 @@ module arr_pka_seq
       lane_cmd[lane].cols = cols_words;
       lane_cmd[lane].narrow = (instr.cols == SIZE_HALF_LAZY) || (instr.cols == SIZE_FULL_LAZY);
       lane_cmd[lane].square = (instr.opcode == OP_SQR);
+      lane_cmd[lane].chained = chain_valid[lane] && (lane_cmd[lane].b == chain_d[lane])
+          && (lane_cmd[lane].nprime == chain_nprime[lane])
+          && (lane_cmd[lane].cols == chain_cols[lane])
+          && (lane_cmd[lane].narrow == chain_narrow[lane]);
     end
   end
 
@@ -197,6 +209,29 @@ module arr_pka_seq
   assign lane_cmd_valid[1] = (lane_cmd_valid[0] && instr.dual)
       || (running && instr.opcode == OP_MULB && lane1_issue);
   assign add_cmd_valid = running && is_adder && lanes_idle && add_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_valid <= '0;
+    end else if (start_valid && start_ready) begin
+      chain_valid <= '0;
+    end else if (step && is_multiply) begin
+      chain_valid <= {instr.dual, 1'b1};
+    end else if (step && (is_adder || instr.opcode == OP_MULB)) begin
+      chain_valid <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step && is_multiply) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        chain_d[lane] <= lane_cmd[lane].d;
+        chain_nprime[lane] <= lane_cmd[lane].nprime;
+        chain_cols[lane] <= lane_cmd[lane].cols;
+        chain_narrow[lane] <= lane_cmd[lane].narrow;
+      end
+    end
+  end
 
   // Exponent words, one side per cycle
   always_comb begin
