@@ -1811,6 +1811,8 @@ Test                                Checks
 ``rsa_crt_multiple_of_prime``       inputs p, q, k p, k q, n - p and n - q give pow(c, d, n) and
                                     pass the check
 ``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
+``rsa_public_chained_products``     c^e mod n with e of all ones at 128 to 4,096 bits, whose squarings
+                                    take b0 n' and the top words from the product before them
 ``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count (``ARR_LONG=1``)
 ``rsa_crt_2048_target``             the cycle count against 400,000 (``ARR_LONG=1``)
 ``rsa_crt_4096``                    RSA-4096 CRT with check (``ARR_LONG=1``)

@@ -147,6 +147,35 @@ async def rsa_public_1024(dut):
         assert await core.read_value(0, WORK, RESULT, 2 * half) == pow(message, e, n)
 
 
+
+@cocotb.test()
+async def rsa_public_chained_products(dut):
+    """The public operation with exponents of all ones, whose squarings each follow a product
+    into their own B and so take b0 n' and the top words from it, at 128 to 4,096 bits. Below
+    4 issued columns (128 bits) the lane forms them itself."""
+    rng = random.Random(28)
+    first = True
+    for bits in (128, 256, 384, 640, 1024, 2048, 4096):
+        half, slot_shift, table_shift = crt_layout(bits)
+        core = PkaCore(dut, half, slot_shift, table_shift)
+        if first:
+            await core.reset()
+            first = False
+        n = rng.getrandbits(bits) | (1 << (bits - 1)) | 1
+        e = (1 << 16) - 1 if bits >= 2048 else (1 << 64) - 1
+        messages = [rng.randrange(n)] if bits >= 2048 else [1, n - 1, rng.randrange(n)]
+        r_full = 1 << (64 * (2 * half + 1))
+        for message in messages:
+            await core.write_slot(0, MODULUS, INPUT, message)
+            await core.write_slot(0, MODULUS, MODULUS_SLOT, n, nprime_of=n)
+            await core.write_slot(1, MODULUS, PUBLIC_EXPONENT, e)
+            await core.write_slot(0, FACTOR, MODULUS_R2, r_full * r_full % n)
+            status, error, _ = await core.run(RSA_PUBLIC)
+            assert (status, error) == (HALT_OK, 0)
+            result = await core.read_value(0, WORK, RESULT, 2 * half)
+            assert result == pow(message, e, n), f"{bits} bits, input {message:#x}"
+
+
 measured = {}
 
 
