@@ -84,7 +84,10 @@ except the row on the ECC public-key layout, which only verify jobs use, so its 
 names the unit's ECC failure case instead. The Montgomery lane's column, carry and top
 stages (`arr_pka_mont_column`) added four with `draw.py pka --files
 rtl/pka/arr_pka_mont_column.sv`, run by the squaring and product cases of the PKA datapath
-test. Three rows left the table when their lines were
+test. Of these, m99 survives: it loads T0 from the even bank's write data instead of the
+pair's upper word, which is the same word whenever the load happens, but `equiv.py m99`
+fails on the held `t0_next` register (the `sat` induction does not close within depth 5),
+so the row is an open survivor. Three rows left the table when their lines were
 rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch classes
 replaced, a hash dispatch row on the HMAC role choice, and a PKA adder row on the scratch
 write of the first candidate, which the adder now writes together with the second.
