@@ -1566,7 +1566,10 @@ At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The 
 CRT operation with its check takes 361,494 cycles (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
 target 3. Each half takes 1,024 squarings and 274 other products, side by side on the two
-lanes, and the check 16 squarings and 3 products at 2,048 bits on lane 0.
+lanes, and the check 16 squarings and 3 products at 2,048 bits on lane 0. At the top level,
+from the doorbell write to the completion record, the operation takes 382,197 cycles
+(``dv/tb/test_top.py``, ``top_pka.target3_rsa2048``), of which the key record's unwrap
+takes most of the 20,700 cycles outside the core.
 
 The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
 a four-level carry-save tree that packs the products into seven rows and compresses them
