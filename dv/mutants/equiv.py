@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check a surviving mutant against the original module with eqy."""
+"""Check a surviving mutant against the original module with eqy, or with Yosys's own
+equivalence passes (--engine induct)."""
 
 import argparse
 import subprocess
@@ -28,11 +29,37 @@ use sat
 depth {depth}
 """
 
+# Yosys's equiv passes pair the two netlists signal by signal and prove each pair from the
+# cones of the others, so a register whose next value is written in other words in the mutant
+# is still matched. eqy's partitions cut at such words and lose the relation between them.
+INDUCT = """read_slang {gold} --top {top}{parameters}
+prep -flatten -top {top}
+memory_map
+opt_clean
+rename {top} gold
+design -stash gold
+read_slang {gate} --top {top}{parameters}
+prep -flatten -top {top}
+memory_map
+opt_clean
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq {depth}
+equiv_induct -seq {depth}
+equiv_status -assert
+"""
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id")
     parser.add_argument("--depth", type=int, default=5)
+    parser.add_argument("--engine", choices=("eqy", "induct"), default="eqy")
     parser.add_argument("-G", dest="parameters", action="append", default=[], help="NAME=VALUE")
     arguments = parser.parse_args()
 
@@ -48,11 +75,18 @@ def main():
     gold = [name for name in gold if not name.endswith("_checker.sv")]
     gate = [name.replace(str(REPO), str(copy), 1) for name in gold]
 
-    config = copy / "equiv.eqy"
-    config.write_text(SCRIPT.format(gold=" ".join(gold), gate=" ".join(gate),
-                                    top=Path(row["file"]).stem, depth=arguments.depth,
-                                    parameters="".join(f" -G {item}" for item in arguments.parameters)))
-    result = subprocess.run(["eqy", "-f", config.name, "-j", "4"], cwd=copy, check=False)
+    fields = dict(gold=" ".join(gold), gate=" ".join(gate), top=Path(row["file"]).stem,
+                  depth=arguments.depth,
+                  parameters="".join(f" -G {item}" for item in arguments.parameters))
+    if arguments.engine == "induct":
+        script = copy / "equiv.ys"
+        script.write_text(INDUCT.format(**fields))
+        command = ["yosys", "-q", "-l", "equiv.log", script.name]
+    else:
+        config = copy / "equiv.eqy"
+        config.write_text(SCRIPT.format(**fields))
+        command = ["eqy", "-f", config.name, "-j", "4"]
+    result = subprocess.run(command, cwd=copy, check=False)
     sys.exit(result.returncode)
 
 

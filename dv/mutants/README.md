@@ -81,7 +81,14 @@ ring quiesce state four with `draw.py err --files rtl/err/arr_err_wdog.sv
 rtl/err/arr_err_quiesce.sv --rows 2 2`. The PKA's job decode (`arr_pka_job_decode`) added
 four with `draw.py pka --files rtl/pka/arr_pka_job_decode.sv`. They run the RSA job tests,
 except the row on the ECC public-key layout, which only verify jobs use, so its test column
-names the unit's ECC failure case instead. Three rows left the table when their lines were
+names the unit's ECC failure case instead. The Montgomery lane's column, carry and top
+stages (`arr_pka_mont_column`) added four with `draw.py pka --files
+rtl/pka/arr_pka_mont_column.sv`, run by the squaring and product cases of the PKA datapath
+test. Of these, m99 survives: it loads T0 from the even bank's write data instead of the
+pair's upper word, which is the same word whenever the load happens. eqy cannot show it,
+because its partitions cut at the write data word, but Yosys's own equivalence passes do
+(`equiv.py m99 --engine induct`), so the row is equivalent. The same command on m97 leaves
+one unproven cell and fails, as it should. Three rows left the table when their lines were
 rewritten: an ESP dispatch row on the AES-GCM-only cipher check, which the dispatch classes
 replaced, a hash dispatch row on the HMAC role choice, and a PKA adder row on the scratch
 write of the first candidate, which the adder now writes together with the second.
@@ -98,7 +105,7 @@ write of the first candidate, which the adder now writes together with the secon
 | hash | 2 + 1 | 2 + 1 |
 | chacha | 2 | 2 |
 | err | 2 + 1 + 2 | 2 + 1 + 2 |
-| pka | 2 + 2 + 2 | 1 + 2 + 2 |
+| pka | 2 + 2 + 2 + 2 | 1 + 2 + 2 + 2 |
 | drbg | 2 | 2 |
 
 The SA rows are drawn with `python3 dv/mutants/draw.py sa` once the SA unit tests pass. Before that
@@ -142,4 +149,6 @@ A survivor gets a new focused test in its unit's tests, and the row then names t
 survivor that cannot change behaviour is checked with eqy against the original module, for example
 `python3 dv/mutants/equiv.py m02 -G NUM_RINGS=4`. The script reads both trees with `read_slang`
 from the whole design's file list without the checkers, flattens them and runs the `sat` strategy. The run folder is
-`build/mutants/<id>/equiv/`.
+`build/mutants/<id>/equiv/`. With `--engine induct` it runs `equiv_make`, `equiv_simple` and
+`equiv_induct` in Yosys instead and asserts that no `$equiv` cell is left unproven (log in
+`build/mutants/<id>/equiv.log`).
