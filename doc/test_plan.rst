@@ -252,14 +252,9 @@ Module                             Tests
                                    ``RING_LOST`` while ring 0 runs, each cleared by its own ring
                                    reset, and all three rings running after
 ``top_pka``                        no device key and a zeroize (private jobs fail their unwrap,
-                                   public ones run), PKA jobs on rings 60 and 61 while ESP runs on
-                                   rings 0 to 3 and an ``sa_add`` shares the AES core, unsupported
-                                   operation bytes and every ``pk_*`` refusal of the reduced build,
-                                   and target 3 (RSA-2048, a strict expected failure). Failing jobs
-                                   are checked to write nothing. The RSA-1024 signatures, verify,
-                                   encrypt and failure statuses it once ran as well are the jobs
-                                   of ``top_spec_pka``, which keeps them. ``ARR_LONG=1`` adds
-                                   RSA-2048 public and RSA-4096 private and public jobs
+                                   public ones run), and target 3 (RSA-2048, a strict expected
+                                   failure). Every other RSA job and the refusals run in
+                                   ``top_spec_pka``
 ``top_pka_ecc``                    P-256 and P-384 jobs that end before the ladder, through the
                                    scheduler's PKA class, the unwrap server and the random-word
                                    buffer: shared secrets with off-curve points and coordinates not
@@ -267,7 +262,8 @@ Module                             Tests
                                    and with r or s of 0, n or n + 1, jobs refused for want of random
                                    words before the DRBG is instantiated, corrupted and foreign
                                    wraps, unknown curves and sizes, operation bytes of the other ECC
-                                   opcode, and read errors (default build only)
+                                   opcode, and read errors (default build only). Whole ECC jobs are in
+                                   ``top_spec_pka``
 ``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
                                    every byte replayed through the CTR_DRBG model with a short reseed
                                    interval, a stuck entropy source and its captured error,
@@ -299,9 +295,12 @@ Module                             Tests
                                    decryption against the ``cryptography`` package, verify and
                                    encrypt, a wrong dp, inputs not below n, every descriptor rule,
                                    bus errors on the key, input and result, corrupted wraps, any
-                                   buffer alignment, ECDSA and ECDH on P-256, and PKA jobs beside
-                                   ESP traffic (refused in the reduced build). RSA-2048 and P-384
-                                   run with ``ARR_LONG=1``
+                                   buffer alignment, a soft reset in mid-job, PKA jobs beside ESP
+                                   traffic with an ``sa_add`` during the key unwrap (the ESP rings
+                                   must finish first), and the ``pk_*`` refusals of both builds.
+                                   The long stage (``ARR_LONG=1``) adds RSA-2048 and RSA-4096
+                                   signatures, verify and encrypt, ECC descriptor rules and bus
+                                   errors, and whole ECDSA and ECDH jobs on P-256 and P-384 (below)
 ``top_spec_hmac``                  AES-CTR, NULL and AES-CBC with each HMAC from the specification
                                    alone: every pair in both directions and modes, CBC payloads of
                                    12 to 64 bytes over scatter-gather, a bad ICV byte in each
@@ -450,9 +449,9 @@ the ``CONFIG`` register, so it runs only the cases that reach those parts, liste
 ==================  ==========================================================================
 Reason              Cases in the reduced build
 ==================  ==========================================================================
-refusals            ``top_pka.pk_opcodes_refused``, ``top_spec_pka.pk_opcodes_without_pka``,
+refusals            ``top_spec_pka.pk_opcodes_refused``,
                     ``top_chacha.chacha_sa_add``, ``top_spec_chacha.refused_sas_in_runs``
-next to the gaps    ``top_pka.pka_with_esp_traffic``, ``top_spec_pka.pka_beside_esp``,
+next to the gaps    ``top_spec_pka.pka_beside_esp``,
                     ``top_chacha.chacha_mixed_with_gcm``, ``top_spec_chacha.chacha_and_gcm_rings``
                     (the classes and streams beside the missing PKA and ChaCha lane)
 resets, power-up    ``top_regs`` (both), ``top_resets`` (both),
@@ -477,7 +476,11 @@ agree in both directions. Inbound, scapy is followed only up to its ESP layer, b
 decryption then dissects the payload by protocol and rebuilds some payloads (an empty UDP
 datagram gains a header). CBC IVs from the DRBG are matched against the CTR_DRBG model by
 ``dv/model/drbg_iv.py``. An ECDSA signature uses a random nonce, so it is checked by verifying
-it with the package. Until an engine's sources are in the top level's file list, the default
+it with the package. Its nonce k is then recovered from the signature with d and must be
+made of words of the CTR_DRBG model's output as the specification's ECC jobs section
+says. The specification does not fix a word's byte order or the random port's request
+size, and other jobs take words in between, so ``pk.find_nonce`` tries both byte orders,
+the request sizes of ``drbg_iv`` and any rising choice of the first 24 blocks. Until an engine's sources are in the top level's file list, the default
 build refuses its jobs and these cases are strict expected failures there.
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
@@ -502,14 +505,6 @@ by reading the plan, and are kept here until their test exists.
   ``sa_delete``. Keys and HMAC states reach the scrubber first through a fill whose job is
   refused at dispatch for its output size, which reads neither.
 * Zeroize with jobs in flight at the top level.
-* Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
-  (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
-* PKA jobs at the top level against the job-level model: RSA signatures compared with the
-  cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
-  wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in
-  the longer run (``arr_pka`` connected in ``arr_top``).
-* Target 3 at the top level, from doorbell to completion record with 200-cycle read
-  latency and 10% ready drops.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
 * Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``. They run in the longer

@@ -1,5 +1,6 @@
 """RSA, ECDSA and ECDH jobs from the interface specification, with Python integers and the cryptography package."""
 
+import itertools
 import struct
 from dataclasses import dataclass
 
@@ -8,6 +9,7 @@ from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import ec, padding, rsa, utils
 from cryptography.hazmat.primitives.keywrap import InvalidUnwrap, aes_key_unwrap_with_padding, aes_key_wrap_with_padding
 
+from . import drbg_iv
 from .header import H
 from .model import Expected, Model
 
@@ -294,6 +296,37 @@ def package_point(curve, d):
 
 def package_shared(curve, d, x, y):
     return ec.derive_private_key(d, curve.package_curve).exchange(ec.ECDH(), package_public_key(curve, x, y))
+
+
+def signature_nonce(curve, d, e, r, s):
+    """The k of a signature (r, s) made with d on the L-byte hash value e."""
+    return pow(s, -1, curve.n) * (e + r * d) % curve.n
+
+
+def nonce_words(curve):
+    return (curve.words + 2) // 2
+
+
+def nonce_from_words(curve, words):
+    c = sum(word << (128 * place) for place, word in enumerate(words))
+    return c % 2 ** (64 * (curve.words + 1)) % curve.n
+
+
+def find_nonce(drbg, curve, k, blocks=24):
+    """(request blocks, byte order, block positions) of random words from the CTR_DRBG model
+    that give the nonce k, or None.
+
+    The specification fixes which words form the nonce, but not the byte order of a word or
+    how the random port splits its generate requests, and other jobs take words in between.
+    So we try each request size and byte order and any rising choice of blocks."""
+    for size in drbg_iv.REQUEST_SIZES:
+        stream = drbg_iv.output_blocks(drbg, size, blocks)
+        for order in ("big", "little"):
+            values = [int.from_bytes(block, order) for block in stream]
+            for places in itertools.combinations(range(blocks), nonce_words(curve)):
+                if nonce_from_words(curve, [values[place] for place in places]) == k:
+                    return size, order, places
+    return None
 
 
 def ecc_lengths(curve, operation):

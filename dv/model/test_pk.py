@@ -4,7 +4,7 @@ import random
 
 from cryptography.hazmat.primitives.asymmetric import ec, utils
 
-from model import pk
+from model import drbg, drbg_iv, pk
 from model.header import H
 
 DEVICE_KEY = bytes(range(32))
@@ -123,3 +123,20 @@ def test_ecc_jobs():
         assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_SIGN, zero, [value], curve).status == H.ST_MALFORMED
         assert ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDSA_SIGN, private, [value], curve).status == H.ST_MALFORMED
         model.drbg_usable = False
+
+
+def test_nonce_from_drbg():
+    rng = random.Random(11)
+    source = drbg.CtrDrbg(bytearray(rng.randbytes(4096)), 1024)
+    source.instantiate()
+    for curve, places in ((pk.P256, (1, 2, 3)), (pk.P384, (2, 3, 5, 6))):
+        blocks = drbg_iv.output_blocks(source, 8, 8)
+        k = pk.nonce_from_words(curve, [int.from_bytes(blocks[place], "little") for place in places])
+        d = rng.randrange(1, curve.n)
+        e = rng.randrange(2 ** (8 * curve.length))
+        r = pk.package_point(curve, k)[0] % curve.n
+        s = pow(k, -1, curve.n) * (e + r * d) % curve.n
+        assert pk.package_verify(curve, *pk.package_point(curve, d), pk.be(e, curve), r, s)
+        assert pk.signature_nonce(curve, d, e, r, s) == k
+        assert pk.find_nonce(source, curve, k) == (8, "little", places)
+        assert pk.find_nonce(source, curve, (k + 1) % curve.n) is None

@@ -102,7 +102,7 @@ TOP_TESTS = {
         "unaligned_buffers",
         "soft_reset_mid_rsa",
         "pka_beside_esp",
-        "pk_opcodes_without_pka",
+        "pk_opcodes_refused",
     ],
     "top_spec_hmac": [
         "outbound_every_pair",
@@ -112,8 +112,8 @@ TOP_TESTS = {
         "sa_add_rules",
         "hmac_beside_gcm",
     ],
-    # RSA-1024 signing, verify, encrypt and the failure statuses run in top_spec_pka
-    "top_pka": ["rsa_without_device_key", "pka_with_esp_traffic", "pk_opcodes_refused", "target3_rsa2048"],
+    # the other RSA jobs, the refusals and the PKA beside ESP run in top_spec_pka
+    "top_pka": ["rsa_without_device_key", "target3_rsa2048"],
     "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
     "top_chacha": [
         "chacha_sa_add",
@@ -183,22 +183,17 @@ TOP_TESTS = {
     ],
 }
 
-# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder (about 0.8 to 3
-# million cycles, which the top-level model runs at roughly 1,600 cycles a second) join only the long
-# stage. The P-256 jobs run in make test on the PKA's own testbench, and ECC jobs that end before the
-# ladder in top_pka_ecc. One whole P-256 key generation takes about 11 minutes at the top level,
-# which the 2-core CI budget cannot take on top of make test and the mutants.
+# RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder join only the
+# long stage. An ECC job takes 0.8 to 2.9 million cycles and the top-level model runs about 1,600
+# cycles a second. In make test the whole P-256 jobs run on the PKA's own testbench, and at the top
+# level top_pka_ecc takes the ECC jobs that end before the ladder.
 if os.environ.get("ARR_LONG") == "1":
-    TOP_TESTS["top_pka"].append("rsa_long_sizes")
     TOP_TESTS["top_spec_pka"] += [
-        "private_by_crt_2048",
-        "ecdsa_p256",
-        "ecdh_p256",
+        "rsa_2048_and_4096",
+        "ecdsa_and_ecdh_p256",
         "ecc_rules_and_errors",
-        "ecdsa_p384",
-        "ecdh_p384",
+        "ecdsa_and_ecdh_p384",
     ]
-    TOP_TESTS["top_pka_ecc"].append("ecdh_p256_keygen_whole")
 
 # The reduced build (PKA_EN=0 CHACHA_EN=0) differs from the default one in the pk_* route of the
 # scheduler, the PKA stream and random-word port, the key unwrap server, the ChaCha class and
@@ -212,9 +207,7 @@ REDUCED_CASES = {
     "top_resets.soft_reset_mid_traffic",
     "top_spec_reset.rst_n_mid_traffic_rings",
     "top_spec_reset.soft_reset_mid_traffic_rings",
-    "top_pka.pk_opcodes_refused",
-    "top_pka.pka_with_esp_traffic",
-    "top_spec_pka.pk_opcodes_without_pka",
+    "top_spec_pka.pk_opcodes_refused",
     "top_spec_pka.pka_beside_esp",
     "top_chacha.chacha_sa_add",
     "top_chacha.chacha_mixed_with_gcm",

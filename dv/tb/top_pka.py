@@ -8,13 +8,11 @@ from cocotb.triggers import ClockCycles
 from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import padding, rsa
 
-from driver import inner_packet, sa_fields
 from model import layouts, pka
 from model.header import H
-from top_esp import add_sas, bring_up
+from top_esp import bring_up
 
 PKA_RINGS = (60, 61)
-ESP_RINGS = (0, 1, 2, 3)
 TARGET3_CYCLES = 400_000
 SHA256_PREFIX = bytes.fromhex("3031300d060960864801650304020105000420")
 
@@ -149,70 +147,6 @@ async def rsa_without_device_key(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=30, timeout_unit="ms")
-async def pka_with_esp_traffic(dut):
-    """RSA jobs on rings 60 and 61 while outbound ESP runs on rings 0 to 3. The ESP rings
-    finish while the private job is still running, and an SA added meanwhile gets its key
-    through the shared AES core."""
-    env = await pka_bring_up(dut, seed=84, rings=ESP_RINGS + PKA_RINGS)
-    rng = env.rng
-    outbound = [sa_fields(rng, 800 + k) for k in range(3)]
-    await add_sas(env, 0, outbound[:2])
-    key = make_key(rng, 1024)
-    blob = pka.wrap_record(env.device_key, private_record(key))
-    n = key.public_key().public_numbers().n
-    pka_jobs = [post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, rng.randrange(n).to_bytes(128, "big")),
-                post_rsa(env, 61, pka.OP_RSA_PUBLIC, 1024, public_record(key), rng.randrange(n).to_bytes(128, "big"))]
-    for ring in PKA_RINGS:
-        await env.doorbell(ring)
-
-    # The third SA is added while the first key record is being unwrapped
-    await ClockCycles(dut.clk, 3000)
-    env.sa_add(3, outbound[2])
-    # The new SA is used only behind its sa_add on ring 3, because rings are fetched in any order
-    for position in range(48):
-        ring = ESP_RINGS[position % 4]
-        sa = outbound[2] if ring == 3 else outbound[position % 2]
-        env.esp_out(ring, sa.index, inner_packet(rng, rng.randrange(64, 1400)))
-    for ring in ESP_RINGS:
-        await env.doorbell(ring)
-    await env.wait_done(list(ESP_RINGS), timeout_cycles=200_000)
-    if env.model.pka_present:
-        assert env.scoreboard.outstanding(60) == 1, "ESP rings waited on the PKA"
-    await env.wait_done(list(PKA_RINGS), timeout_cycles=600_000, stall_cycles=300_000)
-    if env.model.pka_present:
-        assert [job.status for job in pka_jobs] == [H.ST_SUCCESS] * 2
-    env.finish()
-
-
-@cocotb.test(timeout_time=10, timeout_unit="ms")
-async def pk_opcodes_refused(dut):
-    """In the reduced build every pk_* opcode completes with malformed descriptor. With the
-    PKA present, operations the specification does not define come back malformed, as do a
-    reserved byte and an operation byte whose top two bits are not the opcode's class, and
-    nothing is written."""
-    env = await pka_bring_up(dut, seed=85)
-    rng = env.rng
-    # A valid pk_rsa would run, so its cases break a rule of the descriptor or of the PKA
-    cases = {
-        H.OP_PK_RSA: ((0x41, 0, 1024), (1, 0, 1000), (0, 3, 1024)),
-        H.OP_PK_ECDSA: ((0, 1, 256), (1, 2, 384), (0x42, 1, 256)),
-        H.OP_PK_ECDH: ((0, 1, 256), (1, 2, 384), (0x7F, 1, 256)),
-    }
-    posted = []
-    for opcode, variants in cases.items():
-        for operation, curve, size_bits in variants:
-            desc = layouts.pk_descriptor(opcode, env.next_cookie(), operation, curve, size_bits, 0x7000_0000,
-                                         0x7100_0000, 0x7200_0000)
-            posted.append(env.post(60 + rng.randrange(2), desc))
-    bad = bytearray(layouts.pk_descriptor(H.OP_PK_RSA, env.next_cookie(), 0, 0, 1024))
-    bad[40 + rng.randrange(24)] = 1
-    posted.append(env.post(60, bytes(bad)))
-    assert all(expected.status == H.ST_MALFORMED for expected in posted)
-    await run_jobs(env, list(PKA_RINGS), 100_000)
-    env.finish()
-
-
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def target3_rsa2048(dut):
     """RSA-2048 CRT private with its check, from the doorbell write to the completion record
@@ -238,25 +172,3 @@ async def target3_rsa2048(dut):
     env.finish()
     assert cycles <= TARGET3_CYCLES, f"target 3 missed: {cycles} cycles"
 
-
-@cocotb.test(timeout_time=400, timeout_unit="ms")
-async def rsa_long_sizes(dut):
-    """RSA-2048 public and RSA-4096 private and public, for the long run only."""
-    env = await pka_bring_up(dut, seed=87)
-    rng = env.rng
-    for bits in (2048, 4096):
-        key = make_key(rng, bits)
-        message = rng.randbytes(60)
-        encoded = sign_padding(message, bits // 8)
-        signed = None
-        if bits == 4096:
-            signed = post_rsa(env, 60, pka.OP_RSA_PRIVATE, bits, pka.wrap_record(env.device_key, private_record(key)),
-                              encoded)
-        secret = rng.randbytes(32)
-        encrypted = post_rsa(env, 61, pka.OP_RSA_PUBLIC, bits, public_record(key), encrypt_padding(rng, secret, bits // 8))
-        await run_jobs(env, list(PKA_RINGS), 4_000_000)
-        if env.model.pka_present:
-            assert key.decrypt(result_of(env, encrypted), padding.PKCS1v15()) == secret
-            if signed is not None:
-                assert result_of(env, signed) == key.sign(message, padding.PKCS1v15(), hashes.SHA256())
-    env.finish()

@@ -1,4 +1,4 @@
-"""ECC jobs at the top level: many that end before the ladder, and one whole P-256 key generation."""
+"""ECC jobs at the top level that end before the ladder."""
 
 import cocotb
 from cryptography.hazmat.primitives.asymmetric import ec
@@ -6,16 +6,8 @@ from cryptography.hazmat.primitives.asymmetric import ec
 from axi_mem import SLVERR
 from model import pk
 from model.header import H
-from top_spec_pka import (ECC_STALL, PK_RING, assert_statuses, ecc_job, ecc_key, instantiate_drbg,
+from top_spec_pka import (PK_RING, assert_statuses, ecc_job, ecc_key, instantiate_drbg, off_curve_point,
                           package_signature, pka_env, run)
-
-
-def off_curve_point(env, curve):
-    """A point below p that is not on the curve."""
-    while True:
-        x, y = env.rng.randrange(curve.p), env.rng.randrange(curve.p)
-        if not curve.on_curve(x, y):
-            return x, y
 
 
 def peer_point(env, curve):
@@ -138,16 +130,3 @@ async def ecc_unwrap_and_decode(dut):
     await run(env)
     env.finish()
 
-
-# One whole ladder at the top level, about 790,000 cycles, so it is started first in make test
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def ecdh_p256_keygen_whole(dut):
-    env = await pka_env(dut, seed=424)
-    await instantiate_drbg(env)
-    curve = pk.P256
-    _, private, _, (qx, qy) = ecc_key(env, curve)
-    job = ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, [])
-    assert_statuses([job], [H.ST_SUCCESS])
-    assert job.output == pk.be(qx, curve) + pk.be(qy, curve)
-    await run(env, stall_cycles=ECC_STALL)
-    env.finish()

@@ -4,19 +4,22 @@ import os
 
 import cocotb
 from cocotb.triggers import ClockCycles
+from cocotb.utils import get_sim_time
 from cryptography.hazmat.primitives.asymmetric import ec, utils
 
 from axi_mem import DECERR, SLVERR
 from common import sim
-from driver import inner_packet, inbound_packet, sa_fields
+from driver import CLOCK_NS, inner_packet, inbound_packet, sa_fields
 from model import pk
+from model.drbg import CtrDrbg
 from model.header import H
-from top_drbg import Entropy, drbg_command, drbg_idle, healthy_stream
+from top_drbg import Entropy, healthy_stream, instantiate
 from top_esp import add_sas, bring_up
 
 RSA_BITS = 1024
 PK_RING = 60
 LONG_STALL = 400_000
+RSA_4096_STALL = 4_000_000
 # The specification sets no ECC figure, so ECC runs allow the unit's longest job (a P-384
 # verify, about 2.9 million cycles) between records
 ECC_STALL = 6_000_000
@@ -100,14 +103,27 @@ async def run(env, rings=(PK_RING,), stall_cycles=LONG_STALL):
     await env.wait_done(timeout_cycles=max(3_000_000, 8 * stall_cycles), stall_cycles=stall_cycles)
 
 
+class HeldEntropy(Entropy):
+    """Entropy port that goes quiet on request."""
+
+    async def run(self):
+        self.feed = cocotb.start_soon(super().run())
+
+    def stop(self):
+        self.feed.cancel()
+        self.dut.entropy_valid.value = 0
+
+
 async def instantiate_drbg(env):
-    """Bring the DRBG up, so that ECC jobs get their random words."""
-    source = Entropy(env.dut, healthy_stream(env.rng, 20_000), seed=env.rng.getrandbits(16))
-    await drbg_command(env, H.DRBG_CMD_INSTANTIATE)
-    status = await drbg_idle(env)
-    assert status == H.DRBG_STATUS_INSTANTIATED, f"DRBG_STATUS 0x{status:x} after instantiate"
-    env.model.drbg_usable = True
-    return source
+    """Bring the DRBG up, so that ECC jobs get their random words, and return its model.
+
+    The entropy port is switched off afterwards, because its per-cycle driver would slow a
+    million-cycle ECC job down and the DRBG reseeds only after 1,024 generate requests."""
+    source = HeldEntropy(env.dut, healthy_stream(env.rng, 20_000), seed=env.rng.getrandbits(16))
+    drbg = CtrDrbg(source.stream, H.DRBG_RESEED_INTERVAL_DEFAULT)
+    await instantiate(env, source, drbg)
+    source.stop()
+    return drbg
 
 
 def ecc_key(env, curve):
@@ -171,17 +187,29 @@ async def public_verify_and_encrypt(dut):
     env.finish()
 
 
+# RSA-2048 private also runs in target 3, but that case is a strict expected failure while the
+# target is missed, so it cannot show a wrong result
 @cocotb.test(timeout_time=400, timeout_unit="ms")
-async def private_by_crt_2048(dut):
+async def rsa_2048_and_4096(dut):
     env = await pka_env(dut, seed=416)
-    key = pk.RsaKey.generate(2048)
-    message = b"RSA-2048 signature"
-    sign = rsa_job(env, PK_RING, pk.PRIVATE, key.wrapped_record(env.device_key), key.signature_block(message), size_bits=2048)
-    verify = rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), key.package_signature(message), size_bits=2048)
-    assert_statuses([sign, verify], [H.ST_SUCCESS] * 2)
-    assert sign.output == key.package_signature(message)
-    await run(env)
-    key.package_verify(result(env, sign), message)
+    for bits in (2048, 4096):
+        key = pk.RsaKey.generate(bits)
+        message = f"RSA-{bits} signature".encode()
+        sign = rsa_job(env, PK_RING, pk.PRIVATE, key.wrapped_record(env.device_key), key.signature_block(message),
+                       size_bits=bits)
+        if bits == 2048:
+            public = rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), key.package_signature(message), size_bits=bits)
+            assert public.output == key.signature_block(message)
+        else:
+            secret = env.rng.randbytes(32)
+            public = rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), key.encryption_block(secret, env.rng),
+                             size_bits=bits)
+        assert_statuses([sign, public], [H.ST_SUCCESS] * 2)
+        assert sign.output == key.package_signature(message)
+        await run(env, stall_cycles=RSA_4096_STALL)
+        key.package_verify(result(env, sign), message)
+        if bits == 4096:
+            assert key.package_decrypt(result(env, public)) == secret
     env.finish()
 
 
@@ -303,74 +331,76 @@ async def unaligned_buffers(dut):
 
 
 # ECDSA and ECDH
-async def ecdsa_jobs(dut, curve, seed):
-    env = await pka_env(dut, seed=seed)
-    await instantiate_drbg(env)
-    d, private, public, (qx, qy) = ecc_key(env, curve)
-    hashes = [env.rng.randbytes(curve.length) for _ in range(2)]
-    signs = [ecc_job(env, PK_RING, pk.ECDSA_SIGN, curve, private, [int.from_bytes(e, "big")]) for e in hashes]
+def off_curve_point(env, curve):
+    """A point below p that is not on the curve."""
+    while True:
+        x, y = env.rng.randrange(curve.p), env.rng.randrange(curve.p)
+        if not curve.on_curve(x, y):
+            return x, y
 
-    e = hashes[0]
+
+def check_signature(env, drbg, curve, job, d, qx, qy, e):
+    """The signature verifies under Q, and its nonce is made of the DRBG's random words."""
+    raw = result(env, job)
+    r, s = int.from_bytes(raw[: curve.length], "big"), int.from_bytes(raw[curve.length :], "big")
+    assert pk.package_verify(curve, qx, qy, e, r, s), f"signature on ring {job.ring} desc {job.index} does not verify"
+    k = pk.signature_nonce(curve, d, int.from_bytes(e, "big"), r, s)
+    found = pk.find_nonce(drbg, curve, k)
+    assert found is not None, f"{curve.name} nonce 0x{k:x} is not made of DRBG output words"
+    env.dut._log.info("%s nonce from DRBG output blocks %s (%s-endian words, requests of %d blocks)",
+                      curve.name, found[2], found[1], found[0])
+
+
+async def whole_ecc_jobs(dut, curve, seed, corrupted_verify=True, keygen=True):
+    """One of each ECC job that runs its ladder, and the off-curve inputs that end before it."""
+    env = await pka_env(dut, seed=seed)
+    drbg = await instantiate_drbg(env)
+    d, private, public, (qx, qy) = ecc_key(env, curve)
+    e = env.rng.randbytes(curve.length)
     value = int.from_bytes(e, "big")
     r, s = package_signature(curve, d, e)
-    off_curve = pk.ecc_public_record(curve, qx, (qy + 1) % curve.p)
-    verifies = [
-        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s]),
-        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s ^ 1]),
-        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, 0, s]),
-        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, curve.n]),
-        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, off_curve, [value, r, s]),
-    ]
-    assert_statuses(signs, [H.ST_SUCCESS] * 2)
-    assert_statuses(verifies, [H.ST_SUCCESS] + [H.ST_ICV_MISMATCH] * 3 + [H.ST_MALFORMED])
-    await run(env, stall_cycles=ECC_STALL)
-    env.finish()
-
-    for job, e in zip(signs, hashes):
-        raw = result(env, job)
-        r, s = int.from_bytes(raw[: curve.length], "big"), int.from_bytes(raw[curve.length :], "big")
-        assert pk.package_verify(curve, qx, qy, e, r, s), f"signature on ring {job.ring} desc {job.index} does not verify"
-
-
-async def ecdh_jobs(dut, curve, seed):
-    env = await pka_env(dut, seed=seed)
-    await instantiate_drbg(env)
-    d, private, _, (qx, qy) = ecc_key(env, curve)
+    assert 0 < s ^ 1 < curve.n
     peer = env.rng.randrange(1, curve.n)
     px, py = pk.package_point(curve, peer)
+    bad_x, bad_y = off_curve_point(env, curve)
+
+    # the sign goes first, so that its nonce words are the first the PKA takes after the blinding word
+    sign = ecc_job(env, PK_RING, pk.ECDSA_SIGN, curve, private, [value])
     jobs = [
-        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, []),
+        sign,
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s]),
         ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px, py]),
-        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [px, (py + 1) % curve.p], writable=False),
-        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [curve.p, py], writable=False),
-        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, pk.ecc_private_record(curve, 0, env.device_key), [], writable=False),
-        ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, pk.ecc_private_record(curve, curve.n, env.device_key), [], writable=False),
+        ecc_job(env, PK_RING, pk.ECDH_SHARED, curve, private, [bad_x, bad_y], writable=False),
+        ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, pk.ecc_public_record(curve, bad_x, bad_y), [value, r, s]),
     ]
-    assert_statuses(jobs, [H.ST_SUCCESS] * 2 + [H.ST_MALFORMED] * 4)
-    assert jobs[0].output == pk.be(qx, curve) + pk.be(qy, curve)
-    assert jobs[1].output == pk.package_shared(curve, peer, qx, qy)
+    wanted = [H.ST_SUCCESS] * 3 + [H.ST_MALFORMED] * 2
+    if corrupted_verify:
+        jobs.append(ecc_job(env, PK_RING, pk.ECDSA_VERIFY, curve, public, [value, r, s ^ 1]))
+        wanted.append(H.ST_ICV_MISMATCH)
+    if keygen:
+        jobs.append(ecc_job(env, PK_RING, pk.ECDH_KEYGEN, curve, private, []))
+        wanted.append(H.ST_SUCCESS)
+        assert jobs[-1].output == pk.be(qx, curve) + pk.be(qy, curve)
+    assert_statuses(jobs, wanted)
+    assert jobs[2].output == pk.package_shared(curve, peer, qx, qy)
+
+    start = get_sim_time("ns")
     await run(env, stall_cycles=ECC_STALL)
+    dut._log.info("%s: %d jobs in %d cycles from the doorbell", curve.name, len(jobs), (get_sim_time("ns") - start) // CLOCK_NS)
     env.finish()
+    check_signature(env, drbg, curve, sign, d, qx, qy, e)
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def ecdsa_p256(dut):
-    await ecdsa_jobs(dut, pk.P256, seed=411)
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def ecdsa_and_ecdh_p256(dut):
+    await whole_ecc_jobs(dut, pk.P256, seed=411)
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
-async def ecdh_p256(dut):
-    await ecdh_jobs(dut, pk.P256, seed=412)
-
-
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def ecdsa_p384(dut):
-    await ecdsa_jobs(dut, pk.P384, seed=413)
-
-
-@cocotb.test(timeout_time=200, timeout_unit="ms")
-async def ecdh_p384(dut):
-    await ecdh_jobs(dut, pk.P384, seed=414)
+# A P-384 verify takes about 2.9 million cycles, so the long stage leaves out the second one
+# and the key generation, whose paths the P-256 case takes
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ecdsa_and_ecdh_p384(dut):
+    await whole_ecc_jobs(dut, pk.P384, seed=413, corrupted_verify=False, keygen=False)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -472,31 +502,65 @@ async def pka_beside_esp(dut):
     for round_number in range(3):
         message = f"round {round_number}".encode()
         pk_jobs.append(rsa_job(env, PK_RING + 1, pk.PUBLIC, key.public_record(), key.package_signature(message), writable=not refused))
-    esp_jobs = []
+    for number in (PK_RING, PK_RING + 1):
+        await env.doorbell(number)
+
+    # This SA is added while the private key record is unwrapped, which uses the key store's AES core
+    # as well. Only ring 3 uses it, behind its sa_add, because the block fetches rings in any order.
+    await ClockCycles(dut.clk, 3000)
+    late = sa_fields(rng, 4104, tunnel=True)
+    esp_jobs = [env.sa_add(3, late)]
     for seq in range(1, 41):
         esp_jobs.append(env.esp_out(seq % 2, outbound[seq % 2].index, inner_packet(rng, rng.randrange(64, 1500)), slack=128))
         fields = inbound[seq % 2]
         esp_jobs.append(env.esp_in(2 + seq % 2, fields.index, inbound_packet(fields, inner_packet(rng, rng.randrange(64, 1500)), seq)))
+        if seq % 4 == 0:
+            esp_jobs.append(env.esp_out(3, late.index, inner_packet(rng, rng.randrange(64, 1400))))
     assert_statuses(pk_jobs, [H.ST_MALFORMED if refused else H.ST_SUCCESS] * len(pk_jobs))
     assert_statuses(esp_jobs, [H.ST_SUCCESS] * len(esp_jobs))
-    await run(env, (PK_RING, PK_RING + 1) + esp_rings)
+    for number in esp_rings:
+        await env.doorbell(number)
+
+    # the ESP rings must not wait for the private job
+    await env.wait_done(list(esp_rings), timeout_cycles=300_000)
+    if not refused:
+        assert env.scoreboard.outstanding(PK_RING) == 1, "ESP rings waited on the PKA"
+    await run(env, (PK_RING, PK_RING + 1))
     env.finish()
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
-async def pk_opcodes_without_pka(dut):
-    env = await pka_env(dut, seed=410)
+async def pk_opcodes_refused(dut):
+    env = await pka_env(dut, seed=410, rings=(PK_RING, PK_RING + 1))
+    rng = env.rng
     key = pk.RsaKey.generate(RSA_BITS)
     block = key.signature_block(b"refused")
+
+    # operation, curve and size that break a rule in either build, posted on either ring
+    broken = {
+        H.OP_PK_RSA: ((0x41, 0, 1024), (1, 0, 1000), (0, 3, 1024)),
+        H.OP_PK_ECDSA: ((0, 1, 256), (1, 2, 384), (0x42, 1, 256)),
+        H.OP_PK_ECDH: ((0, 1, 256), (1, 2, 384), (0x7F, 1, 256)),
+    }
+    jobs = []
+    for opcode, variants in broken.items():
+        for operation, curve, size_bits in variants:
+            desc = pk.pk_descriptor(opcode, env.next_cookie(), operation, size_bits, 0x7000_0000, 0x7100_0000,
+                                    0x7200_0000, curve=curve)
+            jobs.append(env.post(PK_RING + rng.randrange(2), desc))
+    jobs.append(rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), block, writable=False,
+                        patch={40 + rng.randrange(24): 1}))
+
+    # valid jobs, refused only where the PKA is left out
     if pka_built():
-        job = rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), block)
-        assert job.status == H.ST_SUCCESS
+        good = rsa_job(env, PK_RING + 1, pk.PUBLIC, key.public_record(), block)
+        assert good.status == H.ST_SUCCESS
     else:
-        jobs = [rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), block, writable=False)]
+        jobs.append(rsa_job(env, PK_RING, pk.PUBLIC, key.public_record(), block, writable=False))
         jobs.append(rsa_job(env, PK_RING, pk.PRIVATE, key.wrapped_record(env.device_key), block, writable=False))
         for operation in (pk.ECDSA_SIGN, pk.ECDSA_VERIFY, pk.ECDH_KEYGEN, pk.ECDH_SHARED):
             values = [1] * (pk.ecc_lengths(pk.P256, operation)[1] // pk.P256.length)
             jobs.append(ecc_job(env, PK_RING, operation, pk.P256, bytes(64), values, writable=False))
-        assert_statuses(jobs, [H.ST_MALFORMED] * len(jobs))
-    await run(env)
+    assert_statuses(jobs, [H.ST_MALFORMED] * len(jobs))
+    await run(env, (PK_RING, PK_RING + 1))
     env.finish()
