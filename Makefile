@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced test models elab model synth flops perf mutants clean
+.PHONY: lint lint-default lint-reduced test pka-long models elab model synth flops perf mutants clean
 
 # The two shipped builds lint side by side under make -j
 lint: lint-default lint-reduced
@@ -30,6 +30,11 @@ models:
 JOBS ?= $(shell nproc)
 test: models
 	ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations=40 dv
+
+# The PKA's top-level cases with the long stage's RSA-2048, RSA-4096 and whole ECC jobs, longest first
+pka-long: models
+	ARR_LONG=1 ARR_BUILD_JOBS=2 $(PYTHON) -m pytest -q -n $(JOBS) --dist load --maxschedchunk 1 --durations=0 \
+		dv/tb/test_top.py -k "top_pka or top_spec_pka"
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -8,6 +8,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 # 1.6 million cycles each), the HMAC rate runs on the ESP testbench, and the other top-level runs
 # of the default build that take minutes
 SLOW_CASES = [
+    # long stage only (ARR_LONG=1): 3 to 6 million cycles each at the top level
+    "test_top.py::test_top[top-top_spec_pka.ecdsa_and_ecdh_p384]",
+    "test_top.py::test_top[top-top_spec_pka.ecdsa_and_ecdh_p256]",
+    "test_top.py::test_top[top-top_spec_pka.rsa_2048_and_4096]",
+    "test_top.py::test_top[top-top_spec_pka.ecc_rules_and_errors]",
     "test_top.py::test_top[top-top_pka.target3_rsa2048]",
     "test_pka.py::test_pka_ecc_jobs[ecdh_keygen_timing]",
     "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
