@@ -4,7 +4,6 @@ import hashlib
 import os
 
 import cocotb
-from cocotb.triggers import ClockCycles
 from cryptography.hazmat.primitives import hashes
 from cryptography.hazmat.primitives.asymmetric import padding, rsa
 
@@ -137,7 +136,7 @@ async def rsa_without_device_key(dut):
     for _ in range(4000):
         if not await env.regs.read(H.REG_KEY_STATUS) & (H.KEY_STATUS_LOADED | H.KEY_STATUS_ZEROIZE_BUSY):
             break
-        await ClockCycles(dut.clk, 64)
+        await env.memory.wait_cycles(64)
     else:
         raise AssertionError("zeroize never finished")
     again = post_rsa(env, 60, pka.OP_RSA_PRIVATE, 1024, blob, value)

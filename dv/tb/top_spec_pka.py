@@ -3,7 +3,6 @@
 import os
 
 import cocotb
-from cocotb.triggers import ClockCycles
 from cocotb.utils import get_sim_time
 from cryptography.hazmat.primitives.asymmetric import ec, utils
 
@@ -97,10 +96,20 @@ def result(env, job):
     return env.memory.read(job.dst_addr, job.dst_length)
 
 
+async def report_progress(env, every):
+    while True:
+        await env.memory.wait_cycles(every)
+        env.dut._log.info("cycle %d, %d records", env.memory.cycle, sum(env.scoreboard.completed.values()))
+
+
 async def run(env, rings=(PK_RING,), stall_cycles=LONG_STALL):
     for number in rings:
         await env.doorbell(number)
+    # long runs say how far they are
+    progress = cocotb.start_soon(report_progress(env, 500_000)) if stall_cycles > LONG_STALL else None
     await env.wait_done(timeout_cycles=max(3_000_000, 8 * stall_cycles), stall_cycles=stall_cycles)
+    if progress is not None:
+        progress.cancel()
 
 
 class HeldEntropy(Entropy):
@@ -463,7 +472,7 @@ async def soft_reset_mid_rsa(dut):
     for message in (b"cut short", b"never started"):
         rsa_job(env, PK_RING, pk.PRIVATE, wrapped, key.signature_block(message))
     await env.doorbell(PK_RING)
-    await ClockCycles(dut.clk, 4000)
+    await env.memory.wait_cycles(4000)
 
     # nothing of the old jobs may land once the soft reset is done
     await env.soft_reset()
@@ -471,7 +480,7 @@ async def soft_reset_mid_rsa(dut):
     env.memory.disallow_writes(f"cq{PK_RING}")
     env.epoch += 1
     settled = len(env.memory.write_log)
-    await ClockCycles(dut.clk, 3000)
+    await env.memory.wait_cycles(3000)
     assert len(env.memory.write_log) == settled, f"writes after soft reset: {env.memory.write_log[settled:settled + 3]}"
 
     await env.configure()
@@ -507,7 +516,7 @@ async def pka_beside_esp(dut):
 
     # This SA is added while the private key record is unwrapped, which uses the key store's AES core
     # as well. Only ring 3 uses it, behind its sa_add, because the block fetches rings in any order.
-    await ClockCycles(dut.clk, 3000)
+    await env.memory.wait_cycles(3000)
     late = sa_fields(rng, 4104, tunnel=True)
     esp_jobs = [env.sa_add(3, late)]
     for seq in range(1, 41):
