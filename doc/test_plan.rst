@@ -489,6 +489,40 @@ the order is free, so after the run a search over the interleavings of the rings
 find one commit order that gives every status seen. Each committed window is also read
 back after ``sa_flush`` and compared bit for bit.
 
+Long-stage PKA cases
+--------------------
+
+Whole ECC jobs, RSA-2048 and RSA-4096 run at the top level only in the long stage
+(``ARR_LONG=1``, or ``make pka-long`` for the PKA cases alone), because the top-level model
+simulates only about 1,400 to 1,800 cycles a second. Nearly all of that time is spent in
+the Verilator model, which evaluates the idle lanes and SA store every cycle, so a faster
+testbench does not help. Each case runs its jobs one after another on ring 60, and the
+PKA takes them in fetch order.
+
+==================================  ==============================================================
+Case                                Jobs and checks
+==================================  ==============================================================
+``ecdsa_and_ecdh_p256``             ECDSA sign (the signature verified by the ``cryptography``
+                                    package and its nonce found in the DRBG's output), verify of a
+                                    package signature and of one with a bit of s flipped, ECDH key
+                                    generation and shared secret against the package, and an
+                                    off-curve point as the shared-secret peer and as the verify key
+``ecdsa_and_ecdh_p384``             the same on P-384 without the second verify and the key
+                                    generation, whose paths the P-256 case takes (a P-384 verify
+                                    is about 2.9 million cycles)
+``ecc_rules_and_errors``            sign and key generation before the DRBG is instantiated
+                                    (fault-check failure) beside a whole verify that needs no
+                                    random word, the ECC descriptor rules, a corrupted wrap, bus
+                                    errors on the key, input and result, and a key generation
+                                    after them
+``rsa_2048_and_4096``               RSA-2048 and RSA-4096 CRT signatures against the package, an
+                                    RSA-2048 verify and an RSA-4096 encrypt
+==================================  ==============================================================
+
+The RSA-2048 signature also runs in ``top_pka.target3_rsa2048`` in ``make test``, but that
+case is a strict expected failure while target 3 is missed, so it cannot show a wrong
+result.
+
 Planned tests
 -------------
 
@@ -507,14 +541,10 @@ by reading the plan, and are kept here until their test exists.
 * Zeroize with jobs in flight at the top level.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
-* Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``. They run in the longer
-  run only (``top_spec_pka``), because a P-256 job still takes close to a million cycles.
-  The first to fit would be one key generation (``top_pka_ecc.ecdh_p256_keygen_whole``),
-  which unwraps d, takes the blinding words from the DRBG, runs the whole ladder and the
-  on-curve check, and compares Q = d·G with the ``cryptography`` package's public key. It
-  simulates about 792,000 cycles, so it stays under 8 minutes only with a model that runs
-  about 1,650 cycles a second, or with a job of at most about 575,000 cycles at the 1,193
-  cycles a second it ran at (664 s).
+* Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``.
+  ``top_spec_pka.ecdsa_and_ecdh_p256`` holds the fewest jobs its checks need (about 5.5
+  million cycles), which would fit the per-landing budget of about 5 minutes only with a
+  model that runs about 18,000 cycles a second.
 * A computed point that fails its on-curve check inside a job (fault-check failure). The
   unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
   because a correct core cannot produce an off-curve result.
