@@ -494,9 +494,10 @@ Long-stage PKA cases
 
 Whole ECC jobs, RSA-2048 and RSA-4096 run at the top level only in the long stage
 (``ARR_LONG=1``, or ``make pka-long`` for the PKA cases alone), because the top-level model
-simulates only about 1,400 to 1,800 cycles a second. Nearly all of that time is spent in
-the Verilator model, which evaluates the idle lanes and SA store every cycle, so a faster
-testbench does not help. Each case runs its jobs one after another on ring 60, and the
+simulates only about 1,400 cycles a second on a shared machine (the P-256 case ran 5.55
+million cycles in 3,958 s). A profile of that run puts 97% of the time in the Verilator
+model, which evaluates the idle lanes and SA store every cycle, so a faster testbench
+does not help. Each case runs its jobs one after another on ring 60, and the
 PKA takes them in fetch order.
 
 ==================================  ==============================================================

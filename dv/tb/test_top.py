@@ -184,7 +184,7 @@ TOP_TESTS = {
 }
 
 # RSA-2048 beyond the target 3 case, RSA-4096 and every ECC job that runs its ladder join only the
-# long stage. An ECC job takes 0.8 to 2.9 million cycles and the top-level model runs about 1,600
+# long stage. An ECC job takes 0.8 to 2.9 million cycles and the top-level model runs about 1,400
 # cycles a second. In make test the whole P-256 jobs run on the PKA's own testbench, and at the top
 # level top_pka_ecc takes the ECC jobs that end before the ladder.
 if os.environ.get("ARR_LONG") == "1":
