@@ -272,14 +272,9 @@ Module                             Tests
                                    ``RING_LOST`` while ring 0 runs, each cleared by its own ring
                                    reset, and all three rings running after
 ``top_pka``                        no device key and a zeroize (private jobs fail their unwrap,
-                                   public ones run), PKA jobs on rings 60 and 61 while ESP runs on
-                                   rings 0 to 3 and an ``sa_add`` shares the AES core, unsupported
-                                   operation bytes and every ``pk_*`` refusal of the reduced build,
-                                   and target 3 (RSA-2048 against 400,000 cycles). Failing jobs
-                                   are checked to write nothing. The RSA-1024 signatures, verify,
-                                   encrypt and failure statuses it once ran as well are the jobs
-                                   of ``top_spec_pka``, which keeps them. ``ARR_LONG=1`` adds
-                                   RSA-2048 public and RSA-4096 private and public jobs
+                                   public ones run), and target 3 (RSA-2048 against 400,000
+                                   cycles). Every other RSA job and the refusals run in
+                                   ``top_spec_pka``
 ``top_pka_ecc``                    P-256 and P-384 jobs that end before the ladder, through the
                                    scheduler's PKA class, the unwrap server and the random-word
                                    buffer: shared secrets with off-curve points and coordinates not
@@ -287,7 +282,8 @@ Module                             Tests
                                    and with r or s of 0, n or n + 1, jobs refused for want of random
                                    words before the DRBG is instantiated, corrupted and foreign
                                    wraps, unknown curves and sizes, operation bytes of the other ECC
-                                   opcode, and read errors (default build only)
+                                   opcode, and read errors (default build only). Whole ECC jobs are in
+                                   ``top_spec_pka``
 ``top_drbg``                       ``drbg`` jobs of 1 byte to 64 KB on three rings between ESP jobs,
                                    every byte replayed through the CTR_DRBG model with a short reseed
                                    interval, a stuck entropy source and its captured error,
@@ -319,9 +315,12 @@ Module                             Tests
                                    decryption against the ``cryptography`` package, verify and
                                    encrypt, a wrong dp, inputs not below n, every descriptor rule,
                                    bus errors on the key, input and result, corrupted wraps, any
-                                   buffer alignment, ECDSA and ECDH on P-256, and PKA jobs beside
-                                   ESP traffic (refused in the reduced build). RSA-2048 and P-384
-                                   run with ``ARR_LONG=1``
+                                   buffer alignment, a soft reset in mid-job, PKA jobs beside ESP
+                                   traffic with an ``sa_add`` during the key unwrap (the ESP rings
+                                   must finish first), and the ``pk_*`` refusals of both builds.
+                                   The long stage (``ARR_LONG=1``) adds RSA-2048 and RSA-4096
+                                   signatures, verify and encrypt, ECC descriptor rules and bus
+                                   errors, and whole ECDSA and ECDH jobs on P-256 and P-384 (below)
 ``top_spec_hmac``                  AES-CTR, NULL and AES-CBC with each HMAC from the specification
                                    alone: every pair in both directions and modes, CBC payloads of
                                    12 to 64 bytes over scatter-gather, a bad ICV byte in each
@@ -468,7 +467,7 @@ the ``CONFIG`` register, so it runs only the cases that reach those parts, liste
 ==================  ==========================================================================
 Reason              Cases in the reduced build
 ==================  ==========================================================================
-refusals            ``top_pka.pk_opcodes_refused``, ``top_spec_pka.pk_opcodes_without_pka``,
+refusals            ``top_spec_pka.pk_opcodes_refused``,
                     ``top_chacha.chacha_sa_add``, ``top_spec_chacha.refused_sas_in_runs``
 next to the gaps    ``top_spec_pka.pka_beside_esp``, ``top_spec_chacha.chacha_and_gcm_rings``
                     (the classes and streams beside the missing PKA and ChaCha lane)
@@ -480,8 +479,7 @@ engines kept        ``top_esp.outbound_modes`` (AES-GCM, whose key port is not s
 ==================  ==========================================================================
 
 Where two modules hold the same kind of case, the reduced build runs one of them:
-``top_pka.pka_with_esp_traffic`` repeats ``top_spec_pka.pka_beside_esp`` (refused RSA jobs
-beside ESP rings), ``top_chacha.chacha_mixed_with_gcm`` repeats
+``top_chacha.chacha_mixed_with_gcm`` repeats
 ``top_spec_chacha.chacha_and_gcm_rings``, and ``top_resets`` repeats the two ``top_spec_reset``
 cases. ``top_esp.inbound_modes`` runs the same AES-GCM lanes as ``outbound_modes``. All of
 them still run in the default build.
@@ -510,7 +508,11 @@ agree in both directions. Inbound, scapy is followed only up to its ESP layer, b
 decryption then dissects the payload by protocol and rebuilds some payloads (an empty UDP
 datagram gains a header). CBC IVs from the DRBG are matched against the CTR_DRBG model by
 ``dv/model/drbg_iv.py``. An ECDSA signature uses a random nonce, so it is checked by verifying
-it with the package. Until an engine's sources are in the top level's file list, the default
+it with the package. Its nonce k is then recovered from the signature with d and must be
+made of words of the CTR_DRBG model's output as the specification's ECC jobs section
+says. The specification does not fix a word's byte order or the random port's request
+size, and other jobs take words in between, so ``pk.find_nonce`` tries both byte orders,
+the request sizes of ``drbg_iv`` and any rising choice of the first 24 blocks. Until an engine's sources are in the top level's file list, the default
 build refuses its jobs and these cases are strict expected failures there.
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
@@ -518,6 +520,41 @@ by the rules of the interface specification. Where jobs of one SA come from seve
 the order is free, so after the run a search over the interleavings of the rings must
 find one commit order that gives every status seen. Each committed window is also read
 back after ``sa_flush`` and compared bit for bit.
+
+Long-stage PKA cases
+--------------------
+
+Whole ECC jobs, RSA-2048 and RSA-4096 run at the top level only in the long stage
+(``ARR_LONG=1``, or ``make pka-long`` for the PKA cases alone), because the top-level model
+simulates only about 1,400 cycles a second on a shared machine (the P-256 case ran 5.55
+million cycles in 3,958 s). A profile of that run puts 97% of the time in the Verilator
+model, which evaluates the idle lanes and SA store every cycle, so a faster testbench
+does not help. Each case runs its jobs one after another on ring 60, and the
+PKA takes them in fetch order.
+
+==================================  ==============================================================
+Case                                Jobs and checks
+==================================  ==============================================================
+``ecdsa_and_ecdh_p256``             ECDSA sign (the signature verified by the ``cryptography``
+                                    package and its nonce found in the DRBG's output), verify of a
+                                    package signature and of one with a bit of s flipped, ECDH key
+                                    generation and shared secret against the package, and an
+                                    off-curve point as the shared-secret peer and as the verify key
+``ecdsa_and_ecdh_p384``             the same on P-384 without the second verify and the key
+                                    generation, whose paths the P-256 case takes (a P-384 verify
+                                    is about 2.9 million cycles)
+``ecc_rules_and_errors``            sign and key generation before the DRBG is instantiated
+                                    (fault-check failure) beside a whole verify that needs no
+                                    random word, the ECC descriptor rules, a corrupted wrap, bus
+                                    errors on the key, input and result, and a key generation
+                                    after them
+``rsa_2048_and_4096``               RSA-2048 and RSA-4096 CRT signatures against the package, an
+                                    RSA-2048 verify and an RSA-4096 encrypt
+==================================  ==============================================================
+
+The RSA-2048 signature also runs in ``top_pka.target3_rsa2048`` in ``make test``, but that
+case is a strict expected failure while target 3 is missed, so it cannot show a wrong
+result.
 
 Planned tests
 -------------
@@ -535,24 +572,12 @@ by reading the plan, and are kept here until their test exists.
   ``sa_delete``. Keys and HMAC states reach the scrubber first through a fill whose job is
   refused at dispatch for its output size, which reads neither.
 * Zeroize with jobs in flight at the top level.
-* Fault-check failure from the PKA at the top level, waiting for the PKA to be connected
-  (the DRBG's is covered by ``top_drbg.health_failure_and_recovery``).
-* PKA jobs at the top level against the job-level model: RSA signatures compared with the
-  cryptography package's PKCS #1 v1.5 signatures, verify and encrypt with its keys, a
-  wrong dp and inputs not below n, RSA-1024 in ``make test`` and RSA-2048 and RSA-4096 in
-  the longer run (``arr_pka`` connected in ``arr_top``).
-* Target 3 at the top level, from doorbell to completion record with 200-cycle read
-  latency and 10% ready drops.
 * RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
   runs them yet).
-* Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``. They run in the longer
-  run only (``top_spec_pka``), because a P-256 job still takes close to a million cycles.
-  The first to fit would be one key generation (``top_pka_ecc.ecdh_p256_keygen_whole``),
-  which unwraps d, takes the blinding words from the DRBG, runs the whole ladder and the
-  on-curve check, and compares Q = d·G with the ``cryptography`` package's public key. It
-  simulates about 792,000 cycles, so it stays under 8 minutes only with a model that runs
-  about 1,650 cycles a second, or with a job of at most about 575,000 cycles at the 1,193
-  cycles a second it ran at (664 s).
+* Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``.
+  ``top_spec_pka.ecdsa_and_ecdh_p256`` holds the fewest jobs its checks need (about 5.5
+  million cycles), which would fit the per-landing budget of about 5 minutes only with a
+  model that runs about 18,000 cycles a second.
 * A computed point that fails its on-curve check inside a job (fault-check failure). The
   unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
   because a correct core cannot produce an off-curve result.

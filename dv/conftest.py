@@ -6,6 +6,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 # The slowest cases of the last full make test, in the order they are started. A unit
 # testbench's figure includes the build of its model.
 SLOW_CASES = [
+    # long stage only (ARR_LONG=1): 3 to 6 million cycles each at the top level
+    "test_top.py::test_top[top-top_spec_pka.ecdsa_and_ecdh_p384]",
+    "test_top.py::test_top[top-top_spec_pka.ecdsa_and_ecdh_p256]",
+    "test_top.py::test_top[top-top_spec_pka.rsa_2048_and_4096]",
+    "test_top.py::test_top[top-top_spec_pka.ecc_rules_and_errors]",
     "test_dma.py::test_dma",
     "test_top.py::test_top[top-top_target4.target4_inbound_gcm]",
     "test_top.py::test_top[top-top_pka.target3_rsa2048]",
