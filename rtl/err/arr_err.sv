@@ -26,28 +26,28 @@ module arr_err
     input logic    sched_err_done_valid,
     input status_e sched_err_done_status,
 
-    input  logic                      sched_err_scrub_ready,
-    output logic                      err_sched_scrub_valid,
-    output logic [SCRUB_ADDR_W-1:0]   err_sched_scrub_addr,
-    input  logic                      sched_err_scrub_result_valid,
-    input  scrub_result_t             sched_err_scrub_result,
-    output logic                      err_sched_inject_info_valid,
-    output logic                      err_sched_inject_result_valid,
-    output logic                      err_sched_inject_link_valid,
-    output ecc_inject_t               err_sched_inject,
-    input  logic                      sched_err_inject_applied,
+    input  logic                             sched_err_scrub_ready,
+    output logic                             err_sched_scrub_valid,
+    output logic          [SCRUB_ADDR_W-1:0] err_sched_scrub_addr,
+    input  logic                             sched_err_scrub_result_valid,
+    input  scrub_result_t                    sched_err_scrub_result,
+    output logic                             err_sched_inject_info_valid,
+    output logic                             err_sched_inject_result_valid,
+    output logic                             err_sched_inject_link_valid,
+    output ecc_inject_t                      err_sched_inject,
+    input  logic                             sched_err_inject_applied,
 
-    input  logic                    sa_err_scrub_ready,
-    output logic                    err_sa_scrub_valid,
-    output logic [SCRUB_ADDR_W-1:0] err_sa_scrub_addr,
-    input  logic                    sa_err_scrub_result_valid,
-    input  scrub_result_t           sa_err_scrub_result,
-    input  logic                    sa_err_victim_result_valid,
-    input  scrub_result_t           sa_err_victim_result,
-    output logic                    err_sa_inject_valid,
-    output ecc_memory_e             err_sa_inject_memory,
-    output ecc_inject_t             err_sa_inject,
-    input  logic                    sa_err_inject_applied,
+    input  logic                             sa_err_scrub_ready,
+    output logic                             err_sa_scrub_valid,
+    output logic          [SCRUB_ADDR_W-1:0] err_sa_scrub_addr,
+    input  logic                             sa_err_scrub_result_valid,
+    input  scrub_result_t                    sa_err_scrub_result,
+    input  logic                             sa_err_victim_result_valid,
+    input  scrub_result_t                    sa_err_victim_result,
+    output logic                             err_sa_inject_valid,
+    output ecc_memory_e                      err_sa_inject_memory,
+    output ecc_inject_t                      err_sa_inject,
+    input  logic                             sa_err_inject_applied,
 
     output logic                    err_dma_wdog_tick,
     output logic [WDOG_LIMIT_W-1:0] err_dma_wdog_limit,
@@ -56,20 +56,20 @@ module arr_err
     output logic                    err_sched_timeout_valid,
     output logic [       JOB_W-1:0] err_sched_timeout_job,
 
-    output logic                                         err_sched_wdog_tick,
-    output logic [NUM_WDOG_CLASS-1:0][WDOG_LIMIT_W-1:0] err_sched_wdog_limit,
-    input  logic                                         sched_err_engine_timeout_valid,
-    input  logic                                         sched_err_timeout_report_valid,
-    input  err_event_t                                   sched_err_timeout_report,
-    input  logic [                             JOB_W:0] sched_err_wdog_held,
-    input  logic                                         sched_err_fault_report_valid,
-    input  err_event_t                                   sched_err_fault_report,
+    output logic                                              err_sched_wdog_tick,
+    output logic       [NUM_WDOG_CLASS-1:0][WDOG_LIMIT_W-1:0] err_sched_wdog_limit,
+    input  logic                                              sched_err_engine_timeout_valid,
+    input  logic                                              sched_err_timeout_report_valid,
+    input  err_event_t                                        sched_err_timeout_report,
+    input  logic       [           JOB_W:0]                   sched_err_wdog_held,
+    input  logic                                              sched_err_fault_report_valid,
+    input  err_event_t                                        sched_err_fault_report,
 
-    input  logic              sched_err_halt_valid,
-    input  logic [RING_W-1:0] sched_err_halt_ring,
-    input  logic              sched_err_halt_lost_info,
-    input  logic              host_err_ring_clear_valid,
-    input  logic [RING_W-1:0] host_err_ring_clear_ring,
+    input logic              sched_err_halt_valid,
+    input logic [RING_W-1:0] sched_err_halt_ring,
+    input logic              sched_err_halt_lost_info,
+    input logic              host_err_ring_clear_valid,
+    input logic [RING_W-1:0] host_err_ring_clear_ring,
 
     output logic       err_host_err_valid,
     output err_event_t err_host_err
@@ -121,6 +121,8 @@ module arr_err
   logic sched_double;
   logic sa_double;
   logic victim_double;
+  logic [COUNT_W-1:0] corrected_step_q;
+  logic [1:0] double_step_q;
 
   // Watchdogs
   logic [WDOG_TICK_W-1:0] wdog_prescale_q;
@@ -149,7 +151,7 @@ module arr_err
   endfunction
 
   function automatic logic [COUNT_W-1:0] saturating_add(input logic [COUNT_W-1:0] count,
-                                                         input logic increment);
+                                                        input logic increment);
     return (increment && count != '1) ? count + 1'b1 : count;
   endfunction
 
@@ -165,23 +167,26 @@ module arr_err
                        (host_err_reg_write_addr < REG_STATUS_COUNT + AXIL_ADDR_W'(4 * NUM_STATUS));
   assign write_inject = host_err_reg_write_valid && at(host_err_reg_write_addr, REG_ECC_INJECT);
   assign write_scrub_cfg = host_err_reg_write_valid && at(host_err_reg_write_addr, REG_SCRUB_CFG);
-  assign write_corrected = host_err_reg_write_valid &&
-                           at(host_err_reg_write_addr, REG_ECC_CORRECTED);
-  assign write_uncorrectable = host_err_reg_write_valid &&
-                               at(host_err_reg_write_addr, REG_ECC_UNCORRECTABLE);
+  assign write_corrected = host_err_reg_write_valid && at(
+      host_err_reg_write_addr, REG_ECC_CORRECTED
+  );
+  assign write_uncorrectable = host_err_reg_write_valid && at(
+      host_err_reg_write_addr, REG_ECC_UNCORRECTABLE
+  );
   assign write_last = host_err_reg_write_valid && at(host_err_reg_write_addr, REG_ECC_LAST);
   assign write_wdog_dma = host_err_reg_write_valid && at(host_err_reg_write_addr, REG_WDOG_DMA);
-  assign write_timeouts = host_err_reg_write_valid &&
-                          at(host_err_reg_write_addr, REG_WDOG_TIMEOUTS);
+  assign write_timeouts = host_err_reg_write_valid && at(
+      host_err_reg_write_addr, REG_WDOG_TIMEOUTS
+  );
 
   // Watchdog tick and limits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wdog_prescale_q <= '0;
-      wdog_dma_limit_q <= WDOG_DMA_DEFAULT;
+      wdog_prescale_q   <= '0;
+      wdog_dma_limit_q  <= WDOG_DMA_DEFAULT;
       err_dma_wdog_tick <= 1'b0;
     end else begin
-      wdog_prescale_q <= wdog_prescale_q + 1'b1;
+      wdog_prescale_q   <= wdog_prescale_q + 1'b1;
       err_dma_wdog_tick <= wdog_prescale_q == '1;
       if (write_wdog_dma) begin
         wdog_dma_limit_q <= host_err_reg_write_data[WDOG_LIMIT_W-1:0];
@@ -250,16 +255,15 @@ module arr_err
         if (write_count && host_err_reg_write_addr[5:2] == 4'(code)) begin
           status_count_q[code] <= '0;
         end else begin
-          status_count_q[code] <= saturating_add(
-              status_count_q[code], sched_err_done_valid && sched_err_done_status == status_e'(code)
-          );
+          status_count_q[code] <= saturating_add(status_count_q[code], sched_err_done_valid &&
+                                                 sched_err_done_status == status_e'(code));
         end
       end
     end
   end
 
   // Injection: one armed request at a time, writes while armed are ignored
-  assign inject_start = write_inject && host_err_reg_write_data[INJECT_ARM] && !inject_armed_q;
+  assign inject_start   = write_inject && host_err_reg_write_data[INJECT_ARM] && !inject_armed_q;
   assign inject_applied = sched_err_inject_applied || sa_err_inject_applied;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,7 +329,7 @@ module arr_err
       err_sa_scrub_valid <= 1'b0;
     end else begin
       if (write_scrub_cfg) begin
-        scrub_enable_q <= host_err_reg_write_data[0];
+        scrub_enable_q   <= host_err_reg_write_data[0];
         scrub_interval_q <= host_err_reg_write_data[31:16];
       end
 
@@ -385,13 +389,14 @@ module arr_err
 
   assign sched_double = sched_err_scrub_result_valid && sched_err_scrub_result.uncorrectable;
   assign sa_double = sa_err_scrub_result_valid && sa_err_scrub_result.uncorrectable;
-  assign victim_double = sa_err_victim_result_valid &&
-                         sa_err_victim_result.uncorrectable;
+  assign victim_double = sa_err_victim_result_valid && sa_err_victim_result.uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected_count_q <= '0;
       uncorrectable_count_q <= '0;
+      corrected_step_q <= '0;
+      double_step_q <= '0;
       last_valid_q <= 1'b0;
       last_in_sa_q <= 1'b0;
       last_memory_q <= MEM_JOB_INFO;
@@ -399,34 +404,35 @@ module arr_err
       err_host_err_valid <= 1'b0;
     end else begin
       // Several memories can answer in one cycle, so a count may step by more than one
+      // The counts take a result a cycle after it arrives, so no port feeds their adders
+      corrected_step_q <= corrected_step;
+      double_step_q <= 2'(sched_double) + 2'(sa_double) + 2'(victim_double);
       if (write_corrected) begin
         corrected_count_q <= '0;
       end else begin
-        corrected_count_q <= saturating_sum(corrected_count_q, corrected_step);
+        corrected_count_q <= saturating_sum(corrected_count_q, corrected_step_q);
       end
       if (write_uncorrectable) begin
         uncorrectable_count_q <= '0;
       end else begin
-        uncorrectable_count_q <= saturating_add(
-            saturating_add(saturating_add(uncorrectable_count_q, sched_double), sa_double),
-            victim_double);
+        uncorrectable_count_q <= saturating_sum(uncorrectable_count_q, COUNT_W'(double_step_q));
       end
 
       if (sched_double) begin
-        last_valid_q <= 1'b1;
-        last_in_sa_q <= 1'b0;
+        last_valid_q  <= 1'b1;
+        last_in_sa_q  <= 1'b0;
         last_memory_q <= sched_err_scrub_result.memory;
-        last_addr_q <= sched_err_scrub_result.addr;
+        last_addr_q   <= sched_err_scrub_result.addr;
       end else if (sa_double) begin
-        last_valid_q <= 1'b1;
-        last_in_sa_q <= 1'b1;
+        last_valid_q  <= 1'b1;
+        last_in_sa_q  <= 1'b1;
         last_memory_q <= sa_err_scrub_result.memory;
-        last_addr_q <= sa_err_scrub_result.addr;
+        last_addr_q   <= sa_err_scrub_result.addr;
       end else if (victim_double) begin
-        last_valid_q <= 1'b1;
-        last_in_sa_q <= 1'b1;
+        last_valid_q  <= 1'b1;
+        last_in_sa_q  <= 1'b1;
         last_memory_q <= sa_err_victim_result.memory;
-        last_addr_q <= sa_err_victim_result.addr;
+        last_addr_q   <= sa_err_victim_result.addr;
       end else if (write_last) begin
         last_valid_q <= 1'b0;
       end
