@@ -25,3 +25,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export TNS_END_PERCENT = 100
+
+# syn/slack.tcl prints the figures we use, and the flow's metrics report takes longer than
+# the floorplan repair on the larger units
+export SKIP_REPORT_METRICS = 1
