@@ -146,4 +146,30 @@ package arr_dma_pkg;
     return 32;
   endfunction
 
+  // Byte rotations of a beat, one 2:1 mux level per bit of the amount. Written as a pair of
+  // shifts, each rotation came out as two barrel shifters and an OR.
+  function automatic logic [AXI_DATA_W-1:0] rotate_bytes_up(input logic [AXI_DATA_W-1:0] data,
+                                                            input logic [BEAT_LANE_W-1:0] amount);
+    logic [AXI_DATA_W-1:0] result;
+    result = data;
+    for (int level = 0; level < BEAT_LANE_W; level++) begin
+      if (amount[level]) begin
+        result = (result << (8 << level)) | (result >> (AXI_DATA_W - (8 << level)));
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] rotate_bytes_down(input logic [AXI_DATA_W-1:0] data,
+                                                              input logic [BEAT_LANE_W-1:0] amount);
+    logic [AXI_DATA_W-1:0] result;
+    result = data;
+    for (int level = 0; level < BEAT_LANE_W; level++) begin
+      if (amount[level]) begin
+        result = (result >> (8 << level)) | (result << (AXI_DATA_W - (8 << level)));
+      end
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -66,7 +66,7 @@ module arr_dma_rd_align
 
   // Byte j of the result comes from raw byte j + lane - hold_bytes
   assign rotate_by = lane - BEAT_LANE_W'(hold_bytes);
-  assign rotated = (raw >> {rotate_by, 3'b000}) | (raw << {~rotate_by + 1'b1, 3'b000});
+  assign rotated = rotate_bytes_down(raw, rotate_by);
 
   always_comb begin
     for (int i = 0; i < BEAT_BYTES; i++) begin

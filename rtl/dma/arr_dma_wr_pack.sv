@@ -65,8 +65,7 @@ module arr_dma_wr_pack
   assign unused_in_last = in.last;
 
   // Held bytes first, then the new beat
-  assign in_rotated = (in.data << {hold_bytes[4:0], 3'b000})
-                    | (in.data >> {~hold_bytes[4:0] + 1'b1, 3'b000});
+  assign in_rotated = rotate_bytes_up(in.data, hold_bytes[BEAT_LANE_W-1:0]);
 
   always_comb begin
     for (int i = 0; i < BEAT_BYTES; i++) begin
@@ -76,7 +75,7 @@ module arr_dma_wr_pack
   end
 
   assign combined = {in_rotated, low};
-  assign placed   = (low << {lane, 3'b000}) | (low >> {~lane + 1'b1, 3'b000});
+  assign placed   = rotate_bytes_up(low, lane);
 
   always_comb begin
     for (int i = 0; i < AXI_STRB_W; i++) begin
