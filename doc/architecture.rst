@@ -2224,21 +2224,6 @@ takes it off again at the release, so the reset, the ring's in-flight limit and 
 shared slot pool all see the slot as taken. A hold comes only with a retire and a release
 only in a cycle without one, so one port carries both.
 
-Unit               Cells     Macros  Internal        Ports                         Run
-=================  ========  ======  ==============  ============================  ==========================================================
-``arr_aes_iter``   35,005    0       +830 ps         −277 ps in, +495 ps out       ``make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f
-                                                                                   FLOW_TARGET=1_synth``
-=================  ========  ======  ==============  ============================  ==========================================================
-
-These figures are at the end of synthesis, before the floorplan repair. The runs of
-``arr_dma``, ``arr_hash`` (which needs ``SYNTH_MEMORY_MAX_BITS=8192`` for the SHA round
-constant tables) and ``arr_host`` were stopped in technology mapping on a machine shared
-with other builds, so the other units have no figure from the current tree. The worst internal
-path of ``arr_aes_iter`` is now in the key schedule (``key_size_q`` to ``round_key_q``).
-Its input path runs from ``decrypt`` through the first key step to the key window. Inside
-the key engine and the DRBG core these inputs come from flops through one selection mux,
-so the path is internal there and has the whole cycle.
-=======
 Reorder links
 ~~~~~~~~~~~~~
 
@@ -2305,10 +2290,33 @@ Those tables are now left out where the stream has no SG lists, which removes 49
 bits and 16 table read muxes. The packer's input ready no longer depends on the input
 valid, so ``wr_data_ready`` does not follow ``wr_data_valid`` through the packer.
 
+The realigner and the packer took one to six minutes each in ABC on a busy machine,
+because every byte rotation of a beat was written as a right and a left shift ORed
+together, which synthesis builds as two barrel shifters. The rotations now go through
+``rotate_bytes_up`` and ``rotate_bytes_down`` in the DMA package, one 2:1 mux level per
+bit of the amount. The floorplan step also no longer writes the flow's metrics report
+(``SKIP_REPORT_METRICS``), which took 17 of the 19 minutes of that step on ``arr_sched``.
+
 Results
 ~~~~~~~
 
-=================  ========  ======  ==============  ============================  ===================================================
+The figures below are after the floorplan repair (``make synth UNIT=<unit>``), with the
+slack of each path group from ``syn/slack.tcl``.
+
+=============  ========  ======  ========  ========  ========  ================================
+Unit           Cells     Macros  Internal  Inputs    Outputs   Worst path
+=============  ========  ======  ========  ========  ========  ================================
+``arr_sched``  211,261   24      +290 ps   +181 ps   +39 ps    ``done_job_d1`` to the link
+                                                               RAM read data (internal)
+``arr_err``    8,112     0       +990 ps   −56 ps    +689 ps   scrub result to the
+                                                               uncorrectable count (input)
+=============  ========  ======  ========  ========  ========  ================================
+
+The ``arr_err`` row is from before its scrub results were registered ahead of the counts,
+which takes the input ports off the count adders. The reorder walker of ``arr_sched``
+(link RAM read, SECDED decode, job-done lookup and the next read enable) is inside the
+internal figure and meets with at least 290 ps to spare.
+
 Not built yet
 -------------
 
