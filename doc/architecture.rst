@@ -2300,20 +2300,35 @@ bit of the amount. The floorplan step also no longer writes the flow's metrics r
 Results
 ~~~~~~~
 
-The figures below are after the floorplan repair (``make synth UNIT=<unit>``), with the
+The figures below are after the floorplan repair (``make synth UNIT=<unit>``) unless noted, with the
 slack of each path group from ``syn/slack.tcl``.
 
-=============  ========  ======  ========  ========  ========  ================================
-Unit           Cells     Macros  Internal  Inputs    Outputs   Worst path
-=============  ========  ======  ========  ========  ========  ================================
-``arr_sched``  211,261   24      +290 ps   +181 ps   +39 ps    ``done_job_d1`` to the link
-                                                               RAM read data (internal)
-``arr_err``    8,112     0       +990 ps   −56 ps    +689 ps   scrub result to the
-                                                               uncorrectable count (input)
-=============  ========  ======  ========  ========  ========  ================================
+=============  =========  ======  ========  ========  ========  ================================
+Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
+=============  =========  ======  ========  ========  ========  ================================
+``arr_sched``  211,261    24      +290 ps   +181 ps   +39 ps    ``done_job_d1`` to the link
+                                                                RAM read data (internal)
+``arr_err``    8,112      0       +990 ps   −56 ps    +689 ps   scrub result to the
+                                                                uncorrectable count (input)
+``arr_dma``    1,008,382  124     +297 ps   −771 ps   −230 ps   watchdog limit to ``wr_live``
+                                                                (input), meta FIFO to
+                                                                ``wr_data_ready`` (output)
+=============  =========  ======  ========  ========  ========  ================================
 
 The ``arr_err`` row is from before its scrub results were registered ahead of the counts,
-which takes the input ports off the count adders. The reorder walker of ``arr_sched``
+which takes the input ports off the count adders. The ``arr_dma`` row is at the end of
+synthesis, before the floorplan repair (``make synth UNIT=arr_dma FLOW_TARGET=slack
+SLACK_STAGE=1_synth``), and from before the rotation change above. Its two failing port
+paths are these. The watchdog compares every stream's timer with the limit port in the
+cycle the limit arrives, so the limit should be registered inside the watchdog. The write
+packer's input ready is computed from the head of the meta FIFO through the byte count
+compares (``take``, ``need_input``), which leaves too little of the cycle for the output
+budget.
+
+About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
+are under the macro threshold and are built from flops with their read muxes (about
+16,000 cells each). The write packers take another 16,000 cells each before the rotation
+change. The other units have not been run from this tree. The reorder walker of ``arr_sched``
 (link RAM read, SECDED decode, job-done lookup and the next read enable) is inside the
 internal figure and meets with at least 290 ps to spare.
 
