@@ -2300,8 +2300,8 @@ bit of the amount. The floorplan step also no longer writes the flow's metrics r
 Results
 ~~~~~~~
 
-The figures below are after the floorplan repair (``make synth UNIT=<unit>``) unless noted, with the
-slack of each path group from ``syn/slack.tcl``.
+The figures below are after the floorplan repair (``make synth UNIT=<unit>``) unless
+noted, with the slack of each path group from ``syn/slack.tcl``.
 
 =============  =========  ======  ========  ========  ========  ================================
 Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
