@@ -2308,15 +2308,16 @@ Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
 =============  =========  ======  ========  ========  ========  ================================
 ``arr_sched``  211,261    24      +290 ps   +181 ps   +39 ps    ``done_job_d1`` to the link
                                                                 RAM read data (internal)
-``arr_err``    8,112      0       +990 ps   −56 ps    +689 ps   scrub result to the
-                                                                uncorrectable count (input)
+``arr_err``    7,850      0       +1271 ps  +157 ps   +693 ps   ``sched_err_done_status`` to
+                                                                the status counts (input)
 ``arr_dma``    1,008,382  124     +297 ps   −771 ps   −230 ps   watchdog limit to ``wr_live``
                                                                 (input), meta FIFO to
                                                                 ``wr_data_ready`` (output)
 =============  =========  ======  ========  ========  ========  ================================
 
-The ``arr_err`` row is from before its scrub results were registered ahead of the counts,
-which takes the input ports off the count adders. The ``arr_dma`` row is at the end of
+Before the error manager registered its scrub results ahead of the counts, its worst
+input path ran from ``sched_err_scrub_result_valid`` through three chained saturating
+increments of the uncorrectable count and missed by 56 ps (8,112 cells). The ``arr_dma`` row is at the end of
 synthesis, before the floorplan repair (``make synth UNIT=arr_dma FLOW_TARGET=slack
 SLACK_STAGE=1_synth``), and from before the rotation change above. Its two failing port
 paths are these. The watchdog compares every stream's timer with the limit port in the
