@@ -2416,21 +2416,6 @@ takes it off again at the release, so the reset, the ring's in-flight limit and 
 shared slot pool all see the slot as taken. A hold comes only with a retire and a release
 only in a cycle without one, so one port carries both.
 
-Unit               Cells     Macros  Internal        Ports                         Run
-=================  ========  ======  ==============  ============================  ==========================================================
-``arr_aes_iter``   35,005    0       +830 ps         −277 ps in, +495 ps out       ``make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f
-                                                                                   FLOW_TARGET=1_synth``
-=================  ========  ======  ==============  ============================  ==========================================================
-
-These figures are at the end of synthesis, before the floorplan repair. The runs of
-``arr_dma``, ``arr_hash`` (which needs ``SYNTH_MEMORY_MAX_BITS=8192`` for the SHA round
-constant tables) and ``arr_host`` were stopped in technology mapping on a machine shared
-with other builds, so the other units have no figure from the current tree. The worst internal
-path of ``arr_aes_iter`` is now in the key schedule (``key_size_q`` to ``round_key_q``).
-Its input path runs from ``decrypt`` through the first key step to the key window. Inside
-the key engine and the DRBG core these inputs come from flops through one selection mux,
-so the path is internal there and has the whole cycle.
-=======
 Reorder links
 ~~~~~~~~~~~~~
 
@@ -2497,10 +2482,49 @@ Those tables are now left out where the stream has no SG lists, which removes 49
 bits and 16 table read muxes. The packer's input ready no longer depends on the input
 valid, so ``wr_data_ready`` does not follow ``wr_data_valid`` through the packer.
 
+The realigner and the packer took one to six minutes each in ABC on a busy machine,
+because every byte rotation of a beat was written as a right and a left shift ORed
+together, which synthesis builds as two barrel shifters. The rotations now go through
+``rotate_bytes_up`` and ``rotate_bytes_down`` in the DMA package, one 2:1 mux level per
+bit of the amount. The floorplan step also no longer writes the flow's metrics report
+(``SKIP_REPORT_METRICS``), which took 17 of the 19 minutes of that step on ``arr_sched``.
+
 Results
 ~~~~~~~
 
-=================  ========  ======  ==============  ============================  ===================================================
+The figures below are after the floorplan repair (``make synth UNIT=<unit>``) unless
+noted, with the slack of each path group from ``syn/slack.tcl``.
+
+=============  =========  ======  ========  ========  ========  ================================
+Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
+=============  =========  ======  ========  ========  ========  ================================
+``arr_sched``  211,261    24      +290 ps   +181 ps   +39 ps    ``done_job_d1`` to the link
+                                                                RAM read data (internal)
+``arr_err``    7,850      0       +1271 ps  +157 ps   +693 ps   ``sched_err_done_status`` to
+                                                                the status counts (input)
+``arr_dma``    1,008,382  124     +297 ps   −771 ps   −230 ps   watchdog limit to ``wr_live``
+                                                                (input), meta FIFO to
+                                                                ``wr_data_ready`` (output)
+=============  =========  ======  ========  ========  ========  ================================
+
+Before the error manager registered its scrub results ahead of the counts, its worst
+input path ran from ``sched_err_scrub_result_valid`` through three chained saturating
+increments of the uncorrectable count and missed by 56 ps (8,112 cells). The ``arr_dma`` row is at the end of
+synthesis, before the floorplan repair (``make synth UNIT=arr_dma FLOW_TARGET=slack
+SLACK_STAGE=1_synth``), and from before the rotation change above. Its two failing port
+paths are these. The watchdog compares every stream's timer with the limit port in the
+cycle the limit arrives, so the limit should be registered inside the watchdog. The write
+packer's input ready is computed from the head of the meta FIFO through the byte count
+compares (``take``, ``need_input``), which leaves too little of the cycle for the output
+budget.
+
+About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
+are under the macro threshold and are built from flops with their read muxes (about
+16,000 cells each). The write packers take another 16,000 cells each before the rotation
+change. The other units have not been run from this tree. The reorder walker of ``arr_sched``
+(link RAM read, SECDED decode, job-done lookup and the next read enable) is inside the
+internal figure and meets with at least 290 ps to spare.
+
 Not built yet
 -------------
 
