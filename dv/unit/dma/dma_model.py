@@ -74,8 +74,13 @@ class Memory:
         return bytes(out)
 
     def write(self, addr, data):
-        for index, value in enumerate(data):
-            self.write_byte(addr + index, value)
+        data = memoryview(bytes(data))
+        while data:
+            page = self.pages.setdefault(addr >> 12, bytearray(4096))
+            chunk = min(len(data), 4096 - (addr & 0xFFF))
+            page[addr & 0xFFF : (addr & 0xFFF) + chunk] = data[:chunk]
+            addr += chunk
+            data = data[chunk:]
 
     def write_byte(self, addr, value):
         page = self.pages.setdefault(addr >> 12, bytearray(4096))

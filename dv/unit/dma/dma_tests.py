@@ -81,7 +81,11 @@ class Bench:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
-            if int(dut.rst_n.value) and int(dut.dma_host_err_valid.value):
+            if not int(dut.dma_host_err_valid.value):
+                # Low at this edge, so the next report is at the first edge after it rises
+                await RisingEdge(dut.dma_host_err_valid)
+                continue
+            if int(dut.rst_n.value):
                 assert int(dut.dma_host_err_unit.value) == 2
                 assert int(dut.dma_host_err_code.value) == 7
                 self.errors.append((int(dut.dma_host_err_job.value), int(dut.dma_host_err_addr.value)))
