@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from common import clocks
 from driver import Env, inner_packet, sa_fields
 from model import layouts
 from model.drbg import CtrDrbg
@@ -23,7 +24,13 @@ LONG_STALL = 300_000
 
 
 class Entropy:
-    """Drives the entropy port from a byte stream, one byte per accepted transfer."""
+    """Drives the entropy port from a byte stream, one byte per accepted transfer.
+
+    While entropy_ready is low we sleep on its rising edge instead of the clock. On waking we
+    draw the offers of the edges slept through, so a seed gives the same offers in the same
+    cycles as a draw at every edge did. Valid then holds its last value over those edges,
+    which the DRBG ignores because it samples only on valid and ready.
+    """
 
     def __init__(self, dut, stream, seed, rate=0.9):
         self.dut = dut
@@ -35,10 +42,13 @@ class Entropy:
         self.violations = []
         cocotb.start_soon(self.run())
 
+    def _draw(self):
+        return self.taken < len(self.stream) and self.rng.random() < self.rate
+
     async def run(self):
         dut = self.dut
         while True:
-            offer = self.taken < len(self.stream) and self.rng.random() < self.rate
+            offer = self._draw()
             dut.entropy_valid.value = int(offer)
             dut.entropy_data.value = self.stream[self.taken] if offer else 0
             await RisingEdge(dut.clk)
@@ -47,6 +57,22 @@ class Entropy:
                 self.violations.append(self.taken)
             if offer and ready:
                 self.taken += 1
+            if not ready:
+                await self._sleep_while_not_ready()
+
+    async def _sleep_while_not_ready(self):
+        # The value read at an edge is the one the DUT sampled there, and a ready that rises
+        # in this edge's own update still wakes us in this time step
+        clock = self.dut.clk
+        asleep_at = clocks.last_rise(clock)
+        if asleep_at is None:
+            return
+        await RisingEdge(self.dut.entropy_ready)
+        woken_at = clocks.last_rise(clock)
+        if woken_at is None:
+            return
+        for _ in range((woken_at - asleep_at) // clocks.timing[clock][1]):
+            self._draw()
 
 
 def healthy_stream(rng, length):

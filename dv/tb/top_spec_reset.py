@@ -4,8 +4,10 @@ import struct
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer, with_timeout
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, First, ReadOnly, RisingEdge, Timer, with_timeout
 
+from common import clocks
 from driver import CLOCK_NS, Env, Ring, inbound_packet, inner_packet, sa_fields
 from model import layouts, replay
 from model.drbg import CtrDrbg
@@ -47,20 +49,33 @@ class RequestWatch:
     async def _run(self):
         dut = self.env.dut
         previous = {"ar": (False, False), "aw": (False, False)}
+        watched = (dut.m_axi_arvalid, dut.m_axi_awvalid, dut.entropy_ready)
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            cycle = self.env.memory.cycle
-            for channel in previous:
-                valid = str(getattr(dut, f"m_axi_{channel}valid").value) == "1"
-                ready = str(getattr(dut, f"m_axi_{channel}ready").value) == "1"
-                was_valid, was_taken = previous[channel]
-                if valid and (not was_valid or was_taken):
-                    self.starts[channel].append(cycle)
-                    self.addresses[channel].append(int(getattr(dut, f"m_axi_{channel}addr").value))
-                previous[channel] = (valid, valid and ready)
-            if str(dut.entropy_ready.value) == "1":
-                self.entropy_ready.append(cycle)
+            while True:
+                cycle = self.env.memory.cycle
+                busy = False
+                for channel in previous:
+                    valid = str(getattr(dut, f"m_axi_{channel}valid").value) == "1"
+                    ready = str(getattr(dut, f"m_axi_{channel}ready").value) == "1"
+                    was_valid, was_taken = previous[channel]
+                    if valid and (not was_valid or was_taken):
+                        self.starts[channel].append(cycle)
+                        self.addresses[channel].append(int(getattr(dut, f"m_axi_{channel}addr").value))
+                    previous[channel] = (valid, valid and ready)
+                    busy = busy or valid
+                if str(dut.entropy_ready.value) == "1":
+                    self.entropy_ready.append(cycle)
+                    busy = True
+                if busy:
+                    break
+
+                # idle: nothing to record until one of the three rises
+                await First(*(RisingEdge(signal) for signal in watched))
+                if clocks.last_rise(dut.clk) != get_sim_time():
+                    await RisingEdge(dut.clk)
+                await ReadOnly()
 
     def requests_between(self, first, last):
         return [(channel, cycle) for channel, cycles in self.starts.items() for cycle in cycles if first <= cycle <= last]
