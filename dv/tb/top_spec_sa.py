@@ -4,7 +4,7 @@ import collections
 import struct
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, First, RisingEdge
 
 from axi_mem import SLVERR
 from driver import SA_TABLE, inbound_packet, inner_packet, sa_fields
@@ -43,6 +43,10 @@ class TableWrites:
         dut = self.env.dut
         while True:
             await RisingEdge(dut.clk)
+            if not dut.m_axi_awvalid.value and not dut.m_axi_bvalid.value:
+                # Both were low at this edge, so sleep until one rises and look at the next edge
+                await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_bvalid))
+                continue
             cycle = self.env.memory.cycle
             if dut.m_axi_awvalid.value and dut.m_axi_awready.value:
                 burst = dict(id=int(dut.m_axi_awid.value), address=int(dut.m_axi_awaddr.value),
