@@ -880,7 +880,7 @@ ingress sends the IV as a second associated-data block behind the ESP header, an
 dispatch frame carries the IV behind SPI and sequence number (the frame is 96 bytes, enough
 for a 60-byte IPv4 header, 8 header bytes and 16 IV bytes). Dispatch pads the text to 16
 bytes and adds the difference to the GCM-sized output length. When the first data block of
-a packet is taken, the packet gets one of 16 chains, which holds the window entry of its
+a packet is taken, the packet gets one of 24 chains, which holds the window entry of its
 next block, the blocks left, the chaining value (the IV at first) and the key. A chain whose
 next block is in the window and that has no block in the lanes can be picked, round-robin,
 and the picked block is read from the window in that cycle and sent in the next, ahead of
@@ -889,7 +889,7 @@ the chaining value, so the port returns the ciphertext as it is. The result beco
 chain's chaining value and is written to the block's entry. A chain is free again when the
 result of its last block is back. The window's block RAM has one read port, so the pick and
 the output take turns when both want it. A block goes around a chain in 32 cycles (pick,
-send, 30 in the lane), so 16 chains give at most half a block per cycle.
+send, 30 in the lane), so 24 chains give at most three quarters of a block per cycle.
 
 A job with ``IV_DRBG`` takes its IV from the DRBG's random port (consumer 1 of
 ``arr_drbg_rand_arb``) when the ingress starts it, in job order. The ingress writes the word
@@ -916,17 +916,17 @@ HMAC-SHA-256:
 Resource                    Need for 25 Gb/s (one packet every 215 cycles)
 ==========================  ===================================================================
 AES lanes' HMAC port        88 blocks a packet (1,400 payload, 6 pad and 2 trailer bytes), 0.41
-                            blocks a cycle, which needs 13 of the 16 chains busy. Both lanes
+                            blocks a cycle, which needs 13 of the 24 chains busy. Both lanes
                             have every input cycle free when no GCM traffic runs.
 Window                      92 entries a packet (setup, two associated-data blocks, 88 data
-                            blocks, length block), 1,472 entries for 16 chains
+                            blocks, length block), so the 2,048 entries hold about 22 packets
 Hash cluster                1,432 hashed bytes, 23 SHA-256 blocks for the inner hash and 1 for
                             the outer, 65 cycles each on one of 8 cores, 195 cycles of the 8
                             cores a packet, so the cores must be 91% busy
 Packets in the framer       about 2,800 cycles of encryption, the hash of the blocks that
                             waited in the window behind earlier packets, and the write, about
                             4,000 cycles, so about 19 packets between ingress and egress, where
-                            the egress takes 16
+                            the egress takes 32
 DMA (LANE3)                 1,400 bytes read and 1,468 written a packet, 7 bytes a cycle each
                             way
 DRBG                        one 16-byte word a packet with ``IV_DRBG``, against one block
@@ -934,8 +934,11 @@ DRBG                        one 16-byte word a packet with ``IV_DRBG``, against 
 ==========================  ===================================================================
 
 The packets in the framer and the hash cluster are the tightest. The cores are 77% to 79%
-busy in the NULL and inbound CBC rate runs of ``dv/unit/esp``, which is about 22 Gb/s, and
-outbound CBC reaches less (see the known limits below).
+busy in the NULL and inbound CBC rate runs of ``dv/unit/esp``, which is about 22 Gb/s. The
+outbound CBC rate run there (32 packets) reaches 15.5 Gb/s overall and 25.4 Gb/s from the
+eighth completion on, with the cores 98% busy between ramp and tail, so the hash is then the
+limit. The target 2 run (512 packets over 64 rings) reaches 26.0 Gb/s outbound and 26.8 Gb/s
+inbound.
 
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
@@ -952,10 +955,13 @@ HMACs is refused with malformed descriptor. The ingress shares the first lane's 
 through an arbiter, as the ChaCha ingress does with the second, so CTR and CBC can read
 their AES keys.
 
-The HMAC egress queues up to 16 jobs (8 for the lane framers), one for every packet number
-and every slot. A job enters it when the ingress starts the packet and leaves when its last
-beat is written, so this depth bounds the packets in the framer. At 8 every core that
-finished a packet waited for the oldest packet to be written and a new one to be opened.
+The HMAC egress queues up to 32 jobs (8 for the lane framers), one for every value of the
+5-bit lane packet number. A job enters it when the ingress starts the packet and leaves when
+its last beat is written, so this depth bounds the packets in the framer. At 8 every core
+that finished a packet waited for the oldest packet to be written and a new one to be
+opened. At 16 the chains held most of the packets, and the hash cores were 46% busy in the
+outbound CBC rate run of ``dv/unit/esp``. The HMAC stage keeps 16 slots, because a packet
+takes its slot only when its first block leaves the window, after most of its chaining.
 
 The class has its own stream because its writes wait on the hash. A stream completes its
 write commands in order, so a packet whose ICV is late would hold up every write queued
@@ -965,16 +971,6 @@ split is meant to protect. The cost is one more pair of stream buffers (256 read
 
 Known limits of this build:
 
-* Outbound AES-256-CBC with HMAC-SHA-256 reaches 19.4 Gb/s in the target 2 run (512 tunnel
-  packets of 1,400 bytes over 64 rings, 200-cycle reads, 10% ready drops), against 25 Gb/s,
-  and 12.9 Gb/s for 32 packets in ``dv/unit/esp`` under the same memory model, where the hash
-  cores are 46% busy. A packet is in the framer for the 88 chained blocks of its encryption (about 2,800
-  cycles) and then for most of its hash, because the window and the HMAC stage hand on the
-  packets in order and a packet's blocks reach the hash only once the packets ahead of it have
-  left. The egress takes at most 16 jobs (the 4-bit lane packet number), so at most 16
-  packets are in the framer, which holds the rate near 16 packets per 4,000 cycles or so.
-  Feeding the hash from the chains as the ciphertext comes back, or more packet numbers, would
-  raise it.
 * The egress writes the packets in order, so while the oldest packet's hash finishes the
   later packets' output waits in the 1,024-beat queue (about 11 packets of 1,400 bytes).
   With packets of one length the hashes finish nearly in order and the queue never held up

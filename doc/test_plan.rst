@@ -427,8 +427,7 @@ Module                             Tests
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings with
                                    200-cycle reads and 10% drops on AR, AW and W, from the first
                                    doorbell to the last record write, outbound against 25 Gb/s and
-                                   inbound reported. A strict expected failure while outbound
-                                   stays below the target (19.4 Gb/s)
+                                   inbound reported
 ``top_corners``                    five SAs of one cache set used in turn (four outbound, one
                                    inbound) and a fifth SA beside four kept busy, zeroize with
                                    jobs in flight and jobs rung in while it runs, SLVERR on two

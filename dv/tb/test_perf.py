@@ -45,9 +45,7 @@ def test_perf_target1(measure):
     )
 
 
-# Target 2 on the same model. The HMAC framer holds at most 16 packets, each for its chained
-# encryption and then most of its hash, which keeps outbound AES-CBC near 19 Gb/s.
-@pytest.mark.xfail(strict=True, reason="target 2: outbound AES-256-CBC with HMAC-SHA-256 reaches 19.4 Gb/s, below 25 Gb/s")
+# Target 2 on the same model
 def test_perf_target2():
     sim.run(
         toplevel="arr_top",

@@ -609,7 +609,7 @@ package arr_pkg;
     LANE_OP_CBC_DEC = 3'd5
   } lane_op_e;
 
-  localparam int unsigned LANE_PACKET_W = 4;
+  localparam int unsigned LANE_PACKET_W = 5;
 
   typedef struct packed {
     lane_op_e                 op;

@@ -741,7 +741,7 @@ module arr_esp
     );
 
     // Outbound CBC keeps a packet in the AES pass for about 90 chained blocks, so the egress
-    // takes as many jobs as the 4-bit packet numbers allow, which lets the ingress start the
+    // takes as many jobs as the 5-bit packet numbers allow, which lets the ingress start the
     // packets that keep the chains busy
     arr_esp_egress #(
         .HMAC     (1'b1),

@@ -10,7 +10,7 @@ module arr_esp_hmac_aes
   import arr_esp_pkg::*;
 #(
     parameter  int unsigned DEPTH    = 2048,
-    parameter  int unsigned CHAINS   = 16,
+    parameter  int unsigned CHAINS   = 24,
     localparam int unsigned INDEX_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W  = $clog2(DEPTH + 1),
     localparam int unsigned CHAIN_W  = $clog2(CHAINS),

@@ -24,7 +24,7 @@ LANE_IN_FIELDS = [
     ("hash_h3", 128),
     ("hash_h4", 128),
     ("icv", 128),
-    ("packet", 4),
+    ("packet", 5),
 ]
 
 LANE_OUT_FIELDS = [
@@ -33,7 +33,7 @@ LANE_OUT_FIELDS = [
     ("bytes", 5),
     ("data", 128),
     ("icv_match", 1),
-    ("packet", 4),
+    ("packet", 5),
 ]
 
 

@@ -18,7 +18,7 @@ LANE_IN_FIELDS = [
     ("key", 256),
     ("nonce", 96),
     ("icv", 128),
-    ("packet", 4),
+    ("packet", 5),
 ]
 
 LANE_OUT_FIELDS = [
@@ -27,7 +27,7 @@ LANE_OUT_FIELDS = [
     ("bytes", 5),
     ("data", 128),
     ("icv_match", 1),
-    ("packet", 4),
+    ("packet", 5),
 ]
 
 

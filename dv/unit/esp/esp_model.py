@@ -60,9 +60,9 @@ DMA_WR_RESP = Struct(("job", 8), ("slot", 5), ("error", 1))
 LANE_IN = Struct(
     ("op", 3), ("first", 1), ("last", 1), ("inbound", 1), ("bytes", 5), ("data", 128),
     ("counter", 128), ("key", 256), ("key_size", 2), ("hash_h1", 128), ("hash_h2", 128),
-    ("hash_h3", 128), ("hash_h4", 128), ("icv", 128), ("packet", 4),
+    ("hash_h3", 128), ("hash_h4", 128), ("icv", 128), ("packet", 5),
 )
-LANE_OUT = Struct(("tag_beat", 1), ("last", 1), ("bytes", 5), ("data", 128), ("icv_match", 1), ("packet", 4))
+LANE_OUT = Struct(("tag_beat", 1), ("last", 1), ("bytes", 5), ("data", 128), ("icv_match", 1), ("packet", 5))
 JOB_DONE = Struct(("job", 8), ("status", 8), ("soft_lifetime", 1), ("out_len", 32), ("info", 32))
 
 LANE_OP_J0, LANE_OP_AAD, LANE_OP_DATA, LANE_OP_LEN = 0, 1, 2, 3
