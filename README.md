@@ -1,6 +1,6 @@
 # Arrowroot-CAE
 
-Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM, ChaCha20-Poly1305, AES-CTR with HMAC and NULL with HMAC ESP in both directions with inbound anti-replay, inbound AES-CBC with HMAC, the SA commands, `drbg` jobs and `pk_rsa` jobs from descriptor to completion record, and the PKA also runs ECDSA and ECDH on P-256 and P-384. Outbound AES-CBC jobs are refused with malformed descriptor (see Known issues).
+Arrowroot-CAE is a lookaside IPsec ESP and public-key offload block for a 100G SmartNIC, written in SystemVerilog for one 480 MHz clock on ASAP7. Driver software posts 64-byte descriptors on up to 64 rings in host memory and rings a doorbell. The block fetches them over its AXI4 manager port, runs each job and writes one 16-byte completion record per job back to the ring's completion queue, in submission order. This build runs AES-GCM and ChaCha20-Poly1305 ESP and AES-CBC, AES-CTR and NULL with HMAC in both directions with inbound anti-replay, the SA commands, `drbg` jobs, `pk_rsa` jobs, and ECDSA and ECDH on P-256 and P-384, each from descriptor to completion record.
 
 ```
        s_axil (AXI4-Lite)                            m_axi (AXI4, 256-bit)
@@ -61,7 +61,7 @@ These targets run outside CI:
 | `make model` | builds and runs the Murphi protocol models with rumur |
 | `make synth UNIT=arr_aes_round` | one unit through the OpenROAD flow on ASAP7 up to floorplan timing (`FLOW_HOME` must point to the flow, `UNIT_F` names the file list) |
 | `make flops UNIT=arr_host` | flop bits of one unit by instance group, read with Yosys |
-| `make perf` | the target 1, target 3 and target 4 measurements alone, with each figure printed (they also run in `make test`) |
+| `make perf` | the four target measurements alone, with each figure printed (they also run in `make test`) |
 | `ARR_PROBE=1 make perf` | the target 1 run on a model of its own with `dv/tb/arr_top_probe.sv` bound in, which prints transfer, stall and starve counts of every unit interface and AXI channel (`dv/tb/probe_report.py` turns the log into tables) |
 
 ## Repository layout
@@ -85,7 +85,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off), soft and hard lifetimes and the padding check
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
-- NULL encryption and AES-CTR (RFC 3686) with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 in both directions, and inbound AES-CBC (RFC 3602) with the same HMACs, on an ESP dispatch class and DMA stream (LANE3) of their own, with up to 16 packets hashing at once on the hash cluster. The CTR and CBC blocks go through an HMAC port of the AES lanes that takes a block only in an input cycle the GCM stream and the CBC slots leave free and returns it a fixed 30 cycles later, so GCM traffic never waits for them
+- NULL encryption, AES-CTR (RFC 3686) and AES-CBC (RFC 3602) with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 in both directions, on an ESP dispatch class and DMA stream (LANE3) of their own, with up to 16 packets hashing at once on the hash cluster. The CTR and CBC blocks go through an HMAC port of the AES lanes that takes a block only in an input cycle the GCM stream leaves free and returns it a fixed 30 cycles later, so GCM traffic never waits for them. Outbound CBC packets are chained through the same port, up to 24 side by side in the HMAC framer's AES pass with 32 packets in the framer, with the IV from the descriptor or from the DRBG (`IV_DRBG`)
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, fills whose eviction, restore and record checks run while the key engine opens the previous fill, record reads sized by the SA's algorithm, open marks on an AXI ID of their own, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - SA records for AES-CBC, AES-CTR and NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 or HMAC-SHA-512-256: `sa_add` unwraps the longer key material, has the hash cluster compute the HMAC inner and outer states, and seals the AES field and the states; a fill opens them into the SA's own SECDED state RAM, read by the ESP engine on the auth port
@@ -93,8 +93,8 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - engine watchdogs in the scheduler's job table with a limit per class (SA lookups and commands, ESP lanes from the SA hit on, PKA, DRBG, and the hash cluster once it is connected), which complete an overdue job once with timeout in ring order, drop the engine's late done and keep the slot until then, and report the engine, ring and job to the first-error capture, as DMA timeouts and fault-check failures now also do
 - ring halts (a failed completion write or an uncorrectable descriptor word) shown per ring with their cause in the error manager until the ring's reset, and timed-out jobs kept in their ring's in-flight count until their engine lets go, so a ring reset waits for them
-- `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
-- ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, on-curve checks of every input and result, and the products of the point formulas paired on the two Montgomery lanes (shown by the PKA's own testbench, and at the top level by jobs that end before the ladder in `make test` and by whole jobs in the long stage, see Known issues)
+- `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check, with a squaring path in the Montgomery lanes that issues each cross product once), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
+- ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, on-curve checks of every input and result, and the products of the point formulas paired on the two Montgomery lanes (shown by the PKA's own testbench, and at the top level by jobs that end before the ladder in `make test` and by whole P-256 and P-384 jobs in the long stage, `make pka-long`, see Known issues)
 - a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
 - the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and to the ESP engine's HMAC class
 
@@ -107,8 +107,9 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.09 Gb/s (54,998 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[ipv4]`), `make perf` |
 | Same with IPv6 outer headers | 98.83 Gb/s (55,702 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[ipv6]`), `make perf` |
 | Same IPv4 packets on one ring fed alone | 100.62 Gb/s (54,710 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[one_ring_ipv4]`), `make perf` |
+| Target 2 at the top level (AES-256-CBC with HMAC-SHA-256 tunnel, 1,400 bytes, 64 rings), outbound / inbound | 26.04 Gb/s (105,683 cycles for 512 packets) / 26.75 Gb/s (51,442 cycles for 256 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target2`) |
 | Target 1 run, W-ready cycles that carry a beat (over the probe's window, which includes the pipeline fill and about 250 cycles of polling after the last record) | 98.1% (48,600 beats, 958 ready cycles without one) | `ARR_PROBE=1 make perf` |
-| Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.5 Gb/s of inner payload (107.6 Gb/s counting ESP packets), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
+| Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.60 Gb/s of inner payload (107.74 Gb/s counting ESP packets, 106,276 cycles), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
 | ESP engine with lane model, 1,400-byte outbound tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
 | Same with 10% backpressure on each DMA stream | 49.4 cycles per packet (108.8 Gb/s) | `make test` (`dv/unit/esp`) |
 | ESP engine with lane model, 1,400-byte inbound tunnel packets with ESN and anti-replay, every one through the pre-check and the commit | 45.6 cycles per packet (117.9 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
@@ -118,26 +119,31 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | AES lane, one CBC encrypt packet in a slot (1,504 bytes), each output beat read when announced / only whole 4-beat reads | 29.00 / 29.35 cycles per block | `make test` (`dv/unit/aes`, `cbc_rate_one_packet`) |
 | AES lane, 28 CBC encrypt slots open with 1,504-byte packets, nothing else on the lane | 0.9225 blocks per cycle (2,632 blocks in 2,853 cycles, ceiling 28/29) | `make test` (`dv/unit/aes`, `cbc_rate_28_open`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
-| ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops | 23.01 Gb/s, hash cores 82.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`) |
-| Same, inbound | 22.97 Gb/s, hash cores 82.0% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`) |
-| Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 21.81 Gb/s (cores 77.9% busy) / 21.99 Gb/s (cores 78.5% busy) | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate_memory_model`) |
-| Same conditions, inbound AES-256-CBC with HMAC-SHA-256 | 21.63 Gb/s, hash cores 77.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_inbound_rate_memory_model`) |
+| ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops, whole run / from the eighth completion on | 24.42 / 27.57 Gb/s, hash cores 87.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`, which asserts 25 Gb/s from the eighth completion on) |
+| Same, inbound | 24.35 / 27.57 Gb/s, hash cores 87.0% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`) |
+| Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 23.20 / 27.58 Gb/s (cores 82.9% busy) and 23.14 / 27.53 Gb/s (cores 82.6% busy) | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate_memory_model`) |
+| Same conditions, inbound AES-256-CBC with HMAC-SHA-256 | 23.03 / 27.58 Gb/s, hash cores 82.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_inbound_rate_memory_model`) |
+| Same conditions, outbound AES-256-CBC with HMAC-SHA-256 (reported, not checked here, target 2 checks it at the top level) | 15.51 / 25.36 Gb/s, hash cores 98.4% busy in the steady part | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_outbound_rate_memory_model`) |
 | AES lane HMAC port, CTR and CBC decrypt blocks offered every cycle beside a GCM stream | every block returned exactly 30 cycles after it was taken, GCM blocks taken in the same cycles as without the port traffic | `make test` (`dv/unit/aes`, `aes_tests.hmac_port_beside_gcm`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | SA key engine, request to result, HMAC SAs, with a model of the cluster's SA port answering in 5 to 120 cycles | `sa_add` 964 to 1,027 cycles (HMAC-SHA1-96), 1,025 to 1,112 (HMAC-SHA-256-128), 1,392 to 1,450 (HMAC-SHA-384-192), 1,592 to 1,638 (HMAC-SHA-512-256); fill 222 to 226 cycles with SHA-1 or SHA-256 states, 350 to 354 with SHA-384 or SHA-512 states | `make test` (`dv/unit/sa/test_sa.py::test_sa_hmac`, `sa_add_every_hmac_pair`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
 | ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 587.7 bits per 10 cycles (128 packets in 24,395 cycles, 28.2 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
-| PKA Montgomery product at 2,048 bits (33 words, both lanes) | 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
-| PKA core, RSA-1024 CRT with its check | 98,691 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
-| PKA core, RSA-2048 CRT with its check | 416,790 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
-| PKA core, RSA-4096 CRT with its check | 2,936,406 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
-| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 437,494 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`, strict expected failure) |
-| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 100,894 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
+| PKA Montgomery product at 1,024 / 2,048 bits | 312 / 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
+| PKA Montgomery squaring at 1,024 / 2,048 / 4,096 bits, unchained | 268 / 872 / 3,256 cycles | `make test` (`test_pka_datapath`, `montgomery_squaring`) |
+| PKA core, RSA-1024 CRT with its check | 91,715 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
+| PKA core, RSA-2048 CRT with its check | 361,494 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA core, RSA-4096 CRT with its check | 2,416,214 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
+| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 382,197 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`) |
+| PKA unit, RSA-1024 private job from job port to completion, random backpressure | 93,918 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
 | PKA core, P-256 complete point addition / doubling | 1,233 / 1,078 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_routines`, `point_add_and_double`) |
 | PKA core, P-256 inversion mod p / mod n (Fermat) | 33,699 / 36,446 cycles | `make test` (`test_pka_ecc_routines`, `inversions`) |
 | PKA core, P-256 Montgomery ladder over 320 scalar bits | 746,996 cycles | `make test` (`test_pka_ecc_routines`, `ladder_and_affine`) |
-| PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 824,182 / 1,570,465 / 786,858 / 791,317 cycles (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
-| Whole P-256 ECDH job at the top level | passed, 1,596,556 cycles simulated | `ARR_LONG=1 make test` (`top_spec_pka.ecdh_p256`) |
+| PKA unit, P-256 jobs from job port to completion: ECDSA sign / verify / ECDH key generation / shared secret | 822,702 / 1,568,985 cycles, and 786,858 / 791,317 cycles before the squaring path (the shared secret with the random port held for its first 5,000 cycles) | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_jobs`) |
+| Whole P-256 jobs at the top level: ECDSA sign (nonce traced to the DRBG model's words), verify of a good and a corrupted signature, key generation, shared secret, off-curve peer and key | passed, 5,554,124 cycles simulated (3,966 s) | `make pka-long` (`top_spec_pka.ecdsa_and_ecdh_p256`) |
+| Whole P-384 jobs at the top level: sign, verify, shared secret, off-curve peer and key | passed, 5,909,196 cycles (3,745 s) | `make pka-long` (`top_spec_pka.ecdsa_and_ecdh_p384`) |
+| ECC rule and error cases with whole jobs at the top level | passed, 3,164,116 cycles (2,238 s) | `make pka-long` (`top_spec_pka.ecc_rules_and_errors`) |
+| RSA-2048 and RSA-4096 sign, verify and encrypt at the top level | passed, 3,524,652 cycles (1,992 s) | `make pka-long` (`top_spec_pka.rsa_2048_and_4096`) |
 | PKA core, P-384 Montgomery ladder over 448 scalar bits | 1,369,316 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_routines`, `p384_ladder`) |
 | PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 1,536,685 / 2,905,216 / 1,458,127 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
 | DRBG random-word port, one consumer taking every word | 0.702 bytes per cycle (877 words in 20,000 cycles; the unit test asserts above 0.5) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
@@ -151,21 +157,21 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Retirement, all jobs done, 64 rings x 4 jobs | 0.723 records per cycle | `make test` (`dv/unit/sched`) |
 | Retirement, 4-ring build, 2 rings x 4 jobs | 0.471 records per cycle | `make test` (`dv/unit/sched`) |
 | SA fills, 24 AES-GCM SAs thrashing 4 sets, 200-cycle read latency, measured from the end of the power-up walk | 2.95 million fills per second at 480 MHz (59 fills in 9,606 cycles, key engine busy 92.3%, 150.3 cycles per opening) | `ARR_LONG=1 make test` (`dv/unit/sa`, `thrash_fill_rate`) |
-| SA misses at the top level, 640 jobs over 64 rings with SAs cycling through the cache | 3.06 million fills and 3.40 million packets per second (576 record reads in 90,306 cycles, at most 6 record reads in flight) | `make test` (`top_sa_fill.fill_reads_overlap`) |
+| SA misses at the top level, 640 jobs over 64 rings with SAs cycling through the cache (the case now runs 320 jobs in `make test` and was not measured again) | 3.06 million fills and 3.40 million packets per second (576 record reads in 90,306 cycles, at most 6 record reads in flight) | `make test` (`top_sa_fill.fill_reads_overlap`) |
 | SA record reads of 8 queued misses, 200-cycle read latency | all 8 issued within 200 cycles of the first | `make test` (`dv/unit/sa`, `fill_reads_overlap`) |
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
-The target 1 figures were printed by `dv/tb/test_perf.py -s` on the final tree. The target 4 figure was printed on the top-level model of the anti-replay merge, before the error manager, the DRBG and the CI build changes joined it, and `make test` on the final tree checks the same threshold.
+The target 1 and target 4 figures were printed by `dv/tb/test_perf.py -s` and `top_target4` with the current testbench and `-O2` models, before the outbound CBC, hash-rate and PKA changes were merged beside them (none of which is on their path), and `make test` on the final tree checks the same thresholds. The long-stage PKA cases ran at a machine load of 18 to 28, before the squaring path was merged.
 
 ## Requirement targets
 
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met by 0.09%: 100.09 Gb/s with IPv4 outer headers (54,998 cycles for 1,024 packets, 52 cycles to spare), 98.83 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`), see Known issues |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | not measured: outbound AES-CBC is not built, so the target 2 test (`make test`, `dv/tb/test_perf.py::test_perf_target2`) is a strict expected failure. Inbound AES-256-CBC with HMAC-SHA-256 gives 21.63 Gb/s in `dv/unit/esp` with 200-cycle reads and 10% ready drops (32 packets on one SA, hash cores 77.2% busy, not measured at the top level over 64 rings) |
-| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | missed: 437,494 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`, a strict expected failure), of which the PKA core takes 416,790 (`ARR_LONG=1`, `rsa_crt_2048_target`, also a strict expected failure) |
-| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.5 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | met: 26.04 Gb/s outbound (512 packets over 64 rings in 105,683 cycles, 206.4 cycles per packet), and 26.75 Gb/s inbound (`make test`, `dv/tb/test_perf.py::test_perf_target2`) |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | met: 382,197 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`), of which the PKA core takes 361,494 (`ARR_LONG=1`, `rsa_crt_2048_target`) |
+| 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.60 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
 ## Units for place and route
 
@@ -254,13 +260,14 @@ In `arr_esp`, the egress job FIFO and the read-wait FIFO carry the whole 1,160-b
 
 Features not built, targets missed and checks not run:
 
-- Outbound AES-CBC with HMAC is not built. Its jobs complete with malformed descriptor, the lanes' 28 CBC slots per lane are not driven by the ESP engine (they are tested only by `dv/unit/aes`, `cbc_slot_tests`, which covers DR-4 and DR-6 at the lane), and `IV_DRBG` is not connected (consumer 1 of `arr_drbg_rand_arb` is unused). So target 2 is not measured, and these cases are strict expected failures: `test_perf_target2`, `top_spec_target2`, `top_spec_hmac.outbound_every_pair`, `cbc_lengths_and_scatter_gather` and `hmac_beside_gcm`, `top_spec_status.cbc_hmac_statuses`, and `top_spec_cbc.outbound_every_algorithm`, `cbc_28_in_flight_w_backpressure`, `gcm_rate_beside_hmac` and `cbc_iv_from_drbg`.
-- The HMAC class stays below the target 2 figure in the unit test: 21.8 to 22.0 Gb/s for NULL and 21.6 Gb/s for inbound AES-256-CBC with HMAC-SHA-256 under the memory model, with the hash cores 77% to 79% busy. The HMAC egress writes packets in order and holds later packets' output in a 1,024-beat queue while the oldest hash finishes. A CBC slot also yields a 64-byte hash block about every 117 cycles when its window is read in whole 4-beat bursts, not every 112 as the budget assumes.
-- Target 3 is missed: 437,494 cycles at the top level and 416,790 on the PKA core. The two 1,024-bit halves take 1,298 Montgomery products each at 17 rows of 17 cycles plus a 10-cycle prologue (about 388,100 cycles side by side), the check about 21,800 and the rest about 6,900, and the top level adds about 20,700, mostly the key record's unwrap (about 18,400). The squaring path is not built. Dropping a squaring's repeated a_i a_j products saves nothing in this lane unless two rows share a pass with a two-word quotient and a column stage that sums a column over two cycles, which is estimated at 225 instead of 289 row cycles per 1,024-bit squaring, about 347,000 cycles on the core (architecture document, PKA).
-- Only `arr_aes_iter` has been synthesized from the current tree. The `arr_dma`, `arr_hash` and `arr_host` runs were stopped in ABC mapping, and `arr_sched`, `arr_sa`, `arr_esp`, `arr_aes_lane`, `arr_chacha_lane`, `arr_pka`, `arr_drbg`, `arr_err` and `arr_top` were not run, so there is no full-size cell count. Open or unconfirmed paths: `arr_sa_lookup`'s `req_ready` is combinational from its decision (−588 ps alone, an `arr_reg_slice` ahead of its stage A would end it in a flop), `arr_hash_dispatch` has a −1.1 ns port-to-port path to be judged inside `arr_hash`, `arr_aes_ghash` has not been run since its −4 ps run, the DMA realigner's `out_ready` follows its `rd_data_ready` port, and the lanes' HMAC port ready follows the GCM stream's valid from the ESP engine in the same cycle.
+- Outbound AES-CBC with HMAC is bound by the hash cores, which are 98% busy in the steady part of the `dv/unit/esp` rate run. Target 2 is met with 4% to spare, and the same 32 packets alone give 15.51 Gb/s over the whole unit run because of its first reads and last hashes.
+- Outbound AES-CBC runs through the lanes' HMAC port, with up to 24 packets chained side by side in the HMAC framer's AES pass, not through the lanes' 28 CBC slots per lane as the architecture first planned. The slots (`arr_aes_cbc_slots` and the lane's slot pick) are driven by nothing at the top level and tested only in `dv/unit/aes` (`cbc_slot_tests`). This change has had no design review, and the design review's DR-4 and DR-6 rows still name the slot windows. The AES pass window adds three 2,048-entry RAMs (two of 128 bits) and 2,048 done flops, each of the 24 chains holds a 256-bit key and a 128-bit chaining value in flops, and the HMAC egress holds 32 jobs of about 1,170 bits in flops. None of it has been synthesized. Its chain logic has one mutation row (m87).
+- The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured, and its job queue holds 16 jobs of 1,172 bits in flops.
+- The squaring path and the chained products of the Montgomery lanes have had no design review. The prologue between products is cut from 10 to 5 cycles only for chained products, the operand memory's clears are not overlapped with the key unwrap, and the public-exponent check runs at 2,048 bits on lane 0 alone. `arr_pka_mont` grew from 67,581 to 137,143 cells at synthesis (`make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f`, run before the chained products), mostly three 64x64 arrays kept in flops because the RAM wrapper maps only arrays over 4,096 bits to macros.
+- Synthesis covers only part of the block. From this build's tree: `arr_sched` 211,261 cells with 24 macros, +290 ps internal, +181 ps on inputs and +39 ps on outputs (`make synth UNIT=arr_sched`), `arr_err` 7,850 cells, +1,271 ps internal, +157 / +693 ps on ports (`make synth UNIT=arr_err`), and `arr_dma` at the end of synthesis, before its byte rotations were rewritten, 1,008,382 cells with 124 macros and +297 ps internal (`make synth UNIT=arr_dma FLOW_TARGET=slack SLACK_STAGE=1_synth`, about two hours on a busy machine). `arr_dma` fails two port paths: −771 ps from `err_dma_wdog_limit` to the watchdog's `wr_live`, because every stream's timer is compared with the limit port in the cycle it arrives (registering the limit would end it), and −230 ps from the write packer's meta FIFO head through the byte counts to `wr_data_ready`. About 290,000 of its cells are the 18 scatter-gather table banks of 32 x 96 bits, which are under the macro threshold and built from flops. `arr_host`, `arr_sa`, `arr_esp`, `arr_aes_lane`, `arr_chacha_lane`, `arr_hash`, `arr_pka` and `arr_drbg` were not run on this tree, nor `arr_top`, so there is no full-size cell count. Open or unconfirmed paths: the path from `arr_sa_lookup`'s decision to the enables of the `arr_sa` request slice ahead of it (−588 ps to `req_ready` when the lookup was run alone), `arr_hash_dispatch`'s −1.1 ns port-to-port path, `arr_aes_ghash` (−4 ps in its last run), the DMA realigner's `rd_data_ready` path, and the lanes' HMAC port ready, which follows the GCM stream's valid from the ESP engine in the same cycle.
 - CI is over its time bounds. `.ci/run` on a fresh clone with an empty HOME on 8 cores took 31 min 14 s at a load of 3 to 9 from other work: build 236 s (1,386 CPU-s), `make test` 1,019 s (7,313 CPU-s, 306 passed and 10 strict expected failures), `make mutants` 605 s (3,904 CPU-s, 90 rows: 85 killed, 1 equivalent, 2 waived, and two rows whose lines the merges changed: m23 no longer builds and left the table, and m24 now follows its rewritten line and is killed, run alone after that run, as `dv/mutants/README.md` says). The aim is 25 minutes. The 2-core time was not measured on this tree. From the 12,603 CPU-seconds it would be about 105 minutes, over the 75-minute aim and close to the 120-minute limit. The slowest cases are target 3 (444 s), target 4 (338 s) and the DMA unit test (257 s). `top` and `top_reduced` share almost no compiled objects (5 ccache hits of 775), because every generated file includes a precompiled header of its own model, and `OPT_FAST=-O2` saved 19% of the simulation CPU on the PKA unit model for 10% more build CPU but is not applied.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
-- Whole ECDSA and ECDH jobs run at the top level only in the long stage (`ARR_LONG=1`, `top_spec_pka`, `top_pka_ecc.ecdh_p256_keygen_whole`), because a P-256 job is 0.8 to 1.6 million cycles and the top-level model runs about 1,200 to 1,600 cycles a second. On this build `ecdh_p256` passed (1,596,556 cycles, 3,331 s of wall time on a loaded machine). `ecdsa_p256` and `ecc_rules_and_errors` were stopped without a result, and `ecdsa_p384` and `ecdh_p384` were not run. In `make test` the whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder.
+- Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs about 1,400 to 2,300 cycles a second, about 97% of it in the Verilator model itself (the idle AES lanes, the ESP dispatch and the SA store RAMs lead a `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.
 - A job whose key or HMAC state read is uncorrectable writes nothing, but it still reads its payload, because that read is issued before the key read. An outbound one keeps the sequence number and counts it took at dispatch, so the SA's numbers have a gap (the SA is poisoned) and its record's `info` is that number.
 - An uncorrectable reorder link halts its ring with `RING_LOST`. The jobs behind it keep their slots and stay in the ring's in-flight count, so the ring reset never finishes and only a soft reset recovers the ring. The reorder's 64 list heads and tails are flops without SECDED.
@@ -290,6 +297,6 @@ Weaknesses found and left:
 - The key unwrap runs one AES block at a time on the key store's core, so an RSA-2048 private job spends about 18,000 cycles in it, and SA fills take about twice as long while it runs. Only blobs of 3 to 512 words are taken.
 - The random-word buffers withdraw a buffered word without a handshake when the DRBG fails or becomes usable again. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, a half result may come out as p or q instead of 0; the result and the check still come out right (`rsa_crt_multiple_of_prime`, RSA-1024 only).
 - Unit and top-level simulations keep the flop array in `arr_ram_1r1w`, so only the common unit testbench runs the macro tiling. The fakeregfile models are our own, and their read-enable and same-row behaviour are assumptions the wrapper relies on.
-- The specification leaves open the SA cache's index hash (`top_spec_sa` takes its sets from the SA unit testbench's hash, and its thrash cases fail their fill-count check if that changes), the status of a job whose SA fill read gets a bus error, the status of an `IV_DRBG` job when the DRBG gives no word, when a tag written by a fill is next read, and which SA a lookup names for a bad poison-bitmap word. The tests accept what they cannot derive and say so.
+- The specification leaves open the SA cache's index hash (`top_spec_sa` takes its sets from the SA unit testbench's hash, and its thrash cases fail their fill-count check if that changes), the status of a job whose SA fill read gets a bus error, when a tag written by a fill is next read, and which SA a lookup names for a bad poison-bitmap word, and the byte order of a random word and the size of the random port's generate requests (the ECDSA nonce check accepts either order and any size, and the runs found big-endian words with 8-block requests). The tests accept what they cannot derive and say so.
 - The memory model writes data when the W beats arrive, not when the B response is released, so a reordering between AXI IDs never shows in memory, and `top_spec_sa` checks the open-mark order from the port's issue and answer cycles instead.
-- The RTL is about 38,000 lines, well above the requirements' guide of 16,000 to 22,000.
+- The RTL is about 39,300 lines, well above the requirements' guide of 16,000 to 22,000. One shared handshake checker (`arr_handshake_checker`) now carries the valid, payload and reset rules that most units' checkers repeated, which saved only about 50 lines, because each binding costs about as many lines as the assertions it replaced.
