@@ -148,7 +148,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 1,536,685 / 2,905,216 / 1,458,127 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
 | DRBG random-word port, one consumer taking every word | 0.702 bytes per cycle (877 words in 20,000 cycles; the unit test asserts above 0.5) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
-| DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle | `make test` (`dv/unit/dma`) |
+| DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle on an earlier tree, 0.666 / 0.661 logged on this one (see Known issues) | `make test` (`dv/unit/dma`) |
 | DMA write, 0% / 10% drops | 0.993 / 0.893 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA write, W-ready cycles that carry a beat | 99.3% | `make test` (`dv/unit/dma`) |
 | Descriptor fetch | 0.50 descriptors per cycle | `make test` (`dv/unit/host`) |
@@ -265,8 +265,9 @@ Features not built, targets missed and checks not run:
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured, and its job queue holds 16 jobs of 1,172 bits in flops.
 - The squaring path and the chained products of the Montgomery lanes have had no design review. The prologue between products is cut from 10 to 5 cycles only for chained products, the operand memory's clears are not overlapped with the key unwrap, and the public-exponent check runs at 2,048 bits on lane 0 alone. `arr_pka_mont` grew from 67,581 to 137,143 cells at synthesis (`make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f`, run before the chained products), mostly three 64x64 arrays kept in flops because the RAM wrapper maps only arrays over 4,096 bits to macros.
 - Synthesis covers only part of the block. From this build's tree: `arr_sched` 211,261 cells with 24 macros, +290 ps internal, +181 ps on inputs and +39 ps on outputs (`make synth UNIT=arr_sched`), `arr_err` 7,850 cells, +1,271 ps internal, +157 / +693 ps on ports (`make synth UNIT=arr_err`), and `arr_dma` at the end of synthesis, before its byte rotations were rewritten, 1,008,382 cells with 124 macros and +297 ps internal (`make synth UNIT=arr_dma FLOW_TARGET=slack SLACK_STAGE=1_synth`, about two hours on a busy machine). `arr_dma` fails two port paths: −771 ps from `err_dma_wdog_limit` to the watchdog's `wr_live`, because every stream's timer is compared with the limit port in the cycle it arrives (registering the limit would end it), and −230 ps from the write packer's meta FIFO head through the byte counts to `wr_data_ready`. About 290,000 of its cells are the 18 scatter-gather table banks of 32 x 96 bits, which are under the macro threshold and built from flops. `arr_host`, `arr_sa`, `arr_esp`, `arr_aes_lane`, `arr_chacha_lane`, `arr_hash`, `arr_pka` and `arr_drbg` were not run on this tree, nor `arr_top`, so there is no full-size cell count. Open or unconfirmed paths: the path from `arr_sa_lookup`'s decision to the enables of the `arr_sa` request slice ahead of it (−588 ps to `req_ready` when the lookup was run alone), `arr_hash_dispatch`'s −1.1 ns port-to-port path, `arr_aes_ghash` (−4 ps in its last run), the DMA realigner's `rd_data_ready` path, and the lanes' HMAC port ready, which follows the GCM stream's valid from the ESP engine in the same cycle.
-- CI is over its time bounds. `.ci/run` on a fresh clone with an empty HOME on 8 cores took 31 min 14 s at a load of 3 to 9 from other work: build 236 s (1,386 CPU-s), `make test` 1,019 s (7,313 CPU-s, 306 passed and 10 strict expected failures), `make mutants` 605 s (3,904 CPU-s, 90 rows: 85 killed, 1 equivalent, 2 waived, and two rows whose lines the merges changed: m23 no longer builds and left the table, and m24 now follows its rewritten line and is killed, run alone after that run, as `dv/mutants/README.md` says). The aim is 25 minutes. The 2-core time was not measured on this tree. From the 12,603 CPU-seconds it would be about 105 minutes, over the 75-minute aim and close to the 120-minute limit. The slowest cases are target 3 (444 s), target 4 (338 s) and the DMA unit test (257 s). `top` and `top_reduced` share almost no compiled objects (5 ccache hits of 775), because every generated file includes a precompiled header of its own model, and `OPT_FAST=-O2` saved 19% of the simulation CPU on the PKA unit model for 10% more build CPU but is not applied.
+- CI is over its time bounds on 2 cores and has not been timed here on 8. `.ci/run` on a fresh clone of this tree with an empty HOME, restricted to six CPUs (`taskset -c 2-7`, because the other two were running the 2-core measurement), took 342 s for the build stage (1,715 CPU-s) and 1,085 s for `make test` (6,254 CPU-s, 315 passed, no expected failures left). Its mutants stage was cut short when the disk filled up, and was then run again alone in the same clone: 532 s on eight CPUs (about 3,170 CPU-s, with the C++ cache already warm from the cut-short run), 93 rows: 89 killed, 2 equivalent (m02, and m99, which `dv/mutants/equiv.py m99 --engine induct` proves with Yosys's equivalence passes) and 2 waived. The 2-core run (`taskset -c 0,1`) was made on an earlier tree of this build, after the testbench speedup but before the outbound CBC, PKA, ECC, synthesis and second CI-time changes: build 802 s (1,527 CPU-s), `make test` 2,980 s (5,851 CPU-s, 301 passed and 10 strict expected failures), and the mutants stage had run 50 of its 100 rows in about 35 minutes when it was stopped, so the whole run would take about 100 to 105 minutes, over the 75-minute aim and under the 120-minute limit. The top-level model runs about 2,300 idle cycles a second at `-O2`, and `perf` puts about 97% of a top-level run in the Verilator model, so the testbench has little left to give. The slowest cases on 2 cores were the DMA unit test (252 s, since cut to about half), target 4 (241 s), `test_sa_recovery` (225 s) and target 3 (224 s). The previous landing took 2,123 s on the CI machine's 8 cores.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
+- The DMA unit test logs 0.666 / 0.661 read beats per cycle for 1,400-byte 3-segment scatter-gather at 0% / 10% ready drops on this tree, where Measured results gives 0.905 / 0.899 from an earlier tree, and a W-ready share of 99.2% / 99.4%. Only the flat read rate and the W-ready share are asserted, so the drop was not caught, and its cause has not been found.
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs about 1,400 to 2,300 cycles a second, about 97% of it in the Verilator model itself (the idle AES lanes, the ESP dispatch and the SA store RAMs lead a `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.
 - A job whose key or HMAC state read is uncorrectable writes nothing, but it still reads its payload, because that read is issued before the key read. An outbound one keeps the sequence number and counts it took at dispatch, so the SA's numbers have a gap (the SA is poisoned) and its record's `info` is that number.
