@@ -77,6 +77,8 @@ module arr_err
 
   localparam int unsigned NUM_STATUS = 12;
   localparam int unsigned COUNT_W = 32;
+  // Three scrub results a cycle, each with its own corrected count
+  localparam int unsigned STEP_W = $bits(scrub_count_t) + 2;
   localparam int unsigned JOB_INDEX_W = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
   localparam int unsigned INTERVAL_W = 16;
   localparam logic [INTERVAL_W-1:0] INTERVAL_DEFAULT = 16'd256;
@@ -117,11 +119,11 @@ module arr_err
   logic last_in_sa_q;
   ecc_memory_e last_memory_q;
   logic [SCRUB_ADDR_W-1:0] last_addr_q;
-  logic [COUNT_W-1:0] corrected_step;
+  logic [STEP_W-1:0] corrected_step;
   logic sched_double;
   logic sa_double;
   logic victim_double;
-  logic [COUNT_W-1:0] corrected_step_q;
+  logic [STEP_W-1:0] corrected_step_q;
   logic [1:0] double_step_q;
 
   // Watchdogs
@@ -377,13 +379,13 @@ module arr_err
   always_comb begin
     corrected_step = '0;
     if (sched_err_scrub_result_valid) begin
-      corrected_step += COUNT_W'(sched_err_scrub_result.corrected);
+      corrected_step += STEP_W'(sched_err_scrub_result.corrected);
     end
     if (sa_err_scrub_result_valid) begin
-      corrected_step += COUNT_W'(sa_err_scrub_result.corrected);
+      corrected_step += STEP_W'(sa_err_scrub_result.corrected);
     end
     if (sa_err_victim_result_valid) begin
-      corrected_step += COUNT_W'(sa_err_victim_result.corrected);
+      corrected_step += STEP_W'(sa_err_victim_result.corrected);
     end
   end
 
@@ -403,14 +405,14 @@ module arr_err
       last_addr_q <= '0;
       err_host_err_valid <= 1'b0;
     end else begin
-      // Several memories can answer in one cycle, so a count may step by more than one
-      // The counts take a result a cycle after it arrives, so no port feeds their adders
+      // Several memories can answer in one cycle, so a count may step by more than one. The
+      // counts take a result a cycle after it arrives, so no port feeds their adders.
       corrected_step_q <= corrected_step;
       double_step_q <= 2'(sched_double) + 2'(sa_double) + 2'(victim_double);
       if (write_corrected) begin
         corrected_count_q <= '0;
       end else begin
-        corrected_count_q <= saturating_sum(corrected_count_q, corrected_step_q);
+        corrected_count_q <= saturating_sum(corrected_count_q, COUNT_W'(corrected_step_q));
       end
       if (write_uncorrectable) begin
         uncorrectable_count_q <= '0;
