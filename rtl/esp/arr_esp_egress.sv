@@ -10,7 +10,7 @@ module arr_esp_egress
   import arr_esp_pkg::*;
 #(
     parameter bit          HMAC       = 1'b0,
-    parameter int unsigned JOB_DEPTH  = HMAC ? 16 : 8,
+    parameter int unsigned JOB_DEPTH  = 8,
     parameter int unsigned RESP_DEPTH = 8
 ) (
     input  logic                                     clk,
