@@ -230,3 +230,86 @@ AES-CBC, and its outbound CBC part is written into the specification and the tes
        cycles with and without CTR blocks offered every cycle),
        ``top_hmac_esp.ctr_every_hmac`` and ``cbc_inbound_every_hmac`` (beside GCM).
        Target 2 waits for outbound CBC (planned)
+
+Outbound CBC through the HMAC port and the squaring path
+---------------------------------------------------------
+
+Two later changes of the architecture were reviewed in the same way, from the requirements,
+the architecture, the interface specification and the README, without the RTL. The first
+runs outbound AES-CBC through the lanes' HMAC port in the HMAC framer's AES pass, with 24
+chains (28 planned) taking turns on a 2,048-block window, instead of through the lanes' CBC
+slots. The second adds a squaring path to the Montgomery lanes, the ``SQR`` opcode and
+chained products whose (b0 n') comes from the previous product's last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 32 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-12
+     - The DRBG is instantiated with ``DRBG_RESEED_INTERVAL`` 1, its buffers are full and
+       the entropy port then stops delivering, which no health test sees. Twenty outbound
+       CBC jobs with ``IV_DRBG`` drain the buffered words, and the next one waits at the
+       HMAC ingress for a word that needs a reseed. A NULL job on another ring behind it
+       waits too, because the ingress starts jobs in order, and completes with timeout
+       when ``WDOG_ESP`` passes.
+     - medium
+     - open
+     - planned
+   * - DR-13
+     - Outbound CBC jobs run on 24 SAs and complete, then zeroize is written. Each chain
+       still holds its last packet's AES key in flops, because nothing clears a chain when
+       it is freed or on zeroize. No port reads them.
+     - low
+     - open
+     - none (not visible at a port)
+   * - DR-14
+     - An RSA-2048 private job whose key has e = 2^31 - 1. The check raises the result to
+       e on lane 0 alone at 2,048 bits, 30 squarings and 30 products instead of 16 and 1
+       for e = 65,537, about 43,700 cycles more. The PKA core took 404,668 cycles (361,494
+       for e = 65,537), so the job misses target 3 by about 25,000 cycles at the top level.
+       The target does not restrict e, and any e with about 17 or more ones after its
+       leading one misses.
+     - medium
+     - open
+     - a one-off run of ``rsa_tests.crt_run`` on the ``arr_pka_core`` model with
+       ``make_key(rng, 2048, e=2**31 - 1)`` (not in the suite)
+
+The review found no fault in these cases of the HMAC port design. Two outbound packets of
+one SA on two rings get their numbers in dispatch order, which is also the framer's order,
+and each has its own chain and IV. A chain holder other than the youngest has all its
+remaining blocks in the window, so a full window always has at its head a block that a chain
+can take, and a packet longer than the window streams through it because done entries leave
+one at a time. With every chain busy the intake waits at the next first data block, and each
+chain holder can still finish. The egress (32 jobs), the 1,024-beat output queue, the window
+and the intake fill in turn under write backpressure, and nothing waits the other way. A
+read or write bus error, a DMA timeout, a ring reset or an ICV failure lets the packet run
+through the pass and free its chain, and the egress drops the output. A fault word fails the
+job with its number kept, as specified. DR-4 and DR-6 no longer apply to outbound CBC,
+because the LANE3 egress writes one packet at a time and realigns per command. Whether a
+chain freed by a returning result can be taken in the same cycle is not stated, and it is
+exercised by the top-level cases below. The target 2 budget holds: 24 chains at one block
+per 32 cycles give 0.75 blocks per cycle (one 88-block packet every 117 cycles, 45.8 Gb/s),
+and the hash cluster gives one packet every 195 cycles (27.6 Gb/s) against the 215 cycles of
+25 Gb/s, with about 13 chains busy. The window holds about 22 packets of 1,400 bytes, so the
+chains beyond 22 add rate only for shorter packets, and the hash stays the limit. The IV
+supply (8 words per refill of about 180 cycles, or about one word per 156 cycles beside a
+64 KB ``drbg`` job) covers one word per 215 cycles.
+
+For the squaring path the review found no fault in these cases. ``SQR`` is chosen by the
+position in the fixed-window schedule, and whether a product is chained depends only on its
+B, its modulus, its size and the instructions before it, never on the window value that
+selects A. In the ECC ladder every product is followed by an adder pass, so none is chained
+and the swap bit never decides a chain. The inversions chain their products over the bits of
+p - 2 or n - 2, which are public. The row sums of the squaring (245, 849 and 3,233 cycles at
+17, 33 and 65 words) agree with the 268, 872 and 3,256 cycles given, the squaring bound of
+6N in the accumulator still leaves a result below 2N for R > 4N, and every private result is
+checked before the job front end copies it out. For e = 65,537 target 3 holds: about 1,024
+chained squarings of 250 cycles and 274 products of 294 cycles per half, both halves side by
+side, and the check's 16 squarings and 3 products at 2,048 bits, come to about 353,500
+cycles before the adder passes, against 361,494 measured on the core and 382,197 at the top
+level.
