@@ -422,7 +422,16 @@ Module                             Tests
                                    within 5% (design review case D). CBC IVs with ``IV_DRBG``:
                                    fault-check failure before instantiate and after a health test
                                    failure, and otherwise distinct blocks of the CTR_DRBG model's
-                                   output
+                                   output. 40 CBC encryptions on six SAs with every key size and
+                                   HMAC piled up behind a held W channel (more than 28 started,
+                                   counted by their payload reads), then written at 50% W ready
+                                   with a read and a write error among them, a 33 KB packet
+                                   longer than the AES pass window, and GCM, CBC and CTR jobs on
+                                   one ring whose records must come in order although later GCM
+                                   packets are written first. A ring reset while the ring's CBC
+                                   packets hold chains, beside CBC traffic on another ring: the
+                                   fetched jobs complete once, the rest write nothing, and the
+                                   ring's next packets carry on from the numbers used
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings with
                                    200-cycle reads and 10% drops on AR, AW and W, from the first

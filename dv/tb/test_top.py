@@ -164,6 +164,8 @@ TOP_TESTS = {
         "cbc_28_in_flight_w_backpressure",
         "gcm_rate_beside_hmac",
         "cbc_iv_from_drbg",
+        "cbc_chains_full_mixed_ring",
+        "cbc_ring_reset_holding_chains",
     ],
     "top_corners": [
         "five_sas_one_set",

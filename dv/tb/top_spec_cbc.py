@@ -1,6 +1,7 @@
 """AES-CBC and AES-CTR ESP with HMAC at the top level, written from the interface specification."""
 
 import random
+import struct
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -16,6 +17,7 @@ from model.model import gather
 from top_corners import same_set
 from top_drbg import Entropy, drbg_command, drbg_idle, healthy_stream, instantiate
 from top_replay import committed_window
+from top_spec_reset import destination, in_flight, untouched
 from top_spec_hmac import PROTO_RAW, expect_all, hmac_env, hmac_sa, peer, run
 
 CBC = hmac_spec.CIPHER_CBC
@@ -619,4 +621,211 @@ async def cbc_iv_from_drbg(dut):
     expect_all(refused, H.ST_FAULT_CHECK)
     expect_all(others())
     await run(env, (0, 1))
+    env.finish()
+
+
+# Outbound CBC chains under load
+CHAINS = 28
+# Payload reads run up to this many jobs ahead of the HMAC framer
+READ_AHEAD = 4
+# Bytes of each source that the header read may cover, so a read past them is a payload read
+HEADER_READ = 128
+
+
+def failing_job(env, ring, sa_index, packet, iv, kind):
+    """A flat outbound job whose read of its middle source bytes, or write of its middle
+    output bytes, is answered with SLVERR."""
+    src, _, spans = place(env, packet, 1)
+    capacity = len(packet) + 128
+    dst, _ = reserve(env, capacity, 1)
+    middle = src + len(packet) // 2 if kind == "read" else dst + capacity // 2
+    env.memory.inject_error(middle, middle + 1, kind=kind)
+    env.model.add_bus_error(middle, middle + 1)
+    desc = layouts.esp_descriptor(OUT, env.next_cookie(), sa_index, len(packet), src, dst, capacity, 0, 0, iv=iv)
+    expected = env.post(ring, desc)
+    expected.src_spans = spans
+    return expected
+
+
+def payload_read(env, expected, since=0):
+    """Whether a read past the header bytes of the job's source has been issued, looking at
+    the reads from entry since of the read log on."""
+    ranges = []
+    offset = 0
+    for address, length in expected.src_spans:
+        skip = max(0, HEADER_READ - offset)
+        if skip < length:
+            ranges.append((address + skip, address + length))
+        offset += length
+    return any(base < end and start < base + 32 * beats
+               for _, _, base, beats in env.memory.read_log[since:] for start, end in ranges)
+
+
+def last_write(env, expected):
+    return max(cycle for cycle, address, data in env.memory.write_log
+               if any(address < start + length and start < address + len(data) for start, length in expected.dst))
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def cbc_chains_full_mixed_ring(dut):
+    """More outbound CBC packets than chains on six SAs with every key size and HMAC, piled up
+    behind a held W channel and then written at 50% W ready, with a read error and a write
+    error on two of them while the rest hold chains. Behind them a packet longer than the AES
+    pass window, and on another ring GCM, CBC and CTR jobs mixed, whose records must come in
+    order although later GCM packets are written before earlier CBC packets."""
+    env = await hmac_env(dut, seed=809, rings=(0, 1, 2))
+    rng = env.rng
+    layout = [(16, 1), (24, 2), (32, 3), (32, 4), (16, 4), (24, 3)]
+    cbc = [install(env, hmac_sa(rng, 9001 + k, CBC, auth, key_bytes=key_bytes, tunnel=k != 2, outer_ipv6=k == 4,
+                                esn=k % 2 == 1, seq=start_number(rng, k % 2 == 1)))
+           for k, (key_bytes, auth) in enumerate(layout)]
+    ctr = install(env, hmac_sa(rng, 9007, CTR, 2, key_bytes=16))
+    gcm = sa_fields(rng, 9008, key_bytes=32, esn=True)
+    env.install_sa(gcm)
+
+    # fill the SA entries
+    warm = [job(env, k % 3, OUT, fields.index, ip_packet(rng, 4, 40), iv=rng.randbytes(16))
+            for k, fields in enumerate(cbc + [ctr])]
+    warm.append(env.esp_out(0, gcm.index, ip_packet(rng, 4, 40), slack=128))
+    expect_all(warm)
+    await run(env, (0, 1, 2))
+
+    hold_w(env, 1.0, seed=809)
+    errors = {7: "read", 19: "write"}
+    burst = []
+    for count in range(40):
+        ring = 1 + count % 2
+        fields = cbc[count % len(cbc)]
+        packet = ip_packet(rng, rng.choice((4, 6)), rng.randrange(200, 1461))
+        if count in errors:
+            burst.append(failing_job(env, ring, fields.index, packet, rng.randbytes(16), errors[count]))
+        else:
+            burst.append(job(env, ring, OUT, fields.index, packet, iv=rng.randbytes(16),
+                             src_pieces=rng.choice((1, 2, 5)), dst_pieces=rng.choice((1, 3))))
+    for count, expected in enumerate(burst):
+        wanted = H.ST_BUS_ERROR if count in errors else SUCCESS
+        assert expected.status == wanted, (count, expected.status, expected.note)
+    # 2,064 blocks, so the window fills with this one packet while its chain waits
+    longest = job(env, 1, OUT, cbc[3].index, ip_packet(rng, 4, 33_000), iv=rng.randbytes(16))
+    behind = [job(env, 2, OUT, cbc[k].index, ip_packet(rng, 4, rng.randrange(40, 600)), iv=rng.randbytes(16))
+              for k in range(3)]
+    behind.append(job(env, 2, OUT, ctr.index, ip_packet(rng, 6, 300)))
+    expect_all([longest] + behind)
+    before = [env.scoreboard.completed[ring] for ring in (1, 2)]
+    for ring in (1, 2):
+        await env.doorbell(ring)
+
+    # With no write finishing, the framer fills up. The architecture reads payloads at most
+    # READ_AHEAD jobs ahead of the framer, so the rest hold chains or wait for one.
+    await ClockCycles(dut.clk, 12_000)
+    started = sum(payload_read(env, expected) for expected in burst)
+    assert [env.scoreboard.completed[ring] for ring in (1, 2)] == before, "a job finished with W held"
+    dut._log.info("CBC jobs with their payload read while W was held: %d", started)
+    assert started >= CHAINS + READ_AHEAD + 1, f"only {started} CBC jobs started, the case needs more than {CHAINS} in the framer"
+
+    hold_w(env, 0.5, seed=810)
+    mixed = []
+    for count in range(12):
+        packet = ip_packet(rng, rng.choice((4, 6)), rng.randrange(40, 1400))
+        if count % 3 == 0:
+            mixed.append(job(env, 0, OUT, cbc[count % len(cbc)].index, packet, iv=rng.randbytes(16)))
+        elif count % 3 == 1:
+            mixed.append(env.esp_out(0, gcm.index, packet, slack=128))
+        else:
+            mixed.append(job(env, 0, OUT, ctr.index, packet))
+    expect_all(mixed)
+    await env.doorbell(0)
+    # the long packet alone keeps its chain busy for about 66,000 cycles
+    await env.wait_done(timeout_cycles=1_500_000, stall_cycles=150_000)
+    env.memory.set_ready_drop(env.memory.ready_drop)
+    env.finish()
+
+    overtaken = [(mixed[early].index, mixed[late].index) for early in range(0, len(mixed), 3)
+                 for late in range(early + 1, len(mixed), 3) if last_write(env, mixed[late]) < last_write(env, mixed[early])]
+    dut._log.info("GCM packets written before an earlier CBC packet of their ring: %d pairs", len(overtaken))
+    assert overtaken, "every GCM packet was written after the CBC packets ahead of it, so the record order shows nothing"
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def cbc_ring_reset_holding_chains(dut):
+    """A ring reset while the ring's outbound CBC packets hold chains, beside CBC traffic on
+    another ring at 50% W ready. Every fetched job completes once with its packet, the others
+    write nothing, nothing of the ring lands after the reset is done, the other ring goes on,
+    and the ring's next packets carry on from the numbers used."""
+    target = 3
+    env = await hmac_env(dut, seed=811, rings=(1, target))
+    rng = env.rng
+    # A low in-flight limit leaves descriptors unfetched behind the ones in the framer
+    await env.regs.write_ring(target, H.RING_CFG, 1 << H.RING_CFG_WEIGHT_SHIFT | 12 << H.RING_CFG_LIMIT_SHIFT)
+    mine = install(env, hmac_sa(rng, 9101, CBC, 2, key_bytes=32, esn=True, seq=start_number(rng, True)))
+    other = install(env, hmac_sa(rng, 9102, CBC, 4, key_bytes=24, tunnel=False))
+    expect_all([job(env, target, OUT, mine.index, ip_packet(rng, 4, 40), iv=rng.randbytes(16)),
+                job(env, 1, OUT, other.index, ip_packet(rng, 6, 40), iv=rng.randbytes(16))])
+    await run(env, (1, target))
+
+    ring = env.rings[target]
+    sa = env.model.sas[mine.index]
+    numbers_before = sa.seq, sa.packet_count, sa.byte_count
+    delivered_before = env.scoreboard.completed[target]
+    posted = [job(env, target, OUT, mine.index, ip_packet(rng, rng.choice((4, 6)), rng.randrange(600, 1401)),
+                  iv=rng.randbytes(16), src_pieces=rng.choice((1, 3))) for _ in range(24)]
+    beside = [job(env, 1, OUT, other.index, ip_packet(rng, 4, rng.randrange(200, 1401)), iv=rng.randbytes(16))
+              for _ in range(20)]
+    expect_all(posted + beside)
+    hold_w(env, 0.5, seed=811)
+    await env.doorbell(1)
+    await env.doorbell(target)
+
+    # reset once the sixth of the ring's packets is read, so that those ahead of it hold chains
+    start = env.memory.cycle
+    since = len(env.memory.read_log)
+    while not payload_read(env, posted[5], since):
+        assert env.memory.cycle - start < 20_000, "no payload read of the ring's sixth packet"
+        await ClockCycles(dut.clk, 64)
+    ring.consume = False
+    status_at_reset = await env.regs.read_ring(target, H.RING_STATUS)
+    assert in_flight(status_at_reset) >= 4, f"STATUS 0x{status_at_reset:x}: the case needs CBC jobs of the ring in flight"
+    others_before = env.scoreboard.completed[1]
+    await env.ring_command(target, H.RING_CMD_RESET)
+    for _ in range(200_000 // 16):
+        status = await env.regs.read_ring(target, H.RING_STATUS)
+        if not status & H.RING_STATUS_RESET_BUSY:
+            break
+        await ClockCycles(dut.clk, 16)
+    else:
+        raise AssertionError("ring reset never finished")
+    cut = env.memory.cycle
+    assert env.scoreboard.completed[1] > others_before, "the other ring stalled during the ring reset"
+
+    await env.drain(ring, acknowledge=False)
+    delivered = env.scoreboard.completed[target] - delivered_before
+    dut._log.info("ring reset with %d jobs in flight, %d of %d jobs completed", in_flight(status_at_reset), delivered,
+                  len(posted))
+    assert 4 <= delivered < len(posted), f"{delivered} of {len(posted)} jobs completed, the case needs a reset mid-traffic"
+    env.scoreboard.forget(target)
+    untouched(env, posted[delivered:])
+
+    # Only the fetched jobs took numbers
+    sa.seq, sa.packet_count, sa.byte_count = numbers_before
+    for expected in posted[:delivered]:
+        sa.seq += 1
+        sa.packet_count += 1
+        sa.byte_count += struct.unpack(layouts.ESP_FORMAT, expected.desc)[5]
+    ring.clear_counters()
+    env.memory.zero(ring.cq_base, ring.cq_entries * layouts.RECORD_BYTES)
+    ring.consume = True
+    await ClockCycles(dut.clk, 2000)
+    late = [entry for entry in env.memory.write_log if entry[0] > cut and (
+        ring.cq_base <= entry[1] < ring.cq_base + ring.cq_entries * layouts.RECORD_BYTES
+        or any(address <= entry[1] < address + length for expected in posted for address, length in destination(expected)))]
+    assert not late, f"ring {target} writes after its reset was reported done: {late[:2]}"
+
+    after = [job(env, target, OUT, mine.index, ip_packet(rng, 4, rng.randrange(100, 900)), iv=rng.randbytes(16))
+             for _ in range(3)]
+    expect_all(after)
+    assert all(expected.exact_seq for expected in after)
+    await env.doorbell(target)
+    await env.ring_command(target, H.RING_CMD_START)
+    await env.wait_done(timeout_cycles=400_000)
+    env.memory.set_ready_drop(env.memory.ready_drop)
     env.finish()
