@@ -251,15 +251,16 @@ chained products whose (b0 n') comes from the previous product's last row.
      - Fix
      - Test or run
    * - DR-12
-     - The DRBG is instantiated with ``DRBG_RESEED_INTERVAL`` 1, its buffers are full and
-       the entropy port then stops delivering, which no health test sees. Twenty outbound
-       CBC jobs with ``IV_DRBG`` drain the buffered words, and the next one waits at the
-       HMAC ingress for a word that needs a reseed. A NULL job on another ring behind it
-       waits too, because the ingress starts jobs in order, and completes with timeout
-       when ``WDOG_ESP`` passes.
+     - The DRBG is instantiated with ``DRBG_RESEED_INTERVAL`` 2, and once its buffers are
+       full the entropy port stops delivering, which no health test sees. Of 24 outbound
+       CBC jobs with ``IV_DRBG`` 15 complete, and the next one waits at the HMAC ingress
+       for a word that needs a reseed. A NULL job and a CTR job on two other rings wait
+       behind it, because the ingress starts jobs in order, until ``WDOG_ESP`` passes or
+       the entropy port delivers again.
      - medium
      - open
-     - planned
+     - a one-off top-level run, not in the suite: both jobs were still waiting 40,200
+       cycles after their doorbells, with ``DRBG_STATUS`` 0x5
    * - DR-13
      - Outbound CBC jobs run on 24 SAs and complete, then zeroize is written. Each chain
        still holds its last packet's AES key in flops, because nothing clears a chain when
@@ -278,6 +279,16 @@ chained products whose (b0 n') comes from the previous product's last row.
      - open
      - a one-off run of ``rsa_tests.crt_run`` on the ``arr_pka_core`` model with
        ``make_key(rng, 2048, e=2**31 - 1)`` (not in the suite)
+   * - DR-15
+     - The DRBG is not instantiated. A 33 KB outbound CBC packet keeps the HMAC framer
+       busy, and behind it an outbound CBC job with ``IV_DRBG`` waits. The DRBG is
+       instantiated before that job reaches the ingress, so it takes a good word and
+       completes with success, where the model, judging at submission, expects
+       fault-check failure. A health failure or zeroize in between does the reverse. The
+       specification does not say at which point the job meets the DRBG state.
+     - low
+     - open
+     - none
 
 The review found no fault in these cases of the HMAC port design. Two outbound packets of
 one SA on two rings get their numbers in dispatch order, which is also the framer's order,
@@ -313,3 +324,12 @@ chained squarings of 250 cycles and 274 products of 294 cycles per half, both ha
 side, and the check's 16 squarings and 3 products at 2,048 bits, come to about 353,500
 cycles before the adder passes, against 361,494 measured on the core and 382,197 at the top
 level.
+
+The top-level cases that the review asked for are in ``top_spec_cbc`` and pass.
+``cbc_chains_full_mixed_ring`` piles 40 outbound CBC packets on six SAs of every key size
+and HMAC behind a held W channel (39 had their payload read while no job could finish,
+against the 28 chains), writes them at 50% W ready with a read and a write error among them,
+then runs a 33 KB packet that fills the window while its chain waits, and GCM, CBC and CTR
+jobs mixed on one ring, with ten pairs of a GCM packet written before an earlier CBC packet,
+and every record came in order. ``cbc_ring_reset_holding_chains`` resets a ring with 12 CBC
+jobs in flight beside another ring's CBC traffic. Neither showed a fault.
