@@ -280,15 +280,19 @@ chained products whose (b0 n') comes from the previous product's last row.
      - a one-off run of ``rsa_tests.crt_run`` on the ``arr_pka_core`` model with
        ``make_key(rng, 2048, e=2**31 - 1)`` (not in the suite)
    * - DR-15
-     - The DRBG is not instantiated. A 33 KB outbound CBC packet keeps the HMAC framer
-       busy, and behind it an outbound CBC job with ``IV_DRBG`` waits. The DRBG is
-       instantiated before that job reaches the ingress, so it takes a good word and
-       completes with success, where the model, judging at submission, expects
-       fault-check failure. A health failure or zeroize in between does the reverse. The
-       specification does not say at which point the job meets the DRBG state.
+     - The DRBG is not instantiated and the HMAC framer is kept full by a held W channel.
+       An outbound CBC job with ``IV_DRBG`` on another ring is fetched, then the DRBG is
+       instantiated and W released. The job completes with success, where the model,
+       judging at submission, expects fault-check failure. A health failure or zeroize in
+       between does the reverse. The specification did not say at which point the job
+       meets the DRBG state.
      - low
-     - open
-     - none
+     - The interface specification (Ordering) states that the block is taken when the
+       ESP engine starts the payload, and that the outcome of a job in flight across an
+       instantiate, health failure, zeroize or uninstantiate is free. The job-level model
+       still judges at submission, which no test of the suite reaches.
+     - a one-off top-level run, not in the suite: the job, fetched before the
+       instantiate, completed with success and ``out_len`` 404
 
 The review found no fault in these cases of the HMAC port design. Two outbound packets of
 one SA on two rings get their numbers in dispatch order, which is also the framer's order,
