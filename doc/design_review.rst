@@ -329,11 +329,11 @@ side, and the check's 16 squarings and 3 products at 2,048 bits, come to about 3
 cycles before the adder passes, against 361,494 measured on the core and 382,197 at the top
 level.
 
-The top-level cases that the review asked for are in ``top_spec_cbc`` and pass.
+Top-level cases for these outbound CBC situations are in ``top_spec_cbc``, and both pass.
 ``cbc_chains_full_mixed_ring`` piles 40 outbound CBC packets on six SAs of every key size
 and HMAC behind a held W channel (39 had their payload read while no job could finish,
-against the 28 chains), writes them at 50% W ready with a read and a write error among them,
-then runs a 33 KB packet that fills the window while its chain waits, and GCM, CBC and CTR
-jobs mixed on one ring, with ten pairs of a GCM packet written before an earlier CBC packet,
-and every record came in order. ``cbc_ring_reset_holding_chains`` resets a ring with 12 CBC
-jobs in flight beside another ring's CBC traffic. Neither showed a fault.
+against 28 chains) and writes them at 50% W ready with a read and a write error among them.
+A 33 KB packet then fills the window while its chain waits, and GCM, CBC and CTR jobs are
+mixed on one ring, where GCM packets were written before earlier CBC packets (ten such
+pairs) and every record still came in order. ``cbc_ring_reset_holding_chains`` resets a ring
+with 12 CBC jobs in flight beside another ring's CBC traffic.
