@@ -21,6 +21,7 @@ SLOW_CASES = [
     "test_top.py::test_top[top-top_replay.replay_after_eviction_with_held_writeback]",
     "test_top.py::test_top[top-top_spec_pka.private_by_crt]",
     "test_top.py::test_top[top-top_spec_cbc.gcm_rate_beside_hmac]",
+    "test_top.py::test_top[top-top_spec_cbc.cbc_chains_full_mixed_ring]",
     "test_top.py::test_top[top-top_spec_errors.single_errors_each_memory]",
     "test_hash.py::test_hash",
     "test_host.py::test_host",
