@@ -336,4 +336,6 @@ against 28 chains) and writes them at 50% W ready with a read and a write error 
 A 33 KB packet then fills the window while its chain waits, and GCM, CBC and CTR jobs are
 mixed on one ring, where GCM packets were written before earlier CBC packets (ten such
 pairs) and every record still came in order. ``cbc_ring_reset_holding_chains`` resets a ring
-with 12 CBC jobs in flight beside another ring's CBC traffic.
+with 12 CBC jobs in flight beside another ring's CBC traffic. Both run in the default build
+in ``make test``, and a one-off run of each on the reduced build (``PKA_EN=0 CHACHA_EN=0``)
+passed as well.
