@@ -237,9 +237,9 @@ Outbound CBC through the HMAC port and the squaring path
 Two later changes of the architecture were reviewed in the same way, from the requirements,
 the architecture, the interface specification and the README, without the RTL. The first
 runs outbound AES-CBC through the lanes' HMAC port in the HMAC framer's AES pass, with 24
-chains (28 planned) taking turns on a 2,048-block window, instead of through the lanes' CBC
-slots. The second adds a squaring path to the Montgomery lanes, the ``SQR`` opcode and
-chained products whose (b0 n') comes from the previous product's last row.
+chains (28 since the review) taking turns on a 2,048-block window, instead of through the
+lanes' CBC slots. The second adds a squaring path to the Montgomery lanes, the ``SQR``
+opcode and chained products whose (b0 n') comes from the previous product's last row.
 
 .. list-table::
    :header-rows: 1
@@ -258,16 +258,22 @@ chained products whose (b0 n') comes from the previous product's last row.
        behind it, because the ingress starts jobs in order, until ``WDOG_ESP`` passes or
        the entropy port delivers again.
      - medium
-     - open
+     - Not fixed. The random port offers a fault word only while the DRBG is uninstantiated
+       or failed, so a reseed that waits for entropy holds the HMAC ingress. The remedy
+       needs a rule in the interface specification first (for example fault words once a
+       reseed has waited a bounded time) and changes in ``arr_drbg`` and ``arr_esp``, so it
+       stays a known issue.
      - a one-off top-level run, not in the suite: both jobs were still waiting 40,200
-       cycles after their doorbells, with ``DRBG_STATUS`` 0x5
+       cycles after their doorbells, with ``DRBG_STATUS`` 0x5 (planned as a test)
    * - DR-13
      - Outbound CBC jobs run on 24 SAs and complete, then zeroize is written. Each chain
        still holds its last packet's AES key in flops, because nothing clears a chain when
        it is freed or on zeroize. No port reads them.
      - low
-     - open
-     - none (not visible at a port)
+     - A chain clears its key when the result of its last block is back. The keys that ride
+       through the lanes' round stages are older than this change and are not cleared.
+     - ``test_esp_hmac[cbc_outbound]`` in ``dv/unit/esp`` reads the chain key flops after
+       the last job
    * - DR-14
      - An RSA-2048 private job whose key has e = 2^31 - 1. The check raises the result to
        e on lane 0 alone at 2,048 bits, 30 squarings and 30 products instead of 16 and 1
@@ -276,9 +282,14 @@ chained products whose (b0 n') comes from the previous product's last row.
        The target does not restrict e, and any e with about 17 or more ones after its
        leading one misses.
      - medium
-     - open
-     - a one-off run of ``rsa_tests.crt_run`` on the ``arr_pka_core`` model with
-       ``make_key(rng, 2048, e=2**31 - 1)`` (not in the suite)
+     - The check reduces m mod p and mod q and raises both to e side by side on the two lanes
+       at 1,024 bits, against c mod p and c mod q. The core then takes 351,102 cycles for
+       e = 65,537, 362,370 for e = 2^31 - 1 and 379,380 for e = 2^61 - 1. With the
+       20,700 cycles outside the core, exponents with about 60 one bits would still come
+       to about 400,000 at the top level, which has not been measured.
+     - ``rsa_crt_2048_long_public_exponent`` and ``rsa_crt_2048_long_exponent_target``
+       (``ARR_LONG=1``) in ``dv/unit/pka``, and before the fix a one-off run on the
+       ``arr_pka_core`` model with ``make_key(rng, 2048, e=2**31 - 1)``
    * - DR-15
      - The DRBG is not instantiated and the HMAC framer is kept full by a held W channel.
        An outbound CBC job with ``IV_DRBG`` on another ring is fetched, then the DRBG is
@@ -308,12 +319,12 @@ job with its number kept, as specified. DR-4 and DR-6 no longer apply to outboun
 because the LANE3 egress writes one packet at a time and realigns per command. Whether a
 chain freed by a returning result can be taken in the same cycle is not stated, and it is
 exercised by the top-level cases below. The target 2 budget holds: 24 chains at one block
-per 32 cycles give 0.75 blocks per cycle (one 88-block packet every 117 cycles, 45.8 Gb/s),
-and the hash cluster gives one packet every 195 cycles (27.6 Gb/s) against the 215 cycles of
-25 Gb/s, with about 13 chains busy. The window holds about 22 packets of 1,400 bytes, so the
-chains beyond 22 add rate only for shorter packets, and the hash stays the limit. The IV
-supply (8 words per refill of about 180 cycles, or about one word per 156 cycles beside a
-64 KB ``drbg`` job) covers one word per 215 cycles.
+per 32 cycles give 0.75 blocks per cycle (one 88-block packet every 117 cycles, 45.8 Gb/s,
+and 28 chains 53.4 Gb/s), and the hash cluster gives one packet every 195 cycles (27.6 Gb/s)
+against the 215 cycles of 25 Gb/s, with about 13 chains busy. The window holds about 22
+packets of 1,400 bytes, so the chains beyond 22 add rate only for shorter packets, and the
+hash stays the limit. The IV supply (8 words per refill of about 180 cycles, or about one
+word per 156 cycles beside a 64 KB ``drbg`` job) covers one word per 215 cycles.
 
 For the squaring path the review found no fault in these cases. ``SQR`` is chosen by the
 position in the fixed-window schedule, and whether a product is chained depends only on its

@@ -592,5 +592,3 @@ by reading the plan, and are kept here until their test exists.
 * An entropy port that stops delivering, without a health test failure, while outbound CBC
   jobs with ``IV_DRBG`` wait for a reseed, with a NULL and a CTR job on two other rings
   that must still complete (design review DR-12). A one-off run showed both waiting.
-* RSA-2048 CRT with a long public exponent (e = 2^31 - 1) against target 3 (design review
-  DR-14). A one-off run on the PKA core took 404,668 cycles.
