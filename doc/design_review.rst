@@ -285,8 +285,9 @@ opcode and chained products whose (b0 n') comes from the previous product's last
      - The check reduces m mod p and mod q and raises both to e side by side on the two lanes
        at 1,024 bits, against c mod p and c mod q. The core then takes 351,102 cycles for
        e = 65,537, 362,370 for e = 2^31 - 1 and 379,380 for e = 2^61 - 1. With the
-       20,700 cycles outside the core, exponents with about 60 one bits would still come
-       to about 400,000 at the top level, which has not been measured.
+       20,700 cycles outside the core, e = 2^64 - 1 would come to about 401,800 at the
+       top level (worked from these figures, not measured), so the largest exponents
+       remain open.
      - ``rsa_crt_2048_long_public_exponent`` and ``rsa_crt_2048_long_exponent_target``
        (``ARR_LONG=1``) in ``dv/unit/pka``, and before the fix a one-off run on the
        ``arr_pka_core`` model with ``make_key(rng, 2048, e=2**31 - 1)``
