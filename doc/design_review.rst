@@ -337,9 +337,9 @@ p - 2 or n - 2, which are public. The row sums of the squaring (245, 849 and 3,2
 6N in the accumulator still leaves a result below 2N for R > 4N, and every private result is
 checked before the job front end copies it out. For e = 65,537 target 3 holds: about 1,024
 chained squarings of 250 cycles and 274 products of 294 cycles per half, both halves side by
-side, and the check's 16 squarings and 3 products at 2,048 bits, come to about 353,500
-cycles before the adder passes, against 361,494 measured on the core and 382,197 at the top
-level.
+side, and the check's 16 squarings and 3 products at 2,048 bits (before the DR-14 fix), come
+to about 353,500 cycles before the adder passes, against 361,494 measured on the core and
+382,197 at the top level.
 
 Top-level cases for these outbound CBC situations are in ``top_spec_cbc``, and both pass.
 ``cbc_chains_full_mixed_ring`` piles 40 outbound CBC packets on six SAs of every key size
