@@ -106,16 +106,16 @@ module arr_ecc_ram_1r1w
     );
   end
 
-  // Injected flips
-  always_comb begin
-    for (int code_bit = 0; code_bit < WORD_CODE_W; code_bit++) begin
-      flip_mask[code_bit] = armed_q && write_enable &&
-          ((armed_flip_q.first == ECC_BIT_W'(code_bit)) ||
-           (armed_flip_q.second_valid && armed_flip_q.second == ECC_BIT_W'(code_bit)));
-    end
-  end
+  // Injected flips. We decode the bit numbers with shifts rather than compare every code bit,
+  // which Verilator would do on every cycle. A number past the word flips nothing either way.
+  logic [WORD_CODE_W-1:0] first_flip;
+  logic [WORD_CODE_W-1:0] second_flip;
 
-  assign write_code = stored_code ^ flip_mask;
+  assign first_flip  = WORD_CODE_W'(1) << armed_flip_q.first;
+  assign second_flip = armed_flip_q.second_valid ? (WORD_CODE_W'(1) << armed_flip_q.second) : '0;
+  assign flip_mask   = (armed_q && write_enable) ? (first_flip | second_flip) : '0;
+
+  assign write_code  = stored_code ^ flip_mask;
 
   arr_ram_1r1w #(
       .WIDTH(WORD_CODE_W),
