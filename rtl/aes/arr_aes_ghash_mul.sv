@@ -29,22 +29,24 @@ module arr_aes_ghash_mul #(
     return result;
   endfunction
 
-  // Karatsuba products
-  logic [126:0] high_sum;
-  logic [126:0] low_sum;
-  logic [126:0] middle_sum;
+  // Karatsuba products, summed over the terms
+  typedef struct packed {
+    logic [126:0] high;
+    logic [126:0] low;
+    logic [126:0] middle;
+  } products_t;
 
-  always_comb begin
-    high_sum   = '0;
-    low_sum    = '0;
-    middle_sum = '0;
+  function automatic products_t karatsuba(input logic [127:0] a[TERMS],
+                                          input logic [127:0] b[TERMS]);
+    products_t sum;
+    sum = '0;
     for (int t = 0; t < int'(TERMS); t++) begin
-      high_sum = high_sum ^ clmul64(in_a[t][127:64], in_b[t][127:64]);
-      low_sum = low_sum ^ clmul64(in_a[t][63:0], in_b[t][63:0]);
-      middle_sum = middle_sum ^
-          clmul64(in_a[t][127:64] ^ in_a[t][63:0], in_b[t][127:64] ^ in_b[t][63:0]);
+      sum.high = sum.high ^ clmul64(a[t][127:64], b[t][127:64]);
+      sum.low = sum.low ^ clmul64(a[t][63:0], b[t][63:0]);
+      sum.middle = sum.middle ^ clmul64(a[t][127:64] ^ a[t][63:0], b[t][127:64] ^ b[t][63:0]);
     end
-  end
+    return sum;
+  endfunction
 
   logic valid_s1;
   logic [126:0] high_s1;
@@ -59,11 +61,11 @@ module arr_aes_ghash_mul #(
     end
   end
 
+  // We form the products inside the enabled block rather than in an always_comb, so the
+  // simulator skips them in the cycles without an input
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      high_s1   <= high_sum;
-      low_s1    <= low_sum;
-      middle_s1 <= middle_sum;
+      {high_s1, low_s1, middle_s1} <= karatsuba(in_a, in_b);
     end
   end
 
