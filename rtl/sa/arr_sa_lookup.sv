@@ -196,7 +196,6 @@ module arr_sa_lookup
 
   // Pins
   logic [PIN_W-1:0] pins_q[SA_ENTRIES];
-  logic [SA_ENTRIES-1:0] pins_zero;
   logic [PIN_W-1:0] total_pins_q;
   logic unpin_valid_q;
   logic [SA_ENTRY_W-1:0] unpin_entry_q;
@@ -374,7 +373,7 @@ module arr_sa_lookup
                        (tag_view[way].tag.sa_index == b_q.req.sa_index);
       way_hit[way] = way_match[way] && !way_filling[way];
       way_candidate[way] = !way_reserved_other[way] && !tag_error[way] &&
-                           pins_zero[{b_set, WAY_W'(way)}];
+                           (pins_q[{b_set, WAY_W'(way)}] == '0);
     end
   end
 
@@ -637,14 +636,11 @@ module arr_sa_lookup
       if (do_hit != unpin_valid_q) begin
         total_pins_q <= do_hit ? total_pins_q + 1'b1 : total_pins_q - 1'b1;
       end
-      for (int e = 0; e < SA_ENTRIES; e++) begin
-        if (do_hit && hit_entry == SA_ENTRY_W'(e) &&
-            !(unpin_valid_q && unpin_entry_q == SA_ENTRY_W'(e))) begin
-          pins_q[e] <= pins_q[e] + 1'b1;
-        end else if (!(do_hit && hit_entry == SA_ENTRY_W'(e)) && unpin_valid_q &&
-                     unpin_entry_q == SA_ENTRY_W'(e)) begin
-          pins_q[e] <= pins_q[e] - 1'b1;
-        end
+      if (do_hit && !(unpin_valid_q && unpin_entry_q == hit_entry)) begin
+        pins_q[hit_entry] <= pins_q[hit_entry] + 1'b1;
+      end
+      if (unpin_valid_q && !(do_hit && hit_entry == unpin_entry_q)) begin
+        pins_q[unpin_entry_q] <= pins_q[unpin_entry_q] - 1'b1;
       end
     end
   end
@@ -657,17 +653,11 @@ module arr_sa_lookup
 
   // The engine's pin query is answered from a flop, a cycle late. It asks only about a way
   // its own entry has reserved, which takes no new pin, so a late zero is still true.
-  always_comb begin
-    for (int e = 0; e < SA_ENTRIES; e++) begin
-      pins_zero[e] = (pins_q[e] == '0);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pin_query_zero <= 1'b0;
     end else begin
-      pin_query_zero <= pins_zero[pin_query_entry];
+      pin_query_zero <= (pins_q[pin_query_entry] == '0);
     end
   end
 
