@@ -52,6 +52,10 @@ TOP_BUILDS = {
 }
 
 
+# Config that makes only the top level's ports public in the top-level models
+TOP_PORTS_VLT = REPO / "dv" / "common" / "top_ports.vlt"
+
+
 class Runner(Verilator):
     """Verilator runner with our C++ job count, optimization levels and ccache."""
 
@@ -61,7 +65,7 @@ class Runner(Verilator):
         verilate, compile_cpp = super()._build_command()
         if self.ports_only:
             index = verilate.index("--public-flat-rw")
-            verilate[index : index + 1] = ["--public-depth", "1"]
+            verilate[index : index + 1] = [str(TOP_PORTS_VLT)]
         compile_cpp[compile_cpp.index("-j") + 1] = str(BUILD_JOBS)
         compile_cpp += MAKE_ARGS
         if shutil.which("ccache"):
@@ -70,10 +74,13 @@ class Runner(Verilator):
 
 
 class PortsOnlyVerilator(Runner):
-    """Runner that keeps only the top level and /*verilator public*/ signals visible.
+    """Runner that keeps only the top level's ports and /*verilator public*/ signals visible.
 
     The stock runner makes every signal public, which stops Verilator from optimizing the
-    whole block and costs most of the top level's simulation speed."""
+    whole block and costs most of the top level's simulation speed. A public net can also be
+    written from outside, so Verilator evaluates the logic that reads it again at every
+    evaluation, twice a clock cycle or more. --public-depth 1 still did that for every net
+    of arr_top, which carries all the traffic between the units."""
 
     ports_only = True
 
@@ -97,6 +104,8 @@ def signature(runner, toplevel, sources, parameters):
     digest = hashlib.sha256()
     settings = [toplevel, VERILATOR_BUILD_ARGS, MAKE_ARGS, sorted(parameters.items()), runner.ports_only]
     digest.update(json.dumps(settings).encode())
+    if runner.ports_only:
+        digest.update(TOP_PORTS_VLT.read_bytes())
     for source in sources:
         digest.update(source.encode())
         digest.update(Path(source).read_bytes())
