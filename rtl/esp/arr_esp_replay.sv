@@ -72,14 +72,11 @@ module arr_esp_replay
     overflow = check_esn && ahead && borrow && (&top_high);
   end
 
-  // Bits from top + 1 to the new top, circularly
-  always_comb begin
-    for (int index = 0; index < SPAN; index++) begin
-      upto_top[index] = (WINDOW_INDEX_W'(index) <= top_index);
-      upto_seq[index] = (WINDOW_INDEX_W'(index) <= seq_index);
-    end
-    range_mask = (top_index < seq_index) ? (upto_seq & ~upto_top) : (upto_seq | ~upto_top);
-  end
+  // Bits from top + 1 to the new top, circularly. Each upto mask holds the bits at and below
+  // its index, made by a shift because a compare per bit costs Verilator a loop every cycle.
+  assign upto_top   = {SPAN{1'b1}} >> (WINDOW_INDEX_W'(SPAN - 1) - top_index);
+  assign upto_seq   = {SPAN{1'b1}} >> (WINDOW_INDEX_W'(SPAN - 1) - seq_index);
+  assign range_mask = (top_index < seq_index) ? (upto_seq & ~upto_top) : (upto_seq | ~upto_top);
 
   // Stage two registers
   logic replayed_s2;
