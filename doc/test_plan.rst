@@ -483,6 +483,23 @@ Where two modules hold the same kind of case, the reduced build runs one of them
 cases. ``top_esp.inbound_modes`` runs the same AES-GCM lanes as ``outbound_modes``. All of
 them still run in the default build.
 
+The top-level models make only the ports of ``arr_top`` public (``dv/common/top_ports.vlt``).
+Verilator treats a public net as one the testbench may write, so it cannot optimize the net
+away and it evaluates every process that reads the net again in its input region, which runs
+at every evaluation, at least twice a clock cycle. With every net of ``arr_top`` public that
+region took about 12% of an idle run, and with the ports alone it takes under 1%. The unit
+models still make every signal public, because their testbenches read RAMs and internal
+signals by name.
+
+Verilator evaluates every ``always_comb`` block on every cycle, busy or idle, so a loop over
+the bits or entries of a large array costs simulation time in every cycle even where synthesis
+makes a small decoder of it. Such logic is written with shifts or with one indexed access per
+reader (the SECDED RAM's injection mask, the SA lookup's pin counts, the replay window's range
+masks), and a wide datapath whose result is only captured under an enable is computed inside
+the enabled flop block (the GHASH multiplier's products). With these changes an idle top-level
+model runs about 3,200 cycles per CPU-second instead of 1,700 on the shared machine, and
+target 1 over IPv4 takes 72 CPU-s instead of 111.
+
 The whole of ``.ci/run`` must fit in 25 minutes on 8 cores and 75 minutes on 2, so a new
 top-level case carries only the traffic its checks need. The target measurements keep their
 full size. ``top_replay.replay_after_eviction_with_held_writeback`` evicts its inbound SA with
