@@ -457,6 +457,20 @@ state, lowers ``entropy_ready`` and is captured in ``ERR_STATUS`` as unit 9 (DRB
 status fault-check failure. Only an instantiate clears the failure. Uninstantiate,
 zeroize (``KEY_CMD`` bit 1) and either reset also clear the working state.
 
+A source that simply stops sending fails no health test, so the DRBG also bounds how long
+its consumers wait for it. While ``entropy_ready`` is high, it counts the cycles since it
+last took a sample. After 4,095 cycles without one (about 8.5 µs), the random port gives
+only fault words until the next sample is taken. An outbound AES-CBC job with ``IV_DRBG``
+or a PKA job that needs a random word then completes at once with fault-check failure,
+and the jobs queued behind it go on. When samples come again, the reseed or instantiate
+that was waiting completes, and good words follow. The working state is kept, so
+``DRBG_STATUS`` reads 0x5 (instantiated and busy) throughout and the DRBG itself reports
+nothing to ``ERR_STATUS``. A ``drbg`` job is not affected: it waits for its reseed and is
+ended by its ``WDOG_DRBG`` limit. The bound is fixed rather than taken from ``WDOG_DRBG``,
+whose reset value (about 2.2 ms) is sized for long ``drbg`` jobs. It is far above the gap
+between samples of a working source, and it is also the longest time that a job of the
+ESP engine's HMAC class waits behind an ``IV_DRBG`` job once the source has stopped.
+
 Ring registers
 ~~~~~~~~~~~~~~
 
@@ -666,7 +680,9 @@ Code  Status                      Raised by
                                   for the lane) or in the job slot, or a poisoned SA
 11    fault-check failure         PKA result check; a ``drbg`` job, or an outbound
                                   AES-CBC job with ``IV_DRBG``, while the DRBG is
-                                  not instantiated or has failed its health test
+                                  not instantiated or has failed its health test;
+                                  a job that takes a random word while the DRBG
+                                  has waited past its entropy bound
 ====  ==========================  =====================================================
 
 A job that fails at dispatch (sequence exhausted, lifetime expired, an output that
@@ -949,8 +965,8 @@ and a job that has already failed takes none. Word 0 is the blinding word, and s
 (h + 2)/2 more, rounded down (3 for P-256, 4 for P-384). Their values, least
 significant word first, form c, whose low 64(h + 1) bits give the nonce k = c mod n.
 Verify takes no random word. A job waits for as long as the port has no word. A word
-flagged as faulty (the DRBG not instantiated or failed) ends the job with fault-check
-failure. The cycle count of a job does not depend on d, k or the random words, apart from
+flagged as faulty (the DRBG not instantiated, failed, or past its entropy bound, see DRBG
+registers) ends the job with fault-check failure. The cycle count of a job does not depend on d, k or the random words, apart from
 stalls on the DMA, the key store and the random port.
 
 ==========================  ==============================================================
@@ -1016,8 +1032,9 @@ AES-GCM jobs, so an ICV mismatch leaves the window and the inbound counters unch
 inbound AES-CBC packet whose ciphertext is not a whole number of 16-byte blocks is malformed
 descriptor. An outbound AES-CBC job with ``IV_DRBG`` takes the next 16-byte block of the
 DRBG's output that no other job or unit has taken, so no two jobs get the same IV. While the
-DRBG is not instantiated, has failed its health test or has been zeroized, such a job
-completes with fault-check failure and writes nothing, but it has taken its sequence number
+DRBG is not instantiated, has failed its health test, has been zeroized or has waited
+past its entropy bound (see DRBG registers), such a job completes with fault-check failure
+and writes nothing, but it has taken its sequence number
 and counts against its SA like a job that fails on a bus error.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
@@ -1124,6 +1141,12 @@ Ordering
   until the device key is loaded again. A private ``pk_rsa`` job whose key record is
   being unwrapped when the zeroize clears the device key, or when a new device key is
   loaded, completes with key unwrap failure.
+* The ESP engine starts the jobs of its HMAC class (NULL, AES-CTR and AES-CBC, both
+  directions, every ring) in order, and an outbound AES-CBC job with ``IV_DRBG`` starts
+  only with a random word. A job of that class can therefore wait behind an ``IV_DRBG``
+  job for as long as the DRBG takes to give a good word or a fault word. That is at most
+  the DRBG's entropy bound (4,095 cycles) after its reseed stops receiving samples, plus
+  the time a working reseed takes.
 * SA fills, ``sa_add`` and the unwrap of a private PK key record share one AES core and
   take turns one AES block at a time. All of them make progress, and the order in which
   they finish is free.
