@@ -410,8 +410,9 @@ class HmacModel(Model):
             header_length = outer_header_length(sa_dict, packet)
             expected.packet_for_seq = lambda seq: encapsulate(
                 sa_dict, packet, seq, gather(self.memory, expected.dst)[header_length + 8 : header_length + 24])
-        else:
-            expected.packet_for_seq = lambda seq: encapsulate(sa_dict, packet, seq, iv)
+            sa.inexact = sa.inexact or self.drbg_starving
+            return self.allow_random_fault(expected, "IV_DRBG with a fault word while the DRBG starves")
+        expected.packet_for_seq = lambda seq: encapsulate(sa_dict, packet, seq, iv)
         return expected
 
 

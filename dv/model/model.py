@@ -120,6 +120,9 @@ class Model:
         self.commands = {}
         # The testbench sets this once it has seen the DRBG instantiated
         self.drbg_usable = False
+        # Set while the entropy port is held empty. A consumer then gets a buffered word or,
+        # once the DRBG has waited past its bound, a fault word, so both outcomes are allowed.
+        self.drbg_starving = False
         # The testbench sets this from CONFIG, because a build without the PKA refuses pk_* jobs
         self.pka_present = False
         # ChaCha20-Poly1305 SAs are refused in builds without the lane
@@ -132,6 +135,20 @@ class Model:
     def zeroize(self):
         self.device_key = None
         self.drbg_usable = False
+        self.drbg_starving = False
+
+    def allow_random_fault(self, expected, note):
+        """Let a job that takes a random word end with fault-check failure instead."""
+        if not self.drbg_starving or expected.status != H.ST_SUCCESS:
+            return expected
+        fault = Expected(**expected.__dict__)
+        fault.status = H.ST_FAULT_CHECK
+        fault.out_len = 0
+        fault.info = None
+        fault.soft = None
+        fault.note = note
+        expected.candidates = [Expected(**expected.__dict__), fault]
+        return expected
 
     def add_bus_error(self, start, end):
         self.bus_error_ranges.append((start, end))

@@ -162,6 +162,8 @@ class PkModel(Model):
         expected = Expected(ring=ring, index=index, cookie=cookie, status=H.ST_MALFORMED, opcode=desc[0], desc=desc)
         judge = self.rsa if desc[0] == H.OP_PK_RSA else self.ecc
         expected.status, expected.note = judge(desc, expected)
+        if desc[0] != H.OP_PK_RSA and desc[8] != ECDSA_VERIFY:
+            return self.allow_random_fault(expected, "random word faulted while the DRBG starves")
         return expected
 
     def ecc(self, desc, expected):

@@ -119,6 +119,13 @@ def test_iv_drbg_outbound():
     memory.write(0xA000 + 28, bytes(16))
     assert expected.packet_for_seq(2) != hmac_spec.encapsulate(fields.as_dict(), packet, 2, iv)
 
+    # while the entropy port is dry the word may be good or a fault word
+    model.drbg_starving = True
+    either = post(3)
+    assert [candidate.status for candidate in either.candidates] == [H.ST_SUCCESS, H.ST_FAULT_CHECK]
+    assert either.candidates[0].out_len == expected.out_len and either.candidates[1].out_len == 0
+    assert either.seq == 3 and not post(4).exact_seq
+
 
 def test_cbc_off_blocks_malformed():
     """Inbound CBC ciphertext that is not whole blocks fails at dispatch, whatever its ICV."""

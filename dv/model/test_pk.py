@@ -122,6 +122,13 @@ def test_ecc_jobs():
         zero = pk.ecc_private_record(curve, 0, DEVICE_KEY)
         assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_SIGN, zero, [value], curve).status == H.ST_MALFORMED
         assert ecc_job(model, memory, H.OP_PK_ECDH, pk.ECDSA_SIGN, private, [value], curve).status == H.ST_MALFORMED
+
+        # a dry entropy port leaves a job that takes random words free to fail, and verify not
+        model.drbg_starving = True
+        either = ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_SIGN, private, [value], curve)
+        assert [candidate.status for candidate in either.candidates] == [H.ST_SUCCESS, H.ST_FAULT_CHECK]
+        assert ecc_job(model, memory, H.OP_PK_ECDSA, pk.ECDSA_VERIFY, public, [value, r, s], curve).candidates is None
+        model.drbg_starving = False
         model.drbg_usable = False
 
 
