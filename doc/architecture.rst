@@ -898,7 +898,8 @@ the job as a key that failed its check does: the packet runs through the AES pas
 hash to keep the stream in step, the egress writes nothing, and the job completes with
 fault-check failure. The job waits at the ingress until a word is there, and the arbiter
 offers a fault word whenever the DRBG cannot serve, so a failed or uninstantiated DRBG never
-holds the framer.
+holds the framer. A reseed whose entropy source has stopped holds it for at most 4,095
+cycles (see DRBG).
 
 We drive the lanes' HMAC port rather than their CBC slots. The slots would need per-slot
 read and write commands of 128 bytes on the LANE3 stream, each with its own realignment
@@ -2112,7 +2113,8 @@ buffer per consumer and fills the empty ones in round-robin order. Buffer 0 is t
 and buffer 1 feeds the CBC IVs of the ESP engine's HMAC framer. Every
 output is a flop, and a consumer that is slow to take its word never holds up another
 one. A buffered word that no longer matches the DRBG's state is dropped: a good word as
-soon as the DRBG fails or is uninstantiated, and a fault word once it is usable again.
+soon as the DRBG fails or is uninstantiated, and a fault word once the DRBG offers no more
+fault words (it is usable again, or a starved reseed has taken a sample).
 Each consumer therefore sees a fault word while the DRBG cannot serve it, and a fresh
 good word afterwards. With both consumers idle, the two buffers take two words after each
 instantiate and the 16-word buffer still fills with two refills.
@@ -2155,6 +2157,13 @@ buffer at once. From then on the random port answers every request with a fault 
 failure. A job that was already writing sends zeros for the rest of its bytes, so the
 destination holds the random bytes generated before the failure followed by zeros, and
 software must not use it. Only an instantiate clears the failure.
+
+A source that stops sending fails no health test, and a reseed would then wait for it
+forever while the IV consumer holds the HMAC framer's ingress. So a 12-bit counter in
+``arr_drbg`` counts the cycles with ``entropy_ready`` high since the last accepted sample,
+and once it saturates (4,095 cycles) the random port gives fault words and stops popping the
+buffer. The next sample clears it. The state is kept and ``drbg`` jobs keep waiting for
+their reseed under ``WDOG_DRBG``, because only the random-word consumers hold other jobs.
 
 Errors
 ------

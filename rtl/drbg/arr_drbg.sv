@@ -65,6 +65,7 @@ module arr_drbg
 
   localparam int unsigned RAND_COUNT_W = $clog2(RAND_DEPTH + 1);
   localparam int unsigned JOB_BYTES_W = $clog2(JOB_BYTES_MAX + 1);
+  localparam int unsigned STARVE_W = 12;
 
   // Health tests and startup
   logic health_clear;
@@ -75,6 +76,8 @@ module arr_drbg
   logic [SAMPLE_COUNT_W-1:0] startup_left_q;
   logic core_sample_ready;
   logic abort;
+  logic [STARVE_W-1:0] starve_count_q;
+  logic rand_good;
 
   // Commands
   logic cmd_pending_q;
@@ -160,6 +163,18 @@ module arr_drbg
   assign sample_fire = entropy_valid && entropy_ready;
   assign startup_active = (startup_left_q != '0);
   assign entropy_ready = !health_failed && (startup_active || core_sample_ready);
+
+  // A source that stops sending fails no health test, so a wait of 2^STARVE_W - 1 cycles
+  // turns the random port to fault words until the next sample is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_count_q <= '0;
+    end else if (sample_fire || !entropy_ready) begin
+      starve_count_q <= '0;
+    end else if (starve_count_q != '1) begin
+      starve_count_q <= starve_count_q + 1'b1;
+    end
+  end
 
   arr_drbg_health health (
       .clk         (clk),
@@ -353,9 +368,10 @@ module arr_drbg
       .count    (rand_count)
   );
 
-  assign rand_pop_ready = rand_flush_q || abort || (rand_drbg_ready && usable);
-  assign drbg_rand_valid = alive_q && (!usable || (rand_pop_valid && !rand_flush_q));
-  assign drbg_rand_word = '{data: usable ? rand_pop_data : '0, fault: !usable};
+  assign rand_good = usable && (starve_count_q != '1);
+  assign rand_pop_ready = rand_flush_q || abort || (rand_drbg_ready && rand_good);
+  assign drbg_rand_valid = alive_q && (!rand_good || (rand_pop_valid && !rand_flush_q));
+  assign drbg_rand_word = '{data: rand_good ? rand_pop_data : '0, fault: !rand_good};
 
   // Jobs, one at a time
   assign job_size_ok = (sched_drbg_job.byte_count != '0)

@@ -58,7 +58,7 @@ bind arr_drbg arr_drbg_checker checker_inst (
     .sched_drbg_done_ready(sched_drbg_done_ready),
     .drbg_rand_valid      (drbg_rand_valid),
     .drbg_rand_word       (drbg_rand_word),
-    .usable               (usable)
+    .usable               (rand_good)
 );
 
 bind arr_drbg arr_handshake_checker #(

@@ -2,7 +2,7 @@
 // empty buffers are filled from the DRBG in round-robin order, so every output is a flop
 // and a slow consumer never holds a word that another one is waiting for. A buffered word
 // that no longer matches the DRBG's state is dropped: a good word when the DRBG fails or
-// is uninstantiated, a fault word once it is usable again.
+// is uninstantiated, a fault word once the DRBG stops offering them.
 module arr_drbg_rand_arb
   import arr_pkg::*;
 #(
@@ -47,7 +47,8 @@ module arr_drbg_rand_arb
   );
 
   for (genvar consumer = 0; consumer < NUM_CONSUMERS; consumer++) begin : g_buffer
-    assign stale[consumer] = (rand_word[consumer].fault == drbg_usable);
+    assign stale[consumer] = rand_word[consumer].fault ? !(drbg_rand_valid && drbg_rand_word.fault)
+                                                       : !drbg_usable;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -504,3 +504,60 @@ async def random_port_rate(dut):
                   bench.cycle - start, rate)
     # CBC IVs at the 25 Gb/s target take about 0.08 bytes per cycle at 480 MHz
     assert rate > 0.5, f"random port gives {rate:.3f} bytes per cycle"
+
+
+# Cycles with entropy_ready high and no sample before the random port gives fault words
+STARVE_CYCLES = 4095
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def random_port_on_stalled_entropy(dut):
+    """The entropy port runs dry in a refill's reseed. The random port gives the buffered words,
+    fault words once the DRBG has waited STARVE_CYCLES for a sample, with no health failure,
+    and the model's words again when samples return."""
+    stream = healthy_stream(random.Random(11), 6000)
+    cut = STARTUP_SAMPLES + INSTANTIATE_SAMPLES + RESEED_SAMPLES
+    spare = stream[cut:]
+    del stream[cut:]
+    bench = Bench(dut, 11, stream, reseed_interval=1)
+    await bench.start()
+    await bench.instantiate()
+    await bench.wait_idle()
+    assert bench.taken == cut
+    bench.rand_pull = 1.0
+
+    # wait from the refill's first cycle of entropy_ready to the first fault word
+    waited = None
+    for _ in range(3 * STARVE_CYCLES):
+        await RisingEdge(dut.clk)
+        if waited is not None:
+            waited += 1
+            assert int(dut.entropy_ready.value), "entropy_ready fell with no sample"
+        elif int(dut.entropy_ready.value):
+            waited = 0
+        if int(dut.drbg_rand_valid.value) and int(dut.drbg_rand_word.value) & 1:
+            break
+    else:
+        raise AssertionError("no fault word with the entropy port dry")
+    assert waited == STARVE_CYCLES, f"first fault word {waited} cycles after the DRBG began to wait"
+    good = sum(1 for _, fault in bench.rand_words if not fault)
+    assert good > 0 and not any(fault for _, fault in bench.rand_words[:good]), "fault words before the buffer ran dry"
+    await ClockCycles(dut.clk, 200)
+    assert all(fault for _, fault in bench.rand_words[good:]), "a good word with the entropy port dry"
+    assert all(word == bytes(16) for word, _ in bench.rand_words[good:]), "fault words carry data"
+    state = (int(dut.drbg_host_instantiated.value), int(dut.drbg_host_health_failed.value), int(dut.drbg_host_busy.value))
+    assert state == (1, 0, 1), f"instantiated, health failed, busy {state} while starved"
+
+    # samples again: the reseed completes and the words go on from the buffer
+    faults = len(bench.rand_words) - good
+    stream.extend(spare)
+    await ClockCycles(dut.clk, 3000)
+    bench.rand_pull = 0.0
+    await bench.wait_idle()
+    words = bench.rand_words
+    resumed = [word for word, fault in words[good + faults :] if not fault]
+    assert len(resumed) > 8, f"{len(resumed)} good words after the port resumed, one refill or less"
+    expected = bench.replay_requests()
+    served = b"".join(word for word, fault in words if not fault)
+    assert served == expected["rand"][: len(served)], "random words differ from the model"
+    assert int(dut.drbg_host_health_failed.value) == 0

@@ -16,6 +16,7 @@ TESTS = [
     "uninstantiate_and_zeroize",
     "bus_error_and_malformed",
     "random_port_rate",
+    "random_port_on_stalled_entropy",
 ]
 
 
