@@ -258,13 +258,13 @@ opcode and chained products whose (b0 n') comes from the previous product's last
        behind it, because the ingress starts jobs in order, until ``WDOG_ESP`` passes or
        the entropy port delivers again.
      - medium
-     - Not fixed. The random port offers a fault word only while the DRBG is uninstantiated
-       or failed, so a reseed that waits for entropy holds the HMAC ingress. The remedy
-       needs a rule in the interface specification first (for example fault words once a
-       reseed has waited a bounded time) and changes in ``arr_drbg`` and ``arr_esp``, so it
-       stays a known issue.
-     - a one-off top-level run, not in the suite: both jobs were still waiting 40,200
-       cycles after their doorbells, with ``DRBG_STATUS`` 0x5 (planned as a test)
+     - Once ``entropy_ready`` has been high for 4,095 cycles without a sample, the random
+       port gives fault words until the next sample, so the waiting ``IV_DRBG`` job fails
+       with fault-check failure and the jobs behind it go on. ``DRBG_STATUS`` stays 0x5 and
+       ``drbg`` jobs still wait for their reseed. The rule is in the interface specification
+       (DRBG registers, Ordering), the counter in ``arr_drbg``, and ``arr_esp`` is unchanged.
+     - ``top_spec_cbc.iv_drbg_entropy_stall``, and ``random_port_on_stalled_entropy`` in
+       ``dv/unit/drbg``
    * - DR-13
      - Outbound CBC jobs run on 24 SAs and complete, then zeroize is written. Each chain
        still holds its last packet's AES key in flops, because nothing clears a chain when

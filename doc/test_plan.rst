@@ -159,7 +159,10 @@ Testbench                   What it covers
                             1 byte to 4 KB, reseed by command and by interval, the random port
                             interleaved with jobs, both health tests at the cutoff and one sample
                             short, a failure in mid-job, uninstantiate and zeroize mid-job, a
-                            write error, malformed sizes, reset in a job, random-port rate
+                            write error, malformed sizes, reset in a job, random-port rate, an
+                            entropy port that runs dry in a reseed (fault words exactly 4,095
+                            cycles after the DRBG began to wait, the model's words once it
+                            resumes)
 ==========================  =========================================================================
 
 Top-level tests
@@ -431,7 +434,14 @@ Module                             Tests
                                    packets are written first. A ring reset while the ring's CBC
                                    packets hold chains, beside CBC traffic on another ring: the
                                    fetched jobs complete once, the rest write nothing, and the
-                                   ring's next packets carry on from the numbers used
+                                   ring's next packets carry on from the numbers used. An entropy
+                                   port that stops in a reseed under 24 ``IV_DRBG`` jobs on ring
+                                   0 (DR-12): a NULL and a CTR job on rings 1 and 2 rung behind
+                                   them complete within the entropy bound over their healthy
+                                   latency, and within 1,000 cycles of it once the bound has
+                                   passed, the
+                                   ``IV_DRBG`` jobs give good IVs and then only fault-check
+                                   failures, and good IVs follow once samples return
 ``top_spec_target2``               target 2 (``make perf``): 512 outbound and 256 inbound 1,400-byte
                                    AES-256-CBC HMAC-SHA-256 tunnel packets over 64 rings with
                                    200-cycle reads and 10% drops on AR, AW and W, from the first
@@ -589,6 +599,3 @@ by reading the plan, and are kept here until their test exists.
 * A computed point that fails its on-curve check inside a job (fault-check failure). The
   unit tests reach the check only through ``EC_TO_AFFINE`` with a point at infinity,
   because a correct core cannot produce an off-curve result.
-* An entropy port that stops delivering, without a health test failure, while outbound CBC
-  jobs with ``IV_DRBG`` wait for a reseed, with a NULL and a CTR job on two other rings
-  that must still complete (design review DR-12). A one-off run showed both waiting.

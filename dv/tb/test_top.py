@@ -166,6 +166,7 @@ TOP_TESTS = {
         "cbc_iv_from_drbg",
         "cbc_chains_full_mixed_ring",
         "cbc_ring_reset_holding_chains",
+        "iv_drbg_entropy_stall",
     ],
     "top_corners": [
         "five_sas_one_set",

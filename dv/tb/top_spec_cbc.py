@@ -829,3 +829,95 @@ async def cbc_ring_reset_holding_chains(dut):
     await env.wait_done(timeout_cycles=400_000)
     env.memory.set_ready_drop(env.memory.ready_drop)
     env.finish()
+
+
+# Cycles the DRBG waits for an entropy sample before its random port gives fault words
+# (interface specification, DRBG registers)
+STARVE_CYCLES = 4096
+# Slack over the healthy latency of a NULL and a CTR job for the later pairs
+LATENCY_SLACK = 1000
+
+
+async def other_rings(env, rng, sas, received):
+    """A NULL inbound job on ring 1 and a CTR outbound job on ring 2, rung together; the cycles
+    from the doorbells to the later record."""
+    null_in, ctr = sas
+    received[0] += 1
+    pair = [job(env, 1, IN, null_in.index, peer(null_in, ip_packet(rng, 4, 200), received[0])),
+            job(env, 2, OUT, ctr.index, ip_packet(rng, 4, 200))]
+    expect_all(pair)
+    start_log = len(env.memory.write_log)
+    start = env.memory.cycle
+    await env.doorbell(1)
+    await env.doorbell(2)
+    return start_log, start
+
+
+async def pair_latency(env, start_log, start, limit):
+    await env.wait_done([1, 2], timeout_cycles=limit, stall_cycles=limit)
+    return max(cq_writes(env, (1, 2), start_log)) - start
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def iv_drbg_entropy_stall(dut):
+    """The entropy port stops while a reseed waits for it. Outbound CBC jobs with IV_DRBG on
+    ring 0 take the buffered words and then fault words, ending with fault-check failure,
+    while NULL and CTR jobs on rings 1 and 2 behind them complete with success: within the
+    DRBG's wait bound when rung just behind, and at their healthy latency once the DRBG has
+    waited past it. When samples come again the reseed completes and IVs are good."""
+    env = await hmac_env(dut, seed=812, rings=(0, 1, 2))
+    rng = env.rng
+    source = Entropy(dut, healthy_stream(rng, 30_000), seed=812)
+    # Every refill reseeds first
+    await env.regs.write(H.REG_DRBG_RESEED_INTERVAL, 1)
+    await instantiate(env, source, CtrDrbg(source.stream, 1))
+    cbc = install(env, hmac_sa(rng, 9201, CBC, 2, key_bytes=32))
+    sas = (install(env, hmac_sa(rng, 9202, hmac_spec.CIPHER_NULL, 2, inbound=True, replay=True)),
+           install(env, hmac_sa(rng, 9203, CTR, 2, key_bytes=16)))
+    received = [0]
+
+    def from_drbg(count):
+        return [job(env, 0, OUT, cbc.index, ip_packet(rng, 4, 100), flags=H.DESC_FLAG_IV_DRBG) for _ in range(count)]
+
+    # healthy latency of the pair
+    await ClockCycles(dut.clk, 3000)
+    usual = await pair_latency(env, *await other_rings(env, rng, sas, received), 20_000)
+    dut._log.info("NULL and CTR pair with a healthy DRBG: %d cycles", usual)
+
+    # The port offers nothing more; more IV_DRBG jobs than the random buffer holds
+    spare = source.stream[source.taken :]
+    del source.stream[source.taken :]
+    env.model.drbg_starving = True
+    stalled = from_drbg(24)
+    await env.doorbell(0)
+    # Every IV_DRBG job is fetched and the buffered words are taken before the pair is rung
+    await ClockCycles(dut.clk, 1500)
+    behind = await pair_latency(env, *await other_rings(env, rng, sas, received), STARVE_CYCLES + usual + LATENCY_SLACK)
+    await env.wait_done([0], timeout_cycles=2 * STARVE_CYCLES)
+    dut._log.info("pair rung behind the IV_DRBG jobs: %d cycles", behind)
+
+    # The DRBG has waited past its bound, so a new IV_DRBG job fails at once
+    later = from_drbg(2)
+    await env.doorbell(0)
+    late = await pair_latency(env, *await other_rings(env, rng, sas, received), usual + LATENCY_SLACK)
+    await env.wait_done([0], timeout_cycles=20_000)
+    dut._log.info("pair behind a starved DRBG: %d cycles", late)
+    status = await env.regs.read(H.REG_DRBG_STATUS)
+    assert status == H.DRBG_STATUS_INSTANTIATED | H.DRBG_STATUS_BUSY, f"DRBG_STATUS 0x{status:x} while starved"
+
+    statuses = {id(expected): record.status for expected, record in env.scoreboard.delivered}
+    outcomes = [statuses[id(expected)] for expected in stalled + later]
+    good = outcomes.count(SUCCESS)
+    assert outcomes == [SUCCESS] * good + [H.ST_FAULT_CHECK] * (len(outcomes) - good), (
+        f"a good IV after a fault word: {outcomes}")
+    assert good < len(stalled), "every IV_DRBG job got a good IV with the entropy port empty"
+    dut._log.info("IV_DRBG jobs with the port empty: %d good, %d fault-check failure", good, len(outcomes) - good)
+
+    # samples again
+    source.stream.extend(spare)
+    env.model.drbg_starving = False
+    status = await drbg_idle(env)
+    assert status == H.DRBG_STATUS_INSTANTIATED, f"DRBG_STATUS 0x{status:x} after the port resumed"
+    expect_all(from_drbg(2))
+    await run(env, (0,), timeout_cycles=20_000)
+    env.finish()
