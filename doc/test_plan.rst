@@ -162,7 +162,8 @@ Testbench                   What it covers
                             write error, malformed sizes, reset in a job, random-port rate, an
                             entropy port that runs dry in a reseed (fault words exactly 4,095
                             cycles after the DRBG began to wait, the model's words once it
-                            resumes)
+                            resumes). The word arbiter alone: fault words kept while offered,
+                            dropped once they are not, good words dropped on a failure
 ==========================  =========================================================================
 
 Top-level tests

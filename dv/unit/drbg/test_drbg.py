@@ -30,3 +30,13 @@ def test_drbg(testcase):
         test_dir=HERE,
         testcase=testcase,
     )
+
+
+def test_rand_arb():
+    sim.run(
+        toplevel="arr_drbg_rand_arb",
+        file_lists=["rtl/common/common.f", "rtl/drbg/drbg.f"],
+        test_module="rand_arb_tests",
+        build_name="unit_drbg_rand_arb",
+        test_dir=HERE,
+    )
