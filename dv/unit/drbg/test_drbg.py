@@ -16,6 +16,7 @@ TESTS = [
     "uninstantiate_and_zeroize",
     "bus_error_and_malformed",
     "random_port_rate",
+    "random_port_on_stalled_entropy",
 ]
 
 
@@ -28,4 +29,14 @@ def test_drbg(testcase):
         build_name="unit_drbg",
         test_dir=HERE,
         testcase=testcase,
+    )
+
+
+def test_rand_arb():
+    sim.run(
+        toplevel="arr_drbg_rand_arb",
+        file_lists=["rtl/common/common.f", "rtl/drbg/drbg.f"],
+        test_module="rand_arb_tests",
+        build_name="unit_drbg_rand_arb",
+        test_dir=HERE,
     )
