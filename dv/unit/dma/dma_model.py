@@ -3,7 +3,10 @@
 import random
 from collections import deque
 
-from cocotb.triggers import RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import First, RisingEdge, Timer, ValueChange
+
+from common.clocks import timing
 
 NUM_STREAMS = 12
 BEAT = 32
@@ -14,6 +17,10 @@ READ_STREAMS = [0, 1, 2, 3, 4, 5, 6, 10]
 WRITE_STREAMS = [2, 3, 4, 5, 6, 7, 8, 9, 10, 11]
 SG_STREAMS = [1, 3, 4, 5, 10]
 OKAY, SLVERR, DECERR = 0, 2, 3
+
+AXI_PORT = ("arvalid", "arready", "araddr", "arlen", "arid", "rvalid", "rready", "rid", "rdata", "rresp",
+            "rlast", "awvalid", "awready", "awaddr", "awlen", "awid", "wvalid", "wready", "wdata", "wstrb",
+            "wlast", "bvalid", "bready", "bid", "bresp")
 
 CMD_W = 116
 RD_BEAT_W = 277
@@ -101,6 +108,8 @@ class AxiMemoryModel:
 
     def __init__(self, dut, latency=200, drop=0.0, seed=1):
         self.dut = dut
+        self.port = {name: getattr(dut, "m_axi_" + name) for name in AXI_PORT}
+        self.rst_n = dut.rst_n
         self.memory = Memory()
         self.latency = latency
         self.drop = drop
@@ -131,58 +140,59 @@ class AxiMemoryModel:
         self.w_ready_cycles = 0
         self.w_empty_beats = 0
 
+    def set(self, name, value):
+        """Drive a response-side signal, writing the handle only when the value changes."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            self.port[name].value = value
+
     def drive_idle(self):
-        dut = self.dut
-        for name in ("m_axi_arready", "m_axi_awready", "m_axi_wready", "m_axi_rvalid", "m_axi_bvalid"):
-            getattr(dut, name).value = 0
-        dut.m_axi_rid.value = 0
-        dut.m_axi_rdata.value = 0
-        dut.m_axi_rresp.value = 0
-        dut.m_axi_rlast.value = 0
-        dut.m_axi_bid.value = 0
-        dut.m_axi_bresp.value = 0
+        self.driven = {}
+        for name in ("arready", "awready", "wready", "rvalid", "bvalid", "rid", "rdata", "rresp", "rlast",
+                     "bid", "bresp"):
+            self.set(name, 0)
 
     async def run(self):
-        dut = self.dut
+        edge = RisingEdge(self.dut.clk)
         self.drive_idle()
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
-            if not int(dut.rst_n.value):
+            if not int(self.rst_n.value):
                 self.drive_idle()
                 continue
             self.sample()
             self.drive()
 
     def sample(self):
-        dut = self.dut
-        if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-            addr = int(dut.m_axi_araddr.value)
-            length = int(dut.m_axi_arlen.value)
+        port = self.port
+        driven = self.driven
+        if driven["arready"] and int(port["arvalid"].value):
+            addr = int(port["araddr"].value)
+            length = int(port["arlen"].value)
             assert length < 16 and addr % BEAT == 0
             assert (addr >> 12) == ((addr + length * BEAT) >> 12), "read crosses 4 KB"
             due = self.cycle + self.latency + self.read_hold.pop(addr, 0)
-            self.ar_queue.append((due, int(dut.m_axi_arid.value), addr, length))
-        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+            self.ar_queue.append((due, int(port["arid"].value), addr, length))
+        if driven["rvalid"] and int(port["rready"].value):
             self.r_beats += 1
             burst = self.r_burst
             burst[3] += 1
             if burst[3] > burst[2]:
                 self.r_burst = None
-        if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
-            addr = int(dut.m_axi_awaddr.value)
-            length = int(dut.m_axi_awlen.value)
+        if driven["awready"] and int(port["awvalid"].value):
+            addr = int(port["awaddr"].value)
+            length = int(port["awlen"].value)
             assert length < 16 and addr % BEAT == 0
             assert (addr >> 12) == ((addr + length * BEAT) >> 12), "write crosses 4 KB"
-            self.aw_queue.append([int(dut.m_axi_awid.value), addr, length, 0, OKAY])
-        if int(dut.m_axi_wready.value):
+            self.aw_queue.append([int(port["awid"].value), addr, length, 0, OKAY])
+        if driven["wready"]:
             self.w_ready_cycles += 1
-        if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
-            self.w_beats += 1
-            self.w_empty_beats += int(dut.m_axi_wstrb.value) == 0
-            self.w_pending.append(
-                (int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value), int(dut.m_axi_wlast.value))
-            )
+            if int(port["wvalid"].value):
+                strobes = int(port["wstrb"].value)
+                self.w_beats += 1
+                self.w_empty_beats += strobes == 0
+                self.w_pending.append((int(port["wdata"].value), strobes, int(port["wlast"].value)))
         while self.w_pending and self.aw_queue:
             data, strb, last = self.w_pending.popleft()
             burst = self.aw_queue[0]
@@ -203,15 +213,15 @@ class AxiMemoryModel:
                 self.aw_queue.popleft()
                 delay = self.b_hold.pop(addr, None) or self.rng.randint(*self.b_delay)
                 self.b_queue.append((self.cycle + delay, stream, burst[4]))
-        if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+        if driven["bvalid"] and int(port["bready"].value):
             self.b_queue.pop(self.b_index)
 
     def drive(self):
-        dut = self.dut
         drop = self.drop
-        dut.m_axi_arready.value = int(self.rng.random() >= drop)
-        dut.m_axi_awready.value = int(self.rng.random() >= drop)
-        dut.m_axi_wready.value = int(not self.w_block and self.rng.random() >= drop)
+        random = self.rng.random
+        self.set("arready", int(random() >= drop))
+        self.set("awready", int(random() >= drop))
+        self.set("wready", int(not self.w_block and random() >= drop))
         if self.r_burst is None and self.ar_queue and self.ar_queue[0][0] <= self.cycle:
             _, stream, addr, length = self.ar_queue.popleft()
             self.r_burst = [stream, addr, length, 0]
@@ -222,13 +232,13 @@ class AxiMemoryModel:
             data = self.memory.read(beat_addr, BEAT)
             if resp:
                 data = bytes(self.rng.getrandbits(8) for _ in range(BEAT))
-            dut.m_axi_rvalid.value = 1
-            dut.m_axi_rid.value = stream
-            dut.m_axi_rdata.value = int.from_bytes(data, "little")
-            dut.m_axi_rresp.value = resp
-            dut.m_axi_rlast.value = int(beat == length)
+            self.set("rvalid", 1)
+            self.set("rid", stream)
+            self.set("rdata", int.from_bytes(data, "little"))
+            self.set("rresp", resp)
+            self.set("rlast", int(beat == length))
         else:
-            dut.m_axi_rvalid.value = 0
+            self.set("rvalid", 0)
         # B responses of different IDs may pass each other; one ID stays in order
         self.b_index = None
         seen = set()
@@ -241,11 +251,11 @@ class AxiMemoryModel:
                 break
         if self.b_index is not None:
             _, stream, resp = self.b_queue[self.b_index]
-            dut.m_axi_bvalid.value = 1
-            dut.m_axi_bid.value = stream
-            dut.m_axi_bresp.value = resp
+            self.set("bvalid", 1)
+            self.set("bid", stream)
+            self.set("bresp", resp)
         else:
-            dut.m_axi_bvalid.value = 0
+            self.set("bvalid", 0)
 
 
 def logical_layout(memory, addr, sg_count, offset, length):
@@ -285,34 +295,64 @@ class Streams:
             "wr_resp_ready": 0,
         }
 
+        self.handles = {}
+        self.edge = RisingEdge(dut.clk)
+
+    def handle(self, name):
+        if name not in self.handles:
+            self.handles[name] = getattr(self.dut, name)
+        return self.handles[name]
+
     def clear(self):
         for name in self.shadow:
             self.shadow[name] = 0
-            getattr(self.dut, name).value = 0
+            self.handle(name).value = 0
         for name in self.bits:
             self.bits[name] = 0
-            getattr(self.dut, name).value = 0
+            self.handle(name).value = 0
 
     def set_field(self, name, index, width, value):
         mask = ((1 << width) - 1) << (index * width)
         self.shadow[name] = (self.shadow[name] & ~mask) | (value << (index * width))
-        getattr(self.dut, name).value = self.shadow[name]
+        self.handle(name).value = self.shadow[name]
 
     def set_bit(self, name, index, value):
-        if value:
-            self.bits[name] |= 1 << index
-        else:
-            self.bits[name] &= ~(1 << index)
-        getattr(self.dut, name).value = self.bits[name]
+        bits = self.bits[name] | (1 << index) if value else self.bits[name] & ~(1 << index)
+        if bits != self.bits[name]:
+            self.bits[name] = bits
+            self.handle(name).value = bits
+
+    async def wait_bit(self, name, index, limit, what):
+        """Return at the first rising clock edge that sees bit index of name set, failing
+        after limit edges.
+
+        Between edges the task sleeps on a change of the whole vector, which the design makes
+        in the evaluation of an edge, so the next edge is the one that sees it. Only tasks that
+        draw nothing from the shared random source may wait this way, because a task that
+        sleeps rejoins the edge's queue of tasks at its end and would take other draws."""
+        signal = self.handle(name)
+        period = timing[self.dut.clk][1]
+        deadline = get_sim_time() + limit * period
+        while True:
+            await self.edge
+            if (int(signal.value) >> index) & 1:
+                return
+            now = get_sim_time()
+            assert now < deadline, what
+            await First(ValueChange(signal), Timer(deadline - now, unit="step"))
 
     async def send_cmd(self, kind, stream, cmd):
-        dut = self.dut
         self.set_field(kind + "_cmd", stream, CMD_W, pack_cmd(*cmd))
         self.set_bit(kind + "_cmd_valid", stream, 1)
-        while True:
-            await RisingEdge(dut.clk)
-            if (int(getattr(dut, kind + "_cmd_ready").value) >> stream) & 1:
-                break
+        ready = self.handle(kind + "_cmd_ready")
+        if kind == "rd":
+            await self.wait_bit(kind + "_cmd_ready", stream, 10**9, f"stream {stream}: command never taken")
+        else:
+            # The write sender draws idle cycles from the shared source, so it keeps its place
+            while True:
+                await self.edge
+                if (int(ready.value) >> stream) & 1:
+                    break
         self.set_bit(kind + "_cmd_valid", stream, 0)
 
     async def send_data(self, stream, data, idle=0.0):
@@ -346,14 +386,7 @@ class Streams:
         return beats
 
     async def receive_resp(self, stream, timeout=200000):
-        dut = self.dut
         self.set_bit("wr_resp_ready", stream, 1)
-        waited = 0
-        while True:
-            await RisingEdge(dut.clk)
-            waited += 1
-            assert waited < timeout, f"stream {stream}: no write response after {waited} cycles"
-            if (int(dut.wr_resp_valid.value) >> stream) & 1:
-                break
+        await self.wait_bit("wr_resp_valid", stream, timeout, f"stream {stream}: no write response")
         self.set_bit("wr_resp_ready", stream, 0)
-        return unpack_resp(field(int(dut.wr_resp.value), stream, RESP_W))
+        return unpack_resp(field(int(self.handle("wr_resp").value), stream, RESP_W))
