@@ -4,7 +4,8 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge, First, RisingEdge, Timer, ValueChange
 
 from model.drbg import INSTANTIATE_SAMPLES, RESEED_SAMPLES, STARTUP_SAMPLES, CtrDrbg
 
@@ -17,6 +18,7 @@ ST_MALFORMED = 8
 ST_FAULT_CHECK = 11
 CHUNK_BLOCKS = 64
 BEAT_BYTES = 32
+CLOCK_NS = 2
 
 
 def healthy_stream(rng, length):
@@ -44,11 +46,10 @@ class Bench:
         self.rand_words = []
         self.rand_pull = 0.0
         self.resp_error = set()
-        self.cycle = 0
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("entropy_valid", "entropy_data", "host_drbg_cmd_valid", "host_drbg_cmd",
                      "host_drbg_extra_valid", "host_drbg_extra", "host_drbg_zeroize",
@@ -64,7 +65,7 @@ class Bench:
         self.check_quiet_in_reset()
         dut.rst_n.value = 1
         for routine in (self.entropy_source, self.request_monitor, self.dma_writes,
-                        self.done_sink, self.rand_sink, self.cycles):
+                        self.done_sink, self.rand_sink):
             cocotb.start_soon(routine())
 
     def check_quiet_in_reset(self):
@@ -73,11 +74,6 @@ class Bench:
                      "drbg_dma_wr_cmd_valid", "drbg_dma_wr_data_valid", "drbg_dma_wr_resp_ready",
                      "drbg_host_err_valid"):
             assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
-
-    async def cycles(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.cycle += 1
 
     async def entropy_source(self):
         dut = self.dut
@@ -91,10 +87,15 @@ class Bench:
 
     async def request_monitor(self):
         # The order of generate requests is the design's free choice; the values are the model's
+        # The monitor draws nothing, so it sleeps while no request is offered
         dut = self.dut
+        valid = dut.core_req_valid
         while True:
             await RisingEdge(dut.clk)
-            if int(dut.core_req_valid.value) and int(dut.core_req_ready.value):
+            if not int(valid.value):
+                await ValueChange(valid)
+                continue
+            if int(dut.core_req_ready.value):
                 request = int(dut.core_req.value)
                 operation = request >> 14
                 if operation == 2:
@@ -175,13 +176,18 @@ class Bench:
         dut.host_drbg_extra_valid.value = 0
 
     async def wait_idle(self, limit=200_000):
+        # Sleeps while busy, which no other routine of the bench reads or draws on
         dut = self.dut
-        for _ in range(limit):
+        busy = dut.drbg_host_busy
+        deadline = get_sim_time("ns") + CLOCK_NS * limit
+        while get_sim_time("ns") < deadline:
             await RisingEdge(dut.clk)
-            if not int(dut.drbg_host_busy.value):
-                await ClockCycles(dut.clk, 2)
-                if not int(dut.drbg_host_busy.value):
-                    return
+            if int(busy.value):
+                await First(ValueChange(busy), Timer(deadline - get_sim_time("ns"), unit="ns"))
+                continue
+            await ClockCycles(dut.clk, 2)
+            if not int(busy.value):
+                return
         state = {name: int(getattr(dut, name).value) for name in
                  ("core_busy_q", "cmd_pending_q", "cmd_q", "startup_active", "job_state_q", "abort", "usable", "health_failed", "drop_command", "pick_command", "core_instantiated")}
         raise AssertionError(f"DRBG still busy: {state} taken {self.taken}")
@@ -496,11 +502,10 @@ async def random_port_rate(dut):
     await ClockCycles(dut.clk, 500)
     bench.rand_words.clear()
     bench.rand_pull = 1.0
-    start = bench.cycle
-    await ClockCycles(dut.clk, 20000)
+    cycles = 20000
+    await ClockCycles(dut.clk, cycles)
     words = len(bench.rand_words)
-    rate = words * 16 / (bench.cycle - start)
-    dut._log.info("random port: %d words in %d cycles, %.3f bytes per cycle", words,
-                  bench.cycle - start, rate)
+    rate = words * 16 / cycles
+    dut._log.info("random port: %d words in %d cycles, %.3f bytes per cycle", words, cycles, rate)
     # CBC IVs at the 25 Gb/s target take about 0.08 bytes per cycle at 480 MHz
     assert rate > 0.5, f"random port gives {rate:.3f} bytes per cycle"
