@@ -52,6 +52,18 @@ TOP_BUILDS = {
 }
 
 
+def relative_sources(verilate, build_dir):
+    """Name the tree's sources relative to the model's build folder.
+
+    Verilator writes each source's path into the C++ it generates (assertion messages), so
+    with absolute paths no two copies of the tree share a ccache object. Relative to the build
+    folder, a mutant copy names its sources exactly as the tree does."""
+    for index, argument in enumerate(verilate):
+        path = Path(argument)
+        if path.is_absolute() and path.suffix in (".sv", ".v", ".svh") and path.is_relative_to(REPO):
+            verilate[index] = os.path.relpath(path, build_dir)
+
+
 class Runner(Verilator):
     """Verilator runner with our C++ job count, optimization levels and ccache."""
 
@@ -59,6 +71,7 @@ class Runner(Verilator):
 
     def _build_command(self):
         verilate, compile_cpp = super()._build_command()
+        relative_sources(verilate, self.build_dir)
         if self.ports_only:
             index = verilate.index("--public-flat-rw")
             verilate[index : index + 1] = ["--public-depth", "1"]
