@@ -5,8 +5,10 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -59,22 +61,26 @@ def plant(row, copy):
 
 def outcome(wanted, copy, returncode, log):
     """Classify a finished run from the cocotb results files."""
-    results = list((copy / "build").glob("**/*.result.xml"))
     cases = {}
-    for path in results:
+    for path in (copy / "build").glob("**/*.result.xml"):
         for case in ElementTree.parse(path).iter("testcase"):
-            failed = case.find("failure") is not None or case.find("error") is not None
-            cases[case.get("name")] = failed
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            # Testcases after the first failure are scored as failed without running
+            if problem is not None and problem.get("type") == "RegressionTerminated":
+                continue
+            cases[case.get("name")] = problem is not None
     if not cases and "Assertion failed" in log:
         return "killed (assertion)"
     if not cases:
         return "no build" if re.search(r"%Error|Error \d+|CalledProcessError", log) else "no result"
-    missing = [name for name in wanted if name not in cases]
-    if missing:
-        return f"no result ({','.join(missing)} did not run)"
     failed = sorted(name for name, bad in cases.items() if bad)
     if failed:
         return f"killed ({','.join(failed)})"
+    missing = [name for name in wanted if name not in cases]
+    if missing:
+        return f"no result ({','.join(missing)} did not run)"
     if returncode != 0:
         return "no result"
     return "survived"
@@ -92,6 +98,7 @@ def last_killers(row):
 def run_tests(row, copy, env, names, timeout):
     """Run the row's pytest node, limited to the named cocotb testcases when there are any."""
     env = dict(env)
+    env["COCOTB_MAX_FAILURES"] = "1"
     if names:
         pattern = "|".join(re.escape(name) for name in names)
         env["COCOTB_TEST_FILTER"] = rf"\.({pattern})$"
@@ -100,12 +107,35 @@ def run_tests(row, copy, env, names, timeout):
     with log_path.open("a") as log:
         log.write(f"== testcases: {','.join(names) if names else 'all of the node'}\n")
         log.flush()
-        try:
-            process = subprocess.run(command, cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                     timeout=timeout, check=False)
-        except subprocess.TimeoutExpired:
-            return "time-out"
-    return outcome(names, copy, process.returncode, log_path.read_text(errors="replace"))
+        # wait4 gives the CPU time of pytest and everything it waited for (build and simulator)
+        process = subprocess.Popen(command, cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return "time-out", cpu
+    return outcome(names, copy, process.returncode, log_path.read_text(errors="replace")), cpu
+
+
+def testcase_seconds(copy):
+    """Wall seconds spent in cocotb testcases, which leaves the model build as the rest."""
+    total = 0.0
+    for path in (copy / "build").glob("**/*.result.xml"):
+        total += sum(float(case.get("time", 0)) for case in ElementTree.parse(path).iter("testcase"))
+    return total
 
 
 def node_rank(node):
@@ -134,7 +164,7 @@ def run_row(row, timeout, build_jobs):
     started = time.monotonic()
     number, problem = plant(row, copy)
     if problem:
-        return row["id"], problem, row["line"], 0.0
+        return row["id"], problem, row["line"], 0.0, 0.0, 0.0
 
     env = dict(os.environ)
     for name in ("COCOTB_TEST_FILTER", "ARR_BUILD"):
@@ -146,13 +176,17 @@ def run_row(row, timeout, build_jobs):
 
     selection = [] if row["testcase"] == "-" else row["testcase"].split(",")
     killers = last_killers(row)
+    if killers and selection:
+        killers = [name for name in killers if name in selection]
     result = None
+    cpu = 0.0
     if killers and killers != selection:
-        result = run_tests(row, copy, env, killers, timeout)
+        result, cpu = run_tests(row, copy, env, killers, timeout)
     # The model stays built in the copy, so the second run only simulates
     if result is None or result == "survived" or result.startswith("no result"):
-        result = run_tests(row, copy, env, selection, timeout)
-    return row["id"], result, str(number), time.monotonic() - started
+        result, more = run_tests(row, copy, env, selection, timeout)
+        cpu += more
+    return row["id"], result, str(number), time.monotonic() - started, cpu, testcase_seconds(copy)
 
 
 def write_results(results, numbers):
@@ -186,11 +220,14 @@ def main():
     started = time.monotonic()
     results = {}
     numbers = {}
+    cpu_total = 0.0
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         runs = [pool.submit(run_row, row, arguments.timeout, arguments.build_jobs) for row in rows]
         for run in as_completed(runs):
-            identifier, result, number, seconds = run.result()
-            print(f"{identifier}\t{result}\t{seconds:.0f} s", flush=True)
+            identifier, result, number, seconds, cpu, simulated = run.result()
+            cpu_total += cpu
+            print(f"{identifier}\t{result}\t{seconds:.0f} s, {simulated:.0f} s in testcases, {cpu:.0f} CPU-s",
+                  flush=True)
             results[identifier] = result
             numbers[identifier] = number
     write_results(results, numbers)
@@ -199,7 +236,7 @@ def main():
     for result in results.values():
         key = result.split(" (")[0].split(":")[0]
         summary[key] = summary.get(key, 0) + 1
-    print(f"{len(results)} rows in {time.monotonic() - started:.0f} s: "
+    print(f"{len(results)} rows in {time.monotonic() - started:.0f} s and {cpu_total:.0f} CPU-s: "
           + ", ".join(f"{count} {key}" for key, count in sorted(summary.items())))
     return 0 if set(summary) <= {"killed", "waived", "equivalent"} else 1
 

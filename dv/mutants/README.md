@@ -14,7 +14,15 @@ node in the copy. When the row names cocotb testcases, only those run (through
 `COCOTB_TEST_FILTER`). Because the copied `dv/common/sim.py` finds the tree from its own location,
 the copy builds from the mutated RTL into its own `build/` folder. Each copy compiles with two C++
 jobs and shares the ccache of the main tree, so only the mutated module and the files Verilator
-regenerates around it are compiled again.
+regenerates around it are compiled again. This works because `dv/common/sim.py` names the
+sources to Verilator relative to the model's build folder. Verilator writes each source's path
+into the C++ it generates (in every assertion message), and with absolute paths no object of a
+copy matched one of the tree, so every row compiled its model from scratch.
+
+A row stops at its first failing testcase (`COCOTB_MAX_FAILURES=1`), and pytest stops at its
+first failing node (`-x`). The testcases that cocotb skips after the failure are not counted.
+For each row the runner prints its wall time, the part of it spent in testcases and the CPU
+time of the row's processes, and at the end the totals.
 
 Rows whose node is among the slow cases of `make test` (the list in `dv/conftest.py`) start
 first, so that none of them is left running alone at the end. The other rows go by turns: the
