@@ -78,10 +78,6 @@ ST_BUS_ERROR = 7
 ST_MALFORMED = 8
 
 
-def get_array(signal, index, width):
-    return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
-
-
 class PortArray:
     """Collects per-lane values of one packed-array input and drives them together."""
 
@@ -89,15 +85,53 @@ class PortArray:
         self.signal = signal
         self.width = width
         self.values = [0] * count
+        self.driven = None
 
     def set(self, index, value):
         self.values[index] = value
 
     def drive(self):
         packed = 0
+        mask = (1 << self.width) - 1
         for index, value in enumerate(self.values):
-            packed |= (value & ((1 << self.width) - 1)) << (index * self.width)
-        self.signal.value = packed
+            packed |= (value & mask) << (index * self.width)
+        if packed != self.driven:
+            self.driven = packed
+            self.signal.value = packed
+
+
+class Pins:
+    """Scalar inputs by name, each written only when its value changes, and outputs read
+    at most once per edge."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.handles = {}
+        self.driven = {}
+        self.seen = {}
+
+    def handle(self, name):
+        handle = self.handles.get(name)
+        if handle is None:
+            handle = self.handles[name] = getattr(self.dut, name)
+        return handle
+
+    def __setitem__(self, name, value):
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            self.handle(name).value = value
+
+    def __getitem__(self, name):
+        value = self.seen.get(name)
+        if value is None:
+            value = self.seen[name] = int(self.handle(name).value)
+        return value
+
+    def field(self, name, index, width):
+        return (self[name] >> (index * width)) & ((1 << width) - 1)
+
+    def next_edge(self):
+        self.seen.clear()
 
 
 def _sbox():

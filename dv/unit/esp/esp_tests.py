@@ -16,7 +16,7 @@ from esp_model import (
     LANE_OUT, SA_HIT, SA_KEYS, SA_PARAMS, SA_STATE, ST_BAD_PADDING, ST_BUS_ERROR,
     ST_ICV_MISMATCH, ST_LIFETIME_EXPIRED, ST_MALFORMED, ST_SEQ_EXHAUSTED, ST_SUCCESS, HmacPortModel,
     LaneModel,
-    Memory, PortArray, ReadStream, WriteStream, aes_block, get_array, gf_multiply,
+    Memory, Pins, PortArray, ReadStream, WriteStream, aes_block, gf_multiply,
 )
 
 LANES = 2
@@ -165,6 +165,8 @@ class Environment:
         self.rand_words = []
         self.rand_taken = []
         self.rand_valid = 0
+        self.pins = Pins(dut)
+        self.ports = list(self.arrays.values()) + list(self.bits.values())
 
     def add_sa(self, sa):
         self.sas[sa.entry] = sa
@@ -189,69 +191,76 @@ class Environment:
 
     # Inputs that do not need a handshake
     def reset_inputs(self):
-        dut = self.dut
         for name in ("sched_esp_job_valid", "sched_esp_job_id", "sched_esp_job", "sa_esp_hit_valid",
                      "sa_esp_hit", "sa_esp_state_rd_valid", "sa_esp_params", "sa_esp_state",
                      "sa_esp_window", "sa_esp_state_error", "sa_esp_key_error",
                      "dma_esp_hdr_cmd_ready", "dma_esp_hdr_data_valid", "dma_esp_hdr_data",
                      "sched_esp_done_ready", "host_esp_sa_irq_ready"):
-            getattr(dut, name).value = 0
-        for port in list(self.arrays.values()) + list(self.bits.values()):
+            self.pins[name] = 0
+        for port in self.ports:
             port.drive()
 
     async def run(self):
         dut = self.dut
+        pins = self.pins
+        falling = FallingEdge(dut.clk)
+        rising = RisingEdge(dut.clk)
         while not self.stopped:
-            await FallingEdge(dut.clk)
+            await falling
             self.cycle += 1
             cycle = self.cycle
 
             # Scheduler: write parameters, then present the hit two cycles later
-            dut.sched_esp_job_valid.value = 0
+            pins["sched_esp_job_valid"] = 0
             if self.pending_hits and not getattr(self.pending_hits[0], "written", False):
                 job = self.pending_hits[0]
-                dut.sched_esp_job_valid.value = 1
-                dut.sched_esp_job_id.value = job.id
-                dut.sched_esp_job.value = ESP_JOB.pack(
+                pins["sched_esp_job_valid"] = 1
+                pins["sched_esp_job_id"] = job.id
+                pins["sched_esp_job"] = ESP_JOB.pack(
                     src_addr=job.src, src_len=len(job.data), dst_addr=job.dst, dst_len=job.dst_length,
                     iv=int.from_bytes(job.iv, "little"), iv_drbg=int(job.iv_drbg), ring=job.id % 64)
                 job.written = cycle
             head = self.pending_hits[0] if self.pending_hits else None
             self.hit_valid = int(head is not None and getattr(head, "written", 0) and
                                  cycle >= head.written + 2 and self.rng.random() < self.done_ready_rate)
-            dut.sa_esp_hit_valid.value = self.hit_valid
+            pins["sa_esp_hit_valid"] = self.hit_valid
             if head is not None:
-                dut.sa_esp_hit.value = SA_HIT.pack(job=head.id, inbound=int(head.sa.inbound),
-                                                   sa_index=head.sa.index, entry=head.sa.entry,
-                                                   cipher=getattr(head.sa, "cipher", 1))
+                pins["sa_esp_hit"] = SA_HIT.pack(job=head.id, inbound=int(head.sa.inbound),
+                                                 sa_index=head.sa.index, entry=head.sa.entry,
+                                                 cipher=getattr(head.sa, "cipher", 1))
 
             # SA state and key ports, fixed latency
-            due = [read for read in self.state_reads if read[0] == cycle]
-            dut.sa_esp_state_rd_valid.value = int(bool(due))
-            if due:
-                dut.sa_esp_params.value = due[0][1]
-                dut.sa_esp_state.value = due[0][2]
-                dut.sa_esp_window.value = due[0][3]
-            self.state_reads = [read for read in self.state_reads if read[0] > cycle]
+            if self.state_reads:
+                due = [read for read in self.state_reads if read[0] == cycle]
+                pins["sa_esp_state_rd_valid"] = int(bool(due))
+                if due:
+                    pins["sa_esp_params"] = due[0][1]
+                    pins["sa_esp_state"] = due[0][2]
+                    pins["sa_esp_window"] = due[0][3]
+                self.state_reads = [read for read in self.state_reads if read[0] > cycle]
+            else:
+                pins["sa_esp_state_rd_valid"] = 0
             for lane in range(LANES):
-                due = [read for read in self.key_reads[lane] if read[0] == cycle]
+                reads = self.key_reads[lane]
+                due = [read for read in reads if read[0] == cycle] if reads else reads
                 self.bits["sa_esp_key_valid"].set(lane, int(bool(due)))
                 if due:
                     self.arrays["sa_esp_keys"].set(lane, due[0][1])
-                self.key_reads[lane] = [read for read in self.key_reads[lane] if read[0] > cycle]
+                if reads:
+                    self.key_reads[lane] = [read for read in reads if read[0] > cycle]
             if self.auth_port:
                 due = [read for read in self.auth_reads if read[0] == cycle]
-                dut.sa_esp_auth_valid.value = int(bool(due))
+                pins["sa_esp_auth_valid"] = int(bool(due))
                 if due:
-                    dut.sa_esp_auth.value = due[0][1]
-                    dut.sa_esp_auth_error.value = due[0][2]
+                    pins["sa_esp_auth"] = due[0][1]
+                    pins["sa_esp_auth_error"] = due[0][2]
                 self.auth_reads = [read for read in self.auth_reads if read[0] > cycle]
 
             # DMA and lanes
             valid, beat = self.hdr.plan(cycle)
-            dut.dma_esp_hdr_cmd_ready.value = self.hdr.cmd_ready
-            dut.dma_esp_hdr_data_valid.value = valid
-            dut.dma_esp_hdr_data.value = beat
+            pins["dma_esp_hdr_cmd_ready"] = self.hdr.cmd_ready
+            pins["dma_esp_hdr_data_valid"] = valid
+            pins["dma_esp_hdr_data"] = beat
             for lane in range(FRAMERS):
                 valid, beat = self.reads[lane].plan(cycle)
                 self.bits["dma_esp_rd_cmd_ready"].set(lane, self.reads[lane].cmd_ready)
@@ -275,87 +284,88 @@ class Environment:
                     self.arrays["lane_esp_hmac_block"].set(lane, due[lane] or 0)
             if self.rand_port:
                 self.rand_valid = int(bool(self.rand_words))
-                dut.drbg_esp_rand_valid.value = self.rand_valid
+                pins["drbg_esp_rand_valid"] = self.rand_valid
                 if self.rand_words:
                     word, fault = self.rand_words[0]
-                    dut.drbg_esp_rand_word.value = word << 1 | fault
-            for port in list(self.arrays.values()) + list(self.bits.values()):
+                    pins["drbg_esp_rand_word"] = word << 1 | fault
+            for port in self.ports:
                 port.drive()
             done_ready = int(self.rng.random() < self.done_ready_rate)
-            dut.sched_esp_done_ready.value = done_ready
+            pins["sched_esp_done_ready"] = done_ready
             irq_ready = int(self.rng.random() < self.done_ready_rate)
-            dut.host_esp_sa_irq_ready.value = irq_ready
+            pins["host_esp_sa_irq_ready"] = irq_ready
 
-            await RisingEdge(dut.clk)
+            await rising
+            pins.next_edge()
 
             # Handshakes seen at this edge
-            if self.hit_valid and int(dut.esp_sa_hit_ready.value):
+            if self.hit_valid and pins["esp_sa_hit_ready"]:
                 self.pending_hits.pop(0)
-            if self.rand_valid and int(dut.esp_drbg_rand_ready.value):
+            if self.rand_valid and pins["esp_drbg_rand_ready"]:
                 self.rand_taken.append(self.rand_words.pop(0))
-            if int(dut.esp_sa_state_rd_valid.value):
-                sa = self.sas[int(dut.esp_sa_state_rd_entry.value)]
+            if pins["esp_sa_state_rd_valid"]:
+                sa = self.sas[pins["esp_sa_state_rd_entry"]]
                 self.state_reads.append((cycle + SA_LATENCY, sa.params(), SA_STATE.pack(sa.state),
                                          sa.window))
-            if int(dut.esp_sa_state_wr_valid.value):
-                sa = self.sas[int(dut.esp_sa_state_wr_entry.value)]
-                sa.state = SA_STATE.unpack(int(dut.esp_sa_state_wr.value))
-                if int(dut.esp_sa_window_wr_valid.value):
-                    sa.window = int(dut.esp_sa_window_wr.value)
+            if pins["esp_sa_state_wr_valid"]:
+                sa = self.sas[pins["esp_sa_state_wr_entry"]]
+                sa.state = SA_STATE.unpack(pins["esp_sa_state_wr"])
+                if pins["esp_sa_window_wr_valid"]:
+                    sa.window = pins["esp_sa_window_wr"]
                     self.window_writes += 1
-            elif int(dut.esp_sa_window_wr_valid.value):
+            elif pins["esp_sa_window_wr_valid"]:
                 self.window_writes_alone += 1
             for lane in range(LANES):
-                if get_array(dut.esp_sa_key_rd_valid, lane, 1):
-                    sa = self.sas[get_array(dut.esp_sa_key_rd_entry, lane, 10)]
+                if pins.field("esp_sa_key_rd_valid", lane, 1):
+                    sa = self.sas[pins.field("esp_sa_key_rd_entry", lane, 10)]
                     self.key_reads[lane].append((cycle + SA_LATENCY, sa.keys()))
-            if self.auth_port and int(dut.esp_sa_auth_rd_valid.value):
-                sa = self.sas[int(dut.esp_sa_auth_rd_entry.value)]
+            if self.auth_port and pins["esp_sa_auth_rd_valid"]:
+                sa = self.sas[pins["esp_sa_auth_rd_entry"]]
                 self.auth_reads.append((cycle + SA_LATENCY, sa.auth_states(),
                                         int(getattr(sa, "auth_error", False))))
-            if int(dut.esp_dma_hdr_cmd_valid.value) and self.hdr.cmd_ready:
-                self.hdr.accept(cycle, DMA_CMD.unpack(int(dut.esp_dma_hdr_cmd.value)))
-            if self.hdr.data_valid and int(dut.esp_dma_hdr_data_ready.value):
+            if pins["esp_dma_hdr_cmd_valid"] and self.hdr.cmd_ready:
+                self.hdr.accept(cycle, DMA_CMD.unpack(pins["esp_dma_hdr_cmd"]))
+            if self.hdr.data_valid and pins["esp_dma_hdr_data_ready"]:
                 self.hdr.beats.popleft()
             for lane in range(FRAMERS):
                 read, write = self.reads[lane], self.writes[lane]
-                if get_array(dut.esp_dma_rd_cmd_valid, lane, 1) and read.cmd_ready:
-                    read.accept(cycle, DMA_CMD.unpack(get_array(dut.esp_dma_rd_cmd, lane, DMA_CMD.width)))
-                if read.data_valid and get_array(dut.esp_dma_rd_data_ready, lane, 1):
+                if pins.field("esp_dma_rd_cmd_valid", lane, 1) and read.cmd_ready:
+                    read.accept(cycle, DMA_CMD.unpack(pins.field("esp_dma_rd_cmd", lane, DMA_CMD.width)))
+                if read.data_valid and pins.field("esp_dma_rd_data_ready", lane, 1):
                     read.beats.popleft()
-                if get_array(dut.esp_dma_wr_cmd_valid, lane, 1) and write.cmd_ready:
-                    write.accept_command(DMA_CMD.unpack(get_array(dut.esp_dma_wr_cmd, lane, DMA_CMD.width)))
-                if get_array(dut.esp_dma_wr_data_valid, lane, 1) and write.data_ready:
+                if pins.field("esp_dma_wr_cmd_valid", lane, 1) and write.cmd_ready:
+                    write.accept_command(DMA_CMD.unpack(pins.field("esp_dma_wr_cmd", lane, DMA_CMD.width)))
+                if pins.field("esp_dma_wr_data_valid", lane, 1) and write.data_ready:
                     write.accept_beat(cycle, DMA_WR_BEAT.unpack(
-                        get_array(dut.esp_dma_wr_data, lane, DMA_WR_BEAT.width)))
-                if write.resp_valid and get_array(dut.esp_dma_wr_resp_ready, lane, 1):
+                        pins.field("esp_dma_wr_data", lane, DMA_WR_BEAT.width)))
+                if write.resp_valid and pins.field("esp_dma_wr_resp_ready", lane, 1):
                     write.responses.popleft()
                 if LANE_RTL or lane >= LANES:
                     continue
                 model = self.lanes[lane]
-                if get_array(dut.esp_lane_valid, lane, 1) and model.in_ready:
-                    model.accept(cycle, LANE_IN.unpack(get_array(dut.esp_lane_block, lane, LANE_IN.width)))
-                if model.out_valid and get_array(dut.esp_lane_ready, lane, 1):
+                if pins.field("esp_lane_valid", lane, 1) and model.in_ready:
+                    model.accept(cycle, LANE_IN.unpack(pins.field("esp_lane_block", lane, LANE_IN.width)))
+                if model.out_valid and pins.field("esp_lane_ready", lane, 1):
                     model.output.popleft()
             if self.hmac_port is not None:
                 for lane in range(LANES):
-                    if get_array(dut.esp_lane_hmac_valid, lane, 1):
-                        self.hmac_port.accept(cycle, lane, LANE_IN.unpack(int(dut.esp_lane_hmac_block.value)))
-            if int(dut.esp_sched_done_valid.value) and done_ready:
-                record = JOB_DONE.unpack(int(dut.esp_sched_done.value))
+                    if pins.field("esp_lane_hmac_valid", lane, 1):
+                        self.hmac_port.accept(cycle, lane, LANE_IN.unpack(pins["esp_lane_hmac_block"]))
+            if pins["esp_sched_done_valid"] and done_ready:
+                record = JOB_DONE.unpack(pins["esp_sched_done"])
                 job = self.jobs.get(record["job"])
                 assert job is not None and job.done is None, f"unexpected completion {record}"
                 job.done = record
                 job.done_cycle = cycle
                 self.finished.append(job)
                 self.free_ids.append(job.id)
-            if int(dut.esp_sa_unpin_valid.value):
-                entry = int(dut.esp_sa_unpin_entry.value)
+            if pins["esp_sa_unpin_valid"]:
+                entry = pins["esp_sa_unpin_entry"]
                 self.unpins[entry] = self.unpins.get(entry, 0) + 1
-            if int(dut.esp_host_err_valid.value):
+            if pins["esp_host_err_valid"]:
                 self.errors_reported += 1
-            if int(dut.esp_host_sa_irq_valid.value) and irq_ready:
-                self.irqs.append(int(dut.esp_host_sa_irq_sa.value))
+            if pins["esp_host_sa_irq_valid"] and irq_ready:
+                self.irqs.append(pins["esp_host_sa_irq_sa"])
 
     async def wait_all(self, jobs, limit=200000):
         start = self.cycle
