@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, First, ValueChange
 from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 from cryptography.hazmat.primitives.ciphers.aead import AESSIV
 from cryptography.hazmat.primitives.keywrap import aes_key_wrap_with_padding
@@ -749,11 +749,15 @@ class ErrorMonitor:
     def start(self):
         cocotb.start_soon(self._run())
 
+    # The monitors draw nothing, so they sleep while their valid is low
     async def _run(self):
+        valid = self.dut.sa_host_err_valid
         while True:
             await FallingEdge(self.dut.clk)
-            if int(self.dut.sa_host_err_valid.value):
+            if int(valid.value):
                 self.events.append(unpack(ERR, int(self.dut.sa_host_err.value)))
+            else:
+                await ValueChange(valid)
 
 
 class ScrubMonitor:
@@ -766,12 +770,31 @@ class ScrubMonitor:
         cocotb.start_soon(self._run())
 
     async def _run(self):
+        valid = self.dut.sa_err_scrub_result_valid
+        applied = self.dut.sa_err_inject_applied
         while True:
             await FallingEdge(self.dut.clk)
-            if int(self.dut.sa_err_scrub_result_valid.value):
+            busy = False
+            if int(valid.value):
                 self.results.append(unpack(SCRUB_RESULT, int(self.dut.sa_err_scrub_result.value)))
-            if int(self.dut.sa_err_inject_applied.value):
+                busy = True
+            if int(applied.value):
                 self.applied += 1
+                busy = True
+            if not busy:
+                await First(ValueChange(valid), ValueChange(applied))
+
+
+class Handles:
+    """The DUT's signals, each looked up once, for the models that touch them every cycle."""
+
+    def __init__(self, dut):
+        self._dut = dut
+
+    def __getattr__(self, name):
+        handle = getattr(self._dut, name)
+        setattr(self, name, handle)
+        return handle
 
 
 class Bench:
@@ -779,15 +802,16 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.device_key = self.rng.randbytes(32)
-        self.memory = HostMemory(dut, self.rng, read_latency)
-        self.sched = Scheduler(dut, self.rng)
+        handles = Handles(dut)
+        self.memory = HostMemory(handles, self.rng, read_latency)
+        self.sched = Scheduler(handles, self.rng)
         self.expect = {}
-        self.esp = Esp(dut, self.rng, self.expect, unpin_delay)
+        self.esp = Esp(handles, self.rng, self.expect, unpin_delay)
         # The port model draws from its own stream, so the other models' draws stay as they were
-        self.hash = HashPort(dut, random.Random(f"hash port {seed}"))
+        self.hash = HashPort(handles, random.Random(f"hash port {seed}"))
         self.sched.hit_jobs = self.esp.hit_jobs
-        self.errors = ErrorMonitor(dut)
-        self.scrubs = ScrubMonitor(dut)
+        self.errors = ErrorMonitor(handles)
+        self.scrubs = ScrubMonitor(handles)
 
     async def reset(self):
         dut = self.dut
