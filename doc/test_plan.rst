@@ -184,6 +184,17 @@ read never comes before 200 cycles after its AR. Before, a burst that fell due i
 the previous burst's last beat was taken could start a cycle early, depending on the order
 in which cocotb woke two tasks.
 
+The unit testbenches of the DMA, DRBG, ESP engine and SA cache model several ports with
+random ready drops, and most of their models draw from one generator shared by several
+tasks. A task that sleeps rejoins the queue of the next edge at its end, so it would take
+another task's draws. Only tasks that draw nothing sleep between edges (the DMA's read
+command senders and write-response receivers, the DRBG's request monitor and idle wait, the
+SA error and scrub monitors). The others keep their wake-up on every edge and were made
+cheaper instead: handles are looked up once, an input is written only when its value
+changes, and the ESP model reads each output vector once an edge. Every case of these
+testbenches keeps the simulated time it had, which shows that the stimulus is the same.
+The PKA testbench already sleeps on its done and valid signals through its long jobs.
+
 =================================  ================================================================
 Module                             Tests
 =================================  ================================================================
@@ -495,8 +506,28 @@ and the record reads overlap six deep in the first 46,000 cycles, where two are 
 ``top_traffic.sa_misses_and_evictions`` takes eight SAs in each of 40 sets by the same hash
 instead of 1,100 SAs spread over the cache, so the last four rounds evict the first four. The
 first SA is still written back twice under its held write-back and read again from the table,
-and the tampered SA and the 120 repeated SAs are checked as before. ``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``),
-and a mutant row runs its fastest killer first (RTL mutants, Running).
+and the tampered SA and the 120 repeated SAs are checked as before.
+
+``make test`` starts the slowest cases first (``SLOW_CASES`` in ``dv/conftest.py``, the 40
+longest of the last run on two CPUs, 245 s down to 39 s). Every other case keeps the
+collection order, unit cases ahead of top-level ones, so a long top-level case missing from
+the list starts near the end and holds the run open. Replayed on eight workers with the
+measured times (the rest of the cases share the remaining time), the run ended at 829 s
+with the old list, where the target 2 and target 1 runs and several PKA cases sorted last,
+and at 808 s with the new one, against a mean load of 800 s. The longest case (target 4,
+245 s) is far shorter than the run, so no case is split. A mutant row runs its fastest
+killer first and stops at its first failing testcase (RTL mutants, Running).
+
+Models are built once per source hash in ``build/`` and compiled through ccache. The sources
+are named to Verilator relative to the model's folder, because Verilator writes each source's
+path into the C++ of every assertion message. With absolute paths a mutant's copy of the tree
+missed the cache for about a quarter of its files (29 of the DMA's 138, 11 of the ESP engine's
+94) and compiled them again. A fresh clone builds 24 models: the two shipped top-level models
+in the build stage, then 21 unit models and the memory model's loopback in ``make test``. Three
+units are built at two
+sizes (``arr_host`` and ``arr_sched`` with 4 rings and 8 jobs, ``arr_err`` with 8 jobs), and
+each small build checks what only a small pool shows (slots that are never shared, the
+job-table walk wrapping several times, the engine watchdog), so none is dropped.
 
 The ``top_spec`` modules are written from the interface specification without reading the
 RTL. Their models are ``dv/model/aead.py``, which builds each ChaCha packet itself and requires

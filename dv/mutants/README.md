@@ -24,6 +24,15 @@ first failing node (`-x`). The testcases that cocotb skips after the failure are
 For each row the runner prints its wall time, the part of it spent in testcases and the CPU
 time of the row's processes, and at the end the totals.
 
+A row's cost is nearly all its model build. In a fresh copy of the tree with an empty ccache,
+whose DMA, DRBG and ESP unit models were built first as `make test` builds them, rows m50, m17
+and m62 (three at a time, on a machine with a load average near 40) took 496 s and 152 CPU-s
+with absolute source paths and 76 s and 55 CPU-s with relative ones. Of the 10 to 23 CPU-s a
+row now takes, its testcases take 0 to 4 s, and the rest is Verilator, the few C++ files of
+the mutated module and the link. A lower C++ optimization level for the mutants would save
+little there and would miss every object that `make test` left in the cache, so the mutants
+build with the same settings as the tests.
+
 Rows whose node is among the slow cases of `make test` (the list in `dv/conftest.py`) start
 first, so that none of them is left running alone at the end. The other rows go by turns: the
 first row of every node, then the second rows, and so on. Rows of one node compile nearly the
