@@ -18,6 +18,11 @@ WRITE_STREAMS = [2, 3, 4, 5, 6, 7, 8, 9, 10, 11]
 SG_STREAMS = [1, 3, 4, 5, 10]
 OKAY, SLVERR, DECERR = 0, 2, 3
 
+# A stream that waits this long for a beat or a response has hung. The longest wait of a
+# passing case is a few thousand cycles (a 64 KB read behind seven other streams), and a
+# mutant that hangs a stream is killed here, so a long guard only costs mutant time.
+HANG_CYCLES = 40_000
+
 AXI_PORT = ("arvalid", "arready", "araddr", "arlen", "arid", "rvalid", "rready", "rid", "rdata", "rresp",
             "rlast", "awvalid", "awready", "awaddr", "awlen", "awid", "wvalid", "wready", "wdata", "wstrb",
             "wlast", "bvalid", "bready", "bid", "bresp")
@@ -370,7 +375,7 @@ class Streams:
                     break
         self.set_bit("wr_data_valid", stream, 0)
 
-    async def receive_beats(self, stream, count, stall=0.0, timeout=200000):
+    async def receive_beats(self, stream, count, stall=0.0, timeout=HANG_CYCLES):
         dut = self.dut
         beats = []
         waited = 0
@@ -385,7 +390,7 @@ class Streams:
         self.set_bit("rd_data_ready", stream, 0)
         return beats
 
-    async def receive_resp(self, stream, timeout=200000):
+    async def receive_resp(self, stream, timeout=HANG_CYCLES):
         self.set_bit("wr_resp_ready", stream, 1)
         await self.wait_bit("wr_resp_valid", stream, timeout, f"stream {stream}: no write response")
         self.set_bit("wr_resp_ready", stream, 0)
