@@ -107,6 +107,12 @@ class Job:
         self.done = None
 
 
+# Jobs still open after this many cycles have hung. No case runs longer than about 15,000
+# cycles in all, and a mutant that loses a job is killed here, so a long wait only costs
+# mutant time.
+HANG_CYCLES = 40_000
+
+
 class Environment:
     """Drives every input port of arr_esp from models, one decision per cycle."""
 
@@ -367,7 +373,7 @@ class Environment:
             if pins["esp_host_sa_irq_valid"] and irq_ready:
                 self.irqs.append(pins["esp_host_sa_irq_sa"])
 
-    async def wait_all(self, jobs, limit=200000):
+    async def wait_all(self, jobs, limit=HANG_CYCLES):
         start = self.cycle
         while any(job.done is None for job in jobs):
             await RisingEdge(self.dut.clk)

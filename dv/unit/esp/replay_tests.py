@@ -13,7 +13,7 @@ from esp_model import (
     ST_BAD_PADDING, ST_BUS_ERROR, ST_ICV_MISMATCH, ST_LIFETIME_EXPIRED, ST_REPLAY_REJECT,
     ST_SUCCESS, WINDOW_BITS, WORD, ReplayWindow,
 )
-from esp_tests import Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start
+from esp_tests import HANG_CYCLES, Job, SecurityAssociationModel, check_job, check_unpins, inner_packet, start
 
 
 def window_bits(seen):
@@ -95,7 +95,7 @@ class InboundStream:
         assert self.sa.state["bytes"] == self.judge.bytes, f"SA {self.sa.index}: byte count"
 
 
-async def finish(env, streams, limit=200000):
+async def finish(env, streams, limit=HANG_CYCLES):
     jobs = [job for stream in streams for job in stream.jobs]
     await env.wait_all(jobs, limit)
     for stream in streams:
