@@ -33,6 +33,12 @@ the mutated module and the link. A lower C++ optimization level for the mutants 
 little there and would miss every object that `make test` left in the cache, so the mutants
 build with the same settings as the tests.
 
+The slowest rows are those whose fault hangs a stream or a job, because the testcase then runs
+until the testbench's own guard gives up. In the DMA and ESP benches that guard is 40,000
+cycles (it was 200,000). No passing case of either bench comes near it: no ESP case runs more
+than about 15,000 cycles in all, and no DMA stream waits more than a few thousand. Rows m14,
+m63 and m64 took 396 to 487 s each with the old guard and 141 to 162 s with the new one.
+
 Rows whose node is among the slow cases of `make test` (the list in `dv/conftest.py`) start
 first, so that none of them is left running alone at the end. The other rows go by turns: the
 first row of every node, then the second rows, and so on. Rows of one node compile nearly the
