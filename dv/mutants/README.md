@@ -14,7 +14,30 @@ node in the copy. When the row names cocotb testcases, only those run (through
 `COCOTB_TEST_FILTER`). Because the copied `dv/common/sim.py` finds the tree from its own location,
 the copy builds from the mutated RTL into its own `build/` folder. Each copy compiles with two C++
 jobs and shares the ccache of the main tree, so only the mutated module and the files Verilator
-regenerates around it are compiled again.
+regenerates around it are compiled again. This works because `dv/common/sim.py` names the
+sources to Verilator relative to the model's build folder. Verilator writes each source's path
+into the C++ it generates (in every assertion message), and with absolute paths no object of a
+copy matched one of the tree, so every row compiled its model from scratch.
+
+A row stops at its first failing testcase (`COCOTB_MAX_FAILURES=1`), and pytest stops at its
+first failing node (`-x`). The testcases that cocotb skips after the failure are not counted.
+For each row the runner prints its wall time, the part of it spent in testcases and the CPU
+time of the row's processes, and at the end the totals.
+
+A row's cost is nearly all its model build. In a fresh copy of the tree with an empty ccache,
+whose DMA, DRBG and ESP unit models were built first as `make test` builds them, rows m50, m17
+and m62 (three at a time, on a machine with a load average near 40) took 496 s and 152 CPU-s
+with absolute source paths and 76 s and 55 CPU-s with relative ones. Of the 10 to 23 CPU-s a
+row now takes, its testcases take 0 to 4 s, and the rest is Verilator, the few C++ files of
+the mutated module and the link. A lower C++ optimization level for the mutants would save
+little there and would miss every object that `make test` left in the cache, so the mutants
+build with the same settings as the tests.
+
+The slowest rows are those whose fault hangs a stream or a job, because the testcase then runs
+until the testbench's own guard gives up. In the DMA and ESP benches that guard is 40,000
+cycles (it was 200,000). No passing case of either bench comes near it: no ESP case runs more
+than about 15,000 cycles in all, and no DMA stream waits more than a few thousand. Rows m14,
+m63 and m64 took 396 to 487 s each with the old guard and 141 to 162 s with the new one.
 
 Rows whose node is among the slow cases of `make test` (the list in `dv/conftest.py`) start
 first, so that none of them is left running alone at the end. The other rows go by turns: the
