@@ -2022,15 +2022,16 @@ read of the address being written returns the old word. ``arr_sa_ecc_ram`` and
 scrub port and the error injection of the error manager, and holds the job table words and
 the SA state, parameters, keys and HMAC states.
 
-A 1R1W wrapper of up to 4,096 bits is a flop array. A larger one is built in
-``arr_ram_1r1w_tiled`` from the ASAP7 fakeregfile macros, which are 1R1W with separate
-read and write clocks (both tied to ``clk``). The depth picks the macro: up to 32 words
-gives ``fakeregfile_32x46``, up to 64 gives ``fakeregfile_64x64``, and anything deeper
-uses ``fakeregfile_128x64`` banks. The width is split into columns of the macro width,
-with the top column padded. A write enables only the bank its address falls in, and so does
-a read. The bank of the last read is registered and steers a mux after the macros, so
-read data holds between reads as it does in the flop array. For example the SA key RAM
-(1,024 words of 1,152 bits with SECDED) is 8 banks of 18 columns, 144 macros per lane.
+A 1R1W wrapper of up to 4,096 bits is a flop array unless its ``MACRO`` parameter is set. A
+larger one is built in ``arr_ram_1r1w_tiled`` from the ASAP7 fakeregfile macros, which are
+1R1W with separate read and write clocks (both tied to ``clk``). The depth picks the macro:
+up to 32 words gives ``fakeregfile_32x46``, up to 64 gives ``fakeregfile_64x64``, and
+anything deeper uses ``fakeregfile_128x64`` banks. The width is split into columns of the
+macro width, with the top column padded. A write enables only the bank its address falls
+in, and so does a read. The bank of the last read is registered and steers a mux after the
+macros, so read data holds between reads as it does in the flop array. For example the SA
+key RAM (1,024 words of 1,152 bits with SECDED) is 8 banks of 18 columns, 144 macros per
+lane.
 
 The tiling is selected by ``SYNTHESIS``, which the flow defines. Simulation keeps the
 flop array in every wrapper, because the scheduler, SA and PKA testbenches inject errors
@@ -2090,8 +2091,11 @@ The last column gives banks x columns of the fakeregfile macro. The units built 
 own map the same way: the hash cluster's chain and outer tables are 1 x 12 of 32x46 each
 and its ICV table 1 x 2 of 64x64, the ChaCha lane's beat and output FIFOs are 1 x 3 of
 64x64 and its keystream FIFO 1 x 12 of 32x46, and the PKA operand memory is eight banks of
-8 x 1 of 128x64, with one 128x64 macro per Montgomery accumulator and two for the adder's
-scratch RAM.
+8 x 1 of 128x64, with two for the adder's scratch RAM. Each Montgomery lane has three
+64 x 64 memories (the even and odd accumulator words and the copy of the odd words of N).
+At exactly 4,096 bits they are under the macro threshold, but each has one read and one
+write a cycle, so the lane sets the wrapper's ``MACRO`` parameter and each is one 64x64
+macro. In flops they were about 60,000 cells per lane.
 
 The rest of the ring state (about 15k bits) and the scheduler's per-slot next pointers are flops.
 

@@ -2,6 +2,11 @@
 module arr_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
+    // Macros in synthesis at any size, for a small array with one read and one write a
+    // cycle. Simulation keeps the flop array and does not read it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          MACRO  = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,12 +18,13 @@ module arr_ram_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // In synthesis, arrays over 4,096 bits go to fakeregfile macros and the rest stay in
-  // flops. Simulation keeps the flop array, because the sched, SA and PKA testbenches
-  // inject errors and check clearing through memory. dv/unit/common runs the tiling.
+  // In synthesis, arrays over 4,096 bits (or any size with MACRO set) go to fakeregfile
+  // macros and the rest stay in flops. Simulation keeps the flop array, because the sched,
+  // SA and PKA testbenches inject errors and check clearing through memory. dv/unit/common
+  // runs the tiling.
 `ifdef SYNTHESIS
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH) > MACRO_MIN_BITS;
+  localparam bit USE_MACRO = MACRO || ((WIDTH * DEPTH) > MACRO_MIN_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

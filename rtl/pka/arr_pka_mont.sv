@@ -323,7 +323,8 @@ module arr_pka_mont
 
   arr_ram_1r1w #(
       .WIDTH(WORD_W),
-      .DEPTH(COPY_DEPTH)
+      .DEPTH(COPY_DEPTH),
+      .MACRO(1'b1)
   ) modulus_copy (
       .clk         (clk),
       .write_enable(copy_write),

@@ -53,7 +53,8 @@ module arr_pka_mont_column
 
   arr_ram_1r1w #(
       .WIDTH(WORD_W),
-      .DEPTH(ACC_DEPTH)
+      .DEPTH(ACC_DEPTH),
+      .MACRO(1'b1)
   ) accumulator_even (
       .clk         (clk),
       .write_enable(even_write_enable),
@@ -66,7 +67,8 @@ module arr_pka_mont_column
 
   arr_ram_1r1w #(
       .WIDTH(WORD_W),
-      .DEPTH(ACC_DEPTH)
+      .DEPTH(ACC_DEPTH),
+      .MACRO(1'b1)
   ) accumulator_odd (
       .clk         (clk),
       .write_enable(odd_write_enable),
