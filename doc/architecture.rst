@@ -1695,10 +1695,14 @@ which is after the next product's early prologue. The checker asserts that both 
 are in range.
 
 At 2,048 bits (33 words) one product takes 1,112 cycles from start to halt. The RSA-2048
-CRT operation with its check takes 361,494 cycles (``ARR_LONG=1``,
+CRT operation with its check takes 351,102 cycles with e = 65,537 (``ARR_LONG=1``,
 ``dv/unit/pka/test_pka.py::test_pka_rsa``, ``rsa_crt_2048_cycles``), against 400,000 for
 target 3. Each half takes 1,024 squarings and 274 other products, side by side on the two
-lanes, and the check 16 squarings and 3 products at 2,048 bits on lane 0. At the top level,
+lanes, and the check 16 squarings and 5 products at 1,024 bits on both lanes. The check
+grows with the one bits of e, which the key record allows up to 64 bits long: the operation
+takes 362,370 cycles for e = 2^31 - 1 and 379,380 for e = 2^61 - 1
+(``rsa_crt_2048_long_public_exponent``). With the check at 2,048 bits on one lane, the
+operation took 361,494 cycles for e = 65,537. At the top level,
 from the doorbell write to the completion record, the operation takes 382,197 cycles
 (``dv/tb/test_top.py``, ``top_pka.target3_rsa2048``), of which the key record's unwrap
 takes most of the 20,700 cycles outside the core.
@@ -1794,9 +1798,10 @@ Routine                Work
 =====================  =============================================================================
 ``RSA_CRT``            checks c < n, reduces c mod p and mod q, builds the 16-entry tables, raises to
                        dp and dq with fixed 4-bit windows on both lanes, recombines
-                       m = m2 + q (qInv (m1 - m2) mod p), then checks m^e mod n = c
+                       m = m2 + q (qInv (m1 - m2) mod p), then checks m^e = c mod p and mod q
 ``RSA_PUBLIC``         checks c < n and computes c^e mod n
-``POWER_PUBLIC``       subroutine, square and multiply over the public exponent after its leading one
+``POWER_PUBLIC``       subroutine of ``RSA_PUBLIC``, square and multiply over the public exponent
+                       after its leading one
 ``MODMUL``             one dual Montgomery product, for the lane tests
 ``EC_SIGN``            ECDSA sign: k = c mod n, blinding, k G, r, then s by Fermat inversion of k mod n
 ``EC_VERIFY``          ECDSA verify: Q and r, s range checks, w = s^-1, two ladders and one addition
@@ -1814,7 +1819,20 @@ Routine                Work
 
 The private exponentiation does the same operations for every exponent of a size, four
 squarings and one table multiplication per window over every bit of dp and dq, so its
-instruction sequence and its time do not depend on the key. The ECC routines only branch
+instruction sequence and its time do not depend on the key.
+
+The check of ``RSA_CRT`` runs at the half size on both lanes rather than as m^e mod n at
+the full size on lane 0, because a half-size product is about four times faster and the
+two sides run together. A copy of m, zero-extended to 2h+2 words, goes to each side and a
+wide product reduces it mod p and mod q. The power follows the bits of e as in
+``POWER_PUBLIC``, and its product with the base names the previous squaring as B, so it
+chains. c mod p and c mod q are formed again from the input the same way. Both residues are
+at most p (or q), so they agree when their difference mod p is 0 or p, and a second
+subtraction of p turns both cases into 0. Together the two sides give m^e = c mod n,
+because p and q are coprime. The time of the check depends only on e, because a fault found
+on side 0 still runs the compare of side 1 in as many steps. The sequencer's ROM had no
+room left after the RSA routines, so the check sits at the end of the ROM and in the spare
+entries after ``MODSQR``. The ECC routines only branch
 on public values (input checks, the bits of p - 2 and n - 2) and to a failing HALT, so an
 ECC job takes the same time for every scalar and random word.
 
@@ -1923,58 +1941,62 @@ finds the call stack empty and stops the run with the stack error, which the tes
 as the return. Results are compared with
 Python integers and with keys from the cryptography package.
 
-==================================  ==================================================================
-Test                                Checks
-==================================  ==================================================================
-``montgomery_random``               dual products at 256, 512, 1,024 and 2,048 bits, random and
-                                    extreme operands, result below 2N, time independent of the data
-``montgomery_top_word_extremes``    dual products at 256, 640, 1,024 and 2,048 bits with top words
-                                    of A and B of 0 and 1 and the largest and smallest moduli
-``montgomery_squaring``             dual squarings at 256 to 4,096 bits, odd word counts among them,
-                                    of 0, 1, N - 1, N, values up to 2N - 1, all-ones top words, bit
-                                    63 set in every word, the largest and smallest moduli, time
-                                    independent of the data
-``sequencer_loops_and_calls``       loop counts 0, 1 and 3, shared and separate loop ends, calls
-                                    from loops, a loop in a called routine, calls four deep, branches
-``sequencer_stack_limits``          loop and call stack overflow and return underflow stop with error
-``adder_operations``                modular add and subtract, shifts, compare flags
-``adder_copy_and_constant``         copies that zero-extend or stop short of the slot, a constant,
-                                    nothing written past the size, one read a word
-``rsa_crt_1024``                    RSA-1024 CRT with check against pow(c, d, n), edge messages
-``rsa_crt_timing_independent``      same cycle count for very different dp of one size
-``rsa_crt_fault_and_malformed``     a wrong dp gives fault, c = n gives malformed
-``rsa_crt_multiple_of_prime``       inputs p, q, k p, k q, n - p and n - q give pow(c, d, n) and
-                                    pass the check
-``rsa_public_1024``                 c^e mod n for e = 65537, 3 and 1
-``rsa_public_chained_products``     c^e mod n with e of all ones at 128 to 4,096 bits, whose squarings
-                                    take b0 n' and the top words from the product before them
-``rsa_crt_2048_cycles``             RSA-2048 CRT with check, result and cycle count (``ARR_LONG=1``)
-``rsa_crt_2048_target``             the cycle count against 400,000 (``ARR_LONG=1``)
-``rsa_crt_4096``                    RSA-4096 CRT with check (``ARR_LONG=1``)
-``rsa_private_and_public_jobs``     jobs from job port to completion, results written big-endian
-``rsa_job_failures``                corrupted wrap, wrong dp, c = n, bad size and operation, read
-                                    error, each with its status and no result written
-``key_material_cleared``            every operand bank reads zero after a private job
-``curve_setup``                     Montgomery forms of 1, b and G, p - 2, n - 2, the all-ones word
-``scalar_and_point_checks``         d of 0, n and n + 5 refused, 1 and n - 1 taken, points off the
-                                    curve or with a coordinate not below p refused
-``inversions``                      both Fermat inversions of 1, the largest value and a random one
-``blinding``                        k + b n for the largest and smallest k and b
-``point_add_and_double``            complete formulas with random Z, the point at infinity, P + P
-                                    and P + (-P)
-``ladder_and_affine``               k G for a blinded k, affine result, infinity fails its check
-``p384_ladder``                     the P-384 ladder (``ARR_LONG=1``)
-``ecdsa_sign_p256``                 (r, s) as FIPS 186-5 gives it for the nonce of the random words,
-                                    and the ``cryptography`` verifier accepts it
-``ecdsa_verify_p256``,              the package's signature accepted, and refused with ICV mismatch
-``ecdsa_verify_p256_changed``       when one bit of s is changed
-``ecdh_keygen_timing``              d G equal to the package's public key, the same cycle count for
-                                    two scalars with the same random words
-``ecdh_shared_held_random``         the package's shared secret, the job waiting on a held random
-                                    port, operand memory clear afterwards
-``ecc_job_failures``                each early ECC failure with its status and nothing written
-``ecc_p384_jobs``                   P-384 sign, verify and shared secret (``ARR_LONG=1``)
-==================================  ==================================================================
+======================================  ==================================================================
+Test                                    Checks
+======================================  ==================================================================
+``montgomery_random``                   dual products at 256, 512, 1,024 and 2,048 bits, random and
+                                        extreme operands, result below 2N, time independent of the data
+``montgomery_top_word_extremes``        dual products at 256, 640, 1,024 and 2,048 bits with top words
+                                        of A and B of 0 and 1 and the largest and smallest moduli
+``montgomery_squaring``                 dual squarings at 256 to 4,096 bits, odd word counts among them,
+                                        of 0, 1, N - 1, N, values up to 2N - 1, all-ones top words, bit
+                                        63 set in every word, the largest and smallest moduli, time
+                                        independent of the data
+``sequencer_loops_and_calls``           loop counts 0, 1 and 3, shared and separate loop ends, calls
+                                        from loops, a loop in a called routine, calls four deep, branches
+``sequencer_stack_limits``              loop and call stack overflow and return underflow stop with error
+``adder_operations``                    modular add and subtract, shifts, compare flags
+``adder_copy_and_constant``             copies that zero-extend or stop short of the slot, a constant,
+                                        nothing written past the size, one read a word
+``rsa_crt_1024``                        RSA-1024 CRT with check against pow(c, d, n), edge messages
+``rsa_crt_timing_independent``          same cycle count for very different dp of one size, and for a
+                                        check that fails on either side
+``rsa_crt_fault_and_malformed``         a wrong dp or dq gives fault, c = n gives malformed
+``rsa_crt_multiple_of_prime``           inputs p, q, k p, k q, n - p and n - q give pow(c, d, n) and
+                                        pass the check
+``rsa_public_1024``                     c^e mod n for e = 65537, 3 and 1
+``rsa_public_chained_products``         c^e mod n with e of all ones at 128 to 4,096 bits, whose squarings
+                                        take b0 n' and the top words from the product before them
+``rsa_crt_2048_cycles``                 RSA-2048 CRT with check, result and cycle count (``ARR_LONG=1``)
+``rsa_crt_2048_target``                 the cycle count against 400,000 (``ARR_LONG=1``)
+``rsa_crt_2048_long_public_exponent``   RSA-2048 CRT with check for e = 2^31 - 1 and 2^61 - 1
+                                        (``ARR_LONG=1``)
+``rsa_crt_2048_long_exponent_target``   both cycle counts against 400,000 (``ARR_LONG=1``)
+``rsa_crt_4096``                        RSA-4096 CRT with check (``ARR_LONG=1``)
+``rsa_private_and_public_jobs``         jobs from job port to completion, results written big-endian
+``rsa_job_failures``                    corrupted wrap, wrong dp, c = n, bad size and operation, read
+                                        error, each with its status and no result written
+``key_material_cleared``                every operand bank reads zero after a private job
+``curve_setup``                         Montgomery forms of 1, b and G, p - 2, n - 2, the all-ones word
+``scalar_and_point_checks``             d of 0, n and n + 5 refused, 1 and n - 1 taken, points off the
+                                        curve or with a coordinate not below p refused
+``inversions``                          both Fermat inversions of 1, the largest value and a random one
+``blinding``                            k + b n for the largest and smallest k and b
+``point_add_and_double``                complete formulas with random Z, the point at infinity, P + P
+                                        and P + (-P)
+``ladder_and_affine``                   k G for a blinded k, affine result, infinity fails its check
+``p384_ladder``                         the P-384 ladder (``ARR_LONG=1``)
+``ecdsa_sign_p256``                     (r, s) as FIPS 186-5 gives it for the nonce of the random words,
+                                        and the ``cryptography`` verifier accepts it
+``ecdsa_verify_p256``,                  the package's signature accepted, and refused with ICV mismatch
+``ecdsa_verify_p256_changed``           when one bit of s is changed
+``ecdh_keygen_timing``                  d G equal to the package's public key, the same cycle count for
+                                        two scalars with the same random words
+``ecdh_shared_held_random``             the package's shared secret, the job waiting on a held random
+                                        port, operand memory clear afterwards
+``ecc_job_failures``                    each early ECC failure with its status and nothing written
+``ecc_p384_jobs``                       P-384 sign, verify and shared secret (``ARR_LONG=1``)
+======================================  ==================================================================
 
 Reset and soft reset
 --------------------

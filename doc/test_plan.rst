@@ -136,10 +136,11 @@ Testbench                   What it covers
 ``dv/unit/pka``             Montgomery products at 256 to 2,048 bits and squarings at 256 to
                             4,096 bits with edge operands against Python integers, adder and
                             shifter, loop and call-stack corner cases, RSA-1024 CRT with
-                            its check and the public operation against ``pow``, a wrong dp, an
-                            input not below n, inputs that are multiples of p or q, timing
-                            independence of the exponent, the RSA-2048
-                            cycle count, and whole jobs with the testbench as DMA and key store
+                            its check and the public operation against ``pow``, a wrong dp or
+                            dq, an input not below n, inputs that are multiples of p or q,
+                            timing independence of the exponent and of the check's outcome, the
+                            RSA-2048 cycle count for e = 65,537, 2^31 - 1 and 2^61 - 1, and
+                            whole jobs with the testbench as DMA and key store
                             (AES Key Wrap, corrupted wraps, read errors, memory cleared after).
                             ECC on P-256: each routine against Python integers (curve setup,
                             scalar and point checks, both Fermat inversions, blinding, complete

@@ -1,5 +1,6 @@
 """PKA core: the RSA routines against Python integers and the cryptography package."""
 
+import math
 import os
 import random
 
@@ -15,6 +16,40 @@ PRIME_R2, Q_INVERSE, MODULUS_R2 = 0, 2, 3
 RESULT = 5
 
 
+def probable_prime(rng, bits):
+    """A prime of exactly bits bits, by Miller-Rabin with 40 random bases."""
+    while True:
+        candidate = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
+        odd, shift = candidate - 1, 0
+        while odd % 2 == 0:
+            odd, shift = odd // 2, shift + 1
+        for _ in range(40):
+            x = pow(rng.randrange(2, candidate - 1), odd, candidate)
+            if x in (1, candidate - 1):
+                continue
+            for _ in range(shift - 1):
+                x = x * x % candidate
+                if x == candidate - 1:
+                    break
+            else:
+                break
+        else:
+            return candidate
+
+
+def key_with_exponent(rng, bits, e):
+    """An RSA key with public exponent e, which the cryptography package does not generate."""
+    while True:
+        p, q = probable_prime(rng, bits // 2), probable_prime(rng, bits // 2)
+        if p != q and math.gcd(e, (p - 1) * (q - 1)) == 1:
+            break
+    p, q = max(p, q), min(p, q)
+    d = pow(e, -1, (p - 1) * (q - 1))
+    numbers = rsa.RSAPrivateNumbers(p, q, d, d % (p - 1), d % (q - 1), pow(q, -1, p),
+                                    rsa.RSAPublicNumbers(e, p * q))
+    return numbers.private_key()
+
+
 def crt_layout(bits):
     half = bits // 128
     slot_shift = max(5, (2 * half + 3 - 1).bit_length())
@@ -22,7 +57,7 @@ def crt_layout(bits):
     return half, slot_shift, table_shift
 
 
-async def load_rsa(core, key, message, dp=None):
+async def load_rsa(core, key, message, dp=None, dq=None):
     numbers = key.private_numbers()
     p, q, n, e = numbers.p, numbers.q, numbers.public_numbers.n, numbers.public_numbers.e
     half = core.half_words
@@ -33,7 +68,7 @@ async def load_rsa(core, key, message, dp=None):
     await core.write_slot(0, MODULUS, INPUT, message)
     await core.write_slot(0, MODULUS, MODULUS_SLOT, n, nprime_of=n)
     await core.write_slot(1, MODULUS, PRIME, q, nprime_of=q)
-    await core.write_slot(1, MODULUS, EXPONENT, numbers.dmq1)
+    await core.write_slot(1, MODULUS, EXPONENT, numbers.dmq1 if dq is None else dq)
     await core.write_slot(1, MODULUS, INPUT, message)
     await core.write_slot(1, MODULUS, PUBLIC_EXPONENT, e)
     await core.write_slot(0, FACTOR, PRIME_R2, r_half * r_half % p)
@@ -42,8 +77,8 @@ async def load_rsa(core, key, message, dp=None):
     await core.write_slot(1, FACTOR, PRIME_R2, r_half * r_half % q)
 
 
-async def crt_run(dut, core, key, message, dp=None):
-    await load_rsa(core, key, message, dp)
+async def crt_run(dut, core, key, message, dp=None, dq=None):
+    await load_rsa(core, key, message, dp, dq)
     status, error, cycles = await core.run(RSA_CRT, limit=6_000_000)
     assert error == 0
     return status, cycles
@@ -74,7 +109,8 @@ async def rsa_crt_1024(dut):
 
 @cocotb.test()
 async def rsa_crt_timing_independent(dut):
-    """Exponents of one size with very different bit patterns take the same cycles."""
+    """Exponents of one size with very different bit patterns take the same cycles, whether
+    the check passes or finds a fault on either side."""
     half, slot_shift, table_shift = crt_layout(1024)
     core = PkaCore(dut, half, slot_shift, table_shift)
     await core.reset()
@@ -86,12 +122,14 @@ async def rsa_crt_timing_independent(dut):
     for dp in (numbers.dmp1, 1, (1 << (p.bit_length() - 1)) - 1, (1 << (p.bit_length() - 2)) | 1):
         _, cycles = await crt_run(dut, core, key, message, dp)
         counts.append(cycles)
+    _, cycles = await crt_run(dut, core, key, message, dq=1)
+    counts.append(cycles)
     assert len(set(counts)) == 1, f"cycles differ with the exponent: {counts}"
 
 
 @cocotb.test()
 async def rsa_crt_fault_and_malformed(dut):
-    """A wrong dp fails the public-exponent check, and an input not below n is malformed."""
+    """A wrong dp or dq fails the public-exponent check, and an input not below n is malformed."""
     half, slot_shift, table_shift = crt_layout(1024)
     core = PkaCore(dut, half, slot_shift, table_shift)
     await core.reset()
@@ -99,6 +137,8 @@ async def rsa_crt_fault_and_malformed(dut):
     numbers = key.private_numbers()
     n = numbers.public_numbers.n
     status, _ = await crt_run(dut, core, key, 99, dp=numbers.dmp1 ^ 2)
+    assert status == HALT_FAULT
+    status, _ = await crt_run(dut, core, key, 99, dq=numbers.dmq1 ^ 2)
     assert status == HALT_FAULT
     status, _ = await crt_run(dut, core, key, n)
     assert status == HALT_MALFORMED
@@ -204,6 +244,36 @@ async def rsa_crt_2048_target(dut):
     """The RSA-2048 CRT operation with its check takes at most 400,000 cycles on the core."""
     assert "rsa2048_crt" in measured, "rsa_crt_2048_cycles did not run first"
     assert measured["rsa2048_crt"] <= 400_000
+
+
+# The key record holds e as one 64-bit word. The check's time grows with the one bits of e,
+# and 2^61 - 1 is a prime with 61 of them.
+@cocotb.test(skip=SHORT_RUN)
+async def rsa_crt_2048_long_public_exponent(dut):
+    """RSA-2048 CRT with its check for e = 2^31 - 1 and e = 2^61 - 1: results and cycles."""
+    half, slot_shift, table_shift = crt_layout(2048)
+    core = PkaCore(dut, half, slot_shift, table_shift)
+    await core.reset()
+    rng = random.Random(41)
+    for e in ((1 << 31) - 1, (1 << 61) - 1):
+        key = key_with_exponent(rng, 2048, e)
+        numbers = key.private_numbers()
+        n, d = numbers.public_numbers.n, numbers.d
+        message = rng.randrange(n)
+        status, cycles = await crt_run(dut, core, key, message)
+        assert status == HALT_OK
+        assert await core.read_value(0, WORK, RESULT, 2 * half) == pow(message, d, n)
+        measured[f"rsa2048_crt_e{e.bit_length()}"] = cycles
+        dut._log.info("RSA-2048 CRT with check, e = %#x: %d cycles", e, cycles)
+
+
+@cocotb.test(skip=SHORT_RUN)
+async def rsa_crt_2048_long_exponent_target(dut):
+    """The RSA-2048 CRT operation with its check takes at most 400,000 cycles on the core for
+    these exponents as well."""
+    assert "rsa2048_crt_e61" in measured, "rsa_crt_2048_long_public_exponent did not run first"
+    assert measured["rsa2048_crt_e31"] <= 400_000
+    assert measured["rsa2048_crt_e61"] <= 400_000
 
 
 @cocotb.test(skip=SHORT_RUN)
