@@ -1567,6 +1567,13 @@ checker asserts it. A multiplication reads B and N every cycle, so they must sit
 different banks. A is read once a row in a slot with no other read and can share a bank
 with either.
 
+The writes of the job front end and the ECC loads reach the memory through a register in
+``arr_pka``, because their valids follow the unwrap and random-word handshakes at the
+ports in the same cycle, and the crossbar and macro address decode behind them did not fit
+in the cycle (−177 ps from ``keys_pka_unwrap_req_ready`` at the end of synthesis). The
+front end starts a routine or a clear at least two cycles after its last word, so the
+later write is never overtaken.
+
 For an RSA-CRT job the memory holds:
 
 ===========  ====================================  ===================================
@@ -1702,10 +1709,10 @@ lanes, and the check 16 squarings and 5 products at 1,024 bits on both lanes. Th
 grows with the one bits of e, which the key record allows up to 64 bits long: the operation
 takes 362,370 cycles for e = 2^31 - 1 and 379,380 for e = 2^61 - 1
 (``rsa_crt_2048_long_public_exponent``). With the check at 2,048 bits on one lane, the
-operation took 361,494 cycles for e = 65,537. At the top level,
-from the doorbell write to the completion record, the operation takes 382,197 cycles
-(``dv/tb/test_top.py``, ``top_pka.target3_rsa2048``), of which the key record's unwrap
-takes most of the 20,700 cycles outside the core.
+operation took 361,494 cycles for e = 65,537. At the top level, from the doorbell write to
+the completion record, the operation takes 371,805 cycles (``dv/tb/test_top.py``,
+``top_pka.target3_rsa2048``), of which the key record's unwrap takes most of the 20,700
+cycles outside the core.
 
 The 64x64 multiplier has four stages: operand registers, sixteen 16x16 partial products,
 a four-level carry-save tree that packs the products into seven rows and compresses them

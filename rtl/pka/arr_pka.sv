@@ -47,6 +47,7 @@ module arr_pka
   logic [WORD_W-1:0] host_read_data;
   mem_write_t host_write;
   mem_write_t host_mirror_write;
+  mem_write_t job_mirror_write;
   logic clear_valid;
   logic [BANK_ADDR_W-1:0] clear_offset;
   logic curve_start;
@@ -59,11 +60,17 @@ module arr_pka
   mem_write_t job_write;
   mem_write_t load_write;
 
-  // The front end and the ECC loads never write in the same cycle
-  always_comb begin
-    host_write = job_write;
-    if (load_write.valid) begin
-      host_write = load_write;
+  // Memory writes of the front end and the ECC loads get a register stage, because their
+  // valids follow the unwrap and random-word handshakes at the ports in the same cycle. Both
+  // are delayed alike, and the front end starts a routine or a clear at least two cycles
+  // after its last word. The front end and the ECC loads never write in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_write <= '0;
+      host_mirror_write <= '0;
+    end else begin
+      host_write <= load_write.valid ? load_write : job_write;
+      host_mirror_write <= job_mirror_write;
     end
   end
 
@@ -106,7 +113,7 @@ module arr_pka
       .host_read        (host_read),
       .host_read_data   (host_read_data),
       .host_write       (job_write),
-      .host_mirror_write(host_mirror_write),
+      .host_mirror_write(job_mirror_write),
       .clear_valid      (clear_valid),
       .clear_offset     (clear_offset),
       .curve_start      (curve_start),
