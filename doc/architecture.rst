@@ -1826,22 +1826,22 @@ Routine                Work
 
 The private exponentiation does the same operations for every exponent of a size, four
 squarings and one table multiplication per window over every bit of dp and dq, so its
-instruction sequence and its time do not depend on the key.
+instruction sequence and its time do not depend on the key. The ECC routines only branch on
+public values (input checks, the bits of p - 2 and n - 2) and to a failing HALT, so an ECC
+job takes the same time for every scalar and random word.
 
 The check of ``RSA_CRT`` runs at the half size on both lanes rather than as m^e mod n at
-the full size on lane 0, because a half-size product is about four times faster and the
-two sides run together. A copy of m, zero-extended to 2h+2 words, goes to each side and a
-wide product reduces it mod p and mod q. The power follows the bits of e as in
-``POWER_PUBLIC``, and its product with the base names the previous squaring as B, so it
-chains. c mod p and c mod q are formed again from the input the same way. Both residues are
-at most p (or q), so they agree when their difference mod p is 0 or p, and a second
-subtraction of p turns both cases into 0. Together the two sides give m^e = c mod n,
-because p and q are coprime. The time of the check depends only on e, because a fault found
-on side 0 still runs the compare of side 1 in as many steps. The sequencer's ROM had no
-room left after the RSA routines, so the check sits at the end of the ROM and in the spare
-entries after ``MODSQR``. The ECC routines only branch
-on public values (input checks, the bits of p - 2 and n - 2) and to a failing HALT, so an
-ECC job takes the same time for every scalar and random word.
+the full size on lane 0, because a half-size product is about four times faster and the two
+sides run together. A copy of m, zero-extended to 2h+2 words, goes to each side and a wide
+product reduces it mod p and mod q. The power follows the bits of e as in ``POWER_PUBLIC``,
+and its product with the base names the previous squaring as B, so it chains. c mod p and c
+mod q are formed again from the input the same way. Both residues are at most p (or q), so
+they agree when their difference mod p is 0 or p, and a second subtraction of p turns both
+cases into 0. Together the two sides give m^e = c mod n, because p and q are coprime. The
+time of the check depends only on e, because a fault found on side 0 still runs the compare
+of side 1 in as many steps. The sequencer's ROM had no room left after the RSA routines, so
+the check sits after ``EC_SHARED`` at the end of the ROM and in spare entries among the
+test routines.
 
 ECC values are kept in the Montgomery domain and below the modulus. A product lands in a
 scratch slot below 2p and a ``MODADD`` with zero brings it below p on its way to its

@@ -371,11 +371,11 @@ package arr_pka_ucode_pkg;
   localparam logic [PC_W-1:0] POWER_SKIP = 9'd73;
   localparam logic [PC_W-1:0] POWER_END = 9'd74;
   localparam logic [PC_W-1:0] MODMUL = 9'd78;
-  localparam logic [PC_W-1:0] CRT_CHECK_COMPARE_Q = 9'd154;
-  localparam logic [PC_W-1:0] CRT_CHECK_FAULT_P = 9'd157;
-  localparam logic [PC_W-1:0] CRT_CHECK_POWER = 9'd489;
-  localparam logic [PC_W-1:0] CRT_CHECK_SKIP = 9'd500;
-  localparam logic [PC_W-1:0] CRT_CHECK_END = 9'd502;
+  localparam logic [PC_W-1:0] CRT_CHECK_FAULT_P = 9'd138;
+  localparam logic [PC_W-1:0] CRT_CHECK_COMPARE = 9'd154;
+  localparam logic [PC_W-1:0] CRT_CHECK_POWER = 9'd492;
+  localparam logic [PC_W-1:0] CRT_CHECK_SKIP = 9'd503;
+  localparam logic [PC_W-1:0] CRT_CHECK_END = 9'd505;
   localparam logic [PC_W-1:0] TEST_FLOW = 9'd80;
   localparam logic [PC_W-1:0] TEST_ADD_TWO = 9'd114;
   localparam logic [PC_W-1:0] TEST_LOOP_SUB = 9'd117;
@@ -1002,44 +1002,43 @@ package arr_pka_ucode_pkg;
       9'd75: return mul(X0, ONE, MODULUS, X1, SIZE_FULL_LAZY, SIZE_FULL_LAZY, 1'b0);
       9'd76: return RET;
 
-      // The compares of the check. A fault found on side 0 still compares side 1 and takes as
-      // many steps, so the time does not depend on the result.
-      9'd154: return adder(OP_CMP, TEMP_C_SIDE1, ONE_SIDE1, Q_PRIME, TEMP_B_SIDE1, SIZE_HALF_LAZY);
-      9'd155: return branch(COND_NOT_LESS, CRT_FAULT);
-      9'd156: return halt(HALT_OK);
-      9'd157: return branch(COND_ALWAYS, 9'd158);
-      9'd158: return adder(OP_CMP, TEMP_C_SIDE1, ONE_SIDE1, Q_PRIME, TEMP_B_SIDE1, SIZE_HALF_LAZY);
-      9'd159: return branch(COND_ALWAYS, CRT_FAULT);
+      // The end of the check's compares. A fault found on side 0 still compares side 1 and
+      // takes as many steps, so the time does not depend on the result.
+      9'd138: return adder(OP_CMP, TEMP_C_SIDE1, ONE_SIDE1, Q_PRIME, TEMP_B_SIDE1, SIZE_HALF_LAZY);
+      9'd139: return branch(COND_ALWAYS, CRT_FAULT);
+      9'd154: return adder(OP_MODSUB, TEMP_B_SIDE1, Q_PRIME, Q_PRIME, TEMP_C_SIDE1, SIZE_HALF_LAZY);
+      9'd155: return adder(OP_CMP, TEMP_C, ONE, PRIME, TEMP_B, SIZE_HALF_LAZY);
+      9'd156: return branch(COND_NOT_LESS, CRT_CHECK_FAULT_P);
+      9'd157: return adder(OP_CMP, TEMP_C_SIDE1, ONE_SIDE1, Q_PRIME, TEMP_B_SIDE1, SIZE_HALF_LAZY);
+      9'd158: return branch(COND_NOT_LESS, CRT_FAULT);
+      9'd159: return halt(HALT_OK);
 
       // The check's power on both sides: X1 = RESULT^e mod p, at most p. The product with
       // BASE_MONT names X1 as B, so that it chains on the squaring before it.
-      9'd489: return mul(TEMP_B, PRIME_R2, PRIME, BASE_MONT, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
-      9'd490: return exponent_op(OP_EXPINIT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd491: return exponent_op(OP_EXPLOAD, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd492: return exponent_op(OP_EXPNORM, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd493: return copy(BASE_MONT, SIZE_HALF_LAZY, X0, SIZE_HALF_LAZY);
-      9'd494: return copy(BASE_MONT_SIDE1, SIZE_HALF_LAZY, X0_SIDE1, SIZE_HALF_LAZY);
-      9'd495: return loop(COUNT_EXP_BITS, 8'd0, SIZE_ONE, CRT_CHECK_END);
-      9'd496: return square(X0, X1);
-      9'd497: return branch(COND_EXP_CLEAR, CRT_CHECK_SKIP);
-      9'd498: return mul(BASE_MONT, X1, PRIME, X0, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
-      9'd499: return branch(COND_ALWAYS, CRT_CHECK_END);
-      9'd500: return copy(X1, SIZE_HALF_LAZY, X0, SIZE_HALF_LAZY);
-      9'd501: return copy(X1_SIDE1, SIZE_HALF_LAZY, X0_SIDE1, SIZE_HALF_LAZY);
-      9'd502: return exponent_op(OP_EXPSHIFT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
-      9'd503: return mul(X0, ONE, PRIME, X1, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
+      9'd492: return mul(TEMP_B, PRIME_R2, PRIME, BASE_MONT, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
+      9'd493: return exponent_op(OP_EXPINIT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd494: return exponent_op(OP_EXPLOAD, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd495: return exponent_op(OP_EXPNORM, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd496: return copy(BASE_MONT, SIZE_HALF_LAZY, X0, SIZE_HALF_LAZY);
+      9'd497: return copy(BASE_MONT_SIDE1, SIZE_HALF_LAZY, X0_SIDE1, SIZE_HALF_LAZY);
+      9'd498: return loop(COUNT_EXP_BITS, 8'd0, SIZE_ONE, CRT_CHECK_END);
+      9'd499: return square(X0, X1);
+      9'd500: return branch(COND_EXP_CLEAR, CRT_CHECK_SKIP);
+      9'd501: return mul(BASE_MONT, X1, PRIME, X0, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
+      9'd502: return branch(COND_ALWAYS, CRT_CHECK_END);
+      9'd503: return copy(X1, SIZE_HALF_LAZY, X0, SIZE_HALF_LAZY);
+      9'd504: return copy(X1_SIDE1, SIZE_HALF_LAZY, X0_SIDE1, SIZE_HALF_LAZY);
+      9'd505: return exponent_op(OP_EXPSHIFT, PUBLIC_EXPONENT, SIZE_ONE, 1'b0);
+      9'd506: return mul(X0, ONE, PRIME, X1, SIZE_HALF_LAZY, SIZE_HALF_LAZY, 1'b1);
 
       // Input mod p, at most p. Two values of at most p agree mod p when their difference
       // mod p is 0 or p, and subtracting p once more makes both of those 0.
-      9'd504: return mul(INPUT, PRIME_R2, PRIME, TEMP_A, SIZE_FULL_WIDE, SIZE_HALF_LAZY, 1'b1);
-      9'd505: return adder(OP_MODSUB, X1, TEMP_A, PRIME, TEMP_B, SIZE_HALF_LAZY);
-      9'd506: return adder(OP_MODSUB, TEMP_B, PRIME, PRIME, TEMP_C, SIZE_HALF_LAZY);
-      9'd507:
+      9'd507: return mul(INPUT, PRIME_R2, PRIME, TEMP_A, SIZE_FULL_WIDE, SIZE_HALF_LAZY, 1'b1);
+      9'd508: return adder(OP_MODSUB, X1, TEMP_A, PRIME, TEMP_B, SIZE_HALF_LAZY);
+      9'd509: return adder(OP_MODSUB, TEMP_B, PRIME, PRIME, TEMP_C, SIZE_HALF_LAZY);
+      9'd510:
       return adder(OP_MODSUB, X1_SIDE1, TEMP_A_SIDE1, Q_PRIME, TEMP_B_SIDE1, SIZE_HALF_LAZY);
-      9'd508: return adder(OP_MODSUB, TEMP_B_SIDE1, Q_PRIME, Q_PRIME, TEMP_C_SIDE1, SIZE_HALF_LAZY);
-      9'd509: return adder(OP_CMP, TEMP_C, ONE, PRIME, TEMP_B, SIZE_HALF_LAZY);
-      9'd510: return branch(COND_NOT_LESS, CRT_CHECK_FAULT_P);
-      9'd511: return branch(COND_ALWAYS, CRT_CHECK_COMPARE_Q);
+      9'd511: return branch(COND_ALWAYS, CRT_CHECK_COMPARE);
 
       // One Montgomery product on both sides, for the multiplier tests:
       // X1 = X0 * TEMP_A * 2^(-64 rows) mod PRIME
