@@ -159,24 +159,47 @@ register pipeline (decode, read, write-back), so a write with partial strobes me
 the current value. A register access held from the first cycle after ``rst_n`` rises is
 accepted on the third clock edge.
 
-Ring state sits in ``arr_host_rings``. The pointers, sizes, limits, weights, command
-state and interrupt coalescing are flops (about 15k bits for 64 rings), because the fetch
-arbiter, the eligibility check and the interrupt timers look at every ring in every
-cycle. Each update is decoded locally from the ring number of its event, so there is no
-search over rings. The ring state also tracks the in-flight count, the CQ entries
+Ring state sits in ``arr_host_rings``. What the eligibility check, the slot accounting and
+the interrupt timers look at in every cycle is kept in flops: the pointers, sizes,
+in-flight counts and limits, the command state, the interrupt enable, count and timer
+countdown. Each update is decoded locally from the ring number of its event, so there is
+no search over rings. The ring state also tracks the in-flight count, the CQ entries
 reserved by jobs in flight and the slot accounting (two slots owned by each ring, the
 rest shared).
 
-The ring and CQ base addresses and the interrupt address and data are only read one ring
-at a time, so they are kept in two RAMs of 64 words (116 and 96 bits). The base RAM is
-read, in this order of priority, by a CQ write error (for the error address), by the
-fetch snapshot and by register accesses. A snapshot that loses waits one cycle. The
-interrupt RAM is read by the message writer ahead of register accesses. A register
-access reads its word while the request enters the decode stage, and if the RAM is
-taken in that cycle, the decode stage holds until the read is done. A register write
+Everything that is read one ring at a time is kept in RAMs of 64 words:
+
+==================  ======================================  ====================================
+RAM                 Contents                                Read by
+==================  ======================================  ====================================
+``addr_ram``        ring and CQ base, weight (124 bits)     CQ write error, fetch snapshot,
+                                                            register accesses
+``irq_ram``         interrupt address and data, threshold,  message writer, register accesses
+                    timer (136 bits)
+``coalesce_ram``    copy of the threshold and timer         the retire path
+``error_ram``       index of the first undelivered          register accesses
+                    descriptor
+==================  ======================================  ====================================
+
+The base RAM is read, in this order of priority, by a CQ write error (for the error
+address), by the fetch snapshot and by register accesses. A snapshot that loses waits one
+cycle. The interrupt RAM is read by the message writer ahead of register accesses. A
+register access reads its word while the request enters the decode stage, and if the RAM
+is taken in that cycle, the decode stage holds until the read is done. A register write
 merges its field into the word that its own read returned, and only one access is in
-flight at a time, so the word cannot change in between. A RAM word reads as zero until
-its ring first writes it, which gives the reset value without clearing the RAM.
+flight at a time, so the word cannot change in between. A RAM word reads as its reset
+value until its ring first writes it, which saves clearing the RAM. The two small RAMs
+are built from macros as well (``ALWAYS_MACRO``), because their flop versions cost more
+cells than the macro.
+
+The weight reaches the fetch with the snapshot, so the weighted round-robin arbiter
+only tells the fetch whether the current holder goes on. The coalescing threshold and
+timer of a ring are read when the scheduler reports a retire for it, one cycle ahead of
+the count update. A ring's timer is loaded from ``IRQ_TIMER`` when its first record is
+counted and counts down from there, so a new ``IRQ_TIMER`` value takes effect from the
+next counted record, and a new threshold from the next retire. The error index is
+written by the first CQ write error of a ring, and the ring's error flag is sampled with
+the read, so a register read that meets the write sees neither.
 
 ``arr_host_fetch`` picks a ring with ``arr_wrr_arb``, takes a snapshot of its
 state, sizes the burst (1 to 4 descriptors) and commits it. The commit reserves in-flight

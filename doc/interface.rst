@@ -526,7 +526,9 @@ With ``IRQ_CFG.ENABLE`` set, the ring counts records written since its last inte
 When the count reaches the threshold, or ``IRQ_TIMER`` cycles after the first counted
 record, the block writes the 4-byte ``IRQ_DATA`` to ``IRQ_ADDR`` on the memory port and
 clears the count. Under continuous load a ring sends at most one interrupt per threshold
-records.
+records. A new threshold is compared from the next record counted. A new ``IRQ_TIMER``
+value applies from the next first counted record, so a timer that is already running
+keeps the value it started with.
 
 Ring commands
 ~~~~~~~~~~~~~

@@ -1,8 +1,12 @@
 // Two-port RAM wrapper, one read and one write port, one-cycle read latency
 module arr_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 256,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned DEPTH        = 256,
+    // A macro even at 4,096 bits or less. Only synthesis reads it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          ALWAYS_MACRO = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              write_enable,
@@ -18,7 +22,7 @@ module arr_ram_1r1w #(
   // inject errors and check clearing through memory. dv/unit/common runs the tiling.
 `ifdef SYNTHESIS
   localparam int unsigned MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH) > MACRO_MIN_BITS;
+  localparam bit USE_MACRO = ALWAYS_MACRO || ((WIDTH * DEPTH) > MACRO_MIN_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -1,27 +1,29 @@
 // Weighted round-robin arbiter
 //
 // The winner keeps the grant until it has taken its weight in units or stops
-// requesting, then the pointer moves past it. The consumer may settle a grant
-// some cycles after it was given, so advance names the granted index, the
-// credit that came with the grant and the units taken (1 to that credit).
-// Between a grant and its advance the consumer must not take another grant.
+// requesting, then the pointer moves past it. The consumer looks up the weight of
+// a new winner itself, so a grant only says whether the holder goes on and with
+// how much credit left. The consumer may settle a grant some cycles after it was
+// given, so advance names the granted index, the credit that came with the grant
+// and the units taken (1 to that credit). Between a grant and its advance the
+// consumer must not take another grant.
 module arr_wrr_arb #(
     parameter int unsigned N = 4,
     parameter int unsigned WEIGHT_W = 8,
     localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic [       N-1:0]               request,
-    input  logic [       N-1:0][WEIGHT_W-1:0] weight,
-    output logic [       N-1:0]               grant,
-    output logic [ INDEX_W-1:0]               grant_index,
-    output logic                              grant_valid,
-    output logic [WEIGHT_W-1:0]               grant_credit,
-    input  logic                              advance,
-    input  logic [ INDEX_W-1:0]               advance_index,
-    input  logic [WEIGHT_W-1:0]               advance_credit,
-    input  logic [WEIGHT_W-1:0]               advance_count
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic [       N-1:0] request,
+    output logic [       N-1:0] grant,
+    output logic [ INDEX_W-1:0] grant_index,
+    output logic                grant_valid,
+    output logic                grant_held,
+    output logic [WEIGHT_W-1:0] grant_held_credit,
+    input  logic                advance,
+    input  logic [ INDEX_W-1:0] advance_index,
+    input  logic [WEIGHT_W-1:0] advance_credit,
+    input  logic [WEIGHT_W-1:0] advance_count
 );
 
   logic [N-1:0] mask;
@@ -34,7 +36,6 @@ module arr_wrr_arb #(
   logic [INDEX_W-1:0] holder_index;
   logic [WEIGHT_W-1:0] holder_credit;
   logic holder_requesting;
-  logic [WEIGHT_W-1:0] granted_weight;
 
   // Round-robin pick
   assign masked_request = request & mask;
@@ -57,25 +58,15 @@ module arr_wrr_arb #(
 
   always_comb begin
     grant_index = '0;
-    granted_weight = '0;
     for (int i = 0; i < N; i++) begin
       if (grant[i]) begin
         grant_index = grant_index | INDEX_W'(i);
-        granted_weight = granted_weight | weight[i];
       end
     end
   end
 
-  // A weight of 0 counts as 1
-  always_comb begin
-    if (holder_requesting) begin
-      grant_credit = holder_credit;
-    end else if (granted_weight == '0) begin
-      grant_credit = WEIGHT_W'(1);
-    end else begin
-      grant_credit = granted_weight;
-    end
-  end
+  assign grant_held = holder_requesting;
+  assign grant_held_credit = holder_credit;
 
   // Holder and pointer update
   assign advance_onehot = N'(1) << advance_index;

@@ -1,12 +1,11 @@
 // Credit rules of the weighted arbiter
 module arr_wrr_arb_checker #(
-    parameter int unsigned N = 4,
     parameter int unsigned WEIGHT_W = 8
 ) (
     input logic                clk,
     input logic                rst_n,
-    input logic [       N-1:0] request,
-    input logic [WEIGHT_W-1:0] grant_credit,
+    input logic                grant_held,
+    input logic [WEIGHT_W-1:0] grant_held_credit,
     input logic                advance,
     input logic [WEIGHT_W-1:0] advance_credit,
     input logic [WEIGHT_W-1:0] advance_count,
@@ -14,8 +13,8 @@ module arr_wrr_arb_checker #(
     input logic [WEIGHT_W-1:0] holder_credit
 );
 
-  assert_credit_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) (request != '0) |-> (grant_credit != '0));
+  assert_held_credit_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_held |-> (grant_held_credit != '0));
 
   assert_advance_within_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -27,18 +26,17 @@ module arr_wrr_arb_checker #(
 endmodule
 
 bind arr_wrr_arb arr_wrr_arb_checker #(
-    .N       (N),
     .WEIGHT_W(WEIGHT_W)
 ) checker_inst (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .request       (request),
-    .grant_credit  (grant_credit),
-    .advance       (advance),
-    .advance_credit(advance_credit),
-    .advance_count (advance_count),
-    .holder_valid  (holder_valid),
-    .holder_credit (holder_credit)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .grant_held       (grant_held),
+    .grant_held_credit(grant_held_credit),
+    .advance          (advance),
+    .advance_credit   (advance_credit),
+    .advance_count    (advance_count),
+    .holder_valid     (holder_valid),
+    .holder_credit    (holder_credit)
 );
 
 // The grant rules of the plain arbiter hold here too

@@ -140,7 +140,6 @@ module arr_host
   // Fetch and ring state
   logic [NUM_RINGS-1:0] ring_eligible;
   logic [NUM_RINGS-1:0] ring_can_fetch;
-  logic [NUM_RINGS-1:0][7:0] ring_weight;
   logic snap_valid;
   logic [RING_W-1:0] snap_ring;
   logic snap_stall;
@@ -345,7 +344,6 @@ module arr_host
       .reg_read_data              (ring_read_data),
       .ring_eligible              (ring_eligible),
       .ring_can_fetch             (ring_can_fetch),
-      .ring_weight                (ring_weight),
       .snap_valid                 (snap_valid),
       .snap_ring                  (snap_ring),
       .snap_stall                 (snap_stall),
@@ -379,7 +377,6 @@ module arr_host
       .rst_n                 (core_rst_n),
       .ring_eligible         (ring_eligible),
       .ring_can_fetch        (ring_can_fetch),
-      .ring_weight           (ring_weight),
       .snap_valid            (snap_valid),
       .snap_ring             (snap_ring),
       .snap_stall            (snap_stall),

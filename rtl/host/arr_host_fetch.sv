@@ -15,17 +15,16 @@ module arr_host_fetch
     input logic clk,
     input logic rst_n,
 
-    input  logic           [ NUM_RINGS-1:0]      ring_eligible,
-    input  logic           [ NUM_RINGS-1:0]      ring_can_fetch,
-    input  logic           [ NUM_RINGS-1:0][7:0] ring_weight,
-    output logic                                 snap_valid,
-    output logic           [    RING_W-1:0]      snap_ring,
-    input  logic                                 snap_stall,
-    input  ring_snapshot_t                       snapshot,
-    input  logic           [INFLIGHT_W-1:0]      shared_free,
-    output logic                                 issue_valid,
-    output logic           [    RING_W-1:0]      issue_ring,
-    output logic           [   BURST_W-1:0]      issue_count,
+    input  logic           [ NUM_RINGS-1:0] ring_eligible,
+    input  logic           [ NUM_RINGS-1:0] ring_can_fetch,
+    output logic                            snap_valid,
+    output logic           [    RING_W-1:0] snap_ring,
+    input  logic                            snap_stall,
+    input  ring_snapshot_t                  snapshot,
+    input  logic           [INFLIGHT_W-1:0] shared_free,
+    output logic                            issue_valid,
+    output logic           [    RING_W-1:0] issue_ring,
+    output logic           [   BURST_W-1:0] issue_count,
 
     output logic         host_dma_rd_cmd_valid,
     input  logic         dma_host_rd_cmd_ready,
@@ -53,13 +52,17 @@ module arr_host_fetch
   logic [NUM_RINGS-1:0] arb_request;
   logic [RING_IDX_W-1:0] arb_index;
   logic arb_valid;
-  logic [7:0] arb_credit;
+  logic arb_held;
+  logic [7:0] arb_held_credit;
 
   logic pick_valid;
   logic [RING_W-1:0] pick_ring;
-  logic [7:0] pick_credit;
+  logic pick_held;
+  logic [7:0] pick_held_credit;
   logic snap_stage_valid;
   logic [RING_W-1:0] snap_stage_ring;
+  logic snap_stage_held;
+  logic [7:0] snap_stage_held_credit;
   logic [7:0] snap_stage_credit;
 
   // Sizing
@@ -128,21 +131,21 @@ module arr_host_fetch
       .N       (NUM_RINGS),
       .WEIGHT_W(8)
   ) arbiter (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .request       (arb_request),
-      .weight        (ring_weight),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .request          (arb_request),
       // The index is enough, the one-hot grant is left open
       /* verilator lint_off PINCONNECTEMPTY */
-      .grant         (),
+      .grant            (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .grant_index   (arb_index),
-      .grant_valid   (arb_valid),
-      .grant_credit  (arb_credit),
-      .advance       (commit),
-      .advance_index (size_ring[RING_IDX_W-1:0]),
-      .advance_credit(size_credit),
-      .advance_count (8'(size_count))
+      .grant_index      (arb_index),
+      .grant_valid      (arb_valid),
+      .grant_held       (arb_held),
+      .grant_held_credit(arb_held_credit),
+      .advance          (commit),
+      .advance_index    (size_ring[RING_IDX_W-1:0]),
+      .advance_credit   (size_credit),
+      .advance_count    (8'(size_count))
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,12 +161,26 @@ module arr_host_fetch
 
   always_ff @(posedge clk) begin
     if (arb_valid) begin
-      pick_ring   <= RING_W'(arb_index);
-      pick_credit <= arb_credit;
+      pick_ring <= RING_W'(arb_index);
+      pick_held <= arb_held;
+      pick_held_credit <= arb_held_credit;
     end
     if (pick_valid) begin
-      snap_stage_ring   <= pick_ring;
-      snap_stage_credit <= pick_credit;
+      snap_stage_ring <= pick_ring;
+      snap_stage_held <= pick_held;
+      snap_stage_held_credit <= pick_held_credit;
+    end
+  end
+
+  // A new holder's credit is its weight, which comes with the snapshot. A weight of 0
+  // counts as 1.
+  always_comb begin
+    if (snap_stage_held) begin
+      snap_stage_credit = snap_stage_held_credit;
+    end else if (snapshot.weight == '0) begin
+      snap_stage_credit = 8'd1;
+    end else begin
+      snap_stage_credit = snapshot.weight;
     end
   end
 

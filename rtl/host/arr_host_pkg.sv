@@ -29,6 +29,7 @@ package arr_host_pkg;
     logic                   cq_phase;
     logic [INFLIGHT_W-1:0]  in_flight;
     logic [INFLIGHT_W-1:0]  limit;
+    logic [7:0]             weight;
   } ring_snapshot_t;
 
   // One outstanding descriptor read

@@ -1,12 +1,12 @@
 // Ring and completion-queue state for every ring
 //
-// Each ring keeps its pointers, in-flight count, command state and interrupt
-// coalescing in its own flops, and each update is decoded locally from the
-// ring number of the event, so nothing here needs a wide search. The ring and
-// completion-queue bases and the interrupt address and data are only read one
-// ring at a time, so they live in two RAMs. The fetch snapshot, completion-queue
-// errors, interrupt messages and register reads share their read ports, and
-// register writes update one field of a word read earlier by the same access.
+// Each ring keeps in flops what the eligibility check, the slot accounting and the
+// interrupt timers look at in every cycle, and each update is decoded locally from
+// the ring number of the event, so nothing here needs a wide search. What is read one
+// ring at a time lives in RAMs: the bases and weight, the interrupt address, data,
+// threshold and timer, a copy of the threshold and timer for the retire path, and the
+// first error index. Register writes update one field of a word read earlier by the
+// same access.
 module arr_host_rings
   import arr_pkg::*;
   import arr_host_pkg::*;
@@ -37,19 +37,18 @@ module arr_host_rings
     input  logic [REG_OFFSET_W-1:0] reg_read_offset,
     output logic [ AXIL_DATA_W-1:0] reg_read_data,
 
-    output logic           [ NUM_RINGS-1:0]      ring_eligible,
-    output logic           [ NUM_RINGS-1:0]      ring_can_fetch,
-    output logic           [ NUM_RINGS-1:0][7:0] ring_weight,
-    input  logic                                 snap_valid,
+    output logic           [ NUM_RINGS-1:0] ring_eligible,
+    output logic           [ NUM_RINGS-1:0] ring_can_fetch,
+    input  logic                            snap_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [    RING_W-1:0]      snap_ring,
+    input  logic           [    RING_W-1:0] snap_ring,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                 snap_stall,
-    output ring_snapshot_t                       snapshot,
-    output logic           [INFLIGHT_W-1:0]      shared_free,
-    input  logic                                 issue_valid,
-    input  logic           [    RING_W-1:0]      issue_ring,
-    input  logic           [   BURST_W-1:0]      issue_count,
+    output logic                            snap_stall,
+    output ring_snapshot_t                  snapshot,
+    output logic           [INFLIGHT_W-1:0] shared_free,
+    input  logic                            issue_valid,
+    input  logic           [    RING_W-1:0] issue_ring,
+    input  logic           [   BURST_W-1:0] issue_count,
 
     input  logic       sched_host_retire_valid,
     input  retire_t    sched_host_retire,
@@ -79,24 +78,30 @@ module arr_host_rings
   typedef struct packed {
     logic [RING_ADDR_W-1:0] base;
     logic [RING_ADDR_W-1:0] cq_base;
+    logic [7:0]             weight;
   } ring_addr_t;
+
+  typedef struct packed {
+    logic [31:0] timer;
+    logic [7:0]  threshold;
+  } ring_coalesce_t;
 
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [31:0]       data;
+    ring_coalesce_t    coalesce;
   } ring_irq_t;
 
   localparam int unsigned ADDR_WORD_W = $bits(ring_addr_t);
   localparam int unsigned IRQ_WORD_W = $bits(ring_irq_t);
+  localparam int unsigned COALESCE_WORD_W = $bits(ring_coalesce_t);
+  localparam ring_coalesce_t COALESCE_RESET = '{timer: '0, threshold: 8'(IRQ_COUNT_DEFAULT)};
 
   // Configuration
   logic [4:0] size[NUM_RINGS];
   logic [4:0] cq_size[NUM_RINGS];
   logic [INFLIGHT_W-1:0] limit[NUM_RINGS];
-  logic [7:0] weight_store[NUM_RINGS];
-  logic [7:0] irq_threshold[NUM_RINGS];
   logic [NUM_RINGS-1:0] irq_enable;
-  logic [31:0] irq_timer[NUM_RINGS];
 
   // Pointers and state
   logic [INDEX_W-1:0] head[NUM_RINGS];
@@ -110,9 +115,9 @@ module arr_host_rings
   logic [NUM_RINGS-1:0] reset_busy;
   logic [NUM_RINGS-1:0] halted;
   logic [NUM_RINGS-1:0] error_valid;
-  logic [INDEX_W-1:0] error_index[NUM_RINGS];
   logic [8:0] irq_count[NUM_RINGS];
-  logic [31:0] irq_elapsed[NUM_RINGS];
+  logic [31:0] irq_left[NUM_RINGS];
+  logic [NUM_RINGS-1:0] irq_timed;
   logic [NUM_RINGS-1:0] irq_timer_hit;
 
   // Per-ring derived values
@@ -140,6 +145,16 @@ module arr_host_rings
   logic irq_write;
   ring_irq_t irq_write_word;
 
+  // Threshold and timer of a retiring ring, and the first error index
+  logic [COALESCE_WORD_W-1:0] coalesce_read_data;
+  logic coalesce_read_written_q;
+  ring_coalesce_t coalesce_s1;
+  logic [8:0] irq_threshold_s1;
+  logic error_write;
+  logic error_read;
+  logic [INDEX_W-1:0] error_read_data;
+  logic error_read_valid_q;
+
   // Readers of the RAMs
   logic cq_read;
   logic reg_addr_space;
@@ -155,7 +170,8 @@ module arr_host_rings
   ring_addr_t reg_addr_word_q;
   ring_irq_t reg_irq_word_q;
   logic msg_fresh_q;
-  ring_irq_t msg_word_q;
+  logic [ADDR_W-1:0] msg_addr_q;
+  logic [31:0] msg_data_q;
   ring_snapshot_t snap_q;
 
   // Register write target
@@ -228,7 +244,6 @@ module arr_host_rings
     logic [INFLIGHT_W-1:0] shared_now;
     logic [INFLIGHT_W-1:0] shared_next;
     logic [INDEX_W:0] alloc_sum;
-    logic [8:0] irq_threshold_effective;
     logic [8:0] irq_count_sum;
     logic irq_fire;
 
@@ -236,7 +251,6 @@ module arr_host_rings
     assign cq_mask[r] = size_mask(cq_size[r]);
     assign limit_effective[r] = (limit[r] == '0) ? INFLIGHT_W'(1) :
                                 ((limit[r] > MAX_LIMIT) ? MAX_LIMIT : limit[r]);
-    assign ring_weight[r] = weight_store[r];
 
     assign write_here = reg_write_valid && (reg_write_ring == RING_W'(r));
     assign issue_here = issue_valid && (issue_ring == RING_W'(r));
@@ -267,11 +281,11 @@ module arr_host_rings
 
     assign alloc_sum = {1'b0, cq_alloc[r]} + (INDEX_W + 1)'(issued);
 
-    // Coalescing by count and timer
-    assign irq_threshold_effective = (irq_threshold[r] == '0) ? 9'd1 : {1'b0, irq_threshold[r]};
+    // Coalescing by count and timer. The count only grows at a retire, so the threshold
+    // of the retiring ring is all it needs.
     assign irq_count_sum = irq_count[r] + (retire_delivered ? 9'(retire_s1.count) : 9'd0);
     assign irq_fire = irq_enable[r] &&
-                      ((irq_count_sum >= irq_threshold_effective) || irq_timer_hit[r]);
+                      ((retire_delivered && irq_count_sum >= irq_threshold_s1) || irq_timer_hit[r]);
 
     // Configuration registers
     always_ff @(posedge clk or negedge rst_n) begin
@@ -279,23 +293,13 @@ module arr_host_rings
         size[r] <= '0;
         cq_size[r] <= '0;
         limit[r] <= INFLIGHT_W'(INFLIGHT_LIMIT_DEFAULT);
-        weight_store[r] <= '0;
-        irq_threshold[r] <= 8'(IRQ_COUNT_DEFAULT);
         irq_enable[r] <= 1'b0;
-        irq_timer[r] <= '0;
       end else if (write_here) begin
         unique case (reg_write_offset)
           RING_SIZE: if (cfg_writable) size[r] <= reg_write_data[4:0];
           RING_CQ_SIZE: if (cfg_writable) cq_size[r] <= reg_write_data[4:0];
-          RING_CFG: begin
-            weight_store[r] <= reg_write_data[7:0];
-            limit[r] <= reg_write_data[16+:INFLIGHT_W];
-          end
-          RING_IRQ_CFG: begin
-            irq_threshold[r] <= reg_write_data[7:0];
-            irq_enable[r] <= reg_write_data[31];
-          end
-          RING_IRQ_TIMER: irq_timer[r] <= reg_write_data;
+          RING_CFG: limit[r] <= reg_write_data[16+:INFLIGHT_W];
+          RING_IRQ_CFG: irq_enable[r] <= reg_write_data[31];
           default: ;
         endcase
       end
@@ -315,7 +319,6 @@ module arr_host_rings
         reset_busy[r] <= 1'b0;
         halted[r] <= 1'b0;
         error_valid[r] <= 1'b0;
-        error_index[r] <= '0;
         reset_ready[r] <= 1'b0;
       end else begin
         if (write_here && reg_write_offset == RING_TAIL) begin
@@ -341,10 +344,7 @@ module arr_host_rings
         end
         if (retire_here && retire_s1.cq_error) begin
           halted[r] <= 1'b1;
-          if (!error_valid[r]) begin
-            error_valid[r] <= 1'b1;
-            error_index[r] <= retire_s1.desc_index;
-          end
+          error_valid[r] <= 1'b1;
         end
 
         if (command_reset) begin
@@ -368,21 +368,21 @@ module arr_host_rings
           cq_phase[r] <= 1'b1;
           halted[r] <= 1'b0;
           error_valid[r] <= 1'b0;
-          error_index[r] <= '0;
         end
       end
     end
 
-    // Interrupt coalescing
+    // Interrupt coalescing. The timer is loaded with IRQ_TIMER when the first record is
+    // counted and runs down from there.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         irq_count[r] <= '0;
-        irq_elapsed[r] <= '0;
+        irq_left[r] <= '0;
+        irq_timed[r] <= 1'b0;
         irq_timer_hit[r] <= 1'b0;
         irq_pending[r] <= 1'b0;
       end else if (clear_pick[r] || !irq_enable[r]) begin
         irq_count[r] <= '0;
-        irq_elapsed[r] <= '0;
         irq_timer_hit[r] <= 1'b0;
         if (clear_pick[r]) begin
           irq_pending[r] <= 1'b0;
@@ -391,16 +391,17 @@ module arr_host_rings
         end
       end else if (irq_fire) begin
         irq_count[r] <= '0;
-        irq_elapsed[r] <= '0;
         irq_timer_hit[r] <= 1'b0;
         irq_pending[r] <= 1'b1;
       end else begin
         irq_count[r] <= irq_count_sum;
-        if (irq_count[r] != '0) begin
-          irq_elapsed[r] <= irq_elapsed[r] + 1'b1;
+        if (irq_count[r] == '0 && retire_delivered) begin
+          irq_left[r]  <= coalesce_s1.timer;
+          irq_timed[r] <= (coalesce_s1.timer != '0);
+        end else if (irq_left[r] != '0) begin
+          irq_left[r] <= irq_left[r] - 1'b1;
         end
-        irq_timer_hit[r] <= (irq_count[r] != '0) && (irq_timer[r] != '0) &&
-                            (irq_elapsed[r] >= irq_timer[r]);
+        irq_timer_hit[r] <= (irq_count[r] != '0) && irq_timed[r] && (irq_left[r] == '0);
         if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
           irq_pending[r] <= 1'b0;
         end
@@ -445,8 +446,8 @@ module arr_host_rings
 
   function automatic logic [1:0] ram_space(input logic [REG_OFFSET_W-1:0] offset);
     unique case (offset)
-      RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI: return 2'b01;
-      RING_IRQ_ADDR_LO, RING_IRQ_ADDR_HI, RING_IRQ_DATA: return 2'b10;
+      RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI, RING_CFG: return 2'b01;
+      RING_IRQ_ADDR_LO, RING_IRQ_ADDR_HI, RING_IRQ_DATA, RING_IRQ_CFG, RING_IRQ_TIMER: return 2'b10;
       default: return 2'b00;
     endcase
   endfunction
@@ -512,7 +513,11 @@ module arr_host_rings
   end
 
   assign addr_word = addr_read_written_q ? ring_addr_t'(addr_read_data) : '0;
-  assign irq_word = irq_read_written_q ? ring_irq_t'(irq_read_data) : '0;
+  assign irq_word = irq_read_written_q ? ring_irq_t'(irq_read_data) : '{
+          addr: '0,
+          data: '0,
+          coalesce: COALESCE_RESET
+      };
 
   // Register writes merge one field into the word their own read returned
   assign write_ring_index = reg_write_ring[RING_IDX_W-1:0];
@@ -549,6 +554,10 @@ module arr_host_rings
         addr_write = write_cfg_writable;
         addr_write_word.cq_base[RING_ADDR_W-1:26] = reg_write_data;
       end
+      RING_CFG: begin
+        addr_write = 1'b1;
+        addr_write_word.weight = reg_write_data[7:0];
+      end
       RING_IRQ_ADDR_LO: begin
         irq_write = 1'b1;
         irq_write_word.addr[31:0] = reg_write_data;
@@ -560,6 +569,14 @@ module arr_host_rings
       RING_IRQ_DATA: begin
         irq_write = 1'b1;
         irq_write_word.data = reg_write_data;
+      end
+      RING_IRQ_CFG: begin
+        irq_write = 1'b1;
+        irq_write_word.coalesce.threshold = reg_write_data[7:0];
+      end
+      RING_IRQ_TIMER: begin
+        irq_write = 1'b1;
+        irq_write_word.coalesce.timer = reg_write_data;
       end
       default: ;
     endcase
@@ -607,6 +624,62 @@ module arr_host_rings
       .read_data   (irq_read_data)
   );
 
+  // The retire path reads the threshold and timer of its ring from a copy with a read
+  // port of its own, so it never waits for messages or register reads
+  arr_ram_1r1w #(
+      .WIDTH       (COALESCE_WORD_W),
+      .DEPTH       (NUM_RINGS),
+      .ALWAYS_MACRO(1'b1)
+  ) coalesce_ram (
+      .clk         (clk),
+      .write_enable(irq_write),
+      .write_addr  (write_ring_index),
+      .write_data  (irq_write_word.coalesce),
+      .read_enable (sched_host_retire_valid),
+      .read_addr   (sched_host_retire.ring[RING_IDX_W-1:0]),
+      .read_data   (coalesce_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coalesce_read_written_q <= 1'b0;
+    end else if (sched_host_retire_valid) begin
+      coalesce_read_written_q <= irq_written[sched_host_retire.ring[RING_IDX_W-1:0]];
+    end
+  end
+
+  assign coalesce_s1 = coalesce_read_written_q ? ring_coalesce_t'(coalesce_read_data) :
+                       COALESCE_RESET;
+  assign irq_threshold_s1 = (coalesce_s1.threshold == '0) ? 9'd1 : {1'b0, coalesce_s1.threshold};
+
+  // First undelivered descriptor of each ring. The valid bit is sampled with the read, so a
+  // register read that meets the write sees neither.
+  assign error_write = retire_valid_s1 && retire_s1.cq_error &&
+                       !error_valid[retire_s1.ring[RING_IDX_W-1:0]];
+  assign error_read = reg_lookup_valid && (reg_lookup_offset == RING_ERROR);
+
+  arr_ram_1r1w #(
+      .WIDTH       (INDEX_W),
+      .DEPTH       (NUM_RINGS),
+      .ALWAYS_MACRO(1'b1)
+  ) error_ram (
+      .clk         (clk),
+      .write_enable(error_write),
+      .write_addr  (retire_s1.ring[RING_IDX_W-1:0]),
+      .write_data  (retire_s1.desc_index),
+      .read_enable (error_read),
+      .read_addr   (reg_lookup_ring[RING_IDX_W-1:0]),
+      .read_data   (error_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_read_valid_q <= 1'b0;
+    end else if (error_read) begin
+      error_read_valid_q <= error_valid[reg_lookup_ring[RING_IDX_W-1:0]];
+    end
+  end
+
   // Register reads, the ring picked first
   always_comb begin
     logic [RING_IDX_W-1:0] ring;
@@ -630,15 +703,19 @@ module arr_host_rings
         reg_read_data[RING_STATUS_INFLIGHT_LSB+:INFLIGHT_W] = in_flight[ring];
       end
       RING_CFG: begin
-        reg_read_data[7:0] = weight_store[ring];
+        reg_read_data[7:0] = addr_word.weight;
         reg_read_data[16+:INFLIGHT_W] = limit[ring];
       end
       RING_IRQ_ADDR_LO: reg_read_data = irq_word.addr[31:0];
       RING_IRQ_ADDR_HI: reg_read_data = irq_word.addr[ADDR_W-1:32];
       RING_IRQ_DATA: reg_read_data = irq_word.data;
-      RING_IRQ_CFG: reg_read_data = {irq_enable[ring], 23'b0, irq_threshold[ring]};
-      RING_IRQ_TIMER: reg_read_data = irq_timer[ring];
-      RING_ERROR: reg_read_data = {error_index[ring], 15'b0, error_valid[ring]};
+      RING_IRQ_CFG: reg_read_data = {irq_enable[ring], 23'b0, irq_word.coalesce.threshold};
+      RING_IRQ_TIMER: reg_read_data = irq_word.coalesce.timer;
+      RING_ERROR: begin
+        if (error_read_valid_q) begin
+          reg_read_data = {error_read_data, 15'b0, 1'b1};
+        end
+      end
       default: reg_read_data = '0;
     endcase
   end
@@ -654,6 +731,7 @@ module arr_host_rings
     snapshot = snap_q;
     snapshot.base = addr_word.base;
     snapshot.cq_base = addr_word.cq_base;
+    snapshot.weight = addr_word.weight;
   end
 
   // Shared slot count lags the in-flight counts by one cycle. The fetch
@@ -736,11 +814,12 @@ module arr_host_rings
 
   always_ff @(posedge clk) begin
     if (msg_fresh_q) begin
-      msg_word_q <= irq_word;
+      msg_addr_q <= irq_word.addr;
+      msg_data_q <= irq_word.data;
     end
   end
 
-  assign msg_irq_addr = msg_fresh_q ? irq_word.addr : msg_word_q.addr;
-  assign msg_irq_data = msg_fresh_q ? irq_word.data : msg_word_q.data;
+  assign msg_irq_addr = msg_fresh_q ? irq_word.addr : msg_addr_q;
+  assign msg_irq_data = msg_fresh_q ? irq_word.data : msg_data_q;
 
 endmodule
