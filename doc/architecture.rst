@@ -509,8 +509,12 @@ Module                  Contents
 ``arr_sa_gf_mul``       GF(2^128) multiplier, 8 bits of one operand per cycle
 ======================  ==================================================================
 
-The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
-table SA) in one cycle and decides in the next. Each tag word holds the valid bit, the SA
+Requests from the scheduler wait in a two-entry queue in front of the lookup. The
+lookup's ready depends on its decision in the same cycle, so it only moves the queue's
+read pointer and count, while the queue entries load on the scheduler's valid and the
+ready towards the scheduler comes from the count flop. The lookup reads the four tags of
+the set and one word of the poison bitmap (one bit per table SA) in one cycle and decides
+in the next. Each tag word holds the valid bit, the SA
 index and the entry's cipher, so a hit leaves with its dispatch class from the same read. One engine works the miss entries in
 allocation order. A fill evicts the reserved way into the victim buffer, reads the table
 record, checks it and asks the key engine to open the sealed keys. The fill then moves to

@@ -118,7 +118,7 @@ module arr_sa
     input  hash_result_t                                     hash_sa_result
 );
 
-  // Request slice
+  // Request queue
   logic req_valid;
   logic req_ready;
   sa_req_t req;
@@ -238,17 +238,36 @@ module arr_sa
   logic done_ready;
   job_done_t done;
 
-  arr_reg_slice #(
-      .T(sa_req_t)
-  ) req_slice (
+  // The lookup decides in the cycle it takes a request, so its ready only moves the read
+  // side of a two-entry queue, and the entries are loaded on the scheduler's valid alone
+  logic req_alive_q;
+  logic req_queue_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_alive_q <= 1'b0;
+    end else begin
+      req_alive_q <= 1'b1;
+    end
+  end
+
+  assign sa_sched_req_ready = req_queue_ready && req_alive_q;
+
+  arr_fifo #(
+      .T    (sa_req_t),
+      .DEPTH(2)
+  ) req_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (sched_sa_req_valid),
-      .in_ready (sa_sched_req_ready),
+      .in_valid (sched_sa_req_valid && req_alive_q),
+      .in_ready (req_queue_ready),
       .in_data  (sched_sa_req),
       .out_valid(req_valid),
       .out_ready(req_ready),
-      .out_data (req)
+      .out_data (req),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   arr_sa_lookup lookup (
