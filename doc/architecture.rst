@@ -160,9 +160,9 @@ the current value. A register access held from the first cycle after ``rst_n`` r
 accepted on the third clock edge.
 
 Ring state sits in ``arr_host_rings``. What the eligibility check, the slot accounting and
-the interrupt timers look at in every cycle is kept in flops: the pointers, sizes,
-in-flight counts and limits, the command state, the interrupt enable, count and timer
-countdown. Each update is decoded locally from the ring number of its event, so there is
+the interrupt timers look at in every cycle is kept in flops: the ring pointers, the CQ
+head and allocation pointer, sizes, in-flight counts and limits, the command state, the
+interrupt enable and timer countdown, and a flag per ring for a zero record count. Each update is decoded locally from the ring number of its event, so there is
 no search over rings. The ring state also tracks the in-flight count, the CQ entries
 reserved by jobs in flight and the slot accounting (two slots owned by each ring, the
 rest shared).
@@ -177,6 +177,8 @@ RAM                 Contents                                Read by
 ``irq_ram``         interrupt address and data, threshold,  message writer, register accesses
                     timer (136 bits)
 ``coalesce_ram``    copy of the threshold and timer         the retire path
+``retire_ram``      CQ tail and record count                the retire path
+``cq_tail_ram``     copy of the CQ tail                     register accesses
 ``error_ram``       index of the first undelivered          register accesses
                     descriptor
 ==================  ======================================  ====================================
@@ -188,14 +190,19 @@ register access reads its word while the request enters the decode stage, and if
 is taken in that cycle, the decode stage holds until the read is done. A register write
 merges its field into the word that its own read returned, and only one access is in
 flight at a time, so the word cannot change in between. A RAM word reads as its reset
-value until its ring first writes it, which saves clearing the RAM. The two small RAMs
-are built from macros as well (``ALWAYS_MACRO``), because their flop versions cost more
+value until its ring first writes it, which saves clearing the RAM. The small RAMs are
+built from macros as well (``ALWAYS_MACRO``), because their flop versions cost more
 cells than the macro.
 
 The weight reaches the fetch with the snapshot, so the weighted round-robin arbiter
 only tells the fetch whether the current holder goes on. The coalescing threshold and
 timer of a ring are read when the scheduler reports a retire for it, one cycle ahead of
-the count update. A ring's timer is loaded from ``IRQ_TIMER`` when its first record is
+the count update. The retire path reads the CQ tail and record count of its ring in the
+same cycle, adds the retired records and writes both back. A word written in the cycle
+of the read is taken from the write register instead. A ring reset clears the tail, and a
+ring reset, an interrupt or a disabled interrupt clears the count, each through a
+per-ring flag that makes the stale field read as zero until the ring's next retire writes
+it. A ring's timer is loaded from ``IRQ_TIMER`` when its first record is
 counted and counts down from there, so a new ``IRQ_TIMER`` value takes effect from the
 next counted record, and a new threshold from the next retire. The error index is
 written by the first CQ write error of a ring, and the ring's error flag is sampled with

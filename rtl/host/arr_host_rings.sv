@@ -4,8 +4,8 @@
 // interrupt timers look at in every cycle, and each update is decoded locally from
 // the ring number of the event, so nothing here needs a wide search. What is read one
 // ring at a time lives in RAMs: the bases and weight, the interrupt address, data,
-// threshold and timer, a copy of the threshold and timer for the retire path, and the
-// first error index. Register writes update one field of a word read earlier by the
+// threshold and timer, a copy of the threshold and timer for the retire path, the
+// completion-queue tail and record count, and the first error index. Register writes update one field of a word read earlier by the
 // same access.
 module arr_host_rings
   import arr_pkg::*;
@@ -92,7 +92,13 @@ module arr_host_rings
     ring_coalesce_t    coalesce;
   } ring_irq_t;
 
+  typedef struct packed {
+    logic [INDEX_W-1:0] cq_tail;
+    logic [8:0]         irq_count;
+  } ring_retire_t;
+
   localparam int unsigned ADDR_WORD_W = $bits(ring_addr_t);
+  localparam int unsigned RETIRE_WORD_W = $bits(ring_retire_t);
   localparam int unsigned IRQ_WORD_W = $bits(ring_irq_t);
   localparam int unsigned COALESCE_WORD_W = $bits(ring_coalesce_t);
   localparam ring_coalesce_t COALESCE_RESET = '{timer: '0, threshold: 8'(IRQ_COUNT_DEFAULT)};
@@ -107,7 +113,6 @@ module arr_host_rings
   logic [INDEX_W-1:0] head[NUM_RINGS];
   logic [INDEX_W-1:0] tail[NUM_RINGS];
   logic [INDEX_W-1:0] cq_head[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_tail[NUM_RINGS];
   logic [INDEX_W-1:0] cq_alloc[NUM_RINGS];
   logic [NUM_RINGS-1:0] cq_phase;
   logic [INFLIGHT_W-1:0] in_flight[NUM_RINGS];
@@ -115,7 +120,8 @@ module arr_host_rings
   logic [NUM_RINGS-1:0] reset_busy;
   logic [NUM_RINGS-1:0] halted;
   logic [NUM_RINGS-1:0] error_valid;
-  logic [8:0] irq_count[NUM_RINGS];
+  logic [NUM_RINGS-1:0] cq_tail_zero;
+  logic [NUM_RINGS-1:0] irq_count_zero;
   logic [31:0] irq_left[NUM_RINGS];
   logic [NUM_RINGS-1:0] irq_timed;
   logic [NUM_RINGS-1:0] irq_timer_hit;
@@ -150,6 +156,19 @@ module arr_host_rings
   logic coalesce_read_written_q;
   ring_coalesce_t coalesce_s1;
   logic [8:0] irq_threshold_s1;
+  logic [RING_IDX_W-1:0] retire_ring_s1;
+  logic retire_delivered_s1;
+  logic [RETIRE_WORD_W-1:0] retire_read_data;
+  ring_retire_t retire_old_s1;
+  ring_retire_t retire_new_s1;
+  logic [8:0] irq_count_sum_s1;
+  logic irq_fire_s1;
+  logic retire_write_q;
+  logic [RING_IDX_W-1:0] retire_write_ring_q;
+  ring_retire_t retire_write_word_q;
+  logic cq_tail_read;
+  logic [INDEX_W-1:0] cq_tail_read_data;
+  logic cq_tail_read_zero_q;
   logic error_write;
   logic error_read;
   logic [INDEX_W-1:0] error_read_data;
@@ -244,7 +263,6 @@ module arr_host_rings
     logic [INFLIGHT_W-1:0] shared_now;
     logic [INFLIGHT_W-1:0] shared_next;
     logic [INDEX_W:0] alloc_sum;
-    logic [8:0] irq_count_sum;
     logic irq_fire;
 
     assign mask[r] = size_mask(size[r]);
@@ -281,11 +299,9 @@ module arr_host_rings
 
     assign alloc_sum = {1'b0, cq_alloc[r]} + (INDEX_W + 1)'(issued);
 
-    // Coalescing by count and timer. The count only grows at a retire, so the threshold
-    // of the retiring ring is all it needs.
-    assign irq_count_sum = irq_count[r] + (retire_delivered ? 9'(retire_s1.count) : 9'd0);
-    assign irq_fire = irq_enable[r] &&
-                      ((retire_delivered && irq_count_sum >= irq_threshold_s1) || irq_timer_hit[r]);
+    // Coalescing by count and timer. The count only grows at a retire, where the retire
+    // path decides.
+    assign irq_fire = retire_delivered ? irq_fire_s1 : (irq_enable[r] && irq_timer_hit[r]);
 
     // Configuration registers
     always_ff @(posedge clk or negedge rst_n) begin
@@ -311,7 +327,7 @@ module arr_host_rings
         head[r] <= '0;
         tail[r] <= '0;
         cq_head[r] <= '0;
-        cq_tail[r] <= '0;
+        cq_tail_zero[r] <= 1'b1;
         cq_alloc[r] <= '0;
         cq_phase[r] <= 1'b1;
         in_flight[r] <= '0;
@@ -340,7 +356,7 @@ module arr_host_rings
         end
 
         if (retire_delivered) begin
-          cq_tail[r] <= (cq_tail[r] + INDEX_W'(retire_s1.count)) & cq_mask[r];
+          cq_tail_zero[r] <= 1'b0;
         end
         if (retire_here && retire_s1.cq_error) begin
           halted[r] <= 1'b1;
@@ -363,7 +379,7 @@ module arr_host_rings
           head[r] <= '0;
           tail[r] <= '0;
           cq_head[r] <= '0;
-          cq_tail[r] <= '0;
+          cq_tail_zero[r] <= 1'b1;
           cq_alloc[r] <= '0;
           cq_phase[r] <= 1'b1;
           halted[r] <= 1'b0;
@@ -376,32 +392,36 @@ module arr_host_rings
     // counted and runs down from there.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        irq_count[r] <= '0;
+        irq_count_zero[r] <= 1'b1;
         irq_left[r] <= '0;
         irq_timed[r] <= 1'b0;
         irq_timer_hit[r] <= 1'b0;
         irq_pending[r] <= 1'b0;
       end else if (clear_pick[r] || !irq_enable[r]) begin
-        irq_count[r] <= '0;
-        irq_timer_hit[r] <= 1'b0;
+        irq_count_zero[r] <= 1'b1;
+        irq_timer_hit[r]  <= 1'b0;
         if (clear_pick[r]) begin
           irq_pending[r] <= 1'b0;
         end else if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
           irq_pending[r] <= 1'b0;
         end
       end else if (irq_fire) begin
-        irq_count[r] <= '0;
+        irq_count_zero[r] <= 1'b1;
         irq_timer_hit[r] <= 1'b0;
         irq_pending[r] <= 1'b1;
       end else begin
-        irq_count[r] <= irq_count_sum;
-        if (irq_count[r] == '0 && retire_delivered) begin
-          irq_left[r]  <= coalesce_s1.timer;
-          irq_timed[r] <= (coalesce_s1.timer != '0);
+        if (retire_delivered) begin
+          irq_count_zero[r] <= irq_count_zero[r] && (retire_s1.count == '0);
+        end
+        if (irq_count_zero[r]) begin
+          if (retire_delivered) begin
+            irq_left[r]  <= coalesce_s1.timer;
+            irq_timed[r] <= (coalesce_s1.timer != '0);
+          end
         end else if (irq_left[r] != '0) begin
           irq_left[r] <= irq_left[r] - 1'b1;
         end
-        irq_timer_hit[r] <= (irq_count[r] != '0) && irq_timed[r] && (irq_left[r] == '0);
+        irq_timer_hit[r] <= !irq_count_zero[r] && irq_timed[r] && (irq_left[r] == '0);
         if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
           irq_pending[r] <= 1'b0;
         end
@@ -652,6 +672,91 @@ module arr_host_rings
                        COALESCE_RESET;
   assign irq_threshold_s1 = (coalesce_s1.threshold == '0) ? 9'd1 : {1'b0, coalesce_s1.threshold};
 
+  // Tail and record count of the retiring ring. A cleared ring's flags mask the stale word,
+  // and the word written in the cycle of the read is taken from the write register.
+  assign retire_ring_s1 = retire_s1.ring[RING_IDX_W-1:0];
+  assign retire_delivered_s1 = retire_valid_s1 && !retire_s1.cq_error && !retire_s1.dropped;
+
+  arr_ram_1r1w #(
+      .WIDTH       (RETIRE_WORD_W),
+      .DEPTH       (NUM_RINGS),
+      .ALWAYS_MACRO(1'b1)
+  ) retire_ram (
+      .clk         (clk),
+      .write_enable(retire_delivered_s1),
+      .write_addr  (retire_ring_s1),
+      .write_data  (retire_new_s1),
+      .read_enable (sched_host_retire_valid),
+      .read_addr   (sched_host_retire.ring[RING_IDX_W-1:0]),
+      .read_data   (retire_read_data)
+  );
+
+  always_comb begin
+    retire_old_s1 = ring_retire_t'(retire_read_data);
+    if (retire_write_q && retire_write_ring_q == retire_ring_s1) begin
+      retire_old_s1 = retire_write_word_q;
+    end
+    if (cq_tail_zero[retire_ring_s1]) begin
+      retire_old_s1.cq_tail = '0;
+    end
+    if (irq_count_zero[retire_ring_s1]) begin
+      retire_old_s1.irq_count = '0;
+    end
+  end
+
+  assign irq_count_sum_s1 = retire_old_s1.irq_count + 9'(retire_s1.count);
+  assign irq_fire_s1 = irq_enable[retire_ring_s1] &&
+                       ((irq_count_sum_s1 >= irq_threshold_s1) || irq_timer_hit[retire_ring_s1]);
+
+  always_comb begin
+    retire_new_s1.cq_tail = (retire_old_s1.cq_tail + INDEX_W'(retire_s1.count)) &
+                            cq_mask[retire_ring_s1];
+    retire_new_s1.irq_count = irq_count_sum_s1;
+    if (irq_fire_s1 || !irq_enable[retire_ring_s1]) begin
+      retire_new_s1.irq_count = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_write_q <= 1'b0;
+    end else begin
+      retire_write_q <= retire_delivered_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_delivered_s1) begin
+      retire_write_ring_q <= retire_ring_s1;
+      retire_write_word_q <= retire_new_s1;
+    end
+  end
+
+  // Register reads of CQ_TAIL go to a copy, so they never wait for the retire path
+  assign cq_tail_read = reg_lookup_valid && (reg_lookup_offset == RING_CQ_TAIL);
+
+  arr_ram_1r1w #(
+      .WIDTH       (INDEX_W),
+      .DEPTH       (NUM_RINGS),
+      .ALWAYS_MACRO(1'b1)
+  ) cq_tail_ram (
+      .clk         (clk),
+      .write_enable(retire_delivered_s1),
+      .write_addr  (retire_ring_s1),
+      .write_data  (retire_new_s1.cq_tail),
+      .read_enable (cq_tail_read),
+      .read_addr   (reg_lookup_ring[RING_IDX_W-1:0]),
+      .read_data   (cq_tail_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_tail_read_zero_q <= 1'b1;
+    end else if (cq_tail_read) begin
+      cq_tail_read_zero_q <= cq_tail_zero[reg_lookup_ring[RING_IDX_W-1:0]];
+    end
+  end
+
   // First undelivered descriptor of each ring. The valid bit is sampled with the read, so a
   // register read that meets the write sees neither.
   assign error_write = retire_valid_s1 && retire_s1.cq_error &&
@@ -695,7 +800,7 @@ module arr_host_rings
       RING_CQ_BASE_HI: reg_read_data = addr_word.cq_base[RING_ADDR_W-1:26];
       RING_CQ_SIZE: reg_read_data[4:0] = cq_size[ring];
       RING_CQ_HEAD: reg_read_data[INDEX_W-1:0] = cq_head[ring];
-      RING_CQ_TAIL: reg_read_data[INDEX_W-1:0] = cq_tail[ring];
+      RING_CQ_TAIL: reg_read_data[INDEX_W-1:0] = cq_tail_read_zero_q ? '0 : cq_tail_read_data;
       RING_STATUS: begin
         reg_read_data[RING_STATUS_STARTED] = started[ring];
         reg_read_data[RING_STATUS_RESET_BUSY] = reset_busy[ring];
@@ -777,7 +882,7 @@ module arr_host_rings
   always_ff @(posedge clk) begin
     if (retire_valid_s1 && retire_s1.cq_error) begin
       cq_error_ring_s2 <= retire_s1.ring;
-      cq_error_tail_s2 <= cq_tail[retire_s1.ring[RING_IDX_W-1:0]];
+      cq_error_tail_s2 <= retire_old_s1.cq_tail;
     end
     if (cq_error_s2) begin
       cq_error_event.unit <= UNIT_SCHED;
