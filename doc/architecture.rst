@@ -162,10 +162,12 @@ accepted on the third clock edge.
 Ring state sits in ``arr_host_rings``. What the eligibility check, the slot accounting and
 the interrupt timers look at in every cycle is kept in flops: the ring pointers, the CQ
 head and allocation pointer, sizes, in-flight counts and limits, the command state, the
-interrupt enable and timer countdown, and a flag per ring for a zero record count. Each update is decoded locally from the ring number of its event, so there is
-no search over rings. The ring state also tracks the in-flight count, the CQ entries
-reserved by jobs in flight and the slot accounting (two slots owned by each ring, the
-rest shared).
+interrupt enable and timer countdown, and a flag per ring for a zero record count. This
+state is one ``arr_host_ring`` instance per ring, and each event is decoded for its ring
+from the ring number, so there is no search over rings. Synthesis keeps each instance as
+a small module of its own, which it maps far faster than one flat module of 64 rings.
+The ring state also tracks the CQ entries reserved by jobs in flight and the slot
+accounting (two slots owned by each ring, the rest shared).
 
 Everything that is read one ring at a time is kept in RAMs of 64 words:
 

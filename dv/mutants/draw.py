@@ -73,6 +73,9 @@ TESTS = {
     "rtl/host/arr_host_rings.sv": (
         HOST_TEST, "fetch_order_across_wrap,in_flight_limit,completion_queue_backpressure,"
         "slot_accounting,ring_stop_and_reset,completion_error_halts_ring"),
+    "rtl/host/arr_host_ring.sv": (
+        HOST_TEST, "fetch_order_across_wrap,in_flight_limit,completion_queue_backpressure,"
+        "slot_accounting,interrupt_count_and_timer,ring_stop_and_reset,completion_error_halts_ring"),
     "rtl/host/arr_host_fetch.sv": (
         HOST_TEST, "fetch_order_across_wrap,weighted_fairness,in_flight_limit,slot_accounting,"
         "descriptor_read_error"),

@@ -1,8 +1,8 @@
 // Ring and completion-queue state for every ring
 //
-// Each ring keeps in flops what the eligibility check, the slot accounting and the
-// interrupt timers look at in every cycle, and each update is decoded locally from
-// the ring number of the event, so nothing here needs a wide search. What is read one
+// Each ring keeps in an arr_host_ring what the eligibility check, the slot accounting
+// and the interrupt timers look at in every cycle, and each update is decoded for it
+// from the ring number of the event, so nothing here needs a wide search. What is read one
 // ring at a time lives in RAMs: the bases and weight, the interrupt address, data,
 // threshold and timer, a copy of the threshold and timer for the retire path, the
 // completion-queue tail and record count, and the first error index. Register writes update one field of a word read earlier by the
@@ -73,8 +73,6 @@ module arr_host_rings
     output logic [         31:0] msg_irq_data
 );
 
-  localparam logic [INFLIGHT_W-1:0] MAX_LIMIT = INFLIGHT_W'(NUM_JOBS_MAX);
-
   typedef struct packed {
     logic [RING_ADDR_W-1:0] base;
     logic [RING_ADDR_W-1:0] cq_base;
@@ -103,33 +101,20 @@ module arr_host_rings
   localparam int unsigned COALESCE_WORD_W = $bits(ring_coalesce_t);
   localparam ring_coalesce_t COALESCE_RESET = '{timer: '0, threshold: 8'(IRQ_COUNT_DEFAULT)};
 
-  // Configuration
+  // Per-ring state
   logic [4:0] size[NUM_RINGS];
   logic [4:0] cq_size[NUM_RINGS];
   logic [INFLIGHT_W-1:0] limit[NUM_RINGS];
-  logic [NUM_RINGS-1:0] irq_enable;
-
-  // Pointers and state
-  logic [INDEX_W-1:0] head[NUM_RINGS];
-  logic [INDEX_W-1:0] tail[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_head[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_alloc[NUM_RINGS];
-  logic [NUM_RINGS-1:0] cq_phase;
   logic [INFLIGHT_W-1:0] in_flight[NUM_RINGS];
+  logic [INDEX_W-1:0] cq_mask[NUM_RINGS];
   logic [NUM_RINGS-1:0] started;
   logic [NUM_RINGS-1:0] reset_busy;
   logic [NUM_RINGS-1:0] halted;
   logic [NUM_RINGS-1:0] error_valid;
   logic [NUM_RINGS-1:0] cq_tail_zero;
+  logic [NUM_RINGS-1:0] irq_enable;
   logic [NUM_RINGS-1:0] irq_count_zero;
-  logic [31:0] irq_left[NUM_RINGS];
-  logic [NUM_RINGS-1:0] irq_timed;
   logic [NUM_RINGS-1:0] irq_timer_hit;
-
-  // Per-ring derived values
-  logic [INDEX_W-1:0] mask[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_mask[NUM_RINGS];
-  logic [INFLIGHT_W-1:0] limit_effective[NUM_RINGS];
   logic signed [3:0] shared_delta[NUM_RINGS];
   ring_snapshot_t ring_view[NUM_RINGS];
 
@@ -246,216 +231,50 @@ module arr_host_rings
   assign clear_pick = reset_ready & ~(reset_ready - 1'b1);
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
-    logic write_here;
-    logic issue_here;
     logic retire_here;
-    logic slot_here;
-    logic slot_hold;
-    logic slot_release;
-    logic retire_delivered;
-    logic cfg_writable;
-    logic command_start;
-    logic command_stop;
-    logic command_reset;
-    logic [BURST_W-1:0] issued;
-    logic [BURST_W-1:0] retired;
-    logic [INFLIGHT_W-1:0] in_flight_next;
-    logic [INFLIGHT_W-1:0] shared_now;
-    logic [INFLIGHT_W-1:0] shared_next;
-    logic [INDEX_W:0] alloc_sum;
-    logic irq_fire;
 
-    assign mask[r] = size_mask(size[r]);
-    assign cq_mask[r] = size_mask(cq_size[r]);
-    assign limit_effective[r] = (limit[r] == '0) ? INFLIGHT_W'(1) :
-                                ((limit[r] > MAX_LIMIT) ? MAX_LIMIT : limit[r]);
-
-    assign write_here = reg_write_valid && (reg_write_ring == RING_W'(r));
-    assign issue_here = issue_valid && (issue_ring == RING_W'(r));
     assign retire_here = retire_valid_s1 && (retire_s1.ring == RING_W'(r));
-    assign slot_here = slot_valid_s1 && (slot_ring_s1 == RING_W'(r));
-    assign slot_hold = slot_here && !slot_release_s1;
-    assign slot_release = slot_here && slot_release_s1;
-    assign retire_delivered = retire_here && !retire_s1.cq_error && !retire_s1.dropped;
-    assign cfg_writable = !started[r] && (in_flight[r] == '0);
 
-    assign command_reset = write_here && (reg_write_offset == RING_CMD) && !reset_busy[r] &&
-                           reg_write_bits[RING_CMD_RESET];
-    assign command_stop = write_here && (reg_write_offset == RING_CMD) && !reset_busy[r] &&
-                          reg_write_bits[RING_CMD_STOP];
-    assign command_start = write_here && (reg_write_offset == RING_CMD) && !reset_busy[r] &&
-                           reg_write_bits[RING_CMD_START];
-
-    // In-flight and shared slot use
-    assign issued = issue_here ? issue_count : '0;
-    assign retired = retire_here ? retire_s1.count : '0;
-    assign in_flight_next = in_flight[r] + INFLIGHT_W'(issued) - INFLIGHT_W'(retired) +
-                            INFLIGHT_W'(slot_hold) - INFLIGHT_W'(slot_release);
-    assign shared_now = (in_flight[r] > INFLIGHT_W'(RING_OWNED_SLOTS)) ?
-                        in_flight[r] - INFLIGHT_W'(RING_OWNED_SLOTS) : '0;
-    assign shared_next = (in_flight_next > INFLIGHT_W'(RING_OWNED_SLOTS)) ?
-                         in_flight_next - INFLIGHT_W'(RING_OWNED_SLOTS) : '0;
-    assign shared_delta[r] = 4'(shared_next - shared_now);
-
-    assign alloc_sum = {1'b0, cq_alloc[r]} + (INDEX_W + 1)'(issued);
-
-    // Coalescing by count and timer. The count only grows at a retire, where the retire
-    // path decides.
-    assign irq_fire = retire_delivered ? irq_fire_s1 : (irq_enable[r] && irq_timer_hit[r]);
-
-    // Configuration registers
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        size[r] <= '0;
-        cq_size[r] <= '0;
-        limit[r] <= INFLIGHT_W'(INFLIGHT_LIMIT_DEFAULT);
-        irq_enable[r] <= 1'b0;
-      end else if (write_here) begin
-        unique case (reg_write_offset)
-          RING_SIZE: if (cfg_writable) size[r] <= reg_write_data[4:0];
-          RING_CQ_SIZE: if (cfg_writable) cq_size[r] <= reg_write_data[4:0];
-          RING_CFG: limit[r] <= reg_write_data[16+:INFLIGHT_W];
-          RING_IRQ_CFG: irq_enable[r] <= reg_write_data[31];
-          default: ;
-        endcase
-      end
-    end
-
-    // Pointers, commands and error state
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head[r] <= '0;
-        tail[r] <= '0;
-        cq_head[r] <= '0;
-        cq_tail_zero[r] <= 1'b1;
-        cq_alloc[r] <= '0;
-        cq_phase[r] <= 1'b1;
-        in_flight[r] <= '0;
-        started[r] <= 1'b0;
-        reset_busy[r] <= 1'b0;
-        halted[r] <= 1'b0;
-        error_valid[r] <= 1'b0;
-        reset_ready[r] <= 1'b0;
-      end else begin
-        if (write_here && reg_write_offset == RING_TAIL) begin
-          tail[r] <= reg_write_data[INDEX_W-1:0] & mask[r];
-        end
-        if (write_here && reg_write_offset == RING_CQ_HEAD) begin
-          cq_head[r] <= reg_write_data[INDEX_W-1:0] & cq_mask[r];
-        end
-
-        if (issue_here) begin
-          head[r] <= (head[r] + INDEX_W'(issue_count)) & mask[r];
-          cq_alloc[r] <= alloc_sum[INDEX_W-1:0] & cq_mask[r];
-          if (alloc_sum > {1'b0, cq_mask[r]}) begin
-            cq_phase[r] <= !cq_phase[r];
-          end
-        end
-        if (issue_here || retire_here || slot_here) begin
-          in_flight[r] <= in_flight_next;
-        end
-
-        if (retire_delivered) begin
-          cq_tail_zero[r] <= 1'b0;
-        end
-        if (retire_here && retire_s1.cq_error) begin
-          halted[r] <= 1'b1;
-          error_valid[r] <= 1'b1;
-        end
-
-        if (command_reset) begin
-          started[r] <= 1'b0;
-          reset_busy[r] <= 1'b1;
-        end else if (command_stop) begin
-          started[r] <= 1'b0;
-        end else if (command_start) begin
-          started[r] <= 1'b1;
-        end
-
-        // Nothing else can touch the ring in the cycle its reset completes
-        reset_ready[r] <= reset_busy[r] && (in_flight[r] == '0) && !clear_pick[r];
-        if (clear_pick[r]) begin
-          reset_busy[r] <= 1'b0;
-          head[r] <= '0;
-          tail[r] <= '0;
-          cq_head[r] <= '0;
-          cq_tail_zero[r] <= 1'b1;
-          cq_alloc[r] <= '0;
-          cq_phase[r] <= 1'b1;
-          halted[r] <= 1'b0;
-          error_valid[r] <= 1'b0;
-        end
-      end
-    end
-
-    // Interrupt coalescing. The timer is loaded with IRQ_TIMER when the first record is
-    // counted and runs down from there.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        irq_count_zero[r] <= 1'b1;
-        irq_left[r] <= '0;
-        irq_timed[r] <= 1'b0;
-        irq_timer_hit[r] <= 1'b0;
-        irq_pending[r] <= 1'b0;
-      end else if (clear_pick[r] || !irq_enable[r]) begin
-        irq_count_zero[r] <= 1'b1;
-        irq_timer_hit[r]  <= 1'b0;
-        if (clear_pick[r]) begin
-          irq_pending[r] <= 1'b0;
-        end else if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
-          irq_pending[r] <= 1'b0;
-        end
-      end else if (irq_fire) begin
-        irq_count_zero[r] <= 1'b1;
-        irq_timer_hit[r] <= 1'b0;
-        irq_pending[r] <= 1'b1;
-      end else begin
-        if (retire_delivered) begin
-          irq_count_zero[r] <= irq_count_zero[r] && (retire_s1.count == '0);
-        end
-        if (irq_count_zero[r]) begin
-          if (retire_delivered) begin
-            irq_left[r]  <= coalesce_s1.timer;
-            irq_timed[r] <= (coalesce_s1.timer != '0);
-          end
-        end else if (irq_left[r] != '0) begin
-          irq_left[r] <= irq_left[r] - 1'b1;
-        end
-        irq_timer_hit[r] <= !irq_count_zero[r] && irq_timed[r] && (irq_left[r] == '0);
-        if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
-          irq_pending[r] <= 1'b0;
-        end
-      end
-    end
-
-    // Eligibility for the fetch arbiter
-    assign ring_can_fetch[r] = started[r] && !halted[r] && !reset_busy[r];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ring_eligible[r] <= 1'b0;
-      end else begin
-        ring_eligible[r] <= ring_can_fetch[r] && (tail[r] != head[r]) &&
-                            (in_flight[r] < limit_effective[r]) &&
-                            (((cq_alloc[r] + 1'b1) & cq_mask[r]) != cq_head[r]) &&
-                            ((in_flight[r] < INFLIGHT_W'(RING_OWNED_SLOTS)) ||
-                             (shared_free != '0));
-      end
-    end
-
-    // Snapshot view, the bases come from the RAM
-    always_comb begin
-      ring_view[r] = '0;
-      ring_view[r].head = head[r];
-      ring_view[r].tail = tail[r];
-      ring_view[r].mask = mask[r];
-      ring_view[r].cq_mask = cq_mask[r];
-      ring_view[r].cq_head = cq_head[r];
-      ring_view[r].cq_alloc = cq_alloc[r];
-      ring_view[r].cq_phase = cq_phase[r];
-      ring_view[r].in_flight = in_flight[r];
-      ring_view[r].limit = limit_effective[r];
-    end
+    arr_host_ring ring (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write_valid    (reg_write_valid && (reg_write_ring == RING_W'(r))),
+        .write_offset   (reg_write_offset),
+        .write_data     (reg_write_data),
+        .write_bits     (reg_write_bits),
+        .issue_valid    (issue_valid && (issue_ring == RING_W'(r))),
+        .issue_count    (issue_count),
+        .retire_valid   (retire_here),
+        .retire_count   (retire_s1.count),
+        .retire_cq_error(retire_s1.cq_error),
+        .retire_dropped (retire_s1.dropped),
+        .retire_fire    (irq_fire_s1),
+        .retire_timer   (coalesce_s1.timer),
+        .slot_valid     (slot_valid_s1 && (slot_ring_s1 == RING_W'(r))),
+        .slot_release   (slot_release_s1),
+        .clear          (clear_pick[r]),
+        .irq_take       (irq_take_valid && (irq_take_ring == RING_W'(r))),
+        .shared_free    (shared_free),
+        .can_fetch      (ring_can_fetch[r]),
+        .eligible       (ring_eligible[r]),
+        .reset_ready    (reset_ready[r]),
+        .shared_delta   (shared_delta[r]),
+        .view           (ring_view[r]),
+        .size           (size[r]),
+        .cq_size        (cq_size[r]),
+        .limit          (limit[r]),
+        .in_flight      (in_flight[r]),
+        .cq_mask        (cq_mask[r]),
+        .started        (started[r]),
+        .reset_busy     (reset_busy[r]),
+        .halted         (halted[r]),
+        .error_valid    (error_valid[r]),
+        .cq_tail_zero   (cq_tail_zero[r]),
+        .irq_enable     (irq_enable[r]),
+        .irq_count_zero (irq_count_zero[r]),
+        .irq_timer_hit  (irq_timer_hit[r]),
+        .irq_pending    (irq_pending[r])
+    );
   end
 
   // RAM readers: a completion-queue error first, then the fetch snapshot, which waits a
@@ -794,12 +613,12 @@ module arr_host_rings
       RING_BASE_LO: reg_read_data = {addr_word.base[25:0], 6'b0};
       RING_BASE_HI: reg_read_data = addr_word.base[RING_ADDR_W-1:26];
       RING_SIZE: reg_read_data[4:0] = size[ring];
-      RING_HEAD: reg_read_data[INDEX_W-1:0] = head[ring];
-      RING_TAIL: reg_read_data[INDEX_W-1:0] = tail[ring];
+      RING_HEAD: reg_read_data[INDEX_W-1:0] = ring_view[ring].head;
+      RING_TAIL: reg_read_data[INDEX_W-1:0] = ring_view[ring].tail;
       RING_CQ_BASE_LO: reg_read_data = {addr_word.cq_base[25:0], 6'b0};
       RING_CQ_BASE_HI: reg_read_data = addr_word.cq_base[RING_ADDR_W-1:26];
       RING_CQ_SIZE: reg_read_data[4:0] = cq_size[ring];
-      RING_CQ_HEAD: reg_read_data[INDEX_W-1:0] = cq_head[ring];
+      RING_CQ_HEAD: reg_read_data[INDEX_W-1:0] = ring_view[ring].cq_head;
       RING_CQ_TAIL: reg_read_data[INDEX_W-1:0] = cq_tail_read_zero_q ? '0 : cq_tail_read_data;
       RING_STATUS: begin
         reg_read_data[RING_STATUS_STARTED] = started[ring];
