@@ -2058,7 +2058,8 @@ read of the address being written returns the old word. ``arr_sa_ecc_ram`` and
 scrub port and the error injection of the error manager, and holds the job table words and
 the SA state, parameters, keys and HMAC states.
 
-A 1R1W wrapper of up to 4,096 bits is a flop array. A larger one is built in
+A 1R1W wrapper of up to 4,096 bits is a flop array unless its instance sets
+``ALWAYS_MACRO``, as the small ring RAMs of ``arr_host`` do. A larger one is built in
 ``arr_ram_1r1w_tiled`` from the ASAP7 fakeregfile macros, which are 1R1W with separate
 read and write clocks (both tied to ``clk``). The depth picks the macro: up to 32 words
 gives ``fakeregfile_32x46``, up to 64 gives ``fakeregfile_64x64``, and anything deeper
@@ -2089,8 +2090,13 @@ Lookup queue                      ``arr_sched``     256                       no
 Immediate queue                   ``arr_sched``     256                       no      flops
 DRBG job queue                    ``arr_sched``     256                       no      2 x 2 of 128x64
 Expected next CQ address          ``arr_sched``     64, one per ring          no      flops
-Ring and CQ bases                 ``arr_host``      64 x 116                  no      1 x 2 of 64x64
-Ring interrupt address and data   ``arr_host``      64 x 96                   no      1 x 2 of 64x64
+Ring and CQ bases, weight         ``arr_host``      64 x 124                  no      1 x 2 of 64x64
+Ring interrupt address, data,     ``arr_host``      64 x 136                  no      1 x 3 of 64x64
+threshold and timer
+Ring threshold and timer copy     ``arr_host``      64 x 40                   no      1 of 64x64
+Ring CQ tail and record count     ``arr_host``      64 x 25                   no      1 of 64x64
+Ring CQ tail copy                 ``arr_host``      64 x 16                   no      1 of 64x64
+Ring first error index            ``arr_host``      64 x 16                   no      1 of 64x64
 DMA read buffers                  ``arr_dma``       per stream, see Streams   no      1 x 6 of 32x46, 1 x 5 of
                                                                                       64x64 or 2 x 5 of 128x64
 DMA write buffers                 ``arr_dma``       per stream, see Streams   no      1 x 7 of 32x46 or
@@ -2537,6 +2543,8 @@ Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
 ``arr_dma``    1,008,382  124     +297 ps   −771 ps   −230 ps   watchdog limit to ``wr_live``
                                                                 (input), meta FIFO to
                                                                 ``wr_data_ready`` (output)
+``arr_host``   173,562    9       +130 ps   +393 ps   +313 ps   ``retire_s1`` to a ring's
+                                                                interrupt countdown (internal)
 =============  =========  ======  ========  ========  ========  ================================
 
 Before the error manager registered its scrub results ahead of the counts, its worst
@@ -2553,7 +2561,14 @@ budget.
 About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
 are under the macro threshold and are built from flops with their read muxes (about
 16,000 cells each). The write packers take another 16,000 cells each before the rotation
-change. The other units have not been run from this tree. The reorder walker of ``arr_sched``
+change. The ``arr_host`` row is at the end of synthesis (``make synth UNIT=arr_host
+FLOW_TARGET=1_synth``), with no port-to-port path. Before the ring state moved into the
+RAMs and into ``arr_host_ring``, the same run gave 187,226 cells with 4 macros, of which
+145,419 were in ``arr_host_rings``, and +241 / +347 / +589 ps. Each ring now maps to
+1,491 cells, so the 64 rings still take about 95,000 cells, and the one-ring muxes in
+``arr_host_rings`` another 36,652. The flat ring module had spent 2,272 s in ABC, and the
+65 ring modules take 1,296 s together on the same busy machine. The other units have not
+been run from this tree. The reorder walker of ``arr_sched``
 (link RAM read, SECDED decode, job-done lookup and the next read enable) is inside the
 internal figure and meets with at least 290 ps to spare.
 
