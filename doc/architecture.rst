@@ -2566,8 +2566,9 @@ FLOW_TARGET=1_synth``), with no port-to-port path. Before the ring state moved i
 RAMs and into ``arr_host_ring``, the same run gave 187,226 cells with 4 macros, of which
 145,419 were in ``arr_host_rings``, and +241 / +347 / +589 ps. Each ring now maps to
 1,491 cells, so the 64 rings still take about 95,000 cells, and the one-ring muxes in
-``arr_host_rings`` another 36,652. The flat ring module had spent 2,272 s in ABC, and the
-65 ring modules take 1,296 s together on the same busy machine. The other units have not
+``arr_host_rings`` another 36,652. Technology mapping (ABC) of the whole unit took
+2,272 s with the flat ring module and 1,296 s with the ring modules, both on a machine at
+a load of about 35. The other units have not
 been run from this tree. The reorder walker of ``arr_sched``
 (link RAM read, SECDED decode, job-done lookup and the next read enable) is inside the
 internal figure and meets with at least 290 ps to spare.
