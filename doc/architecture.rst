@@ -2545,6 +2545,8 @@ Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
                                                                 ``wr_data_ready`` (output)
 ``arr_host``   173,562    9       +130 ps   +393 ps   +313 ps   ``retire_s1`` to a ring's
                                                                 interrupt countdown (internal)
+``arr_drbg``   63,495     0       +768 ps   +362 ps   +285 ps   ``cmd_q`` through the abort to
+                                                                ``entropy_ready`` (output)
 =============  =========  ======  ========  ========  ========  ================================
 
 Before the error manager registered its scrub results ahead of the counts, its worst
@@ -2561,8 +2563,13 @@ budget.
 About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
 are under the macro threshold and are built from flops with their read muxes (about
 16,000 cells each). The write packers take another 16,000 cells each before the rotation
-change. The ``arr_host`` row is at the end of synthesis (``make synth UNIT=arr_host
-FLOW_TARGET=1_synth``), with no port-to-port path. Before the ring state moved into the
+change. The ``arr_host`` and ``arr_drbg`` rows are at the end of synthesis (``make synth
+UNIT=arr_host FLOW_TARGET=1_synth``, and the same for ``arr_drbg``), and neither unit has
+a port-to-port path. In ``arr_drbg`` the worst internal path is the key schedule of
+``arr_aes_iter`` (``phase_q`` to ``key_last``), so its round, which missed by 440 ps
+when the round key was expanded inside it, now meets with more to spare than that, and
+the registered zeroize ends the 774 ps port-to-port miss from ``host_drbg_zeroize`` to
+``entropy_ready``. Before the ring state moved into the
 RAMs and into ``arr_host_ring``, the same run gave 187,226 cells with 4 macros, of which
 145,419 were in ``arr_host_rings``, and +241 / +347 / +589 ps. Each ring now maps to
 1,491 cells, so the 64 rings still take about 95,000 cells, and the one-ring muxes in
