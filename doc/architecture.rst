@@ -2566,9 +2566,9 @@ are under the macro threshold and are built from flops with their read muxes (ab
 change. The ``arr_host`` and ``arr_drbg`` rows are at the end of synthesis (``make synth
 UNIT=arr_host FLOW_TARGET=1_synth``, and the same for ``arr_drbg``), and neither unit has
 a port-to-port path. In ``arr_drbg`` the worst internal path is the key schedule of
-``arr_aes_iter`` (``phase_q`` to ``key_last``), so its round, which missed by 440 ps
-when the round key was expanded inside it, now meets with more to spare than that, and
-the registered zeroize ends the 774 ps port-to-port miss from ``host_drbg_zeroize`` to
+``arr_aes_iter`` (``phase_q`` to ``key_last``), so the round, which missed by 440 ps
+when its key was expanded inside it, now meets with at least 768 ps to spare, and the
+registered zeroize ends the 774 ps port-to-port miss from ``host_drbg_zeroize`` to
 ``entropy_ready``. Before the ring state moved into the
 RAMs and into ``arr_host_ring``, the same run gave 187,226 cells with 4 macros, of which
 145,419 were in ``arr_host_rings``, and +241 / +347 / +589 ps. Each ring now maps to
