@@ -159,24 +159,56 @@ register pipeline (decode, read, write-back), so a write with partial strobes me
 the current value. A register access held from the first cycle after ``rst_n`` rises is
 accepted on the third clock edge.
 
-Ring state sits in ``arr_host_rings``. The pointers, sizes, limits, weights, command
-state and interrupt coalescing are flops (about 15k bits for 64 rings), because the fetch
-arbiter, the eligibility check and the interrupt timers look at every ring in every
-cycle. Each update is decoded locally from the ring number of its event, so there is no
-search over rings. The ring state also tracks the in-flight count, the CQ entries
-reserved by jobs in flight and the slot accounting (two slots owned by each ring, the
-rest shared).
+Ring state sits in ``arr_host_rings``. What the eligibility check, the slot accounting and
+the interrupt timers look at in every cycle is kept in flops: the ring pointers, the CQ
+head and allocation pointer, sizes, in-flight counts and limits, the command state, the
+interrupt enable and timer countdown, and a flag per ring for a zero record count. This
+state is one ``arr_host_ring`` instance per ring, and each event is decoded for its ring
+from the ring number, so there is no search over rings. Synthesis keeps each instance as
+a small module of its own, which it maps far faster than one flat module of 64 rings.
+The ring state also tracks the CQ entries reserved by jobs in flight and the slot
+accounting (two slots owned by each ring, the rest shared).
 
-The ring and CQ base addresses and the interrupt address and data are only read one ring
-at a time, so they are kept in two RAMs of 64 words (116 and 96 bits). The base RAM is
-read, in this order of priority, by a CQ write error (for the error address), by the
-fetch snapshot and by register accesses. A snapshot that loses waits one cycle. The
-interrupt RAM is read by the message writer ahead of register accesses. A register
-access reads its word while the request enters the decode stage, and if the RAM is
-taken in that cycle, the decode stage holds until the read is done. A register write
+Everything that is read one ring at a time is kept in RAMs of 64 words:
+
+==================  ======================================  ====================================
+RAM                 Contents                                Read by
+==================  ======================================  ====================================
+``addr_ram``        ring and CQ base, weight (124 bits)     CQ write error, fetch snapshot,
+                                                            register accesses
+``irq_ram``         interrupt address and data, threshold,  message writer, register accesses
+                    timer (136 bits)
+``coalesce_ram``    copy of the threshold and timer         the retire path
+``retire_ram``      CQ tail and record count                the retire path
+``cq_tail_ram``     copy of the CQ tail                     register accesses
+``error_ram``       index of the first undelivered          register accesses
+                    descriptor
+==================  ======================================  ====================================
+
+The base RAM is read, in this order of priority, by a CQ write error (for the error
+address), by the fetch snapshot and by register accesses. A snapshot that loses waits one
+cycle. The interrupt RAM is read by the message writer ahead of register accesses. A
+register access reads its word while the request enters the decode stage, and if the RAM
+is taken in that cycle, the decode stage holds until the read is done. A register write
 merges its field into the word that its own read returned, and only one access is in
-flight at a time, so the word cannot change in between. A RAM word reads as zero until
-its ring first writes it, which gives the reset value without clearing the RAM.
+flight at a time, so the word cannot change in between. A RAM word reads as its reset
+value until its ring first writes it, which saves clearing the RAM. The small RAMs are
+built from macros as well (``MACRO``), because their flop versions cost more
+cells than the macro.
+
+The weight reaches the fetch with the snapshot, so the weighted round-robin arbiter
+only tells the fetch whether the current holder goes on. The coalescing threshold and
+timer of a ring are read when the scheduler reports a retire for it, one cycle ahead of
+the count update. The retire path reads the CQ tail and record count of its ring in the
+same cycle, adds the retired records and writes both back. A word written in the cycle
+of the read is taken from the write register instead. A ring reset clears the tail, and a
+ring reset, an interrupt or a disabled interrupt clears the count, each through a
+per-ring flag that makes the stale field read as zero until the ring's next retire writes
+it. A ring's timer is loaded from ``IRQ_TIMER`` when its first record is
+counted and counts down from there, so a new ``IRQ_TIMER`` value takes effect from the
+next counted record, and a new threshold from the next retire. The error index is
+written by the first CQ write error of a ring, and the ring's error flag is sampled with
+the read, so a register read that meets the write sees neither.
 
 ``arr_host_fetch`` picks a ring with ``arr_wrr_arb``, takes a snapshot of its
 state, sizes the burst (1 to 4 descriptors) and commits it. The commit reserves in-flight
@@ -486,8 +518,12 @@ Module                  Contents
 ``arr_sa_gf_mul``       GF(2^128) multiplier, 8 bits of one operand per cycle
 ======================  ==================================================================
 
-The lookup reads the four tags of the set and one word of the poison bitmap (one bit per
-table SA) in one cycle and decides in the next. Each tag word holds the valid bit, the SA
+Requests from the scheduler wait in a two-entry queue in front of the lookup. The
+lookup's ready depends on its decision in the same cycle, so it only moves the queue's
+read pointer and count, while the queue entries load on the scheduler's valid and the
+ready towards the scheduler comes from the count flop. The lookup reads the four tags of
+the set and one word of the poison bitmap (one bit per table SA) in one cycle and decides
+in the next. Each tag word holds the valid bit, the SA
 index and the entry's cipher, so a hit leaves with its dispatch class from the same read. One engine works the miss entries in
 allocation order. A fill evicts the reserved way into the victim buffer, reads the table
 record, checks it and asks the key engine to open the sealed keys. The fill then moves to
@@ -2052,7 +2088,8 @@ read of the address being written returns the old word. ``arr_sa_ecc_ram`` and
 scrub port and the error injection of the error manager, and holds the job table words and
 the SA state, parameters, keys and HMAC states.
 
-A 1R1W wrapper of up to 4,096 bits is a flop array unless its ``MACRO`` parameter is set. A
+A 1R1W wrapper of up to 4,096 bits is a flop array unless its instance sets ``MACRO``, as
+the small ring RAMs of ``arr_host`` and the accumulators of the PKA's Montgomery lanes do. A
 larger one is built in ``arr_ram_1r1w_tiled`` from the ASAP7 fakeregfile macros, which are
 1R1W with separate read and write clocks (both tied to ``clk``). The depth picks the macro:
 up to 32 words gives ``fakeregfile_32x46``, up to 64 gives ``fakeregfile_64x64``, and
@@ -2084,8 +2121,13 @@ Lookup queue                      ``arr_sched``     256                       no
 Immediate queue                   ``arr_sched``     256                       no      flops
 DRBG job queue                    ``arr_sched``     256                       no      2 x 2 of 128x64
 Expected next CQ address          ``arr_sched``     64, one per ring          no      flops
-Ring and CQ bases                 ``arr_host``      64 x 116                  no      1 x 2 of 64x64
-Ring interrupt address and data   ``arr_host``      64 x 96                   no      1 x 2 of 64x64
+Ring and CQ bases, weight         ``arr_host``      64 x 124                  no      1 x 2 of 64x64
+Ring interrupt address, data,     ``arr_host``      64 x 136                  no      1 x 3 of 64x64
+threshold and timer
+Ring threshold and timer copy     ``arr_host``      64 x 40                   no      1 of 64x64
+Ring CQ tail and record count     ``arr_host``      64 x 25                   no      1 of 64x64
+Ring CQ tail copy                 ``arr_host``      64 x 16                   no      1 of 64x64
+Ring first error index            ``arr_host``      64 x 16                   no      1 of 64x64
 DMA read buffers                  ``arr_dma``       per stream, see Streams   no      1 x 6 of 32x46, 1 x 5 of
                                                                                       64x64 or 2 x 5 of 128x64
 DMA write buffers                 ``arr_dma``       per stream, see Streams   no      1 x 7 of 32x46 or
@@ -2543,6 +2585,10 @@ Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
 ``arr_dma``    1,008,382  124     +297 ps   −771 ps   −230 ps   watchdog limit to ``wr_live``
                                                                 (input), meta FIFO to
                                                                 ``wr_data_ready`` (output)
+``arr_host``   173,562    9       +130 ps   +393 ps   +313 ps   ``retire_s1`` to a ring's
+                                                                interrupt countdown (internal)
+``arr_drbg``   63,495     0       +768 ps   +362 ps   +285 ps   ``cmd_q`` through the abort to
+                                                                ``entropy_ready`` (output)
 =============  =========  ======  ========  ========  ========  ================================
 
 Before the error manager registered its scrub results ahead of the counts, its worst
@@ -2559,7 +2605,20 @@ budget.
 About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
 are under the macro threshold and are built from flops with their read muxes (about
 16,000 cells each). The write packers take another 16,000 cells each before the rotation
-change. The other units have not been run from this tree. The reorder walker of ``arr_sched``
+change. The ``arr_host`` and ``arr_drbg`` rows are at the end of synthesis (``make synth
+UNIT=arr_host FLOW_TARGET=1_synth``, and the same for ``arr_drbg``), and neither unit has
+a port-to-port path. In ``arr_drbg`` the worst internal path is the key schedule of
+``arr_aes_iter`` (``phase_q`` to ``key_last``), so the round, which missed by 440 ps
+when its key was expanded inside it, now meets with at least 768 ps to spare, and the
+registered zeroize ends the 774 ps port-to-port miss from ``host_drbg_zeroize`` to
+``entropy_ready``. Before the ring state moved into the
+RAMs and into ``arr_host_ring``, the same run gave 187,226 cells with 4 macros, of which
+145,419 were in ``arr_host_rings``, and +241 / +347 / +589 ps. Each ring now maps to
+1,491 cells, so the 64 rings still take about 95,000 cells, and the one-ring muxes in
+``arr_host_rings`` another 36,652. Technology mapping (ABC) of the whole unit took
+2,272 s with the flat ring module and 1,296 s with the ring modules, both on a machine at
+a load of about 35. The other units have not
+been run from this tree. The reorder walker of ``arr_sched``
 (link RAM read, SECDED decode, job-done lookup and the next read enable) is inside the
 internal figure and meets with at least 290 ps to spare.
 

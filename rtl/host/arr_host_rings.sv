@@ -1,12 +1,12 @@
 // Ring and completion-queue state for every ring
 //
-// Each ring keeps its pointers, in-flight count, command state and interrupt
-// coalescing in its own flops, and each update is decoded locally from the
-// ring number of the event, so nothing here needs a wide search. The ring and
-// completion-queue bases and the interrupt address and data are only read one
-// ring at a time, so they live in two RAMs. The fetch snapshot, completion-queue
-// errors, interrupt messages and register reads share their read ports, and
-// register writes update one field of a word read earlier by the same access.
+// Each ring keeps in an arr_host_ring what the eligibility check, the slot accounting
+// and the interrupt timers look at in every cycle, and each update is decoded for it
+// from the ring number of the event, so nothing here needs a wide search. What is read one
+// ring at a time lives in RAMs: the bases and weight, the interrupt address, data,
+// threshold and timer, a copy of the threshold and timer for the retire path, the
+// completion-queue tail and record count, and the first error index. Register writes update one field of a word read earlier by the
+// same access.
 module arr_host_rings
   import arr_pkg::*;
   import arr_host_pkg::*;
@@ -37,19 +37,18 @@ module arr_host_rings
     input  logic [REG_OFFSET_W-1:0] reg_read_offset,
     output logic [ AXIL_DATA_W-1:0] reg_read_data,
 
-    output logic           [ NUM_RINGS-1:0]      ring_eligible,
-    output logic           [ NUM_RINGS-1:0]      ring_can_fetch,
-    output logic           [ NUM_RINGS-1:0][7:0] ring_weight,
-    input  logic                                 snap_valid,
+    output logic           [ NUM_RINGS-1:0] ring_eligible,
+    output logic           [ NUM_RINGS-1:0] ring_can_fetch,
+    input  logic                            snap_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [    RING_W-1:0]      snap_ring,
+    input  logic           [    RING_W-1:0] snap_ring,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                 snap_stall,
-    output ring_snapshot_t                       snapshot,
-    output logic           [INFLIGHT_W-1:0]      shared_free,
-    input  logic                                 issue_valid,
-    input  logic           [    RING_W-1:0]      issue_ring,
-    input  logic           [   BURST_W-1:0]      issue_count,
+    output logic                            snap_stall,
+    output ring_snapshot_t                  snapshot,
+    output logic           [INFLIGHT_W-1:0] shared_free,
+    input  logic                            issue_valid,
+    input  logic           [    RING_W-1:0] issue_ring,
+    input  logic           [   BURST_W-1:0] issue_count,
 
     input  logic       sched_host_retire_valid,
     input  retire_t    sched_host_retire,
@@ -74,51 +73,48 @@ module arr_host_rings
     output logic [         31:0] msg_irq_data
 );
 
-  localparam logic [INFLIGHT_W-1:0] MAX_LIMIT = INFLIGHT_W'(NUM_JOBS_MAX);
-
   typedef struct packed {
     logic [RING_ADDR_W-1:0] base;
     logic [RING_ADDR_W-1:0] cq_base;
+    logic [7:0]             weight;
   } ring_addr_t;
+
+  typedef struct packed {
+    logic [31:0] timer;
+    logic [7:0]  threshold;
+  } ring_coalesce_t;
 
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [31:0]       data;
+    ring_coalesce_t    coalesce;
   } ring_irq_t;
 
-  localparam int unsigned ADDR_WORD_W = $bits(ring_addr_t);
-  localparam int unsigned IRQ_WORD_W = $bits(ring_irq_t);
+  typedef struct packed {
+    logic [INDEX_W-1:0] cq_tail;
+    logic [8:0]         irq_count;
+  } ring_retire_t;
 
-  // Configuration
+  localparam int unsigned ADDR_WORD_W = $bits(ring_addr_t);
+  localparam int unsigned RETIRE_WORD_W = $bits(ring_retire_t);
+  localparam int unsigned IRQ_WORD_W = $bits(ring_irq_t);
+  localparam int unsigned COALESCE_WORD_W = $bits(ring_coalesce_t);
+  localparam ring_coalesce_t COALESCE_RESET = '{timer: '0, threshold: 8'(IRQ_COUNT_DEFAULT)};
+
+  // Per-ring state
   logic [4:0] size[NUM_RINGS];
   logic [4:0] cq_size[NUM_RINGS];
   logic [INFLIGHT_W-1:0] limit[NUM_RINGS];
-  logic [7:0] weight_store[NUM_RINGS];
-  logic [7:0] irq_threshold[NUM_RINGS];
-  logic [NUM_RINGS-1:0] irq_enable;
-  logic [31:0] irq_timer[NUM_RINGS];
-
-  // Pointers and state
-  logic [INDEX_W-1:0] head[NUM_RINGS];
-  logic [INDEX_W-1:0] tail[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_head[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_tail[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_alloc[NUM_RINGS];
-  logic [NUM_RINGS-1:0] cq_phase;
   logic [INFLIGHT_W-1:0] in_flight[NUM_RINGS];
+  logic [INDEX_W-1:0] cq_mask[NUM_RINGS];
   logic [NUM_RINGS-1:0] started;
   logic [NUM_RINGS-1:0] reset_busy;
   logic [NUM_RINGS-1:0] halted;
   logic [NUM_RINGS-1:0] error_valid;
-  logic [INDEX_W-1:0] error_index[NUM_RINGS];
-  logic [8:0] irq_count[NUM_RINGS];
-  logic [31:0] irq_elapsed[NUM_RINGS];
+  logic [NUM_RINGS-1:0] cq_tail_zero;
+  logic [NUM_RINGS-1:0] irq_enable;
+  logic [NUM_RINGS-1:0] irq_count_zero;
   logic [NUM_RINGS-1:0] irq_timer_hit;
-
-  // Per-ring derived values
-  logic [INDEX_W-1:0] mask[NUM_RINGS];
-  logic [INDEX_W-1:0] cq_mask[NUM_RINGS];
-  logic [INFLIGHT_W-1:0] limit_effective[NUM_RINGS];
   logic signed [3:0] shared_delta[NUM_RINGS];
   ring_snapshot_t ring_view[NUM_RINGS];
 
@@ -140,6 +136,29 @@ module arr_host_rings
   logic irq_write;
   ring_irq_t irq_write_word;
 
+  // Threshold and timer of a retiring ring, and the first error index
+  logic [COALESCE_WORD_W-1:0] coalesce_read_data;
+  logic coalesce_read_written_q;
+  ring_coalesce_t coalesce_s1;
+  logic [8:0] irq_threshold_s1;
+  logic [RING_IDX_W-1:0] retire_ring_s1;
+  logic retire_delivered_s1;
+  logic [RETIRE_WORD_W-1:0] retire_read_data;
+  ring_retire_t retire_old_s1;
+  ring_retire_t retire_new_s1;
+  logic [8:0] irq_count_sum_s1;
+  logic irq_fire_s1;
+  logic retire_write_q;
+  logic [RING_IDX_W-1:0] retire_write_ring_q;
+  ring_retire_t retire_write_word_q;
+  logic cq_tail_read;
+  logic [INDEX_W-1:0] cq_tail_read_data;
+  logic cq_tail_read_zero_q;
+  logic error_write;
+  logic error_read;
+  logic [INDEX_W-1:0] error_read_data;
+  logic error_read_valid_q;
+
   // Readers of the RAMs
   logic cq_read;
   logic reg_addr_space;
@@ -155,7 +174,8 @@ module arr_host_rings
   ring_addr_t reg_addr_word_q;
   ring_irq_t reg_irq_word_q;
   logic msg_fresh_q;
-  ring_irq_t msg_word_q;
+  logic [ADDR_W-1:0] msg_addr_q;
+  logic [31:0] msg_data_q;
   ring_snapshot_t snap_q;
 
   // Register write target
@@ -211,230 +231,50 @@ module arr_host_rings
   assign clear_pick = reset_ready & ~(reset_ready - 1'b1);
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
-    logic write_here;
-    logic issue_here;
     logic retire_here;
-    logic slot_here;
-    logic slot_hold;
-    logic slot_release;
-    logic retire_delivered;
-    logic cfg_writable;
-    logic command_start;
-    logic command_stop;
-    logic command_reset;
-    logic [BURST_W-1:0] issued;
-    logic [BURST_W-1:0] retired;
-    logic [INFLIGHT_W-1:0] in_flight_next;
-    logic [INFLIGHT_W-1:0] shared_now;
-    logic [INFLIGHT_W-1:0] shared_next;
-    logic [INDEX_W:0] alloc_sum;
-    logic [8:0] irq_threshold_effective;
-    logic [8:0] irq_count_sum;
-    logic irq_fire;
 
-    assign mask[r] = size_mask(size[r]);
-    assign cq_mask[r] = size_mask(cq_size[r]);
-    assign limit_effective[r] = (limit[r] == '0) ? INFLIGHT_W'(1) :
-                                ((limit[r] > MAX_LIMIT) ? MAX_LIMIT : limit[r]);
-    assign ring_weight[r] = weight_store[r];
-
-    assign write_here = reg_write_valid && (reg_write_ring == RING_W'(r));
-    assign issue_here = issue_valid && (issue_ring == RING_W'(r));
     assign retire_here = retire_valid_s1 && (retire_s1.ring == RING_W'(r));
-    assign slot_here = slot_valid_s1 && (slot_ring_s1 == RING_W'(r));
-    assign slot_hold = slot_here && !slot_release_s1;
-    assign slot_release = slot_here && slot_release_s1;
-    assign retire_delivered = retire_here && !retire_s1.cq_error && !retire_s1.dropped;
-    assign cfg_writable = !started[r] && (in_flight[r] == '0);
 
-    assign command_reset = write_here && (reg_write_offset == RING_CMD) && !reset_busy[r] &&
-                           reg_write_bits[RING_CMD_RESET];
-    assign command_stop = write_here && (reg_write_offset == RING_CMD) && !reset_busy[r] &&
-                          reg_write_bits[RING_CMD_STOP];
-    assign command_start = write_here && (reg_write_offset == RING_CMD) && !reset_busy[r] &&
-                           reg_write_bits[RING_CMD_START];
-
-    // In-flight and shared slot use
-    assign issued = issue_here ? issue_count : '0;
-    assign retired = retire_here ? retire_s1.count : '0;
-    assign in_flight_next = in_flight[r] + INFLIGHT_W'(issued) - INFLIGHT_W'(retired) +
-                            INFLIGHT_W'(slot_hold) - INFLIGHT_W'(slot_release);
-    assign shared_now = (in_flight[r] > INFLIGHT_W'(RING_OWNED_SLOTS)) ?
-                        in_flight[r] - INFLIGHT_W'(RING_OWNED_SLOTS) : '0;
-    assign shared_next = (in_flight_next > INFLIGHT_W'(RING_OWNED_SLOTS)) ?
-                         in_flight_next - INFLIGHT_W'(RING_OWNED_SLOTS) : '0;
-    assign shared_delta[r] = 4'(shared_next - shared_now);
-
-    assign alloc_sum = {1'b0, cq_alloc[r]} + (INDEX_W + 1)'(issued);
-
-    // Coalescing by count and timer
-    assign irq_threshold_effective = (irq_threshold[r] == '0) ? 9'd1 : {1'b0, irq_threshold[r]};
-    assign irq_count_sum = irq_count[r] + (retire_delivered ? 9'(retire_s1.count) : 9'd0);
-    assign irq_fire = irq_enable[r] &&
-                      ((irq_count_sum >= irq_threshold_effective) || irq_timer_hit[r]);
-
-    // Configuration registers
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        size[r] <= '0;
-        cq_size[r] <= '0;
-        limit[r] <= INFLIGHT_W'(INFLIGHT_LIMIT_DEFAULT);
-        weight_store[r] <= '0;
-        irq_threshold[r] <= 8'(IRQ_COUNT_DEFAULT);
-        irq_enable[r] <= 1'b0;
-        irq_timer[r] <= '0;
-      end else if (write_here) begin
-        unique case (reg_write_offset)
-          RING_SIZE: if (cfg_writable) size[r] <= reg_write_data[4:0];
-          RING_CQ_SIZE: if (cfg_writable) cq_size[r] <= reg_write_data[4:0];
-          RING_CFG: begin
-            weight_store[r] <= reg_write_data[7:0];
-            limit[r] <= reg_write_data[16+:INFLIGHT_W];
-          end
-          RING_IRQ_CFG: begin
-            irq_threshold[r] <= reg_write_data[7:0];
-            irq_enable[r] <= reg_write_data[31];
-          end
-          RING_IRQ_TIMER: irq_timer[r] <= reg_write_data;
-          default: ;
-        endcase
-      end
-    end
-
-    // Pointers, commands and error state
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head[r] <= '0;
-        tail[r] <= '0;
-        cq_head[r] <= '0;
-        cq_tail[r] <= '0;
-        cq_alloc[r] <= '0;
-        cq_phase[r] <= 1'b1;
-        in_flight[r] <= '0;
-        started[r] <= 1'b0;
-        reset_busy[r] <= 1'b0;
-        halted[r] <= 1'b0;
-        error_valid[r] <= 1'b0;
-        error_index[r] <= '0;
-        reset_ready[r] <= 1'b0;
-      end else begin
-        if (write_here && reg_write_offset == RING_TAIL) begin
-          tail[r] <= reg_write_data[INDEX_W-1:0] & mask[r];
-        end
-        if (write_here && reg_write_offset == RING_CQ_HEAD) begin
-          cq_head[r] <= reg_write_data[INDEX_W-1:0] & cq_mask[r];
-        end
-
-        if (issue_here) begin
-          head[r] <= (head[r] + INDEX_W'(issue_count)) & mask[r];
-          cq_alloc[r] <= alloc_sum[INDEX_W-1:0] & cq_mask[r];
-          if (alloc_sum > {1'b0, cq_mask[r]}) begin
-            cq_phase[r] <= !cq_phase[r];
-          end
-        end
-        if (issue_here || retire_here || slot_here) begin
-          in_flight[r] <= in_flight_next;
-        end
-
-        if (retire_delivered) begin
-          cq_tail[r] <= (cq_tail[r] + INDEX_W'(retire_s1.count)) & cq_mask[r];
-        end
-        if (retire_here && retire_s1.cq_error) begin
-          halted[r] <= 1'b1;
-          if (!error_valid[r]) begin
-            error_valid[r] <= 1'b1;
-            error_index[r] <= retire_s1.desc_index;
-          end
-        end
-
-        if (command_reset) begin
-          started[r] <= 1'b0;
-          reset_busy[r] <= 1'b1;
-        end else if (command_stop) begin
-          started[r] <= 1'b0;
-        end else if (command_start) begin
-          started[r] <= 1'b1;
-        end
-
-        // Nothing else can touch the ring in the cycle its reset completes
-        reset_ready[r] <= reset_busy[r] && (in_flight[r] == '0) && !clear_pick[r];
-        if (clear_pick[r]) begin
-          reset_busy[r] <= 1'b0;
-          head[r] <= '0;
-          tail[r] <= '0;
-          cq_head[r] <= '0;
-          cq_tail[r] <= '0;
-          cq_alloc[r] <= '0;
-          cq_phase[r] <= 1'b1;
-          halted[r] <= 1'b0;
-          error_valid[r] <= 1'b0;
-          error_index[r] <= '0;
-        end
-      end
-    end
-
-    // Interrupt coalescing
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        irq_count[r] <= '0;
-        irq_elapsed[r] <= '0;
-        irq_timer_hit[r] <= 1'b0;
-        irq_pending[r] <= 1'b0;
-      end else if (clear_pick[r] || !irq_enable[r]) begin
-        irq_count[r] <= '0;
-        irq_elapsed[r] <= '0;
-        irq_timer_hit[r] <= 1'b0;
-        if (clear_pick[r]) begin
-          irq_pending[r] <= 1'b0;
-        end else if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
-          irq_pending[r] <= 1'b0;
-        end
-      end else if (irq_fire) begin
-        irq_count[r] <= '0;
-        irq_elapsed[r] <= '0;
-        irq_timer_hit[r] <= 1'b0;
-        irq_pending[r] <= 1'b1;
-      end else begin
-        irq_count[r] <= irq_count_sum;
-        if (irq_count[r] != '0) begin
-          irq_elapsed[r] <= irq_elapsed[r] + 1'b1;
-        end
-        irq_timer_hit[r] <= (irq_count[r] != '0) && (irq_timer[r] != '0) &&
-                            (irq_elapsed[r] >= irq_timer[r]);
-        if (irq_take_valid && irq_take_ring == RING_W'(r)) begin
-          irq_pending[r] <= 1'b0;
-        end
-      end
-    end
-
-    // Eligibility for the fetch arbiter
-    assign ring_can_fetch[r] = started[r] && !halted[r] && !reset_busy[r];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ring_eligible[r] <= 1'b0;
-      end else begin
-        ring_eligible[r] <= ring_can_fetch[r] && (tail[r] != head[r]) &&
-                            (in_flight[r] < limit_effective[r]) &&
-                            (((cq_alloc[r] + 1'b1) & cq_mask[r]) != cq_head[r]) &&
-                            ((in_flight[r] < INFLIGHT_W'(RING_OWNED_SLOTS)) ||
-                             (shared_free != '0));
-      end
-    end
-
-    // Snapshot view, the bases come from the RAM
-    always_comb begin
-      ring_view[r] = '0;
-      ring_view[r].head = head[r];
-      ring_view[r].tail = tail[r];
-      ring_view[r].mask = mask[r];
-      ring_view[r].cq_mask = cq_mask[r];
-      ring_view[r].cq_head = cq_head[r];
-      ring_view[r].cq_alloc = cq_alloc[r];
-      ring_view[r].cq_phase = cq_phase[r];
-      ring_view[r].in_flight = in_flight[r];
-      ring_view[r].limit = limit_effective[r];
-    end
+    arr_host_ring ring (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .write_valid    (reg_write_valid && (reg_write_ring == RING_W'(r))),
+        .write_offset   (reg_write_offset),
+        .write_data     (reg_write_data),
+        .write_bits     (reg_write_bits),
+        .issue_valid    (issue_valid && (issue_ring == RING_W'(r))),
+        .issue_count    (issue_count),
+        .retire_valid   (retire_here),
+        .retire_count   (retire_s1.count),
+        .retire_cq_error(retire_s1.cq_error),
+        .retire_dropped (retire_s1.dropped),
+        .retire_fire    (irq_fire_s1),
+        .retire_timer   (coalesce_s1.timer),
+        .slot_valid     (slot_valid_s1 && (slot_ring_s1 == RING_W'(r))),
+        .slot_release   (slot_release_s1),
+        .clear          (clear_pick[r]),
+        .irq_take       (irq_take_valid && (irq_take_ring == RING_W'(r))),
+        .shared_free    (shared_free),
+        .can_fetch      (ring_can_fetch[r]),
+        .eligible       (ring_eligible[r]),
+        .reset_ready    (reset_ready[r]),
+        .shared_delta   (shared_delta[r]),
+        .view           (ring_view[r]),
+        .size           (size[r]),
+        .cq_size        (cq_size[r]),
+        .limit          (limit[r]),
+        .in_flight      (in_flight[r]),
+        .cq_mask        (cq_mask[r]),
+        .started        (started[r]),
+        .reset_busy     (reset_busy[r]),
+        .halted         (halted[r]),
+        .error_valid    (error_valid[r]),
+        .cq_tail_zero   (cq_tail_zero[r]),
+        .irq_enable     (irq_enable[r]),
+        .irq_count_zero (irq_count_zero[r]),
+        .irq_timer_hit  (irq_timer_hit[r]),
+        .irq_pending    (irq_pending[r])
+    );
   end
 
   // RAM readers: a completion-queue error first, then the fetch snapshot, which waits a
@@ -445,8 +285,8 @@ module arr_host_rings
 
   function automatic logic [1:0] ram_space(input logic [REG_OFFSET_W-1:0] offset);
     unique case (offset)
-      RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI: return 2'b01;
-      RING_IRQ_ADDR_LO, RING_IRQ_ADDR_HI, RING_IRQ_DATA: return 2'b10;
+      RING_BASE_LO, RING_BASE_HI, RING_CQ_BASE_LO, RING_CQ_BASE_HI, RING_CFG: return 2'b01;
+      RING_IRQ_ADDR_LO, RING_IRQ_ADDR_HI, RING_IRQ_DATA, RING_IRQ_CFG, RING_IRQ_TIMER: return 2'b10;
       default: return 2'b00;
     endcase
   endfunction
@@ -512,7 +352,11 @@ module arr_host_rings
   end
 
   assign addr_word = addr_read_written_q ? ring_addr_t'(addr_read_data) : '0;
-  assign irq_word = irq_read_written_q ? ring_irq_t'(irq_read_data) : '0;
+  assign irq_word = irq_read_written_q ? ring_irq_t'(irq_read_data) : '{
+          addr: '0,
+          data: '0,
+          coalesce: COALESCE_RESET
+      };
 
   // Register writes merge one field into the word their own read returned
   assign write_ring_index = reg_write_ring[RING_IDX_W-1:0];
@@ -549,6 +393,10 @@ module arr_host_rings
         addr_write = write_cfg_writable;
         addr_write_word.cq_base[RING_ADDR_W-1:26] = reg_write_data;
       end
+      RING_CFG: begin
+        addr_write = 1'b1;
+        addr_write_word.weight = reg_write_data[7:0];
+      end
       RING_IRQ_ADDR_LO: begin
         irq_write = 1'b1;
         irq_write_word.addr[31:0] = reg_write_data;
@@ -560,6 +408,14 @@ module arr_host_rings
       RING_IRQ_DATA: begin
         irq_write = 1'b1;
         irq_write_word.data = reg_write_data;
+      end
+      RING_IRQ_CFG: begin
+        irq_write = 1'b1;
+        irq_write_word.coalesce.threshold = reg_write_data[7:0];
+      end
+      RING_IRQ_TIMER: begin
+        irq_write = 1'b1;
+        irq_write_word.coalesce.timer = reg_write_data;
       end
       default: ;
     endcase
@@ -607,6 +463,147 @@ module arr_host_rings
       .read_data   (irq_read_data)
   );
 
+  // The retire path reads the threshold and timer of its ring from a copy with a read
+  // port of its own, so it never waits for messages or register reads
+  arr_ram_1r1w #(
+      .WIDTH(COALESCE_WORD_W),
+      .DEPTH(NUM_RINGS),
+      .MACRO(1'b1)
+  ) coalesce_ram (
+      .clk         (clk),
+      .write_enable(irq_write),
+      .write_addr  (write_ring_index),
+      .write_data  (irq_write_word.coalesce),
+      .read_enable (sched_host_retire_valid),
+      .read_addr   (sched_host_retire.ring[RING_IDX_W-1:0]),
+      .read_data   (coalesce_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coalesce_read_written_q <= 1'b0;
+    end else if (sched_host_retire_valid) begin
+      coalesce_read_written_q <= irq_written[sched_host_retire.ring[RING_IDX_W-1:0]];
+    end
+  end
+
+  assign coalesce_s1 = coalesce_read_written_q ? ring_coalesce_t'(coalesce_read_data) :
+                       COALESCE_RESET;
+  assign irq_threshold_s1 = (coalesce_s1.threshold == '0) ? 9'd1 : {1'b0, coalesce_s1.threshold};
+
+  // Tail and record count of the retiring ring. A cleared ring's flags mask the stale word,
+  // and the word written in the cycle of the read is taken from the write register.
+  assign retire_ring_s1 = retire_s1.ring[RING_IDX_W-1:0];
+  assign retire_delivered_s1 = retire_valid_s1 && !retire_s1.cq_error && !retire_s1.dropped;
+
+  arr_ram_1r1w #(
+      .WIDTH(RETIRE_WORD_W),
+      .DEPTH(NUM_RINGS),
+      .MACRO(1'b1)
+  ) retire_ram (
+      .clk         (clk),
+      .write_enable(retire_delivered_s1),
+      .write_addr  (retire_ring_s1),
+      .write_data  (retire_new_s1),
+      .read_enable (sched_host_retire_valid),
+      .read_addr   (sched_host_retire.ring[RING_IDX_W-1:0]),
+      .read_data   (retire_read_data)
+  );
+
+  always_comb begin
+    retire_old_s1 = ring_retire_t'(retire_read_data);
+    if (retire_write_q && retire_write_ring_q == retire_ring_s1) begin
+      retire_old_s1 = retire_write_word_q;
+    end
+    if (cq_tail_zero[retire_ring_s1]) begin
+      retire_old_s1.cq_tail = '0;
+    end
+    if (irq_count_zero[retire_ring_s1]) begin
+      retire_old_s1.irq_count = '0;
+    end
+  end
+
+  assign irq_count_sum_s1 = retire_old_s1.irq_count + 9'(retire_s1.count);
+  assign irq_fire_s1 = irq_enable[retire_ring_s1] &&
+                       ((irq_count_sum_s1 >= irq_threshold_s1) || irq_timer_hit[retire_ring_s1]);
+
+  always_comb begin
+    retire_new_s1.cq_tail = (retire_old_s1.cq_tail + INDEX_W'(retire_s1.count)) &
+                            cq_mask[retire_ring_s1];
+    retire_new_s1.irq_count = irq_count_sum_s1;
+    if (irq_fire_s1 || !irq_enable[retire_ring_s1]) begin
+      retire_new_s1.irq_count = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_write_q <= 1'b0;
+    end else begin
+      retire_write_q <= retire_delivered_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_delivered_s1) begin
+      retire_write_ring_q <= retire_ring_s1;
+      retire_write_word_q <= retire_new_s1;
+    end
+  end
+
+  // Register reads of CQ_TAIL go to a copy, so they never wait for the retire path
+  assign cq_tail_read = reg_lookup_valid && (reg_lookup_offset == RING_CQ_TAIL);
+
+  arr_ram_1r1w #(
+      .WIDTH(INDEX_W),
+      .DEPTH(NUM_RINGS),
+      .MACRO(1'b1)
+  ) cq_tail_ram (
+      .clk         (clk),
+      .write_enable(retire_delivered_s1),
+      .write_addr  (retire_ring_s1),
+      .write_data  (retire_new_s1.cq_tail),
+      .read_enable (cq_tail_read),
+      .read_addr   (reg_lookup_ring[RING_IDX_W-1:0]),
+      .read_data   (cq_tail_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_tail_read_zero_q <= 1'b1;
+    end else if (cq_tail_read) begin
+      cq_tail_read_zero_q <= cq_tail_zero[reg_lookup_ring[RING_IDX_W-1:0]];
+    end
+  end
+
+  // First undelivered descriptor of each ring. The valid bit is sampled with the read, so a
+  // register read that meets the write sees neither.
+  assign error_write = retire_valid_s1 && retire_s1.cq_error &&
+                       !error_valid[retire_s1.ring[RING_IDX_W-1:0]];
+  assign error_read = reg_lookup_valid && (reg_lookup_offset == RING_ERROR);
+
+  arr_ram_1r1w #(
+      .WIDTH(INDEX_W),
+      .DEPTH(NUM_RINGS),
+      .MACRO(1'b1)
+  ) error_ram (
+      .clk         (clk),
+      .write_enable(error_write),
+      .write_addr  (retire_s1.ring[RING_IDX_W-1:0]),
+      .write_data  (retire_s1.desc_index),
+      .read_enable (error_read),
+      .read_addr   (reg_lookup_ring[RING_IDX_W-1:0]),
+      .read_data   (error_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_read_valid_q <= 1'b0;
+    end else if (error_read) begin
+      error_read_valid_q <= error_valid[reg_lookup_ring[RING_IDX_W-1:0]];
+    end
+  end
+
   // Register reads, the ring picked first
   always_comb begin
     logic [RING_IDX_W-1:0] ring;
@@ -616,13 +613,13 @@ module arr_host_rings
       RING_BASE_LO: reg_read_data = {addr_word.base[25:0], 6'b0};
       RING_BASE_HI: reg_read_data = addr_word.base[RING_ADDR_W-1:26];
       RING_SIZE: reg_read_data[4:0] = size[ring];
-      RING_HEAD: reg_read_data[INDEX_W-1:0] = head[ring];
-      RING_TAIL: reg_read_data[INDEX_W-1:0] = tail[ring];
+      RING_HEAD: reg_read_data[INDEX_W-1:0] = ring_view[ring].head;
+      RING_TAIL: reg_read_data[INDEX_W-1:0] = ring_view[ring].tail;
       RING_CQ_BASE_LO: reg_read_data = {addr_word.cq_base[25:0], 6'b0};
       RING_CQ_BASE_HI: reg_read_data = addr_word.cq_base[RING_ADDR_W-1:26];
       RING_CQ_SIZE: reg_read_data[4:0] = cq_size[ring];
-      RING_CQ_HEAD: reg_read_data[INDEX_W-1:0] = cq_head[ring];
-      RING_CQ_TAIL: reg_read_data[INDEX_W-1:0] = cq_tail[ring];
+      RING_CQ_HEAD: reg_read_data[INDEX_W-1:0] = ring_view[ring].cq_head;
+      RING_CQ_TAIL: reg_read_data[INDEX_W-1:0] = cq_tail_read_zero_q ? '0 : cq_tail_read_data;
       RING_STATUS: begin
         reg_read_data[RING_STATUS_STARTED] = started[ring];
         reg_read_data[RING_STATUS_RESET_BUSY] = reset_busy[ring];
@@ -630,15 +627,19 @@ module arr_host_rings
         reg_read_data[RING_STATUS_INFLIGHT_LSB+:INFLIGHT_W] = in_flight[ring];
       end
       RING_CFG: begin
-        reg_read_data[7:0] = weight_store[ring];
+        reg_read_data[7:0] = addr_word.weight;
         reg_read_data[16+:INFLIGHT_W] = limit[ring];
       end
       RING_IRQ_ADDR_LO: reg_read_data = irq_word.addr[31:0];
       RING_IRQ_ADDR_HI: reg_read_data = irq_word.addr[ADDR_W-1:32];
       RING_IRQ_DATA: reg_read_data = irq_word.data;
-      RING_IRQ_CFG: reg_read_data = {irq_enable[ring], 23'b0, irq_threshold[ring]};
-      RING_IRQ_TIMER: reg_read_data = irq_timer[ring];
-      RING_ERROR: reg_read_data = {error_index[ring], 15'b0, error_valid[ring]};
+      RING_IRQ_CFG: reg_read_data = {irq_enable[ring], 23'b0, irq_word.coalesce.threshold};
+      RING_IRQ_TIMER: reg_read_data = irq_word.coalesce.timer;
+      RING_ERROR: begin
+        if (error_read_valid_q) begin
+          reg_read_data = {error_read_data, 15'b0, 1'b1};
+        end
+      end
       default: reg_read_data = '0;
     endcase
   end
@@ -654,6 +655,7 @@ module arr_host_rings
     snapshot = snap_q;
     snapshot.base = addr_word.base;
     snapshot.cq_base = addr_word.cq_base;
+    snapshot.weight = addr_word.weight;
   end
 
   // Shared slot count lags the in-flight counts by one cycle. The fetch
@@ -699,7 +701,7 @@ module arr_host_rings
   always_ff @(posedge clk) begin
     if (retire_valid_s1 && retire_s1.cq_error) begin
       cq_error_ring_s2 <= retire_s1.ring;
-      cq_error_tail_s2 <= cq_tail[retire_s1.ring[RING_IDX_W-1:0]];
+      cq_error_tail_s2 <= retire_old_s1.cq_tail;
     end
     if (cq_error_s2) begin
       cq_error_event.unit <= UNIT_SCHED;
@@ -736,11 +738,12 @@ module arr_host_rings
 
   always_ff @(posedge clk) begin
     if (msg_fresh_q) begin
-      msg_word_q <= irq_word;
+      msg_addr_q <= irq_word.addr;
+      msg_data_q <= irq_word.data;
     end
   end
 
-  assign msg_irq_addr = msg_fresh_q ? irq_word.addr : msg_word_q.addr;
-  assign msg_irq_data = msg_fresh_q ? irq_word.data : msg_word_q.data;
+  assign msg_irq_addr = msg_fresh_q ? irq_word.addr : msg_addr_q;
+  assign msg_irq_data = msg_fresh_q ? irq_word.data : msg_data_q;
 
 endmodule
