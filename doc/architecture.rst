@@ -89,7 +89,7 @@ PKA                 ``arr_pka``          RSA jobs with the public-exponent check
 DRBG                ``arr_drbg``         CTR_DRBG, health tests, ``drbg`` jobs, random words
 ESP engine          ``arr_esp``          class queues, header fetch and parse, per-SA
                                          dispatch, lane ingress and egress
-AES lanes           ``arr_aes_lane``     two 28-stage AES pipelines with GHASH and CBC slots
+AES lanes           ``arr_aes_lane``     two 28-stage AES pipelines with GHASH
 ChaCha lane         ``arr_chacha_lane``  ChaCha20 ring and Poly1305 (``CHACHA_EN=1``)
 ==================  ===================  ====================================================
 
@@ -900,14 +900,13 @@ fault-check failure. The job waits at the ingress until a word is there, and the
 offers a fault word whenever the DRBG cannot serve, so a failed or uninstantiated DRBG never
 holds the framer.
 
-We drive the lanes' HMAC port rather than their CBC slots. The slots would need per-slot
-read and write commands of 128 bytes on the LANE3 stream, each with its own realignment
-state, and a hash feed from the slots' output windows, which is a second framer beside the
-one that already runs CTR and CBC decrypt on the port. The HMAC port needs only the chains
-and a window deep enough to hold the text of every packet that a chain is working on, and
-it keeps the egress, the hash feed and the write order of the other HMAC ciphers. The cost is
-the window RAMs (2,048 x 128 twice and 2,048 x 14), against the slots' windows, which stay
-unused in this build.
+The chains live in the framer rather than in the lanes. An earlier design gave each lane
+28 CBC slots with their own 128-byte windows, which would have needed per-slot read and
+write commands of 128 bytes on the LANE3 stream, each with its own realignment state, and
+a hash feed from the slots' output windows, in effect a second framer. The HMAC port needs
+only the chains and a window deep enough to hold the text of every packet that a chain is
+working on, and it keeps the egress, the hash feed and the write order of the other HMAC
+ciphers. The cost is the window RAMs (2,048 x 128 twice and 2,048 x 14).
 
 The target 2 budget at 480 MHz, for 1,400-byte tunnel packets with AES-256-CBC and
 HMAC-SHA-256:
@@ -1023,7 +1022,7 @@ AES lanes
 ---------
 
 Each ``arr_aes_lane`` is a 28-stage AES pipeline with on-the-fly key expansion, a GHASH
-unit, a 64-entry output FIFO and 28 CBC encrypt slots. The key travels with each block and each round position
+unit and a 64-entry output FIFO. The key travels with each block and each round position
 has a key step (``arr_aes_key_step``), so consecutive blocks may use different keys
 and key sizes.
 
@@ -1044,8 +1043,8 @@ the last round.
 Only one GCM packet can be open in a lane at a time.
 
 The HMAC port takes the CTR blocks (``LANE_OP_DATA``, with the counter block) and the CBC
-decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer in cycles when neither the block stream nor a CBC slot enters the
-pipeline. Such a block bypasses GHASH and the output FIFO and leaves on
+decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer in cycles
+when the block stream leaves the pipeline input free. Such a block bypasses GHASH and the output FIFO and leaves on
 ``lane_esp_hmac_block`` exactly 30 cycles (``HMAC_PORT_LATENCY``) after it was taken. It
 uses no output credit, so the port never changes which cycles the block stream is taken
 in, and a GCM job never waits behind an HMAC job.
@@ -1069,85 +1068,10 @@ enter back to back on the block stream (``LANE_OP_CBC_DEC``, the decrypt key sch
 block, in ``counter``. The lane XORs it into the decrypted block on the way out, and the
 plaintext leaves through the output FIFO in order with the GCM beats.
 
-CBC encrypt cannot stream, because each block needs the ciphertext of the one before. A
-lane therefore has 28 CBC slots (``arr_aes_cbc_slots``) beside the pipeline, one packet
-each, so that 28 packets can interleave in the 28 round stages. A slot holds the key and
-IV, a 128-byte input window and a 128-byte output window. The framer fills the input
-window with plaintext beats and drains the output window in bursts of at most four beats,
-and the windows are granted with the slot, so a slow write burst of one packet never
-blocks the others.
-
-Each cycle the pipeline input takes one block from the block stream or from a slot. A
-slot is ready when it is open, has no block in flight, has a block in its input window
-and has room in its output window. Slots are picked round-robin. When the stream and the
-slots both have work they take turns, and the stream gets every cycle while no slot is
-ready, so GCM keeps its rate of one block per cycle.
-
-The pick runs one cycle ahead of the pipeline input, while the window, key and chaining
-value RAMs are read. A slot block reaches the last round 29 cycles after it enters (the
-whitening stage plus 28 round stages). We would lose two more cycles per block if the
-slot waited for its ciphertext to be written back before being picked again. So the lane
-tells the slots which slot's block is two cycles from the end, that slot is picked first
-in the following cycle, and its next block enters in the cycle the ciphertext leaves,
-with that ciphertext as its chaining value. A slot that cannot go at that moment falls
-back to the normal pick, with the chaining value from its RAM.
-
-=============================  =====  ================  ====================================
-Port                           Dir    Type              Meaning
-=============================  =====  ================  ====================================
-``esp_lane_cbc_open_valid``    in     bit               open a slot
-``lane_esp_cbc_open_ready``    out    bit               high every cycle out of reset (flop)
-``esp_lane_cbc_open``          in     ``cbc_open_t``    slot, key, key size, IV
-``esp_lane_cbc_write_valid``   in     bit               a plaintext beat is offered
-``lane_esp_cbc_write_ready``   out    bit               high every cycle out of reset (flop)
-``esp_lane_cbc_write``         in     ``cbc_beat_t``    slot, last, blocks (1 or 2), data
-``lane_esp_cbc_credit_valid``  out    bit               one input window beat is free again
-                                                        (flop, shown for one cycle)
-``lane_esp_cbc_credit_slot``   out    5 bits            slot of that beat (flop)
-``lane_esp_cbc_done_valid``    out    bit               one output window beat is complete
-                                                        (flop, shown for one cycle)
-``lane_esp_cbc_done_slot``     out    5 bits            slot of that beat (flop)
-``lane_esp_cbc_done_last``     out    bit               it is the packet's final beat (flop)
-``esp_lane_cbc_read_valid``    in     bit               read a slot's next output beat
-``lane_esp_cbc_read_ready``    out    bit               a response entry is reserved (flop)
-``esp_lane_cbc_read_slot``     in     5 bits            slot to read
-``lane_esp_cbc_data_valid``    out    bit               a read response is offered
-``esp_lane_cbc_data_ready``    in     bit               the response is taken
-``lane_esp_cbc_data``          out    ``cbc_beat_t``    slot, last, blocks, ciphertext
-=============================  =====  ================  ====================================
-
-A beat carries two blocks in FIPS-197 order, the first in bits 255 to 128. Every beat of
-a packet carries two blocks except the final one, which may carry one, and in a response
-with one block the lower half is zero.
-
-A slot's life goes like this, for slot 5 and a 1,504-byte packet (94 blocks, 47 beats):
-
-1. The framer opens slot 5 with one handshake. Slot numbers are the framer's to allocate,
-   and only a closed slot may be opened.
-2. From the next cycle on the framer may write beats to slot 5, one credit each. The slot
-   starts with four credits and gets one back with every ``lane_esp_cbc_credit`` pulse.
-   The 47th beat has ``last`` set, and nothing more is written to the slot.
-3. Every ``lane_esp_cbc_done`` pulse for slot 5 announces one more complete ciphertext
-   beat, the 47th with ``done_last``. The framer reads slot 5 only as often as beats have
-   been announced, so it can start a four-beat write burst once four pulses have arrived.
-4. Slot 5 closes when the read request for its final beat is accepted and can be opened
-   again in the next cycle, while that beat is still in the response FIFO.
-
-Credit and done pulses are never held, so the framer must count them in the cycle they
-are shown. The framer keeps the DMA realignment state of each slot's source and
-destination, so the lane sees only dense beats. The bound checker
-(``arr_aes_cbc_slots_checker``) asserts each of these rules.
-
-The ESP engine does not drive the slots in this build. Its HMAC framer chains outbound CBC
-blocks through the HMAC port instead (see HMAC framer).
-
-Measured in ``dv/unit/aes`` (see the test plan), one packet alone runs at one block per
-29 cycles when each output beat is read as soon as it is announced. When the framer
-reads only whole four-beat bursts, the ninth block of every window has no output room at
-its turn and waits three cycles for the first read, which gives 29.35 cycles per block.
-With 28 packets of 1,504 bytes open and nothing else on the lane, the slots fill 0.92 of
-the input cycles, against a ceiling of 28/29. So a slot yields a 64-byte hash block about
-every 117 cycles rather than the 112 that the target 2 budget assumes.
+A CBC encrypt block on the stream (``LANE_OP_CBC_ENC``) carries its chaining value in
+``counter``, so the sender must already hold the previous ciphertext. The lane keeps no
+chaining state of its own. Outbound CBC packets are chained in the HMAC framer's AES pass,
+which sends every block on the HMAC port (see HMAC framer).
 
 Hash cluster
 ------------
@@ -1155,7 +1079,7 @@ Hash cluster
 ``arr_hash`` runs the SHA-1, SHA-256, SHA-384 and SHA-512 hashes of up to 32 packets at once
 on eight cores, in plain mode or as HMAC. Its ESP side serves the HMAC framer and its
 SA side the key engine. A packet's hash in progress is a context. The ESP engine opens a
-context, the producer (a CBC slot or the ESP ingress) streams the packet's authenticated
+context, the producer (the ESP engine's HMAC framer) streams the packet's authenticated
 bytes into it in chunks of up to 16 bytes, and the cluster returns one result per context.
 The producer never pads. The cluster appends the SHA padding from the total length when
 the closing chunk arrives, and for HMAC it runs the outer hash over the inner digest by
@@ -2526,10 +2450,6 @@ Not built yet
 
 These parts of the architecture are not in this build:
 
-* the CBC IV consumer of the DRBG's random words, so CBC IVs cannot come from the DRBG,
-* AES-CBC and AES-CTR with HMAC in the ESP engine. ``sa_add`` and fills accept them and
-  NULL with HMAC runs, but the HMAC class refuses jobs on AES-CBC and AES-CTR SAs with
-  malformed descriptor, and the CBC slots of the lanes are built but not driven,
 * a way to tell a unit to drop a timed-out job. The slot waits for the unit's own done,
   so a unit that never answers keeps its slot until a soft reset,
 * SECDED on the per-ring list heads and tails of ``arr_sched_reorder`` (64 of each, in

@@ -42,13 +42,8 @@ Testbench                   What it covers
                             a read burst and a B held past the watchdog limit (one timeout for
                             the owning job, the next job clean, the late response dropped)
 ``dv/unit/aes``             GCM at every key size against ``AESGCM``, inbound tag compare, CBC
-                            blocks, back-to-back keys, random back-pressure, throughput. CBC
-                            slots against the cryptography CBC mode: every key size and 1 to 94
-                            blocks, 28 packets open under read back-pressure with slots reopened
-                            the cycle after they close, CBC decrypt streaming at one block per
-                            cycle, GCM and CBC decrypt on the stream beside 28 encrypting slots,
-                            reset with slots open, and the encrypt rate alone and with 28 open.
-                            CTR blocks on the HMAC port, offered every cycle beside a GCM
+                            blocks, back-to-back keys, random back-pressure, throughput. CTR
+                            blocks on the HMAC port, offered every cycle beside a GCM
                             stream, against the cryptography AES with their fixed latency, and
                             the GCM stream taken in the same cycles as without them
 ``dv/unit/esp``             outbound and inbound GCM in tunnel and transport mode against scapy,

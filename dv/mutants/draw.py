@@ -121,7 +121,6 @@ TESTS = {
     "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
     "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
     "rtl/pka/arr_pka_seq.sv": ("dv/unit/pka/test_pka.py", "-"),
-    "rtl/aes/arr_aes_cbc_slots.sv": ("dv/unit/aes/test_aes.py::test_cbc_slots", "-"),
     "rtl/pka/arr_pka_ecc_load.sv": ("dv/unit/pka/test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]", "-"),
     "rtl/pka/arr_pka_job_decode.sv": ("dv/unit/pka/test_pka.py::test_pka_jobs", "-"),
     "rtl/pka/arr_pka_mont_column.sv": (

@@ -5,7 +5,5 @@ rtl/aes/arr_aes_round_checker.sv
 rtl/aes/arr_aes_ghash_mul.sv
 rtl/aes/arr_aes_ghash.sv
 rtl/aes/arr_aes_ghash_checker.sv
-rtl/aes/arr_aes_cbc_slots.sv
-rtl/aes/arr_aes_cbc_slots_checker.sv
 rtl/aes/arr_aes_lane.sv
 rtl/aes/arr_aes_lane_checker.sv

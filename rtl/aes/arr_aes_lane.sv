@@ -2,45 +2,27 @@
 // Every accepted block flows through the pipeline at one per cycle and never stalls, because a
 // block that makes an output beat is taken only when a FIFO entry is reserved for it. GCM tags
 // leave from the GHASH fold a fixed number of cycles after the length block, and data beats are
-// delayed by the same amount so that each tag follows its packet's last data beat. CBC encrypt
-// packets run in the slots beside the pipeline and share its input cycles with the block stream.
-// The HMAC port takes CTR and CBC decrypt blocks of the HMAC framer only in cycles that neither
-// the stream nor a slot uses, and returns each result a fixed HMAC_PORT_LATENCY cycles later with no handshake.
+// delayed by the same amount so that each tag follows its packet's last data beat. The HMAC port
+// takes CTR and CBC decrypt blocks of the HMAC framer only in cycles that the stream leaves free,
+// and returns each result a fixed HMAC_PORT_LATENCY cycles later with no handshake.
 module arr_aes_lane (
-    input  logic                                         clk,
+    input  logic               clk,
     // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
     // synchronous use of an asynchronous reset.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                         rst_n,
+    input  logic               rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                         esp_lane_valid,
-    output logic                                         lane_esp_ready,
-    input  arr_pkg::lane_in_t                            esp_lane_block,
-    output logic                                         lane_esp_valid,
-    input  logic                                         esp_lane_ready,
-    output arr_pkg::lane_out_t                           lane_esp_block,
-    input  logic                                         esp_lane_hmac_valid,
-    output logic                                         lane_esp_hmac_ready,
-    input  arr_pkg::lane_in_t                            esp_lane_hmac_block,
-    output logic                                         lane_esp_hmac_valid,
-    output arr_pkg::lane_out_t                           lane_esp_hmac_block,
-    input  logic                                         esp_lane_cbc_open_valid,
-    output logic                                         lane_esp_cbc_open_ready,
-    input  arr_pkg::cbc_open_t                           esp_lane_cbc_open,
-    input  logic                                         esp_lane_cbc_write_valid,
-    output logic                                         lane_esp_cbc_write_ready,
-    input  arr_pkg::cbc_beat_t                           esp_lane_cbc_write,
-    output logic                                         lane_esp_cbc_credit_valid,
-    output logic               [arr_pkg::CBC_SLOT_W-1:0] lane_esp_cbc_credit_slot,
-    output logic                                         lane_esp_cbc_done_valid,
-    output logic               [arr_pkg::CBC_SLOT_W-1:0] lane_esp_cbc_done_slot,
-    output logic                                         lane_esp_cbc_done_last,
-    input  logic                                         esp_lane_cbc_read_valid,
-    output logic                                         lane_esp_cbc_read_ready,
-    input  logic               [arr_pkg::CBC_SLOT_W-1:0] esp_lane_cbc_read_slot,
-    output logic                                         lane_esp_cbc_data_valid,
-    input  logic                                         esp_lane_cbc_data_ready,
-    output arr_pkg::cbc_beat_t                           lane_esp_cbc_data
+    input  logic               esp_lane_valid,
+    output logic               lane_esp_ready,
+    input  arr_pkg::lane_in_t  esp_lane_block,
+    output logic               lane_esp_valid,
+    input  logic               esp_lane_ready,
+    output arr_pkg::lane_out_t lane_esp_block,
+    input  logic               esp_lane_hmac_valid,
+    output logic               lane_esp_hmac_ready,
+    input  arr_pkg::lane_in_t  esp_lane_hmac_block,
+    output logic               lane_esp_hmac_valid,
+    output arr_pkg::lane_out_t lane_esp_hmac_block
 );
 
   import arr_pkg::*;
@@ -55,59 +37,7 @@ module arr_aes_lane (
   logic [127:0] cipher_state;
   lane_side_t cipher_side;
 
-  // CBC encrypt slots
-  logic cbc_lane_pick;
-  logic cbc_lane_issue_valid;
-  lane_in_t cbc_lane_block;
-  logic [CBC_SLOT_W-1:0] cbc_lane_slot;
-  logic [CBC_INDEX_W-1:0] cbc_lane_index;
-  logic lane_cbc_allow;
-  logic lane_cbc_exit_valid;
-  logic lane_cbc_soon_valid;
-  logic [CBC_SLOT_W-1:0] lane_cbc_soon_slot;
-  logic stream_ready_next;
-
-  // A slot that held the pipeline while a block was waiting on the stream skips one pick,
-  // so GCM and CBC decrypt take every other cycle when both sides are busy.
-  assign lane_cbc_allow = !(esp_lane_valid && !lane_esp_ready && cbc_lane_issue_valid &&
-                            stream_ready_next);
-
-  arr_aes_cbc_slots cbc_slots (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .esp_lane_cbc_open_valid  (esp_lane_cbc_open_valid),
-      .lane_esp_cbc_open_ready  (lane_esp_cbc_open_ready),
-      .esp_lane_cbc_open        (esp_lane_cbc_open),
-      .esp_lane_cbc_write_valid (esp_lane_cbc_write_valid),
-      .lane_esp_cbc_write_ready (lane_esp_cbc_write_ready),
-      .esp_lane_cbc_write       (esp_lane_cbc_write),
-      .lane_esp_cbc_credit_valid(lane_esp_cbc_credit_valid),
-      .lane_esp_cbc_credit_slot (lane_esp_cbc_credit_slot),
-      .lane_esp_cbc_done_valid  (lane_esp_cbc_done_valid),
-      .lane_esp_cbc_done_slot   (lane_esp_cbc_done_slot),
-      .lane_esp_cbc_done_last   (lane_esp_cbc_done_last),
-      .esp_lane_cbc_read_valid  (esp_lane_cbc_read_valid),
-      .lane_esp_cbc_read_ready  (lane_esp_cbc_read_ready),
-      .esp_lane_cbc_read_slot   (esp_lane_cbc_read_slot),
-      .lane_esp_cbc_data_valid  (lane_esp_cbc_data_valid),
-      .esp_lane_cbc_data_ready  (esp_lane_cbc_data_ready),
-      .lane_esp_cbc_data        (lane_esp_cbc_data),
-      .lane_cbc_allow           (lane_cbc_allow),
-      .cbc_lane_pick            (cbc_lane_pick),
-      .cbc_lane_issue_valid     (cbc_lane_issue_valid),
-      .cbc_lane_block           (cbc_lane_block),
-      .cbc_lane_slot            (cbc_lane_slot),
-      .cbc_lane_index           (cbc_lane_index),
-      .lane_cbc_soon_valid      (lane_cbc_soon_valid),
-      .lane_cbc_soon_slot       (lane_cbc_soon_slot),
-      .lane_cbc_exit_valid      (lane_cbc_exit_valid),
-      .lane_cbc_exit_slot       (cipher_side.slot),
-      .lane_cbc_exit_index      (cipher_side.index),
-      .lane_cbc_exit_last       (cipher_side.last),
-      .lane_cbc_exit_data       (cipher_state)
-  );
-
-  // Block into the pipeline, from the stream, a slot or the HMAC port
+  // Block into the pipeline, from the stream or the HMAC port
   logic stream_accept;
   logic hmac_accept;
   logic block_accept;
@@ -117,20 +47,12 @@ module arr_aes_lane (
   logic block_is_cbc;
 
   assign stream_accept = esp_lane_valid && lane_esp_ready;
-  assign lane_esp_hmac_ready = !stream_accept && !cbc_lane_issue_valid;
+  assign lane_esp_hmac_ready = !stream_accept;
   assign hmac_accept = esp_lane_hmac_valid && lane_esp_hmac_ready;
-  assign block_accept = stream_accept || cbc_lane_issue_valid || hmac_accept;
+  assign block_accept = stream_accept || hmac_accept;
 
-  // The select uses only flop outputs, so the HMAC valid stays off the wide mux
-  always_comb begin
-    if (cbc_lane_issue_valid) begin
-      lane_block = cbc_lane_block;
-    end else if (stream_accept) begin
-      lane_block = esp_lane_block;
-    end else begin
-      lane_block = esp_lane_hmac_block;
-    end
-  end
+  // The select uses only the stream handshake, so the HMAC valid stays off the wide mux
+  assign lane_block = stream_accept ? esp_lane_block : esp_lane_hmac_block;
 
   assign block_is_cbc = (lane_block.op == LANE_OP_CBC_ENC) || (lane_block.op == LANE_OP_CBC_DEC);
   assign block_is_cipher = block_is_cbc || (lane_block.op == LANE_OP_J0) ||
@@ -150,10 +72,7 @@ module arr_aes_lane (
     block_s0_next.side.inbound = lane_block.inbound;
     block_s0_next.side.bytes = lane_block.bytes;
     block_s0_next.side.packet = lane_block.packet;
-    block_s0_next.side.from_slot = cbc_lane_issue_valid;
     block_s0_next.side.hmac = hmac_accept;
-    block_s0_next.side.slot = cbc_lane_slot;
-    block_s0_next.side.index = cbc_lane_index;
     block_s0_next.key_size = lane_block.key_size;
     block_s0_next.decrypt = (lane_block.op == LANE_OP_CBC_DEC);
     block_s0_next.cipher = block_is_cipher;
@@ -203,21 +122,6 @@ module arr_aes_lane (
     end
   end
 
-  // A slot block in the last round position but one leaves the pipeline two cycles later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_cbc_soon_valid <= 1'b0;
-    end else begin
-      lane_cbc_soon_valid <= round_valid[ROUND_MAX-1] && round_stage[ROUND_MAX-1].side.from_slot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (round_valid[ROUND_MAX-1]) begin
-      lane_cbc_soon_slot <= round_stage[ROUND_MAX-1].side.slot;
-    end
-  end
-
   // Round pipeline
   for (genvar position = 1; position <= ROUND_MAX; position++) begin : gen_round
     arr_aes_round #(
@@ -249,10 +153,9 @@ module arr_aes_lane (
   logic [LANE_PACKET_W-1:0] finish_packet;
 
   assign cipher_state = round_stage[ROUND_MAX].state;
-  assign cipher_side = round_stage[ROUND_MAX].side;
-  assign cipher_mask = byte_mask(cipher_side.bytes);
-  assign lane_cbc_exit_valid = round_valid[ROUND_MAX] && cipher_side.from_slot;
-  assign ctr_output = (cipher_side.data ^ cipher_state) & cipher_mask;
+  assign cipher_side  = round_stage[ROUND_MAX].side;
+  assign cipher_mask  = byte_mask(cipher_side.bytes);
+  assign ctr_output   = (cipher_side.data ^ cipher_state) & cipher_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,7 +191,7 @@ module arr_aes_lane (
           finish_block <= cipher_side.inbound ? cipher_side.data & cipher_mask : ctr_output;
         end
         LANE_OP_CBC_ENC: begin
-          finish_beat_valid <= !cipher_side.from_slot;
+          finish_beat_valid <= 1'b1;
         end
         LANE_OP_CBC_DEC: begin
           finish_beat_valid <= !cipher_side.hmac;
@@ -473,6 +376,7 @@ module arr_aes_lane (
   logic [CREDIT_W-1:0] credit_count;
   logic [CREDIT_W-1:0] credit_next;
   logic [POWERS_COUNT_W-1:0] powers_count_next;
+  logic stream_ready_next;
 
   always_comb begin
     credit_next = credit_count;
@@ -500,7 +404,7 @@ module arr_aes_lane (
       lane_esp_ready <= 1'b0;
     end else begin
       credit_count   <= credit_next;
-      lane_esp_ready <= stream_ready_next && !cbc_lane_pick;
+      lane_esp_ready <= stream_ready_next;
     end
   end
 

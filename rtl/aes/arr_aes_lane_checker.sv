@@ -16,10 +16,6 @@ module arr_aes_lane_checker #(
     input logic                powers_read,
     input logic [POWERS_W-1:0] powers_count,
     input logic                stream_accept,
-    input logic                cbc_lane_issue_valid,
-    input logic                lane_cbc_exit_valid,
-    input logic                finish_beat_valid,
-    input logic                finish_valid,
     input logic                hmac_accept,
     input logic                lane_esp_hmac_valid
 );
@@ -35,36 +31,9 @@ module arr_aes_lane_checker #(
   assert_tag_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(ghash_tag_valid && beat_delayed_valid));
 
-  // Pipeline input and CBC slot blocks
-  assert_one_input :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stream_accept && cbc_lane_issue_valid));
-
-  // Every slot block leaves the last round a fixed time after it enters, which the return
-  // pick relies on
-  localparam int unsigned SLOT_BLOCK_LATENCY = 2 * arr_aes_pkg::ROUND_MAX + 1;
-
-  assert_slot_block_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cbc_lane_issue_valid |-> ##SLOT_BLOCK_LATENCY lane_cbc_exit_valid);
-
-  logic slot_exit_last_cycle;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_exit_last_cycle <= 1'b0;
-    end else begin
-      slot_exit_last_cycle <= lane_cbc_exit_valid;
-    end
-  end
-
-  assert_slot_block_no_fifo_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_exit_last_cycle |-> finish_valid && !finish_beat_valid);
-
   // HMAC port blocks use free input cycles only and come back after a fixed time
   assert_hmac_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hmac_accept |-> !stream_accept && !cbc_lane_issue_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) hmac_accept |-> !stream_accept);
 
   assert_hmac_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,23 +55,19 @@ bind arr_aes_lane arr_aes_lane_checker #(
     .POWERS_DEPTH(arr_aes_pkg::POWERS_DEPTH),
     .POWERS_W    (POWERS_COUNT_W)
 ) checker_inst (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .credit_count        (credit_count),
-    .out_ram_count       (out_ram_count),
-    .merge_valid         (merge_valid),
-    .ghash_tag_valid     (ghash_tag_valid),
-    .beat_delayed_valid  (delay_valid[FINISH_DELAY]),
-    .powers_push_valid   (powers_push_valid),
-    .powers_read         (powers_read),
-    .powers_count        (powers_count),
-    .stream_accept       (stream_accept),
-    .cbc_lane_issue_valid(cbc_lane_issue_valid),
-    .lane_cbc_exit_valid (lane_cbc_exit_valid),
-    .finish_beat_valid   (finish_beat_valid),
-    .finish_valid        (finish_valid),
-    .hmac_accept         (hmac_accept),
-    .lane_esp_hmac_valid (lane_esp_hmac_valid)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .credit_count       (credit_count),
+    .out_ram_count      (out_ram_count),
+    .merge_valid        (merge_valid),
+    .ghash_tag_valid    (ghash_tag_valid),
+    .beat_delayed_valid (delay_valid[FINISH_DELAY]),
+    .powers_push_valid  (powers_push_valid),
+    .powers_read        (powers_read),
+    .powers_count       (powers_count),
+    .stream_accept      (stream_accept),
+    .hmac_accept        (hmac_accept),
+    .lane_esp_hmac_valid(lane_esp_hmac_valid)
 );
 
 bind arr_aes_lane arr_handshake_checker #(

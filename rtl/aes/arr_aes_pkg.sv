@@ -6,7 +6,6 @@ package arr_aes_pkg;
   localparam int unsigned ROUND_MAX = 14;
   localparam int unsigned OUT_FIFO_DEPTH = 64;
   localparam int unsigned POWERS_DEPTH = 16;
-  localparam int unsigned CBC_INDEX_W = $clog2(2 * CBC_WINDOW_BEATS);
 
   // Cycles from a block taken on the HMAC port to its result beat
   localparam int unsigned HMAC_PORT_LATENCY = 2 * ROUND_MAX + 2;
@@ -20,10 +19,7 @@ package arr_aes_pkg;
     logic [4:0]               bytes;
     logic [127:0]             data;
     logic [LANE_PACKET_W-1:0] packet;
-    logic                     from_slot;
     logic                     hmac;
-    logic [CBC_SLOT_W-1:0]    slot;
-    logic [CBC_INDEX_W-1:0]   index;
   } lane_side_t;
 
   typedef struct packed {

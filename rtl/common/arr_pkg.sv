@@ -638,26 +638,6 @@ package arr_pkg;
     logic [LANE_PACKET_W-1:0] packet;
   } lane_out_t;
 
-  // CBC encrypt slots of an AES lane
-  localparam int unsigned CBC_SLOTS = 28;
-  localparam int unsigned CBC_SLOT_W = 5;
-  localparam int unsigned CBC_WINDOW_BEATS = 4;
-
-  typedef struct packed {
-    logic [CBC_SLOT_W-1:0] slot;
-    logic [255:0]          key;
-    key_size_e             key_size;
-    logic [127:0]          iv;
-  } cbc_open_t;
-
-  // Two AES blocks of one slot window, the first block in the top half
-  typedef struct packed {
-    logic [CBC_SLOT_W-1:0] slot;
-    logic                  last;
-    logic [1:0]            blocks;
-    logic [255:0]          data;
-  } cbc_beat_t;
-
   // Error manager: ECC injection and scrubbing of the protected memories
   localparam int unsigned ECC_BIT_W = 11;
   localparam int unsigned SCRUB_ADDR_W = 16;

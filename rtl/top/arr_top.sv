@@ -246,34 +246,6 @@ module arr_top
   logic [NUM_LANES-1:0] lane_esp_hmac_valid;
   lane_out_t [NUM_LANES-1:0] lane_esp_hmac_block;
 
-  // CBC encrypt slots of each lane, idle until the ESP engine drives them
-  logic [NUM_LANES-1:0] esp_lane_cbc_open_valid;
-  cbc_open_t [NUM_LANES-1:0] esp_lane_cbc_open;
-  logic [NUM_LANES-1:0] esp_lane_cbc_write_valid;
-  cbc_beat_t [NUM_LANES-1:0] esp_lane_cbc_write;
-  logic [NUM_LANES-1:0] esp_lane_cbc_read_valid;
-  logic [NUM_LANES-1:0][CBC_SLOT_W-1:0] esp_lane_cbc_read_slot;
-  logic [NUM_LANES-1:0] esp_lane_cbc_data_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_LANES-1:0] lane_esp_cbc_open_ready;
-  logic [NUM_LANES-1:0] lane_esp_cbc_write_ready;
-  logic [NUM_LANES-1:0] lane_esp_cbc_credit_valid;
-  logic [NUM_LANES-1:0][CBC_SLOT_W-1:0] lane_esp_cbc_credit_slot;
-  logic [NUM_LANES-1:0] lane_esp_cbc_done_valid;
-  logic [NUM_LANES-1:0][CBC_SLOT_W-1:0] lane_esp_cbc_done_slot;
-  logic [NUM_LANES-1:0] lane_esp_cbc_done_last;
-  logic [NUM_LANES-1:0] lane_esp_cbc_read_ready;
-  logic [NUM_LANES-1:0] lane_esp_cbc_data_valid;
-  cbc_beat_t [NUM_LANES-1:0] lane_esp_cbc_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign esp_lane_cbc_open_valid = '0;
-  assign esp_lane_cbc_open = '0;
-  assign esp_lane_cbc_write_valid = '0;
-  assign esp_lane_cbc_write = '0;
-  assign esp_lane_cbc_read_valid = '0;
-  assign esp_lane_cbc_read_slot = '0;
-  assign esp_lane_cbc_data_ready = '1;
 
   // Hash cluster
   logic esp_hash_open_valid;
@@ -839,24 +811,7 @@ module arr_top
         .lane_esp_hmac_ready      (lane_esp_hmac_ready[lane]),
         .esp_lane_hmac_block      (esp_lane_hmac_block),
         .lane_esp_hmac_valid      (lane_esp_hmac_valid[lane]),
-        .lane_esp_hmac_block      (lane_esp_hmac_block[lane]),
-        .esp_lane_cbc_open_valid  (esp_lane_cbc_open_valid[lane]),
-        .lane_esp_cbc_open_ready  (lane_esp_cbc_open_ready[lane]),
-        .esp_lane_cbc_open        (esp_lane_cbc_open[lane]),
-        .esp_lane_cbc_write_valid (esp_lane_cbc_write_valid[lane]),
-        .lane_esp_cbc_write_ready (lane_esp_cbc_write_ready[lane]),
-        .esp_lane_cbc_write       (esp_lane_cbc_write[lane]),
-        .lane_esp_cbc_credit_valid(lane_esp_cbc_credit_valid[lane]),
-        .lane_esp_cbc_credit_slot (lane_esp_cbc_credit_slot[lane]),
-        .lane_esp_cbc_done_valid  (lane_esp_cbc_done_valid[lane]),
-        .lane_esp_cbc_done_slot   (lane_esp_cbc_done_slot[lane]),
-        .lane_esp_cbc_done_last   (lane_esp_cbc_done_last[lane]),
-        .esp_lane_cbc_read_valid  (esp_lane_cbc_read_valid[lane]),
-        .lane_esp_cbc_read_ready  (lane_esp_cbc_read_ready[lane]),
-        .esp_lane_cbc_read_slot   (esp_lane_cbc_read_slot[lane]),
-        .lane_esp_cbc_data_valid  (lane_esp_cbc_data_valid[lane]),
-        .esp_lane_cbc_data_ready  (esp_lane_cbc_data_ready[lane]),
-        .lane_esp_cbc_data        (lane_esp_cbc_data[lane])
+        .lane_esp_hmac_block      (lane_esp_hmac_block[lane])
     );
   end
 

@@ -37,23 +37,6 @@ LANE_OUT_FIELDS = [
 ]
 
 
-CBC_SLOTS = 28
-CBC_WINDOW_BEATS = 4
-
-CBC_OPEN_FIELDS = [
-    ("slot", 5),
-    ("key", 256),
-    ("key_size", 2),
-    ("iv", 128),
-]
-
-CBC_BEAT_FIELDS = [
-    ("slot", 5),
-    ("last", 1),
-    ("blocks", 2),
-    ("data", 256),
-]
-
 
 def pack(fields, values):
     word = 0
@@ -255,31 +238,3 @@ def cbc_chain(key, iv, plaintext, decrypt, packet_id):
                              icv_match=0, packet=packet_id))
         chain = cipher
     return blocks, expected
-
-
-@dataclass
-class CbcPacket:
-    """One CBC encrypt packet for a lane slot: the plaintext cut into window beats and the
-    ciphertext that the cryptography CBC mode gives for it."""
-
-    key: bytes
-    iv: bytes
-    plaintext: bytes
-    ciphertext: bytes = b""
-
-    def __post_init__(self):
-        encryptor = Cipher(algorithms.AES(self.key), modes.CBC(self.iv)).encryptor()
-        self.ciphertext = encryptor.update(self.plaintext) + encryptor.finalize()
-
-    def open_fields(self, slot):
-        return {"slot": slot, "key": key_field(self.key),
-                "key_size": KEY_SIZE_CODE[len(self.key)], "iv": block_int(self.iv)}
-
-    def beats(self, slot):
-        beats = []
-        for offset in range(0, len(self.plaintext), 32):
-            chunk = self.plaintext[offset : offset + 32]
-            beats.append({"slot": slot, "last": int(offset + 32 >= len(self.plaintext)),
-                          "blocks": len(chunk) // 16,
-                          "data": int.from_bytes(chunk.ljust(32, b"\0"), "big")})
-        return beats

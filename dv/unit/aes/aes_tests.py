@@ -35,10 +35,6 @@ async def start(dut):
     dut.esp_lane_ready.value = 0
     dut.esp_lane_hmac_valid.value = 0
     dut.esp_lane_hmac_block.value = 0
-    for name in ("esp_lane_cbc_open_valid", "esp_lane_cbc_open", "esp_lane_cbc_write_valid",
-                 "esp_lane_cbc_write", "esp_lane_cbc_read_valid", "esp_lane_cbc_read_slot",
-                 "esp_lane_cbc_data_ready"):
-        getattr(dut, name).value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     assert int(dut.lane_esp_ready.value) == 0, "ready high in reset"

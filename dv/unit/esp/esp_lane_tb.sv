@@ -164,14 +164,7 @@ module esp_lane_tb
         .lane_esp_hmac_ready(lane_esp_hmac_ready[lane]),
         .esp_lane_hmac_block(esp_lane_hmac_block),
         .lane_esp_hmac_valid(lane_esp_hmac_valid[lane]),
-        .lane_esp_hmac_block(lane_esp_hmac_block[lane]),
-        .esp_lane_cbc_open_valid(1'b0),
-        .esp_lane_cbc_open('0),
-        .esp_lane_cbc_write_valid(1'b0),
-        .esp_lane_cbc_write('0),
-        .esp_lane_cbc_read_valid(1'b0),
-        .esp_lane_cbc_read_slot('0),
-        .esp_lane_cbc_data_ready(1'b1)
+        .lane_esp_hmac_block(lane_esp_hmac_block[lane])
     );
   end
 

@@ -68,10 +68,11 @@ removed, and a signal replaced by the next one declared with the same type.
 
 The first 30 rows are shared by lines of RTL among the units of the first build. Units that landed
 later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the unit's own
-tests passed: the CBC slots of the AES lane, the hash cluster, the ChaCha20-Poly1305 lane, the
+tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the
 inbound commit and replay window of the ESP engine, the error manager (over `arr_err` and
-`arr_ecc_ram_1r1w`), the PKA and the DRBG. The CBC slot rows come from `draw.py aes --files
-rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only. The DMA's response
+`arr_ecc_ram_1r1w`), the PKA and the DRBG. The AES lane's CBC slots had four such rows (m54 to m57), which
+left the table when the slots were removed in favour of the chains of the HMAC framer's AES
+pass. The DMA's response
 watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`, and the PKA's
 ECC loads (`arr_pka_ecc_load`) four with `draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run
 by the P-256 sign job, which takes four random words. The engine watchdog added four with
@@ -99,7 +100,7 @@ write of the first candidate, which the adder now writes together with the secon
 | host | 2 | 2 |
 | sched | 2 + 2 | 2 + 2 |
 | dma | 2 + 2 | 3 + 2 |
-| aes | 1 + 2 | 1 + 2 |
+| aes | 1 | 1 |
 | esp | 3 + 2 | 1 + 2 |
 | sa | 4 + 1 + 1 | 5 + 1 |
 | hash | 2 + 1 | 2 + 1 |
