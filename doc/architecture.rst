@@ -734,7 +734,8 @@ Module                   Contents
 ``arr_esp_ip_fixup``     length, protocol and IPv4 checksum, three cycles, no stall
 ``arr_esp_ingress``      payload reads up to 4 jobs ahead, keys one job ahead
 ``arr_esp_hmac_aes``     AES pass of the HMAC framer: CTR and CBC blocks to the lanes' HMAC
-                         port, 16 CBC encrypt chains, 2,048-block window
+                         port, 2,048-block window
+``arr_esp_hmac_chains``  28 outbound CBC chains of the AES pass, round-robin pick
 ``arr_esp_hmac``         HMAC stage of the NULL and CTR framer: slots, hash contexts,
                          chunk queues, output order
 ``arr_esp_egress``       write commands, padding check, write response tracking
@@ -879,17 +880,40 @@ Outbound CBC cannot stream, because each block needs the ciphertext of the one b
 ingress sends the IV as a second associated-data block behind the ESP header, and the
 dispatch frame carries the IV behind SPI and sequence number (the frame is 96 bytes, enough
 for a 60-byte IPv4 header, 8 header bytes and 16 IV bytes). Dispatch pads the text to 16
-bytes and adds the difference to the GCM-sized output length. When the first data block of
-a packet is taken, the packet gets one of 24 chains, which holds the window entry of its
-next block, the blocks left, the chaining value (the IV at first) and the key. A chain whose
-next block is in the window and that has no block in the lanes can be picked, round-robin,
-and the picked block is read from the window in that cycle and sent in the next, ahead of
-any CTR block. It goes as a counter block of zero data whose counter is the plaintext XOR
-the chaining value, so the port returns the ciphertext as it is. The result becomes the
-chain's chaining value and is written to the block's entry. A chain is free again when the
-result of its last block is back. The window's block RAM has one read port, so the pick and
-the output take turns when both want it. A block goes around a chain in 32 cycles (pick,
-send, 30 in the lane), so 24 chains give at most three quarters of a block per cycle.
+bytes and adds the difference to the GCM-sized output length.
+
+The chains are kept in ``arr_esp_hmac_chains``, 28 of them, so that up to 28 packets
+interleave as the 28 round stages of a lane allow. When the first data block of a packet is
+taken, the packet gets the lowest free chain, which holds the window entry of its next
+block, the blocks left, the chaining value (the IV at first) and the key, all in flops. The
+intake waits while no chain is free. A chain is ready when it has blocks left, its next
+block is in the window (its entry is not the tail) and none of its blocks is in a lane. The
+ready bits are registered, and the chains that were ready in the cycle before are picked
+round-robin, except the one picked in that cycle. This keeps the tail compare off the
+window's read address, and it is safe because every other change of a chain's state can
+only make it ready later. The picked block is read from the window in the pick cycle and
+sent in the next, ahead of any CTR block. It goes as a counter block of zero data
+whose counter is the plaintext XOR the chaining value, so the port returns the ciphertext as
+it is. The result becomes the chain's chaining value and is written to the block's entry. A
+chain is free again when the result of its last block is back, and it then clears its key,
+so no AES key stays in the chains after a zeroize. The window's block RAM has one read port,
+so the pick and the output take turns when both want it.
+
+A block goes around a chain in 33 cycles (the registered ready bit, pick, send and 30 in the
+lane), so each chain sends at most one block every 33 cycles and the 28 chains together at
+most 0.85 blocks per cycle, spread over both lanes. A 1,400-byte packet (88 data blocks)
+therefore stays in its chain for at least 2,904 cycles. At the target 2 rate of one packet
+every 215 cycles about 14 chains are busy, and the others take up bursts and shorter
+packets.
+
+The window holds every block from the oldest one not yet passed to the HMAC stage up to the
+newest one taken, in stream order. A 1,400-byte packet takes 92 entries (setup, two
+associated-data blocks, 88 data blocks and the length block), so 2,048 entries hold about 22
+such packets, and the intake stops when the window is full. Only the chain of the newest
+packet can wait for a block that has not been taken yet, and the blocks it already has in
+the window still complete, so a full window always drains, even behind one packet longer
+than the window. The HMAC egress bounds the packets in the framer to 32
+(see below), so with 28 packets in chains four more can be hashed or written.
 
 A job with ``IV_DRBG`` takes its IV from the DRBG's random port (consumer 1 of
 ``arr_drbg_rand_arb``) when the ingress starts it, in job order. The ingress writes the word
@@ -915,7 +939,7 @@ HMAC-SHA-256:
 Resource                    Need for 25 Gb/s (one packet every 215 cycles)
 ==========================  ===================================================================
 AES lanes' HMAC port        88 blocks a packet (1,400 payload, 6 pad and 2 trailer bytes), 0.41
-                            blocks a cycle, which needs 13 of the 24 chains busy. Both lanes
+                            blocks a cycle, which needs 14 of the 28 chains busy. Both lanes
                             have every input cycle free when no GCM traffic runs.
 Window                      92 entries a packet (setup, two associated-data blocks, 88 data
                             blocks, length block), so the 2,048 entries hold about 22 packets

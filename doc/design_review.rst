@@ -68,13 +68,14 @@ Faults found in the plan
        B arrives and is merged with them. Both jobs complete with success over the wrong
        data.
      - high
-     - Realignment state is kept per job context, that is per stream for streaming jobs
-       and per CBC slot.
+     - Realignment state is kept per job context, that is per stream. CBC encrypt is
+       chained in the HMAC framer's AES pass, so its jobs are read and written whole on
+       the framer's own stream like every other job.
      - ``interleaved_slots`` in ``dv/unit/dma`` (six jobs on their own slots cut into
-       128-byte commands on one stream), and ``cbc_interleaved_28_backpressure`` in
-       ``dv/unit/aes`` (window bursts of 28 CBC slots interleaved on one lane). The 28
-       CBC jobs with their own byte offsets at the top level wait for the ESP side
-       (planned)
+       128-byte commands on one stream), ``cbc_outbound`` in ``dv/unit/esp`` (CBC
+       packets at odd source and destination offsets), and
+       ``top_spec_cbc.cbc_28_in_flight_w_backpressure`` (64 CBC encryptions with their
+       own byte offsets and SG layouts)
    * - DR-5
      - Eight tenants stop draining their completion queues. Their done jobs hold
        8 x 32 = 256 slots and fetch stops on all 64 rings. A ring halted by a bus error
@@ -92,12 +93,13 @@ Faults found in the plan
        and the lane deadlocks, for certain with all 28 slots active. The 4 KB ingress
        buffer has the same problem.
      - high
-     - Each CBC slot gets its own 128-byte input and output windows with the slot, and
-       CBC bursts are at most 4 beats.
-     - ``cbc_interleaved_28_backpressure`` in ``dv/unit/aes`` (48 packets with 28 slots
-       open at once, four-beat reads at 40% response ready, every byte checked and every
-       packet finished). The top-level run under W backpressure waits for the ESP side
-       (planned)
+     - CBC encrypt runs in the HMAC framer, whose egress writes one packet at a time in
+       order from its 1,024-beat output queue, so no partial burst of one packet waits
+       behind another's.
+     - ``cbc_outbound_w_backpressure`` in ``dv/unit/esp`` (32 packets with the W ready
+       held low and then in 70% of the cycles) and
+       ``top_spec_cbc.cbc_28_in_flight_w_backpressure`` (at least 28 jobs open at once,
+       60% of W beats held off)
    * - DR-7
      - Every miss ran an AES Key Wrap unwrap (6n serial AES operations, 450 to 1,800
        cycles) on the one iterative core, so fills were limited to about one per 400

@@ -64,7 +64,8 @@ Testbench                   What it covers
                             flipped ICV or ciphertext bit, a wrong pad length under a good ICV
                             and a ciphertext of part blocks, CBC output held until the AES pass
                             is full, outbound CBC with each HMAC and key size at odd source and
-                            destination offsets, every pad length, 32 packets under held and
+                            destination offsets (and no SA key left in the AES pass's chains
+                            after the last job), every pad length, 32 packets under held and
                             then 30% W ready, read and write errors in mid-packet, and
                             ``IV_DRBG`` jobs with good and fault words beside jobs that must
                             take none, HMAC states with an uncorrectable error (nothing

@@ -113,6 +113,7 @@ TESTS = {
     "rtl/esp/arr_esp_replay.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/esp/arr_esp_commit.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/esp/arr_esp_hmac_aes.sv": ("dv/unit/esp/test_esp.py::test_esp_hmac[cbc_inbound_errors]", "-"),
+    "rtl/esp/arr_esp_hmac_chains.sv": ("dv/unit/esp/test_esp.py::test_esp_hmac[cbc_outbound_iv_drbg]", "-"),
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_tags.sv": ("dv/unit/sa/test_sa.py::test_sa_scrub", "-"),

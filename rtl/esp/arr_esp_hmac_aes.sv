@@ -1,16 +1,16 @@
 // AES pass of the HMAC framer, between its ingress and the HMAC stage. Blocks wait in a window
 // of DEPTH entries in stream order and leave in that order once their lane result is in. AES-CTR
 // and inbound AES-CBC blocks go to the HMAC port of a free lane as they arrive. An outbound
-// AES-CBC packet takes one of CHAINS chains at its first data block, and the chains take turns
-// at the lanes with one block each in flight, because every block needs the ciphertext of the
-// one before. The port returns each result a fixed 30 cycles later with no handshake, in issue
-// order, so a queue of window addresses pairs the results with their entries.
+// AES-CBC packet takes one of CHAINS chains (arr_esp_hmac_chains) at its first data block, and
+// the chains take turns at the lanes with one block each in flight. The port returns each result
+// a fixed 30 cycles later with no handshake, in issue order, so a queue of window addresses
+// pairs the results with their entries.
 module arr_esp_hmac_aes
   import arr_pkg::*;
   import arr_esp_pkg::*;
 #(
     parameter  int unsigned DEPTH    = 2048,
-    parameter  int unsigned CHAINS   = 24,
+    parameter  int unsigned CHAINS   = 28,
     localparam int unsigned INDEX_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W  = $clog2(DEPTH + 1),
     localparam int unsigned CHAIN_W  = $clog2(CHAINS),
@@ -93,8 +93,6 @@ module arr_esp_hmac_aes
   logic stream_issue;
   logic send_valid;
   logic send_fire;
-  logic [CHAINS-1:0] chain_valid;
-  logic [CHAIN_W-1:0] chain_free;
   logic chain_free_valid;
 
   assign block_cipher = packet_cipher && (ingress_aes_block.op == LANE_OP_DATA);
@@ -228,87 +226,46 @@ module arr_esp_hmac_aes
   );
 
   // Chains
-  logic [CHAINS-1:0] chain_busy;
-  logic [CHAINS-1:0][INDEX_W-1:0] chain_next;
-  logic [CHAINS-1:0][BLOCKS_W-1:0] chain_left;
-  logic [CHAINS-1:0][127:0] chain_value;
-  logic [CHAINS-1:0][255:0] chain_key;
-  key_size_e [CHAINS-1:0] chain_key_size;
-  logic [CHAINS-1:0] chain_ready;
-  // The grant index alone selects the chain
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CHAINS-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [CHAIN_W-1:0] pick_chain;
+  logic [INDEX_W-1:0] pick_addr;
   logic pick_valid;
-  logic chain_done;
+  logic [CHAIN_W-1:0] send_chain;
+  logic [127:0] send_value;
+  logic [255:0] send_key;
+  key_size_e send_key_size;
+  logic chain_open;
+  logic chain_result;
 
-  always_comb begin
-    chain_free = '0;
-    chain_free_valid = 1'b0;
-    for (int index = CHAINS - 1; index >= 0; index--) begin
-      if (!chain_valid[index]) begin
-        chain_free = CHAIN_W'(index);
-        chain_free_valid = 1'b1;
-      end
-    end
-    // A chain's next block is in the window once the tail has passed it
-    for (int index = 0; index < CHAINS; index++) begin
-      chain_ready[index] = chain_valid[index] && !chain_busy[index] &&
-          (chain_left[index] != '0) && (chain_next[index] != tail);
-    end
-  end
+  assign chain_open   = intake && encrypt_first;
+  assign chain_result = result_write && result_tag.encrypt;
 
-  arr_rr_arb #(
-      .N(CHAINS)
-  ) pick_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (chain_ready),
-      .advance    (pick),
-      .grant      (pick_grant),
-      .grant_index(pick_chain),
-      .grant_valid(pick_valid)
+  arr_esp_hmac_chains #(
+      .CHAINS  (CHAINS),
+      .INDEX_W (INDEX_W),
+      .BLOCKS_W(BLOCKS_W)
+  ) chains (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .chains_aes_free         (chain_free_valid),
+      .aes_chains_open_valid   (chain_open),
+      .aes_chains_open_addr    (tail),
+      .aes_chains_open_blocks  (packet_blocks),
+      .aes_chains_open_iv      (chain),
+      .aes_chains_open_key     (ingress_aes_block.key),
+      .aes_chains_open_key_size(ingress_aes_block.key_size),
+      .aes_chains_tail         (tail),
+      .chains_aes_pick_valid   (pick_valid),
+      .aes_chains_pick         (pick),
+      .chains_aes_pick_chain   (pick_chain),
+      .chains_aes_pick_addr    (pick_addr),
+      .aes_chains_send_chain   (send_chain),
+      .chains_aes_send_value   (send_value),
+      .chains_aes_send_key     (send_key),
+      .chains_aes_send_key_size(send_key_size),
+      .aes_chains_result_valid (chain_result),
+      .aes_chains_result_chain (result_tag.chain),
+      .aes_chains_result_data  (result_data)
   );
-
-  assign chain_done = result_write && result_tag.encrypt && (chain_left[result_tag.chain] == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_valid <= '0;
-      chain_busy  <= '0;
-    end else begin
-      if (intake && encrypt_first) begin
-        chain_valid[chain_free] <= 1'b1;
-      end
-      if (chain_done) begin
-        chain_valid[result_tag.chain] <= 1'b0;
-      end
-      if (pick) begin
-        chain_busy[pick_chain] <= 1'b1;
-      end
-      if (result_write && result_tag.encrypt) begin
-        chain_busy[result_tag.chain] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (intake && encrypt_first) begin
-      chain_next[chain_free] <= tail;
-      chain_left[chain_free] <= packet_blocks;
-      chain_value[chain_free] <= chain;
-      chain_key[chain_free] <= ingress_aes_block.key;
-      chain_key_size[chain_free] <= ingress_aes_block.key_size;
-    end
-    if (pick) begin
-      chain_next[pick_chain] <= chain_next[pick_chain] + 1'b1;
-      chain_left[pick_chain] <= chain_left[pick_chain] - 1'b1;
-    end
-    if (result_write && result_tag.encrypt) begin
-      chain_value[result_tag.chain] <= result_data;
-    end
-  end
 
   // The text RAM has one read port, so a pick and an output read take turns when both wait
   logic pick_wanted;
@@ -322,7 +279,7 @@ module arr_esp_hmac_aes
       (32'(out_count) + 32'(out_pending) < 32'(OUT_DEPTH));
   assign pick = pick_wanted && (!output_wanted || !output_turn);
   assign output_read = output_wanted && (!pick_wanted || output_turn);
-  assign text_read_addr = pick ? chain_next[pick_chain] : head;
+  assign text_read_addr = pick ? pick_addr : head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,7 +292,6 @@ module arr_esp_hmac_aes
   // Send stage: the picked block's text arrives a cycle after the pick and is held until a lane
   // is free
   logic text_fresh;
-  logic [CHAIN_W-1:0] send_chain;
   logic [INDEX_W-1:0] send_addr;
   logic [127:0] send_text_held;
   logic [127:0] send_text;
@@ -358,7 +314,7 @@ module arr_esp_hmac_aes
   always_ff @(posedge clk) begin
     if (pick) begin
       send_chain <= pick_chain;
-      send_addr  <= chain_next[pick_chain];
+      send_addr  <= pick_addr;
     end
     if (text_fresh) begin
       send_text_held <= text_read;
@@ -371,9 +327,9 @@ module arr_esp_hmac_aes
     send_block = '0;
     send_block.op = LANE_OP_DATA;
     send_block.bytes = 5'd16;
-    send_block.counter = send_text ^ chain_value[send_chain];
-    send_block.key = chain_key[send_chain];
-    send_block.key_size = chain_key_size[send_chain];
+    send_block.counter = send_text ^ send_value;
+    send_block.key = send_key;
+    send_block.key_size = send_key_size;
   end
 
   // Lane issue: a chain block first, else a stream block, to the first free lane

@@ -10,6 +10,8 @@ rtl/esp/arr_esp_commit.sv
 rtl/esp/arr_esp_commit_checker.sv
 rtl/esp/arr_esp_packer.sv
 rtl/esp/arr_esp_ingress.sv
+rtl/esp/arr_esp_hmac_chains.sv
+rtl/esp/arr_esp_hmac_chains_checker.sv
 rtl/esp/arr_esp_hmac_aes.sv
 rtl/esp/arr_esp_hmac_aes_checker.sv
 rtl/esp/arr_esp_hmac.sv

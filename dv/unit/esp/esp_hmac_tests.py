@@ -556,9 +556,16 @@ async def cbc_inbound_rate_memory_model(dut):
 async def cbc_outbound(dut):
     """Outbound AES-CBC with every HMAC and key size, both modes, ESN on and off, payloads of 0
     to 1,500 bytes at odd source and destination offsets, against scapy, with the lanes' HMAC
-    port busy in 30% of the cycles."""
+    port busy in 30% of the cycles. Once every job is done no chain of the AES pass may still
+    hold one of the SAs' AES keys."""
     env = await outbound_sweep(dut, 691, CIPHER_AES_CBC, odd_offsets)
     assert env.hmac_port.taken > 0
+    chains = dut.esp.gen_hmac.aes.chains
+    words = int(chains.chain_key.value)
+    count = len(chains.chain_valid.value)
+    keys = {int.from_bytes(sa.key.ljust(32, b"\0"), "big") for sa in env.sas.values()}
+    left = [chain for chain in range(count) if (words >> (256 * chain)) % (1 << 256) in keys]
+    assert not left, f"chains {left} still hold an AES key"
 
 
 @cocotb.test()
