@@ -1124,6 +1124,10 @@ Ordering
   until the device key is loaded again. A private ``pk_rsa`` job whose key record is
   being unwrapped when the zeroize clears the device key, or when a new device key is
   loaded, completes with key unwrap failure.
+* An outbound AES-CBC job with ``IV_DRBG`` takes its DRBG block when the ESP engine starts
+  its payload, which is some time after the job was fetched. For such a job in flight while
+  the DRBG is instantiated, fails its health test, is zeroized or is uninstantiated, the
+  outcome is free: fault-check failure, or success with a fresh block of the DRBG output.
 * SA fills, ``sa_add`` and the unwrap of a private PK key record share one AES core and
   take turns one AES block at a time. All of them make progress, and the order in which
   they finish is free.
