@@ -66,7 +66,9 @@ Testbench                   What it covers
                             is full, outbound CBC with each HMAC and key size at odd source and
                             destination offsets (and no SA key left in the AES pass's chains
                             after the last job), every pad length, 32 packets under held and
-                            then 30% W ready, read and write errors in mid-packet, and
+                            then 30% W ready, 40 packets taken faster than they are chained (all
+                            28 chains must hold a packet at once), read and write errors in
+                            mid-packet, and
                             ``IV_DRBG`` jobs with good and fault words beside jobs that must
                             take none, HMAC states with an uncorrectable error (nothing
                             written to the destination), the

@@ -22,6 +22,7 @@ from esp_tests import (
 from model import crypto, hmac_esp, sha
 
 CIPHER_NULL, CIPHER_AES_GCM, CIPHER_AES_CBC, CIPHER_AES_CTR = 0, 1, 2, 3
+CBC_CHAINS = 28
 AUTHS = (1, 2, 3, 4)
 RATE_PACKETS = 32
 PACKET_BITS = 1400 * 8
@@ -608,6 +609,32 @@ async def cbc_outbound_w_backpressure(dut):
     assert all(job.done is None for job in jobs), "a job finished while its writes were held"
     env.writes[FRAMER_HMAC].ready_rate = 0.3
     await finish(env, jobs)
+
+
+@cocotb.test()
+async def cbc_outbound_28_chains(dut):
+    """40 outbound AES-128-CBC packets of 700 to 1,000 bytes on four SAs, taken faster than the
+    chains finish them, so that 28 packets are chained at once, as many as the round stages of a
+    lane, and the intake then waits for a free chain. Every packet must be right."""
+    env = await start(dut, seed=696, lane_pressure=0.0)
+    rng = random.Random(25)
+    sa_list = [hmac_sa(env, rng, entry, False, True, auth, cipher=CIPHER_AES_CBC, key_size=0)
+               for entry, auth in enumerate(AUTHS)]
+    chains = dut.esp.gen_hmac.aes.chains
+    most = 0
+
+    async def watch():
+        nonlocal most
+        while True:
+            await RisingEdge(dut.clk)
+            most = max(most, bin(int(chains.chain_valid.value)).count("1"))
+
+    watcher = cocotb.start_soon(watch())
+    jobs = [outbound_job(env, sa_list[index % 4], inner_packet(rng, 4, rng.randrange(700, 1001)))
+            for index in range(40)]
+    await finish(env, jobs)
+    watcher.cancel()
+    assert most == CBC_CHAINS, f"at most {most} packets were chained at once"
 
 
 @cocotb.test()

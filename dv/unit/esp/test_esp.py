@@ -38,7 +38,7 @@ def test_replay():
 HMAC_TESTS = ["null_outbound", "null_inbound", "null_icv_errors", "refused_combinations", "auth_state_error",
               "null_rate", "null_rate_memory_model", "ctr_outbound", "ctr_inbound", "ctr_icv_errors", "cbc_inbound",
               "cbc_inbound_errors", "cbc_inbound_held_output", "cbc_inbound_rate_memory_model",
-              "cbc_outbound", "cbc_outbound_lengths", "cbc_outbound_w_backpressure",
+              "cbc_outbound", "cbc_outbound_lengths", "cbc_outbound_w_backpressure", "cbc_outbound_28_chains",
               "cbc_outbound_bus_errors", "cbc_outbound_iv_drbg", "cbc_outbound_rate_memory_model"]
 
 
