@@ -958,9 +958,9 @@ DRBG                        one 16-byte word a packet with ``IV_DRBG``, against 
 
 The packets in the framer and the hash cluster are the tightest. The cores are 77% to 79%
 busy in the NULL and inbound CBC rate runs of ``dv/unit/esp``, which is about 22 Gb/s. The
-outbound CBC rate run there (32 packets) reaches 15.5 Gb/s overall and 25.4 Gb/s from the
-eighth completion on, with the cores 98% busy between ramp and tail, so the hash is then the
-limit. The target 2 run (512 packets over 64 rings) reaches 26.0 Gb/s outbound and 26.8 Gb/s
+outbound CBC rate run there (32 packets) reaches 15.3 Gb/s overall and 24.9 Gb/s from the
+eighth completion on with 28 chains and the registered pick (15.5 and 25.4 Gb/s with 24
+chains and a pick in the ready cycle), with the hash cores busy in 55% of the whole run. The target 2 run (512 packets over 64 rings) reaches 26.0 Gb/s outbound and 26.8 Gb/s
 inbound.
 
 Results come back in any order and are filed by context into their slot. The output side
@@ -980,7 +980,10 @@ their AES keys.
 
 The HMAC egress queues up to 32 jobs (8 for the lane framers), one for every value of the
 5-bit lane packet number. A job enters it when the ingress starts the packet and leaves when
-its last beat is written, so this depth bounds the packets in the framer. At 8 every core
+its last beat has gone to the write stream, so this depth bounds the packets in the framer.
+It then waits for its write responses in a queue of 8, and the ingress reads the payload of
+up to 4 more jobs ahead, so up to 44 jobs of the class can have been read with none of them
+finished. At 8 every core
 that finished a packet waited for the oldest packet to be written and a new one to be
 opened. At 16 the chains held most of the packets, and the hash cores were 46% busy in the
 outbound CBC rate run of ``dv/unit/esp``. The HMAC stage keeps 16 slots, because a packet

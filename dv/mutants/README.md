@@ -139,6 +139,15 @@ to a block still in the pass queue and the queues are equally deep, so the pass 
 check always stopped a block first. eqy could not show this (its `sat` strategy cuts the
 design at the changed signal), so the redundant check was removed and the checker asserts
 instead that the result queue never overfills.
+
+When the AES pass's chains moved into their own module (`arr_esp_hmac_chains`), m101 to
+m104 were drawn on it with `draw.py esp --files rtl/esp/arr_esp_hmac_chains.sv --rows 2 2`
+and run against `cbc_outbound_iv_drbg`, the shortest outbound CBC case. Row m103 reports a
+free chain when all 28 are taken, so a packet opens over a live chain. It survived that
+case, which never fills the chains, and names `cbc_outbound_28_chains` instead, which must
+see all 28 chains taken at once. Rows m102 and m104 stop the intake at the first CBC packet,
+and their kill comes from the 200,000-cycle limit of the testbench's job wait, so on a busy
+machine they need `--timeout 3600`.
 Row m23 left because it no longer builds: its new text named the iterative AES core's
 `first_round`, which the core lost when its round key moved into a register. Row m24 follows its
 line, which the SA repair's state-only write split in two, and keeps its fault on the repair
