@@ -960,8 +960,8 @@ The packets in the framer and the hash cluster are the tightest. The cores are 7
 busy in the NULL and inbound CBC rate runs of ``dv/unit/esp``, which is about 22 Gb/s. The
 outbound CBC rate run there (32 packets) reaches 15.3 Gb/s overall and 24.9 Gb/s from the
 eighth completion on with 28 chains and the registered pick (15.5 and 25.4 Gb/s with 24
-chains and a pick in the ready cycle), with the hash cores busy in 55% of the whole run. The target 2 run (512 packets over 64 rings) reaches 26.0 Gb/s outbound and 26.8 Gb/s
-inbound.
+chains and a pick in the ready cycle), with the hash cores busy in 55% of the whole run. The target 2 run (512 packets over 64 rings) reaches 26.04 Gb/s outbound and 26.75 Gb/s
+inbound with 28 chains, the same as with 24, so the chains are not what limits it there.
 
 Results come back in any order and are filed by context into their slot. The output side
 sends the oldest slot's data beats and then, once its result is in, one tag beat inbound
