@@ -1005,6 +1005,13 @@ Known limits of this build:
 * A packet whose HMAC states fail their SECDED check (``sa_esp_auth_error``) runs on and
   completes with uncorrectable memory error, but its output is still written, because the
   egress has started the packet's write before the states arrive.
+* ``arr_esp_hmac_aes`` synthesized alone misses 480 MHz. The worst internal path (−682 ps
+  at the end of synthesis, −548 ps after the floorplan repair) runs from ``head`` through
+  the done bit of the head entry and the pick to the text RAM's read address, and about
+  1.9 ns of it is two nets with no buffering: ``head`` into the 2,048-entry done-bit
+  select and the read address into 32 macros. ``tail`` into the registered ready bits
+  misses by 457 ps the same way. Registering the read address (the pick and the output
+  decided a cycle ahead, with the head entry's done bit in a flop) has not been done.
 
 HMAC cycle budget
 ~~~~~~~~~~~~~~~~~
