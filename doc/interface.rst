@@ -1149,6 +1149,10 @@ Ordering
   job for as long as the DRBG takes to give a good word or a fault word. That is at most
   the DRBG's entropy bound (4,095 cycles) after its reseed stops receiving samples, plus
   the time a working reseed takes.
+* An outbound AES-CBC job with ``IV_DRBG`` takes its DRBG block when the ESP engine starts
+  its payload, which is some time after the job was fetched. For such a job in flight while
+  the DRBG is instantiated, fails its health test, is zeroized or is uninstantiated, the
+  outcome is free: fault-check failure, or success with a fresh block of the DRBG output.
 * SA fills, ``sa_add`` and the unwrap of a private PK key record share one AES core and
   take turns one AES block at a time. All of them make progress, and the order in which
   they finish is free.

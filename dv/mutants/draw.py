@@ -116,6 +116,7 @@ TESTS = {
     "rtl/esp/arr_esp_replay.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/esp/arr_esp_commit.sv": ("dv/unit/esp/test_esp.py::test_replay", "-"),
     "rtl/esp/arr_esp_hmac_aes.sv": ("dv/unit/esp/test_esp.py::test_esp_hmac[cbc_inbound_errors]", "-"),
+    "rtl/esp/arr_esp_hmac_chains.sv": ("dv/unit/esp/test_esp.py::test_esp_hmac[cbc_outbound_iv_drbg]", "-"),
     "rtl/common/arr_aes_iter.sv": ("dv/unit/sa/test_sa.py::test_aes_iter", "-"),
     "rtl/sa/arr_sa_engine.sv": ("dv/unit/sa/test_sa.py::test_sa_recovery", "-"),
     "rtl/sa/arr_sa_tags.sv": ("dv/unit/sa/test_sa.py::test_sa_scrub", "-"),
@@ -124,7 +125,6 @@ TESTS = {
     "rtl/err/arr_err.sv": ("dv/unit/err/test_err.py::test_err", "-"),
     "rtl/common/arr_ecc_ram_1r1w.sv": ("dv/unit/err/test_err.py::test_ecc_ram", "-"),
     "rtl/pka/arr_pka_seq.sv": ("dv/unit/pka/test_pka.py", "-"),
-    "rtl/aes/arr_aes_cbc_slots.sv": ("dv/unit/aes/test_aes.py::test_cbc_slots", "-"),
     "rtl/pka/arr_pka_ecc_load.sv": ("dv/unit/pka/test_pka.py::test_pka_ecc_jobs[ecdsa_sign_p256]", "-"),
     "rtl/pka/arr_pka_job_decode.sv": ("dv/unit/pka/test_pka.py::test_pka_jobs", "-"),
     "rtl/pka/arr_pka_mont_column.sv": (

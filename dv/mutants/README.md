@@ -91,10 +91,11 @@ removed, and a signal replaced by the next one declared with the same type.
 
 The first 30 rows are shared by lines of RTL among the units of the first build. Units that landed
 later add four rows each (2 control and 2 data), drawn with `draw.py <unit>` once the unit's own
-tests passed: the CBC slots of the AES lane, the hash cluster, the ChaCha20-Poly1305 lane, the
+tests passed: the hash cluster, the ChaCha20-Poly1305 lane, the
 inbound commit and replay window of the ESP engine, the error manager (over `arr_err` and
-`arr_ecc_ram_1r1w`), the PKA and the DRBG. The CBC slot rows come from `draw.py aes --files
-rtl/aes/arr_aes_cbc_slots.sv`, which draws from the new module only. The DMA's response
+`arr_ecc_ram_1r1w`), the PKA and the DRBG. The AES lane's CBC slots had four such rows (m54 to m57), which
+left the table when the slots were removed in favour of the chains of the HMAC framer's AES
+pass. The DMA's response
 watchdog added four more with `draw.py dma --files rtl/dma/arr_dma_watchdog.sv`, and the PKA's
 ECC loads (`arr_pka_ecc_load`) four with `draw.py pka --files rtl/pka/arr_pka_ecc_load.sv`, run
 by the P-256 sign job, which takes four random words. The engine watchdog added four with
@@ -122,7 +123,7 @@ write of the first candidate, which the adder now writes together with the secon
 | host | 2 | 2 |
 | sched | 2 + 2 | 2 + 2 |
 | dma | 2 + 2 | 3 + 2 |
-| aes | 1 + 2 | 1 + 2 |
+| aes | 1 | 1 |
 | esp | 3 + 2 | 1 + 2 |
 | sa | 4 + 1 + 1 | 5 + 1 |
 | hash | 2 + 1 | 2 + 1 |
@@ -161,6 +162,15 @@ to a block still in the pass queue and the queues are equally deep, so the pass 
 check always stopped a block first. eqy could not show this (its `sat` strategy cuts the
 design at the changed signal), so the redundant check was removed and the checker asserts
 instead that the result queue never overfills.
+
+When the AES pass's chains moved into their own module (`arr_esp_hmac_chains`), m103 to
+m106 were drawn on it with `draw.py esp --files rtl/esp/arr_esp_hmac_chains.sv --rows 2 2`
+and run against `cbc_outbound_iv_drbg`, the shortest outbound CBC case. Row m105 reports a
+free chain when all 28 are taken, so a packet opens over a live chain. It survived that
+case, which never fills the chains, and names `cbc_outbound_28_chains` instead, which must
+see all 28 chains taken at once. Rows m104 and m106 stop the intake at the first CBC packet,
+and their kill comes from the 200,000-cycle limit of the testbench's job wait, so on a busy
+machine they need `--timeout 3600`.
 Row m23 left because it no longer builds: its new text named the iterative AES core's
 `first_round`, which the core lost when its round key moved into a register. Row m24 follows its
 line, which the SA repair's state-only write split in two, and keeps its fault on the repair
