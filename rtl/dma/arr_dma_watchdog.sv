@@ -95,6 +95,7 @@ module arr_dma_watchdog
   logic r_discard;
   logic b_discard;
   logic stall_q;
+  logic [WDOG_LIMIT_W-1:0] limit_q;
 
   // Read stand-in sequencer
   synth_state_e synth_state;
@@ -163,14 +164,24 @@ module arr_dma_watchdog
   end
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The limit comes from a register port and is compared with every stream's timer, so
+  // we register it here to keep the port off the timer compares
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= limit;
+    end
+  end
+
   // Timers count ticks while a stream waits with no response of its ID at all. They
   // stand still while stand-ins are sent, because the front end is held then.
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-      rd_fire[stream] = rd_live[stream] != '0 && rd_synth[stream] == '0 && limit != '0 &&
-          rd_timer[stream] == limit && !rd_seen[stream];
-      wr_fire[stream] = wr_live[stream] != '0 && wr_synth[stream] == '0 && limit != '0 &&
-          wr_timer[stream] == limit && !wr_seen[stream];
+      rd_fire[stream] = rd_live[stream] != '0 && rd_synth[stream] == '0 && limit_q != '0 &&
+          rd_timer[stream] == limit_q && !rd_seen[stream];
+      wr_fire[stream] = wr_live[stream] != '0 && wr_synth[stream] == '0 && limit_q != '0 &&
+          wr_timer[stream] == limit_q && !wr_seen[stream];
       rd_head_left[stream] = BEATS_W'(len_head[stream]) - BEATS_W'(rd_head_beat[stream]) + 1'b1;
     end
   end
@@ -196,7 +207,7 @@ module arr_dma_watchdog
         // Reads
         if (rd_live[stream] == '0 || rd_seen[stream] || rd_fire[stream]) begin
           rd_timer[stream] <= '0;
-        end else if (tick && !stall_q && rd_timer[stream] != limit) begin
+        end else if (tick && !stall_q && rd_timer[stream] != limit_q) begin
           rd_timer[stream] <= rd_timer[stream] + 1'b1;
         end
 
@@ -231,7 +242,7 @@ module arr_dma_watchdog
         // Writes
         if (wr_live[stream] == '0 || wr_seen[stream] || wr_fire[stream]) begin
           wr_timer[stream] <= '0;
-        end else if (tick && !stall_q && wr_timer[stream] != limit) begin
+        end else if (tick && !stall_q && wr_timer[stream] != limit_q) begin
           wr_timer[stream] <= wr_timer[stream] + 1'b1;
         end
 
@@ -265,10 +276,10 @@ module arr_dma_watchdog
   always_comb begin
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       ar_block[stream] = rd_synth[stream] != '0 ||
-          (limit != '0 && rd_timer[stream] == limit) ||
+          (limit_q != '0 && rd_timer[stream] == limit_q) ||
           32'(rd_real[stream]) >= stream_cap(stream_e'(stream));
       aw_block[stream] = wr_synth[stream] != '0 ||
-          (limit != '0 && wr_timer[stream] == limit) ||
+          (limit_q != '0 && wr_timer[stream] == limit_q) ||
           32'(wr_real[stream]) >= stream_cap(stream_e'(stream));
       synth_pending[stream] = rd_synth[stream] != '0;
       wr_synth_pending[stream] = wr_synth[stream] != '0;

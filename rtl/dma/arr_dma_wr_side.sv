@@ -83,7 +83,10 @@ module arr_dma_wr_side
   logic wr_meta_valid;
   logic wr_meta_ready;
   dma_burst_t wr_meta;
+  logic pack_in_valid;
   logic pack_in_ready;
+  dma_wr_beat_t pack_in;
+  logic slice_in_ready;
 
   arr_fifo #(
       .T    (dma_cmd_t),
@@ -153,15 +156,30 @@ module arr_dma_wr_side
   logic done_ready;
   dma_burst_t done;
 
+  // The packer's input ready follows the burst byte counts, so a register slice keeps
+  // that logic off the engine's ready port
+  arr_reg_slice #(
+      .T(dma_wr_beat_t)
+  ) wr_data_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_data_valid && active),
+      .in_ready (slice_in_ready),
+      .in_data  (wr_data),
+      .out_valid(pack_in_valid),
+      .out_ready(pack_in_ready),
+      .out_data (pack_in)
+  );
+
   arr_dma_wr_pack wr_pack (
       .clk         (clk),
       .rst_n       (rst_n),
       .meta_valid  (wr_meta_valid),
       .meta_ready  (wr_meta_ready),
       .meta        (wr_meta),
-      .in_valid    (wr_data_valid && active),
+      .in_valid    (pack_in_valid),
       .in_ready    (pack_in_ready),
-      .in          (wr_data),
+      .in          (pack_in),
       .buffer_space(free != '0),
       .buffer_write(buffer_write),
       .buffer_data (buffer_data),
@@ -170,7 +188,7 @@ module arr_dma_wr_side
       .done        (done)
   );
 
-  assign wr_data_ready = pack_in_ready && active;
+  assign wr_data_ready = slice_in_ready && active;
 
   arr_ram_1r1w #(
       .WIDTH($bits(dma_wbuf_t)),
