@@ -45,6 +45,7 @@ module arr_esp_egress
 );
 
   localparam int unsigned WINDOW_BYTES = 32;
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
 
   typedef struct packed {
     esp_dispatched_t          job;
@@ -71,34 +72,47 @@ module arr_esp_egress
 
   // Occupancies are only seen by the FIFO checkers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic [JOB_COUNT_W-1:0] job_ram_count;
   logic [$clog2(RESP_DEPTH+1)-1:0] wait_count;
   logic [1:0] done_count;
   logic fixed_side;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [JOB_COUNT_W-1:0] job_count;
 
-  // Jobs in lane order
+  // Jobs in lane order. Only the head record is read, so the records wait in a RAM FIFO and
+  // the job count gives the ingress its ready.
   logic job_valid;
   logic job_pop;
+  logic job_push;
   egress_job_t head;
   // Outbound and dispatch fields of the job record are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   esp_dispatched_t job;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  arr_fifo #(
+  assign egress_ingress_ready = (job_count != JOB_COUNT_W'(JOB_DEPTH));
+  assign job_push = ingress_egress_valid && egress_ingress_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_count <= '0;
+    end else if (job_push != job_pop) begin
+      job_count <= job_push ? job_count + 1'b1 : job_count - 1'b1;
+    end
+  end
+
+  arr_ram_fifo #(
       .T    (egress_job_t),
       .DEPTH(JOB_DEPTH)
   ) job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ingress_egress_valid),
-      .in_ready (egress_ingress_ready),
+      .in_valid (job_push),
       .in_data  (egress_job_t'{job: ingress_egress_job, packet: ingress_egress_packet}),
       .out_valid(job_valid),
       .out_ready(job_pop),
       .out_data (head),
-      .count    (job_count)
+      .ram_count(job_ram_count)
   );
 
   assign job = head.job;

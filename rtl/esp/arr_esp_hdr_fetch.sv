@@ -144,28 +144,41 @@ module arr_esp_hdr_fetch
       .out_data (esp_dma_hdr_cmd)
   );
 
-  // Jobs waiting for header beats
+  // Jobs waiting for header beats. The head is read only when its last beat arrives, so the
+  // jobs wait in a RAM FIFO and the pending count holds back the command stage.
   logic pending_valid;
   logic pending_pop;
+  logic pending_push;
   pending_t pending_head;
-  // Occupancy is only seen by the FIFO checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PENDING_COUNT_W-1:0] pending_count;
+  // The RAM count is only seen by the FIFO checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PENDING_COUNT_W-1:0] pending_ram_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  arr_fifo #(
+  assign pending_in_ready = (pending_count != PENDING_COUNT_W'(PENDING));
+  assign pending_push = hit_valid_s1 && cmd_in_ready && pending_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count <= '0;
+    end else if (pending_push != pending_pop) begin
+      pending_count <= pending_push ? pending_count + 1'b1 : pending_count - 1'b1;
+    end
+  end
+
+  arr_ram_fifo #(
       .T    (pending_t),
       .DEPTH(PENDING)
   ) pending_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (hit_valid_s1 && cmd_in_ready),
-      .in_ready (pending_in_ready),
+      .in_valid (pending_push),
       .in_data  (pending_t'{hit: hit_s1, params: job_read_data}),
       .out_valid(pending_valid),
       .out_ready(pending_pop),
       .out_data (pending_head),
-      .count    (pending_count)
+      .ram_count(pending_ram_count)
   );
 
   // Header collection

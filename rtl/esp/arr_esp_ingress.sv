@@ -69,29 +69,77 @@ module arr_esp_ingress
     FEED_LEN
   } feed_state_e;
 
+  // Fields that the read and key stages need ahead of the feeder
+  typedef struct packed {
+    logic [JOB_W-1:0]      job;
+    logic [SA_ENTRY_W-1:0] entry;
+    logic [SG_COUNT_W-1:0] src_sg_count;
+    logic [ADDR_W-1:0]     src_addr;
+    logic [LEN_W-1:0]      read_offset;
+    logic [LEN_W-1:0]      read_len;
+  } read_request_t;
+
+  localparam int unsigned RECORD_DEPTH = 1 << $clog2(QUEUE_DEPTH + READ_AHEAD + KEY_AHEAD);
+  localparam int unsigned FEED_COUNT_W = $clog2(KEY_AHEAD + 1);
+
   // Occupancies and the key FIFO ready are only seen by the checkers
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   logic [$clog2(READ_AHEAD+1)-1:0] read_wait_count;
-  logic [$clog2(KEY_AHEAD+1)-1:0] feed_count;
   logic [$clog2(KEY_AHEAD+1)-1:0] key_count;
+  logic [$clog2(RECORD_DEPTH+1)-1:0] record_ram_count;
   logic key_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [FEED_COUNT_W-1:0] feed_count;
+
+  // Job records. The stages take the jobs in order and only the feeder reads a whole record,
+  // so each record goes into a RAM FIFO on arrival and leaves it at the feeder. The queue
+  // and read-wait FIFOs carry the few fields that are needed earlier.
+  logic select_take;
+  logic record_valid;
+  logic feed_pop;
+  esp_dispatched_t job;
+
+  assign select_take = select_ingress_valid && ingress_select_ready;
+
+  arr_ram_fifo #(
+      .T    (esp_dispatched_t),
+      .DEPTH(RECORD_DEPTH)
+  ) record_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (select_take),
+      .in_data  (select_ingress_job),
+      .out_valid(record_valid),
+      .out_ready(feed_pop),
+      .out_data (job),
+      .ram_count(record_ram_count)
+  );
 
   // Job queue
   logic queue_valid;
   logic queue_pop;
-  esp_dispatched_t queue_head;
+  read_request_t queue_in;
+  read_request_t queue_head;
+
+  always_comb begin
+    queue_in.job = select_ingress_job.hit.job;
+    queue_in.entry = select_ingress_job.hit.entry;
+    queue_in.src_sg_count = select_ingress_job.src_sg_count;
+    queue_in.src_addr = select_ingress_job.src_addr;
+    queue_in.read_offset = select_ingress_job.read_offset;
+    queue_in.read_len = select_ingress_job.read_len;
+  end
 
   arr_fifo #(
-      .T    (esp_dispatched_t),
+      .T    (read_request_t),
       .DEPTH(QUEUE_DEPTH)
   ) queue_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (select_ingress_valid),
       .in_ready (ingress_select_ready),
-      .in_data  (select_ingress_job),
+      .in_data  (queue_in),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data (queue_head),
@@ -109,7 +157,7 @@ module arr_esp_ingress
 
   always_comb begin
     read_cmd = '0;
-    read_cmd.job = queue_head.hit.job;
+    read_cmd.job = queue_head.job;
     read_cmd.sg_count = queue_head.src_sg_count;
     read_cmd.addr = queue_head.src_addr;
     read_cmd.offset = queue_head.read_offset;
@@ -131,28 +179,26 @@ module arr_esp_ingress
 
   logic read_wait_valid;
   logic read_wait_pop;
-  esp_dispatched_t read_wait_head;
+  logic [SA_ENTRY_W-1:0] read_wait_entry;
 
   arr_fifo #(
-      .T    (esp_dispatched_t),
+      .T    (logic [SA_ENTRY_W-1:0]),
       .DEPTH(READ_AHEAD)
   ) read_wait_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (queue_valid && (!needs_read || cmd_in_ready)),
       .in_ready (read_wait_ready),
-      .in_data  (queue_head),
+      .in_data  (queue_head.entry),
       .out_valid(read_wait_valid),
       .out_ready(read_wait_pop),
-      .out_data (read_wait_head),
+      .out_data (read_wait_entry),
       .count    (read_wait_count)
   );
 
   // Key fetch, one job ahead of the feeder
   logic feed_ready;
   logic feed_valid;
-  logic feed_pop;
-  esp_dispatched_t job;
   logic keys_valid;
   lane_keys_t keys;
 
@@ -170,24 +216,21 @@ module arr_esp_ingress
 
   always_ff @(posedge clk) begin
     if (read_wait_pop) begin
-      esp_sa_key_rd_entry <= read_wait_head.hit.entry;
+      esp_sa_key_rd_entry <= read_wait_entry;
     end
   end
 
-  arr_fifo #(
-      .T    (esp_dispatched_t),
-      .DEPTH(KEY_AHEAD)
-  ) feed_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_wait_pop),
-      .in_ready (feed_ready),
-      .in_data  (read_wait_head),
-      .out_valid(feed_valid),
-      .out_ready(feed_pop),
-      .out_data (job),
-      .count    (feed_count)
-  );
+  // Jobs whose keys were asked for and that have not left the feeder
+  assign feed_ready = (feed_count != FEED_COUNT_W'(KEY_AHEAD));
+  assign feed_valid = (feed_count != '0) && record_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_count <= '0;
+    end else if (read_wait_pop != feed_pop) begin
+      feed_count <= read_wait_pop ? feed_count + 1'b1 : feed_count - 1'b1;
+    end
+  end
 
   // Every queued job has a key read behind it, so this FIFO cannot overflow
   arr_fifo #(
