@@ -34,15 +34,18 @@ module arr_esp_commit
   logic [NUM_JOBS-1:0] next_valid;
   logic [NUM_JOBS-1:0][ID_W-1:0] next_job;
 
-  // Per SA entry: last linked job
-  logic [SA_ENTRIES-1:0] tail_valid;
-  logic [SA_ENTRIES-1:0][ID_W-1:0] tail_job;
+  // Per job: its SA entry, which tells a live tail from a stale one
+  logic [NUM_JOBS-1:0][SA_ENTRY_W-1:0] job_entry;
 
-  // Link
+  // Link, one cycle after dispatch while the tail table is read
+  logic link_valid;
   logic [ID_W-1:0] link_job;
   logic [SA_ENTRY_W-1:0] link_entry;
   logic [ID_W-1:0] link_tail;
+  logic [ID_W-1:0] tail_read_data;
   logic link_behind;
+  logic bypass_valid;
+  logic [ID_W-1:0] bypass_job;
 
   // Issue
   logic [NUM_JOBS-1:0] ready;
@@ -56,21 +59,54 @@ module arr_esp_commit
   logic [ID_W-1:0] release_job;
   logic release_valid;
   logic read_valid;
-  logic [ID_W-1:0] read_job;
   esp_lane_done_t read_data;
   logic [COUNT_W-1:0] out_count;
 
   // Result index
   logic [ID_W-1:0] result_job;
 
-  assign link_job = ID_W'(dispatch_commit_link.job);
-  assign link_entry = dispatch_commit_link.entry;
-  assign link_tail = tail_job[link_entry];
   assign result_job = ID_W'(result_commit_job.hit.job);
+
+  // Tail table, the last linked job of every SA entry. Its words are never cleared: a tail
+  // counts only while its job is pending for the same entry, since a job that left may
+  // already be linked again for another SA.
+  arr_ram_1r1w #(
+      .WIDTH(ID_W),
+      .DEPTH(SA_ENTRIES)
+  ) tail_ram (
+      .clk         (clk),
+      .write_enable(link_valid),
+      .write_addr  (link_entry),
+      .write_data  (link_job),
+      .read_enable (dispatch_commit_link_valid),
+      .read_addr   (dispatch_commit_link.entry),
+      .read_data   (tail_read_data)
+  );
+
+  // A read in the cycle that writes the same entry returns the old word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid   <= 1'b0;
+      bypass_valid <= 1'b0;
+    end else begin
+      link_valid   <= dispatch_commit_link_valid;
+      bypass_valid <= link_valid && link_entry == dispatch_commit_link.entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_commit_link_valid) begin
+      link_job   <= ID_W'(dispatch_commit_link.job);
+      link_entry <= dispatch_commit_link.entry;
+      bypass_job <= link_job;
+    end
+  end
+
+  assign link_tail = bypass_valid ? bypass_job : tail_read_data;
 
   // A predecessor issued in this cycle has already released its successor slot, so the new job
   // must not wait on it
-  assign link_behind = tail_valid[link_entry] && pending[link_tail] &&
+  assign link_behind = pending[link_tail] && job_entry[link_tail] == link_entry &&
                        !(pick && pick_job == link_tail);
 
   assign ready = done & ~waiting;
@@ -109,7 +145,7 @@ module arr_esp_commit
       if (result_commit_valid) begin
         done[result_job] <= 1'b1;
       end
-      if (dispatch_commit_link_valid) begin
+      if (link_valid) begin
         pending[link_job] <= 1'b1;
         waiting[link_job] <= link_behind;
         next_valid[link_job] <= 1'b0;
@@ -121,28 +157,11 @@ module arr_esp_commit
   end
 
   always_ff @(posedge clk) begin
-    if (dispatch_commit_link_valid && link_behind) begin
+    if (link_valid && link_behind) begin
       next_job[link_tail] <= link_job;
     end
-  end
-
-  // Tail table. The tail is dropped once its job has left and no later job took its place.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_valid <= '0;
-    end else begin
-      if (read_valid && tail_job[read_data.hit.entry] == read_job) begin
-        tail_valid[read_data.hit.entry] <= 1'b0;
-      end
-      if (dispatch_commit_link_valid) begin
-        tail_valid[link_entry] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dispatch_commit_link_valid) begin
-      tail_job[link_entry] <= link_job;
+    if (link_valid) begin
+      job_entry[link_job] <= link_entry;
     end
   end
 
@@ -165,12 +184,6 @@ module arr_esp_commit
       read_valid <= 1'b0;
     end else begin
       read_valid <= pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      read_job <= pick_job;
     end
   end
 

@@ -23,10 +23,12 @@ module arr_esp_commit_checker
   assert_link_free :
   assert property (@(posedge clk) disable iff (!rst_n) link_valid |-> !pending[link_job]);
 
-  // Every linked job gets exactly one result
+  // Every linked job gets exactly one result. A pre-reject can arrive in the cycle its link
+  // is written, one cycle after dispatch.
   assert_result_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid |-> pending[result_job] && !done[result_job]);
+      result_valid |-> (pending[result_job] || (link_valid && link_job == result_job)) &&
+      !done[result_job]);
 
   assert_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -45,7 +47,7 @@ bind arr_esp_commit arr_esp_commit_checker #(
     .pending     (pending),
     .done        (done),
     .waiting     (waiting),
-    .link_valid  (dispatch_commit_link_valid),
+    .link_valid  (link_valid),
     .link_job    (link_job),
     .result_valid(result_commit_valid),
     .result_job  (result_job),
