@@ -169,11 +169,16 @@ module arr_hash_contexts
   assign write_word = wide(chunk_alg) ? chunk_length[7:4] : {1'b0, chunk_length[6:4]};
   assign write_word_next = wide(chunk_alg) ? write_word + 4'd1 : {1'b0, write_word[2:0] + 3'd1};
 
+  // A bank of 512 bytes is exactly the wrapper's macro threshold, so it would be built from
+  // flops with a 512-way read mux. We pad each bank word to 16 bits to put it on macros.
+  localparam int unsigned BANK_W = 16;
+
   for (genvar bank = 0; bank < 16; bank++) begin : gen_bank
     logic [4:0] distance;
     logic [3:0] source_byte;
     logic bank_write;
     logic [3:0] bank_word;
+    logic [BANK_W-1:0] bank_read_data;
 
     assign distance = 5'(bank) - {1'b0, write_offset};
     assign source_byte = distance[3:0];
@@ -181,17 +186,24 @@ module arr_hash_contexts
     assign bank_word = distance[4] ? write_word_next : write_word;
 
     arr_ram_1r1w #(
-        .WIDTH(8),
+        .WIDTH(BANK_W),
         .DEPTH(BUFFER_DEPTH)
     ) buffer (
         .clk         (clk),
         .write_enable(bank_write),
         .write_addr  ({chunk.context_id, bank_word}),
-        .write_data  (chunk.data[127-8*source_byte-:8]),
+        .write_data  (BANK_W'(chunk.data[127-8*source_byte-:8])),
         .read_enable (loader_contexts_read_valid),
         .read_addr   (loader_contexts_read_addr),
-        .read_data   (contexts_loader_read_data[127-8*bank-:8])
+        .read_data   (bank_read_data)
     );
+
+    assign contexts_loader_read_data[127-8*bank-:8] = bank_read_data[7:0];
+
+    // The padding byte is written as zero and never read
+    logic unused_padding;
+
+    assign unused_padding = ^bank_read_data[BANK_W-1:8];
   end
 
   // Free context for the next open, from the state after this cycle's events

@@ -241,10 +241,27 @@ package arr_hash_pkg;
 
   localparam logic [31:0] SHA1_K[4] = '{32'h5a827999, 32'h6ed9eba1, 32'h8f1bbcdc, 32'hca62c1d6};
 
+  // The table is read through its two halves, so synthesis builds two 2,560-bit ROMs, both
+  // under the flow's memory limit, in place of one of 5,120 bits
+  typedef logic [31:0] round_half_t[80];
+
+  function automatic round_half_t round_k_half(input bit upper);
+    round_half_t half;
+    for (int i = 0; i < 80; i++) begin
+      half[i] = upper ? ROUND_K[i][63:32] : ROUND_K[i][31:0];
+    end
+    return half;
+  endfunction
+
+  localparam round_half_t ROUND_K_HIGH = round_k_half(1'b1);
+  localparam round_half_t ROUND_K_LOW = round_k_half(1'b0);
+
   // Constant of round t, right-aligned for the 32-bit algorithms
   function automatic logic [63:0] round_constant(input hash_alg_e alg, input logic [6:0] t);
     logic [63:0] k;
-    k = ROUND_K[(t<7'd80)?t : 7'd0];
+    logic [ 6:0] index;
+    index = (t < 7'd80) ? t : 7'd0;
+    k = {ROUND_K_HIGH[index], ROUND_K_LOW[index]};
     unique case (alg)
       HASH_SHA1: begin
         if (t < 7'd20) return {32'h0, SHA1_K[0]};
