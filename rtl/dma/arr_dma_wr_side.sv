@@ -86,7 +86,7 @@ module arr_dma_wr_side
   logic pack_in_valid;
   logic pack_in_ready;
   dma_wr_beat_t pack_in;
-  logic slice_in_ready;
+  logic skid_free;
 
   arr_fifo #(
       .T    (dma_cmd_t),
@@ -156,20 +156,33 @@ module arr_dma_wr_side
   logic done_ready;
   dma_burst_t done;
 
-  // The packer's input ready follows the burst byte counts, so a register slice keeps
-  // that logic off the engine's ready port
-  arr_reg_slice #(
-      .T(dma_wr_beat_t)
-  ) wr_data_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wr_data_valid && active),
-      .in_ready (slice_in_ready),
-      .in_data  (wr_data),
-      .out_valid(pack_in_valid),
-      .out_ready(pack_in_ready),
-      .out_data (pack_in)
-  );
+  // The packer's input ready follows the burst byte counts, so it is kept off the engine's
+  // ready port. Beats pass straight to the packer, and a beat that the packer does not take
+  // waits in a skid register, with the engine's ready low until the packer has taken it.
+  logic skid_valid;
+  dma_wr_beat_t skid_beat;
+
+  assign skid_free = !skid_valid;
+  assign pack_in_valid = skid_valid || (wr_data_valid && active);
+  assign pack_in = skid_valid ? skid_beat : wr_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      if (pack_in_ready) begin
+        skid_valid <= 1'b0;
+      end
+    end else if (wr_data_valid && active && !pack_in_ready) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid && wr_data_valid && active && !pack_in_ready) begin
+      skid_beat <= wr_data;
+    end
+  end
 
   arr_dma_wr_pack wr_pack (
       .clk         (clk),
@@ -188,7 +201,7 @@ module arr_dma_wr_side
       .done        (done)
   );
 
-  assign wr_data_ready = slice_in_ready && active;
+  assign wr_data_ready = skid_free && active;
 
   arr_ram_1r1w #(
       .WIDTH($bits(dma_wbuf_t)),
