@@ -755,7 +755,7 @@ output of the class queues in dispatch and one more framer connection in ``arr_e
 
 Each admitted hit reads its job parameters and issues one read of the packet's first bytes
 on the HDR stream, 64 bytes outbound and 96 inbound. Up to 16 jobs wait for their header
-beats at once, so the 200-cycle read latency overlaps. The parser reads the IP version
+beats at once, in an ``arr_ram_fifo``, so the 200-cycle read latency overlaps. The parser reads the IP version
 and header length, finds the ESP header behind it and works out the output length of
 all modes, because the SA parameters only arrive at dispatch.
 
@@ -778,7 +778,11 @@ inferred 64-bit number, whose high word the lane puts in the GCM associated data
 
 Each inbound job that reaches a lane or is pre-rejected is linked in ``arr_esp_commit``
 behind the last inbound job of its SA entry that has not yet gone to the commit. The
-table keeps one tail per SA entry (1,024) and one successor per job (256). Results from
+table keeps one tail per SA entry (1,024, in a RAM) and one successor and one SA entry per
+job (256, in flops). The tail is read in the cycle the link arrives and the link is written
+in the next, with the previous link forwarded when both name one entry. Tails are never
+cleared: a tail counts only while its job is pending and was linked for the same entry,
+because a job that has left may already be linked again for another SA. Results from
 both lanes and the pre-rejects arrive in any order, one per cycle, and wait in a RAM
 indexed by job. A job is ready when its result is in and its predecessor has left, and a
 round-robin pick over the 256 ready bits sends ready jobs back into the dispatch pipeline
@@ -815,10 +819,15 @@ The ingress of each lane issues the payload
 reads up to 4 jobs ahead and feeds the lane one block per cycle: J0, AAD, the data blocks
 (two per 32-byte read beat) and the length block. Outbound it merges the ESP trailer into
 the last blocks. Inbound it cuts the ICV from the end of the stream and sends it with the
-length block.
+length block. A job's whole record is read only by the feeder, so each record is written
+into an ``arr_ram_fifo`` of 8 entries when the job arrives and leaves it at the feeder. The
+read command and key stages ahead of it queue only the fields they use (addresses and
+lengths, then the SA entry).
 
 The egress writes each job's output with one write command. Inbound transport mode is the
-exception, with the payload written first and the fixed-up IP header written last.
+exception, with the payload written first and the fixed-up IP header written last. Its
+jobs wait in an ``arr_ram_fifo`` (8 jobs, 32 in the HMAC framer), with a count of its own
+for the ingress ready, because only the head job is read.
 Header bytes, lane output and the ICV go through the byte packer, so the write stream
 carries dense beats only. Inbound the egress checks the padding and takes the next header
 as the plaintext passes. A job finishes when all its write responses are back.
@@ -1262,7 +1271,10 @@ and not yet read by a core (``fill``), and the closed, owned, marker, tail, abor
 ICV-received flags. Each
 context has a 256-byte ring in the block buffer, which holds two blocks (two 64-byte
 halves for SHA-1 and SHA-256, two 128-byte halves for SHA-384 and SHA-512). The buffer is
-16 byte-wide 1R1W banks, because the RAM macros have no write mask. A chunk is rotated by
+16 byte-wide 1R1W banks, because the RAM macros have no write mask. A bank of 512 bytes is
+exactly the wrapper's macro threshold, so each bank word is padded to 16 bits to put the
+bank on macros. As flops the 16 banks were 65,536 bits with a 512-way read mux each, all
+in one module, which kept synthesis in ABC mapping for most of an hour. A chunk is rotated by
 the byte offset of the message length and each bank writes at most one byte, into the
 current 16-byte word or the next one. A chunk is taken when ``fill`` plus its bytes fits
 in the two halves. Otherwise it waits in the input register slice.
@@ -2074,7 +2086,11 @@ Staged SA record                  ``arr_sa``        16 beats                  ye
 Inbound results awaiting commit   ``arr_esp``       256                       no      2 x 3 of 128x64
 ESP job parameters                ``arr_esp``       256                       no      2 x 5 of 128x64
 ESP hit queues                    ``arr_esp``       256 per class             no      2 x 1 of 128x64 per class
-ESP dispatch class FIFOs          ``arr_esp``       32 per class              no      1 x 26 of 32x46 per class
+ESP dispatch class FIFOs          ``arr_esp``       32 per class              no      1 x 30 of 32x46 per class
+ESP header fetch jobs             ``arr_esp``       16 x 350                  no      1 x 8 of 32x46
+ESP ingress job records           ``arr_esp``       8 per framer              no      1 x 30 of 32x46 per framer
+ESP egress jobs                   ``arr_esp``       8 per framer, 32 in HMAC  no      1 x 30 of 32x46 per framer
+ESP commit tails                  ``arr_esp``       1,024 x 8                 no      8 x 1 of 128x64
 Lane output FIFO                  ``arr_aes_lane``  64                        no      1 x 3 of 64x64
 GHASH powers queue                ``arr_aes_lane``  16                        no      1 x 12 of 32x46
 CBC input windows                 ``arr_aes_lane``  2 banks of 112 x 129      no      1 x 3 of 128x64 per bank
@@ -2087,8 +2103,8 @@ CBC chaining values               ``arr_aes_lane``  28 x 128                  no
 ================================  ================  ========================  ======  ============================
 
 The last column gives banks x columns of the fakeregfile macro. The units built on their
-own map the same way: the hash cluster's chain and outer tables are 1 x 12 of 32x46 each
-and its ICV table 1 x 2 of 64x64, the ChaCha lane's beat and output FIFOs are 1 x 3 of
+own map the same way: the hash cluster's chain and outer tables are 1 x 12 of 32x46 each,
+its ICV table 1 x 2 of 64x64 and each of its 16 block buffer banks 4 x 1 of 128x64, the ChaCha lane's beat and output FIFOs are 1 x 3 of
 64x64 and its keystream FIFO 1 x 12 of 32x46, and the PKA operand memory is eight banks of
 8 x 1 of 128x64, with one 128x64 macro per Montgomery accumulator and two for the adder's
 scratch RAM.
@@ -2478,6 +2494,16 @@ Those tables are now left out where the stream has no SG lists, which removes 49
 bits and 16 table read muxes. The packer's input ready no longer depends on the input
 valid, so ``wr_data_ready`` does not follow ``wr_data_valid`` through the packer.
 
+Two port paths of ``arr_dma`` missed their budget at the end of synthesis. The watchdog
+compared every stream's timer with ``err_dma_wdog_limit`` in the cycle the limit arrived
+(−771 ps), so it now registers the limit first, and a new limit takes effect one cycle
+later. The write packer's input ready is worked out from the head of the meta FIFO through
+the byte count compares (``take``, ``need_input``), which left too little of the cycle for
+the output budget (−230 ps). Beats now pass straight to the packer, and a beat that the
+packer does not take waits in a skid register, so ``wr_data_ready`` comes from a flop
+(low while the skid register is full) and no cycle is added. A full register slice there
+cost target 1 one cycle (54,999 cycles for 1,024 packets).
+
 The realigner and the packer took one to six minutes each in ABC on a busy machine,
 because every byte rotation of a beat was written as a right and a left shift ORed
 together, which synthesis builds as two barrel shifters. The rotations now go through
@@ -2507,12 +2533,17 @@ Before the error manager registered its scrub results ahead of the counts, its w
 input path ran from ``sched_err_scrub_result_valid`` through three chained saturating
 increments of the uncorrectable count and missed by 56 ps (8,112 cells). The ``arr_dma`` row is at the end of
 synthesis, before the floorplan repair (``make synth UNIT=arr_dma FLOW_TARGET=slack
-SLACK_STAGE=1_synth``), and from before the rotation change above. Its two failing port
-paths are these. The watchdog compares every stream's timer with the limit port in the
-cycle the limit arrives, so the limit should be registered inside the watchdog. The write
-packer's input ready is computed from the head of the meta FIFO through the byte count
-compares (``take``, ``need_input``), which leaves too little of the cycle for the output
-budget.
+SLACK_STAGE=1_synth``), and from before the rotation change and the two port fixes
+described above. The whole unit has not been run again since.
+
+``arr_hash`` (``make synth UNIT=arr_hash UNIT_F=syn/hash.f FLOW_TARGET=1_synth``) now gets
+through the front end in about 20 minutes on a machine at a load of 30 to 40, with the block
+buffer on 64 macros and no memory over the flow's limit. ABC then maps every module on its
+own: the context table took about 4 minutes and each of the eight SHA cores about 9, so the
+whole mapping takes over an hour at that load. ``arr_esp`` from before the RAM FIFOs
+(``make synth UNIT=arr_esp FLOW_TARGET=1_synth``) spent 44 minutes in the front end and then
+more than an hour in ABC on ``arr_esp_commit`` alone, whose 1,024-entry tail table was
+still in flops. Neither run had finished when this was written.
 
 About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
 are under the macro threshold and are built from flops with their read muxes (about
