@@ -2502,7 +2502,7 @@ the byte count compares (``take``, ``need_input``), which left too little of the
 the output budget (−230 ps). Beats now pass straight to the packer, and a beat that the
 packer does not take waits in a skid register, so ``wr_data_ready`` comes from a flop
 (low while the skid register is full) and no cycle is added. A full register slice there
-cost target 1 one cycle (54,999 cycles for 1,024 packets).
+added a cycle to every beat, and target 1 then took 54,999 cycles for 1,024 packets.
 
 The realigner and the packer took one to six minutes each in ABC on a busy machine,
 because every byte rotation of a beat was written as a right and a left shift ORed
