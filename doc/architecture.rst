@@ -2539,11 +2539,14 @@ described above. The whole unit has not been run again since.
 ``arr_hash`` (``make synth UNIT=arr_hash UNIT_F=syn/hash.f FLOW_TARGET=1_synth``) now gets
 through the front end in about 20 minutes on a machine at a load of 30 to 40, with the block
 buffer on 64 macros and no memory over the flow's limit. ABC then maps every module on its
-own: the context table took about 4 minutes and each of the eight SHA cores about 9, so the
-whole mapping takes over an hour at that load. ``arr_esp`` from before the RAM FIFOs
+own: the context table took about 4 minutes and each of the eight SHA cores 7 to 9, and the
+whole run took 76 minutes. At the end of synthesis it has 352,129 cells with 90 macros, +120 ps
+internal (chunk slice to a block buffer macro's write address), −2 ps on an input
+(``esp_hash_open_valid`` to the write enable of the dispatcher's chain table macro), +161 ps
+on an output and no port-to-port path. ``arr_esp`` from before the RAM FIFOs
 (``make synth UNIT=arr_esp FLOW_TARGET=1_synth``) spent 44 minutes in the front end and then
-more than an hour in ABC on ``arr_esp_commit`` alone, whose 1,024-entry tail table was
-still in flops. Neither run had finished when this was written.
+more than 90 minutes in ABC on ``arr_esp_commit`` alone, whose 1,024-entry tail table was
+still in flops, and ``arr_esp`` has not been run since the change.
 
 About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
 are under the macro threshold and are built from flops with their read muxes (about
