@@ -83,7 +83,10 @@ module arr_dma_wr_side
   logic wr_meta_valid;
   logic wr_meta_ready;
   dma_burst_t wr_meta;
+  logic pack_in_valid;
   logic pack_in_ready;
+  dma_wr_beat_t pack_in;
+  logic skid_free;
 
   arr_fifo #(
       .T    (dma_cmd_t),
@@ -153,15 +156,43 @@ module arr_dma_wr_side
   logic done_ready;
   dma_burst_t done;
 
+  // The packer's input ready follows the burst byte counts, so it is kept off the engine's
+  // ready port. Beats pass straight to the packer, and a beat that the packer does not take
+  // waits in a skid register, with the engine's ready low until the packer has taken it.
+  logic skid_valid;
+  dma_wr_beat_t skid_beat;
+
+  assign skid_free = !skid_valid;
+  assign pack_in_valid = skid_valid || (wr_data_valid && active);
+  assign pack_in = skid_valid ? skid_beat : wr_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      if (pack_in_ready) begin
+        skid_valid <= 1'b0;
+      end
+    end else if (wr_data_valid && active && !pack_in_ready) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid && wr_data_valid && active && !pack_in_ready) begin
+      skid_beat <= wr_data;
+    end
+  end
+
   arr_dma_wr_pack wr_pack (
       .clk         (clk),
       .rst_n       (rst_n),
       .meta_valid  (wr_meta_valid),
       .meta_ready  (wr_meta_ready),
       .meta        (wr_meta),
-      .in_valid    (wr_data_valid && active),
+      .in_valid    (pack_in_valid),
       .in_ready    (pack_in_ready),
-      .in          (wr_data),
+      .in          (pack_in),
       .buffer_space(free != '0),
       .buffer_write(buffer_write),
       .buffer_data (buffer_data),
@@ -170,7 +201,7 @@ module arr_dma_wr_side
       .done        (done)
   );
 
-  assign wr_data_ready = pack_in_ready && active;
+  assign wr_data_ready = skid_free && active;
 
   arr_ram_1r1w #(
       .WIDTH($bits(dma_wbuf_t)),
