@@ -171,6 +171,8 @@ case, which never fills the chains, and names `cbc_outbound_28_chains` instead, 
 see all 28 chains taken at once. Rows m104 and m106 stop the intake at the first CBC packet,
 and their kill comes from the 200,000-cycle limit of the testbench's job wait, so on a busy
 machine they need `--timeout 3600`.
+Row m39 (waived) left with its line, when the commit's tail table moved into a RAM and the
+link test became `link_valid && link_behind`.
 Row m23 left because it no longer builds: its new text named the iterative AES core's
 `first_round`, which the core lost when its round key moved into a register. Row m24 follows its
 line, which the SA repair's state-only write split in two, and keeps its fault on the repair
