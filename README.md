@@ -85,7 +85,7 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - two AES lanes (128, 192 and 256-bit keys) running GCM at one block per cycle, with a four-way interleaved GHASH
 - AES-GCM ESP in both directions, tunnel and transport mode, IPv4 and IPv6, with sequence numbers (ESN on and off), soft and hard lifetimes and the padding check
 - ChaCha20-Poly1305 ESP (RFC 7634) the same way, on one lane (ten-stage ChaCha20 ring, pipelined Poly1305) with its own framer pair on the LANE2 stream, left out by `CHACHA_EN=0`
-- NULL encryption, AES-CTR (RFC 3686) and AES-CBC (RFC 3602) with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 in both directions, on an ESP dispatch class and DMA stream (LANE3) of their own, with up to 16 packets hashing at once on the hash cluster. The CTR and CBC blocks go through an HMAC port of the AES lanes that takes a block only in an input cycle the GCM stream leaves free and returns it a fixed 30 cycles later, so GCM traffic never waits for them. Outbound CBC packets are chained through the same port, up to 24 side by side in the HMAC framer's AES pass with 32 packets in the framer, with the IV from the descriptor or from the DRBG (`IV_DRBG`)
+- NULL encryption, AES-CTR (RFC 3686) and AES-CBC (RFC 3602) with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 and HMAC-SHA-512-256 in both directions, on an ESP dispatch class and DMA stream (LANE3) of their own, with up to 16 packets hashing at once on the hash cluster. The CTR and CBC blocks go through an HMAC port of the AES lanes that takes a block only in an input cycle the GCM stream leaves free and returns it a fixed 30 cycles later, so GCM traffic never waits for them. Outbound CBC packets are chained through the same port, up to 28 side by side in the HMAC framer's AES pass (`arr_esp_hmac_chains`) with 32 packets in the framer, with the IV from the descriptor or from the DRBG (`IV_DRBG`)
 - inbound anti-replay with the 1,024-packet window kept in the SA entry, the dispatch pre-check with RFC 4303 Appendix A high-word inference, and the per-SA commit in dispatch order, which judges every inbound result again and moves the window only for authenticated packets
 - a 1,024-entry SA cache over the 65,536-record host table with misses, hits under misses, evictions with write-back through a victim buffer, fills whose eviction, restore and record checks run while the key engine opens the previous fill, record reads sized by the SA's algorithm, open marks on an AXI ID of their own, SECDED on every word, `sa_add` with AES Key Wrap unwrap and AES-SIV sealing, `sa_delete`, `sa_flush`, zeroize, and SAs marked open in host memory and poisoned on a later fill, so no sequence number is reused after a reset
 - SA records for AES-CBC, AES-CTR and NULL encryption with HMAC-SHA1-96, HMAC-SHA-256-128, HMAC-SHA-384-192 or HMAC-SHA-512-256: `sa_add` unwraps the longer key material, has the hash cluster compute the HMAC inner and outer states, and seals the AES field and the states; a fill opens them into the SA's own SECDED state RAM, read by the ESP engine on the auth port
@@ -93,9 +93,9 @@ Each of these is shown by the unit tests under `make test`, and everything conne
 - a DMA response watchdog with a programmable limit, which answers a read or write burst that got no response in time with error responses, completes its job once with timeout in ring order, drops the late response and leaves the other jobs and rings running
 - engine watchdogs in the scheduler's job table with a limit per class (SA lookups and commands, ESP lanes from the SA hit on, PKA, DRBG, and the hash cluster once it is connected), which complete an overdue job once with timeout in ring order, drop the engine's late done and keep the slot until then, and report the engine, ring and job to the first-error capture, as DMA timeouts and fault-check failures now also do
 - ring halts (a failed completion write or an uncorrectable descriptor word) shown per ring with their cause in the error manager until the ring's reset, and timed-out jobs kept in their ring's in-flight count until their engine lets go, so a ring reset waits for them
-- `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check, with a squaring path in the Montgomery lanes that issues each cross product once), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
+- `pk_rsa` jobs on the PKA from 1,024 to 4,096 bits (public operation, and private by CRT with the public-exponent check made mod p and mod q on the two Montgomery lanes, with a squaring path in the Montgomery lanes that issues each cross product once), private key records unwrapped with AES Key Wrap with Padding on the key store's AES core while SA fills take turns with it, on their own scheduler class and DMA stream, and refused as malformed in the build with `PKA_EN=0`
 - ECDSA sign and verify and ECDH key generation and shared secret on P-256 and P-384 in the PKA, with a Montgomery ladder whose sequence does not depend on the scalar, scalar blinding and ECDSA nonces from the DRBG's random words, on-curve checks of every input and result, and the products of the point formulas paired on the two Montgomery lanes (shown by the PKA's own testbench, and at the top level by jobs that end before the ladder in `make test` and by whole P-256 and P-384 jobs in the long stage, `make pka-long`, see Known issues)
-- a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, and `drbg` jobs of 1 to 65,536 bytes
+- a CTR_DRBG (AES-256 with the derivation function) behind the entropy port, with repetition-count and adaptive-proportion health tests, start-up samples, programmable cutoffs and reseed interval, `drbg` jobs of 1 to 65,536 bytes, and a random-word port that gives fault words once it has waited 4,095 cycles for an entropy sample, so an `IV_DRBG` or ECC job fails with fault-check failure instead of holding the jobs behind it
 - the hash cluster (eight SHA-1/256/384/512 cores, 32 contexts, HMAC with truncation and constant-time compare, abort of a failed job, state contexts for `sa_add` on a second requester port), connected in `arr_top` to the SA engine's HMAC state requester and to the ESP engine's HMAC class
 
 ## Measured results
@@ -107,7 +107,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Target 1 at the top level (outbound AES-256-GCM tunnel, 1,400 bytes, 64 rings), IPv4 outer header | 100.09 Gb/s (54,998 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[ipv4]`), `make perf` |
 | Same with IPv6 outer headers | 98.83 Gb/s (55,702 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[ipv6]`), `make perf` |
 | Same IPv4 packets on one ring fed alone | 100.62 Gb/s (54,710 cycles for 1,024 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target1[one_ring_ipv4]`), `make perf` |
-| Target 2 at the top level (AES-256-CBC with HMAC-SHA-256 tunnel, 1,400 bytes, 64 rings), outbound / inbound | 26.04 Gb/s (105,683 cycles for 512 packets) / 26.75 Gb/s (51,442 cycles for 256 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target2`) |
+| Target 2 at the top level (AES-256-CBC with HMAC-SHA-256 tunnel, 1,400 bytes, 64 rings), outbound / inbound | 26.04 Gb/s (105,711 cycles for 512 packets) / 26.75 Gb/s (51,442 cycles for 256 packets) | `make test` (`dv/tb/test_perf.py::test_perf_target2`) |
 | Target 1 run, W-ready cycles that carry a beat (over the probe's window, which includes the pipeline fill and about 250 cycles of polling after the last record) | 98.1% (48,600 beats, 958 ready cycles without one) | `ARR_PROBE=1 make perf` |
 | Target 4 at the top level (inbound AES-256-GCM tunnel, 1,400 bytes, 64 rings, 4 bus errors in 2,048 jobs, 1% forgeries) | 103.60 Gb/s of inner payload (107.74 Gb/s counting ESP packets, 106,276 cycles), every record equal to the model's | `make test` (`top_target4.target4_inbound_gcm`), `make perf` |
 | ESP engine with lane model, 1,400-byte outbound tunnel packets | 46.6 cycles per packet (115.5 Gb/s) | `make test` (`dv/unit/esp`) |
@@ -116,14 +116,12 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Same with 10% backpressure on each DMA stream | 48.4 cycles per packet (111.1 Gb/s) | `make test` (`dv/unit/esp`, `replay_tests.inbound_throughput`) |
 | AES lane, back-to-back 1,400-byte AES-256-GCM packets | 1.0000 block per cycle (91 cycles per packet) | `make test` (`dv/unit/aes`) |
 | AES lane, CBC decrypt packets back to back on the block stream | 1.0000 block per cycle (343 blocks in 343 cycles) | `make test` (`dv/unit/aes`, `cbc_decrypt_stream`) |
-| AES lane, one CBC encrypt packet in a slot (1,504 bytes), each output beat read when announced / only whole 4-beat reads | 29.00 / 29.35 cycles per block | `make test` (`dv/unit/aes`, `cbc_rate_one_packet`) |
-| AES lane, 28 CBC encrypt slots open with 1,504-byte packets, nothing else on the lane | 0.9225 blocks per cycle (2,632 blocks in 2,853 cycles, ceiling 28/29) | `make test` (`dv/unit/aes`, `cbc_rate_28_open`) |
 | SHA-256 blocks per cycle, eight cores, every context with data waiting | 0.1230 (cores 98.5% busy, one idle cycle per block) | `make test` (`dv/unit/hash`, `core_switch_and_throughput`) |
 | ESP engine with the hash cluster, 32 outbound 1,400-byte NULL HMAC-SHA-256 tunnel packets on one SA, 20-cycle reads without ready drops, whole run / from the eighth completion on | 24.42 / 27.57 Gb/s, hash cores 87.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`, which asserts 25 Gb/s from the eighth completion on) |
 | Same, inbound | 24.35 / 27.57 Gb/s, hash cores 87.0% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate`) |
 | Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 23.20 / 27.58 Gb/s (cores 82.9% busy) and 23.14 / 27.53 Gb/s (cores 82.6% busy) | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate_memory_model`) |
 | Same conditions, inbound AES-256-CBC with HMAC-SHA-256 | 23.03 / 27.58 Gb/s, hash cores 82.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_inbound_rate_memory_model`) |
-| Same conditions, outbound AES-256-CBC with HMAC-SHA-256 (reported, not checked here, target 2 checks it at the top level) | 15.51 / 25.36 Gb/s, hash cores 98.4% busy in the steady part | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_outbound_rate_memory_model`) |
+| Same conditions, outbound AES-256-CBC with HMAC-SHA-256 (reported, not checked here, target 2 checks it at the top level) | 15.30 / 24.93 Gb/s | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_outbound_rate_memory_model`) |
 | AES lane HMAC port, CTR and CBC decrypt blocks offered every cycle beside a GCM stream | every block returned exactly 30 cycles after it was taken, GCM blocks taken in the same cycles as without the port traffic | `make test` (`dv/unit/aes`, `aes_tests.hmac_port_beside_gcm`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | SA key engine, request to result, HMAC SAs, with a model of the cluster's SA port answering in 5 to 120 cycles | `sa_add` 964 to 1,027 cycles (HMAC-SHA1-96), 1,025 to 1,112 (HMAC-SHA-256-128), 1,392 to 1,450 (HMAC-SHA-384-192), 1,592 to 1,638 (HMAC-SHA-512-256); fill 222 to 226 cycles with SHA-1 or SHA-256 states, 350 to 354 with SHA-384 or SHA-512 states | `make test` (`dv/unit/sa/test_sa.py::test_sa_hmac`, `sa_add_every_hmac_pair`) |
@@ -131,10 +129,11 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | ChaCha20-Poly1305 at the top level, outbound tunnel, 1,400 bytes, four rings (requirement 512) | 587.7 bits per 10 cycles (128 packets in 24,395 cycles, 28.2 Gb/s) | `make test` (`dv/tb/test_top.py::test_top[top-top_chacha.chacha_outbound_rate]`) |
 | PKA Montgomery product at 1,024 / 2,048 bits | 312 / 1,112 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_datapath`, `montgomery_random`) |
 | PKA Montgomery squaring at 1,024 / 2,048 / 4,096 bits, unchained | 268 / 872 / 3,256 cycles | `make test` (`test_pka_datapath`, `montgomery_squaring`) |
-| PKA core, RSA-1024 CRT with its check | 91,715 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
-| PKA core, RSA-2048 CRT with its check | 361,494 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
-| PKA core, RSA-4096 CRT with its check | 2,416,214 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
-| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 382,197 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`) |
+| PKA core, RSA-1024 CRT with its check | 89,968 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_1024`) |
+| PKA core, RSA-2048 CRT with its check | 351,102 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_2048_cycles`) |
+| PKA core, RSA-2048 CRT with its check, e = 2^31 − 1 / e = 2^61 − 1 | 362,370 / 379,380 cycles | `ARR_LONG=1 make test` (`test_pka_rsa`, `rsa_crt_2048_long_public_exponent`) |
+| PKA core, RSA-4096 CRT with its check | 2,373,854 cycles | `ARR_LONG=1 make test` (`dv/unit/pka/test_pka.py::test_pka_rsa`, `rsa_crt_4096`) |
+| Target 3 at the top level, RSA-2048 CRT private with its check, doorbell write to completion record (200-cycle reads, 10% ready drops) | 371,805 cycles (target 400,000) | `make test`, `make perf` (`dv/tb/test_top.py::test_top[top-top_pka.target3_rsa2048]`) |
 | PKA unit, RSA-1024 private job from job port to completion, random backpressure | 93,918 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_jobs`) |
 | PKA core, P-256 complete point addition / doubling | 1,233 / 1,078 cycles | `make test` (`dv/unit/pka/test_pka.py::test_pka_ecc_routines`, `point_add_and_double`) |
 | PKA core, P-256 inversion mod p / mod n (Fermat) | 33,699 / 36,446 cycles | `make test` (`test_pka_ecc_routines`, `inversions`) |
@@ -146,6 +145,8 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | RSA-2048 and RSA-4096 sign, verify and encrypt at the top level | passed, 3,524,652 cycles (1,992 s) | `make pka-long` (`top_spec_pka.rsa_2048_and_4096`) |
 | PKA core, P-384 Montgomery ladder over 448 scalar bits | 1,369,316 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_routines`, `p384_ladder`) |
 | PKA unit, P-384 jobs: ECDSA sign / verify / ECDH shared secret | 1,536,685 / 2,905,216 / 1,458,127 cycles | `ARR_LONG=1 make test` (`test_pka_ecc_jobs[ecc_p384_jobs]`) |
+| DRBG random-word port with the entropy port dry during a reseed | first fault word exactly 4,095 cycles after the wait began, good words again once samples return | `make test` (`dv/unit/drbg`, `random_port_on_stalled_entropy`) |
+| NULL and CTR jobs on two rings behind 24 `IV_DRBG` jobs whose reseed gets no entropy | all complete with success within the entropy bound plus their usual latency (2,040 cycles for the pair with a working source) | `make test` (`top_spec_cbc.iv_drbg_entropy_stall`) |
 | DRBG random-word port, one consumer taking every word | 0.702 bytes per cycle (877 words in 20,000 cycles; the unit test asserts above 0.5) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle on an earlier tree, 0.666 / 0.661 logged on this one (see Known issues) | `make test` (`dv/unit/dma`) |
@@ -162,15 +163,15 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Job flow protocol model | 2,468,178 states, no error | `make model` |
 | Inbound commit pipeline model | 9,732,412 states, no error | `make model` |
 
-The target 1 and target 4 figures were printed by `dv/tb/test_perf.py -s` and `top_target4` with the current testbench and `-O2` models, before the outbound CBC, hash-rate and PKA changes were merged beside them (none of which is on their path), and `make test` on the final tree checks the same thresholds. The long-stage PKA cases ran at a machine load of 18 to 28, before the squaring path was merged.
+Target 1 printed 54,998 cycles again after the Verilator port change, and again with the DMA's write skid register and the ESP engine's RAM FIFOs (`dv/tb/test_perf.py -s`). The target 4 figure was printed on an earlier tree, and `make test` on the final tree checks the same thresholds. The long-stage PKA cases ran at a machine load of 18 to 28, before the squaring path and the half-size check were merged, and were not run again. The PKA figures above are from the half-size check (the RSA-1024 and top-level target 3 runs passed on the tree before the check left the end of the EC_SHARED routine, which the ECC job cases then passed).
 
 ## Requirement targets
 
 | Target | Requirement | Status |
 |---|---|---|
 | 1 | AES-256-GCM tunnel encapsulation of 1,400-byte packets over 64 rings at 100 Gb/s or more | met by 0.09%: 100.09 Gb/s with IPv4 outer headers (54,998 cycles for 1,024 packets, 52 cycles to spare), 98.83 Gb/s with IPv6 (`make test`, `dv/tb/test_perf.py`), see Known issues |
-| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | met: 26.04 Gb/s outbound (512 packets over 64 rings in 105,683 cycles, 206.4 cycles per packet), and 26.75 Gb/s inbound (`make test`, `dv/tb/test_perf.py::test_perf_target2`) |
-| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | met: 382,197 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`), of which the PKA core takes 361,494 (`ARR_LONG=1`, `rsa_crt_2048_target`) |
+| 2 | AES-256-CBC with HMAC-SHA-256 at 25 Gb/s or more | met: 26.04 Gb/s outbound (512 packets over 64 rings in 105,711 cycles, 206.5 cycles per packet), and 26.75 Gb/s inbound (`make test`, `dv/tb/test_perf.py::test_perf_target2`) |
+| 3 | RSA-2048 CRT private operation with its check in at most 400,000 cycles | met for e = 65,537: 371,805 cycles at the top level from doorbell to completion record (`make test`, `top_pka.target3_rsa2048`), of which the PKA core takes 351,102 (`ARR_LONG=1`, `rsa_crt_2048_target`). With the longest one-word exponents the core takes up to 379,380 cycles, see Known issues |
 | 4 | inbound GCM at 95 Gb/s or more with injected bus errors and ICV failures | met: 103.60 Gb/s at the top level, every job completed once with the model's status (`make test`, `top_target4.target4_inbound_gcm`) |
 
 ## Units for place and route
@@ -201,17 +202,24 @@ Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfil
 
 ### Results
 
-| Unit | Cells | Worst internal path | Worst port path | Printed by |
-|---|---|---|---|---|
-| `arr_aes_iter` with the round key from a register, at the end of synthesis | 35,005, no macro | +830 ps, key schedule (`key_size_q` to `round_key_q`) | −277 ps on an input (`decrypt` to the key window, which comes from flops through one mux inside `arr_drbg` and the SA key engine), +495 ps on an output | `make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f FLOW_TARGET=1_synth` |
-| `arr_dma`, `arr_hash`, `arr_host` from the current tree | not finished | | | the runs were stopped in ABC mapping after 45 to 67 minutes at `nice -n 10` on a machine at a load of 30 to 42 (`arr_hash` needs `SYNTH_MEMORY_MAX_BITS=8192` for the SHA round-constant ROMs) |
-| `arr_drbg`, at the end of synthesis | 67,074, no memory over 4,096 bits | −440 ps, `arr_aes_iter` round (`key_size_q` to `block_out`) | −774 ps, port to port (`host_drbg_zeroize` to `entropy_ready`) | `make synth UNIT=arr_drbg FLOW_TARGET=slack SLACK_STAGE=1_synth` |
-| `arr_drbg` before the write-beat slice, at the end of synthesis | 65,222 | −469 ps, `arr_aes_iter` round (`decrypt_q` to `block_out`) | −892 ps, port to port (`host_drbg_zeroize` to `drbg_dma_wr_data_valid`), 320 failing endpoints | same command, run before the change |
-| `arr_err`, after the floorplan repair | 4,881, no memory over 4,096 bits | +1,302 ps | +178 ps on an input (`sched_err_scrub_ready`), +694 ps on an output | `make synth UNIT=arr_err` |
-| `arr_dma` | not finished | | | `make synth UNIT=arr_dma` was stopped by a 40-minute time-out in the ABC mapping step, after 32 modules |
-| `arr_sa_lookup` with the registered pin query, the cipher in the tag words, tag and poison scrubbing, and the decision that does not wait for the poison bit, after the floorplan repair | 122,584 (24 fakeregfile macros) | +76 ps, the decision loop (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to the output `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` (about 70 minutes on a machine with a load average of 15 to 60) |
+Every run below is at the slow corner and 480 MHz, with memories over 4,096 bits on macros. "End of synthesis" is `FLOW_TARGET=1_synth`, where the slack comes from the synthesized netlist before any repair.
 
-The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. The `arr_drbg` and `arr_err` rows are from an earlier tree. Since then `arr_aes_iter` computes each round key a round ahead and registers it, so a round is the S-box, MixColumns and an XOR with a flop (it missed by about 450 ps before, at the same Nr + 1 cycles per block), and `arr_drbg` registers its zeroize input, so the −774 ps port-to-port path should be gone. `arr_drbg` has not been run again to confirm either.
+| Unit and tree | Cells | Macros | Worst internal path | Worst port path | Printed by |
+|---|---|---|---|---|---|
+| `arr_host`, end of synthesis, with the ring RAMs and a module per ring | 173,562 | 9 | +130 ps (`retire_s1` to a ring's `irq_left`) | +393 ps on inputs, +313 ps on outputs, no port-to-port path | `make synth UNIT=arr_host FLOW_TARGET=1_synth` |
+| `arr_host`, same, before the ring RAMs (1,296 s of ABC became 2,272 s with one flat ring module) | 187,226 | 4 | +241 ps | +347 ps on inputs, +589 ps on outputs | same command, earlier tree |
+| `arr_drbg`, end of synthesis, before the entropy bound counter | 63,495 | 0 | +768 ps (`arr_aes_iter` `phase_q` to `key_last`) | +362 ps on inputs, +285 ps on outputs (`cmd_q` to `entropy_ready`), no port-to-port path | `make synth UNIT=arr_drbg FLOW_TARGET=1_synth` |
+| `arr_hash`, end of synthesis, block buffers on macros and the round constants in two 4,096-bit ROMs | 352,129 | 90 | +120 ps (chunk slice to a block buffer macro's write address) | −2 ps on an input (`esp_hash_open_valid` to the write enable of the dispatcher's chain-table macro), +161 ps on outputs | `make synth UNIT=arr_hash UNIT_F=syn/hash.f FLOW_TARGET=1_synth` (76 minutes) |
+| `arr_pka`, end of synthesis, before the Montgomery lanes' 64x64 memories moved onto macros and before the front end's write register | 317,956 | 66 | +469 ps (sequencer `pc` to an operand bank's `raddr_in`) | −177 ps on an input (`keys_pka_unwrap_req_ready` to an operand bank's `waddr_in`), +470 ps on outputs | `make synth UNIT=arr_pka UNIT_F=syn/pka.f FLOW_TARGET=1_synth SYNTH_MEMORY_MAX_BITS=32768` (73 minutes; the 26,624-bit microcode ROM needs the larger limit) |
+| `arr_esp_hmac_aes` (the HMAC framer's AES pass with its 28 chains), end of synthesis | 118,734 | 80 | −682 ps (`head` through the 2,048-entry done-bit select and the pick to the text RAM's `raddr_in`) | −917 ps port to port (`ingress_aes_block` op bits to `esp_lane_hmac_valid`) | `make synth UNIT=arr_esp_hmac_aes FLOW_TARGET=1_synth` |
+| `arr_esp_hmac_aes`, after the floorplan repair | 125,860 | 80 | −548 ps, same path | −827 ps, same path | `make synth UNIT=arr_esp_hmac_aes` |
+| `arr_sched`, after the floorplan repair | 211,261 | 24 | +290 ps | +181 ps on inputs, +39 ps on outputs | `make synth UNIT=arr_sched` |
+| `arr_err`, after the floorplan repair | 7,850 | 0 | +1,271 ps | +157 ps on inputs, +693 ps on outputs | `make synth UNIT=arr_err` |
+| `arr_dma`, end of synthesis, before its byte rotations were rewritten and before the two port fixes below | 1,008,382 | 124 | +297 ps | −771 ps (`err_dma_wdog_limit` to the watchdog's `wr_live`), −230 ps (write packer meta FIFO head to `wr_data_ready`) | `make synth UNIT=arr_dma FLOW_TARGET=slack SLACK_STAGE=1_synth` (about two hours) |
+| `arr_aes_iter` with the round key from a register, end of synthesis | 35,005 | 0 | +830 ps (`key_size_q` to `round_key_q`) | −277 ps on an input (`decrypt` to the key window, from flops through one mux inside `arr_drbg` and the SA key engine), +495 ps on an output | `make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f FLOW_TARGET=1_synth` |
+| `arr_sa_lookup` alone, after the floorplan repair, before the request queue ahead of it | 122,584 | 24 | +76 ps (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` |
+
+The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. Since the `arr_dma` run, its watchdog registers the limit port before any timer compares with it, and a skid register in front of the write packer drives `wr_data_ready` from a flop, which ends both failing port paths by construction; the unit was not run again (two hours). Since the `arr_pka` run, the three 64x64 memories of each Montgomery lane are on `fakeregfile_64x64` macros (each was 21,323 cells in flops, so the unit should come to about 190,000 cells and 72 macros, worked out from the run's per-module statistics) and the front end's operand-memory writes pass a register, which takes `keys_pka_unwrap_req_ready` off the macro's write address. The `arr_sa` request queue now loads on the scheduler's valid alone and the lookup's decision moves only its read pointer and count, so `req_ready` comes from a flop. None of these three has been confirmed by a run. `arr_esp`, `arr_sa`, `arr_aes_lane` and `arr_chacha_lane` have not been synthesized whole (see Known issues), nor `arr_top`.
 
 The runs below came before the macro mapping, with memories over 4,096 bits cut to one row (`SYNTH_MOCK_LARGE_MEMORIES`), and each gives one worst slack over all path groups. They have not been repeated.
 
@@ -229,46 +237,30 @@ The runs below came before the macro mapping, with memories over 4,096 bits cut 
 | `arr_pka_mont` (one Montgomery lane), same conditions | 67,581 cells, worst slack +54 ps on the operand read address leaving the lane (its accumulator RAM is cut to one row, as the flow does for large memories) | `make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f` |
 | `arr_sa_lookup`, same conditions, before its pin query was registered | 117,626 cells, worst slack −1,006.6 ps on the port-to-port pin query path (see Known issues) | `make synth UNIT=arr_sa_lookup` |
 
-### What makes arr_host and arr_esp large
+### Flop bits of arr_host and arr_esp
 
-`make flops UNIT=<unit>` reads a unit with Yosys, and sums flop bits by the first three levels of instance path (array indices folded, so `[]` stands for every ring or lane). Memories in the RAM wrappers are not counted. These are bit counts at elaboration, not cells after synthesis. As a rough guide, a flop with its enable mux is two or three ASAP7 cells.
+`make flops UNIT=<unit>` reads a unit with Yosys, and sums flop bits by the first three levels of instance path (array indices folded, so `[]` stands for every ring or lane). These are bit counts at elaboration, not cells after synthesis, and they include the read registers of our fakeregfile models (about 1,380 bits for each 30-column RAM FIFO). As a rough guide, a flop with its enable mux is two or three ASAP7 cells.
 
-| Unit | Group | Flop bits |
-|---|---|---|
-| `arr_host` | whole unit | 36,876 |
-| `arr_host` | ring state in `arr_host_rings` (64 rings), of which: | 28,391 |
-| | interrupt address `irq_addr` | 4,096 |
-| | SQ and CQ base addresses `base`, `cq_base` | 7,424 |
-| | interrupt timer and elapsed count `irq_timer`, `irq_elapsed` | 4,096 |
-| | interrupt data `irq_data` | 2,048 |
-| | six 16-bit ring indices | 6,144 |
-| `arr_host` | fetch descriptor and metadata FIFOs | 4,528 |
-| `arr_esp` | whole unit | 109,833 |
-| `arr_esp` | egress job FIFO, 8 jobs x 1,164 bits per lane | 18,644 |
-| `arr_esp` | ingress read-wait FIFO, 4 jobs x 1,160 bits per lane | 9,294 |
-| `arr_esp` | commit tail job per SA entry (1,024 x 8) | 8,192 |
-| `arr_esp` | header fetch pending FIFO, 16 x 350 | 5,600 |
-| `arr_esp` | ingress lane slice, feed and queue FIFOs | 13,978 |
-| `arr_esp` | dispatch history window | 4,096 |
-| `arr_esp` | egress transport fixup | 4,054 |
+| Unit | Before | Now | What moved |
+|---|---|---|---|
+| `arr_host` | 23,865 | 18,778 | ring weights, interrupt thresholds and timers, first error indices, completion-queue tails and record counts into 64-word RAMs, the ring state into one `arr_host_ring` per ring |
+| `arr_esp` | 263,506 | 166,736 | job records of the lane ingress queues and of the lane, ChaCha and HMAC egress FIFOs and the header fetch's pending jobs into `arr_ram_fifo`, the commit's tail table into a 1,024 x 8 RAM |
 
-Since this table was taken, the ring and completion-queue bases and the interrupt address and data of `arr_host` moved into `arr_ram_1r1w` (64x64 macros), which brings the unit from 36,888 to 23,865 flop bits and `arr_host_rings` from 28,403 to 15,380 (`make flops UNIT=arr_host`). The timer and elapsed count are compared for every ring in every cycle and stay in flops. `arr_esp` now holds 191,385 flop bits (`make flops UNIT=arr_esp`, before AES-CTR and CBC joined the HMAC class).
-
-In `arr_esp`, the egress job FIFO and the read-wait FIFO carry the whole 1,160-bit job and header template of every job and are read one job at a time. They are the natural candidates for `arr_ram_fifo`, which would put each on 26 columns of `fakeregfile_32x46`. They were not moved, because `arr_ram_fifo` has no input ready (the writer must hold a credit) and its registered head adds a cycle, so both the ingress queue logic and the egress pop logic would change.
+In `arr_esp` the largest groups were the HMAC egress job FIFO (43,792 bits, now 4,136), the lane egress job FIFOs (21,908, now 8,260), the lane ingress queue, read-wait and feed FIFOs (21,838, now 8,240 in record FIFOs) and the commit tail table (9,216, now 2,560 for the per-job SA entry). The host's ring pointers, sizes, limits, in-flight counts and timer countdowns stay in flops, because the fetch eligibility check and the timers read every ring in every cycle.
 
 ## Known issues
 
 Features not built, targets missed and checks not run:
 
-- Outbound AES-CBC with HMAC is bound by the hash cores, which are 98% busy in the steady part of the `dv/unit/esp` rate run. Target 2 is met with 4% to spare, and the same 32 packets alone give 15.51 Gb/s over the whole unit run because of its first reads and last hashes.
-- Outbound AES-CBC runs through the lanes' HMAC port, with up to 24 packets chained side by side in the HMAC framer's AES pass, not through the lanes' 28 CBC slots per lane as the architecture first planned. The slots (`arr_aes_cbc_slots` and the lane's slot pick) are driven by nothing at the top level and tested only in `dv/unit/aes` (`cbc_slot_tests`). This change has had no design review, and the design review's DR-4 and DR-6 rows still name the slot windows. The AES pass window adds three 2,048-entry RAMs (two of 128 bits) and 2,048 done flops, each of the 24 chains holds a 256-bit key and a 128-bit chaining value in flops, and the HMAC egress holds 32 jobs of about 1,170 bits in flops. None of it has been synthesized. Its chain logic has one mutation row (m87).
-- The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured, and its job queue holds 16 jobs of 1,172 bits in flops.
-- The squaring path and the chained products of the Montgomery lanes have had no design review. The prologue between products is cut from 10 to 5 cycles only for chained products, the operand memory's clears are not overlapped with the key unwrap, and the public-exponent check runs at 2,048 bits on lane 0 alone. `arr_pka_mont` grew from 67,581 to 137,143 cells at synthesis (`make synth UNIT=arr_pka_mont UNIT_F=rtl/pka/mont.f`, run before the chained products), mostly three 64x64 arrays kept in flops because the RAM wrapper maps only arrays over 4,096 bits to macros.
-- Synthesis covers only part of the block. From this build's tree: `arr_sched` 211,261 cells with 24 macros, +290 ps internal, +181 ps on inputs and +39 ps on outputs (`make synth UNIT=arr_sched`), `arr_err` 7,850 cells, +1,271 ps internal, +157 / +693 ps on ports (`make synth UNIT=arr_err`), and `arr_dma` at the end of synthesis, before its byte rotations were rewritten, 1,008,382 cells with 124 macros and +297 ps internal (`make synth UNIT=arr_dma FLOW_TARGET=slack SLACK_STAGE=1_synth`, about two hours on a busy machine). `arr_dma` fails two port paths: −771 ps from `err_dma_wdog_limit` to the watchdog's `wr_live`, because every stream's timer is compared with the limit port in the cycle it arrives (registering the limit would end it), and −230 ps from the write packer's meta FIFO head through the byte counts to `wr_data_ready`. About 290,000 of its cells are the 18 scatter-gather table banks of 32 x 96 bits, which are under the macro threshold and built from flops. `arr_host`, `arr_sa`, `arr_esp`, `arr_aes_lane`, `arr_chacha_lane`, `arr_hash`, `arr_pka` and `arr_drbg` were not run on this tree, nor `arr_top`, so there is no full-size cell count. Open or unconfirmed paths: the path from `arr_sa_lookup`'s decision to the enables of the `arr_sa` request slice ahead of it (−588 ps to `req_ready` when the lookup was run alone), `arr_hash_dispatch`'s −1.1 ns port-to-port path, `arr_aes_ghash` (−4 ps in its last run), the DMA realigner's `rd_data_ready` path, and the lanes' HMAC port ready, which follows the GCM stream's valid from the ESP engine in the same cycle.
+- Outbound AES-CBC with HMAC is bound by the hash cores, which are 98% busy in the steady part of the `dv/unit/esp` rate run. Target 2 is met with 4% to spare, and the same 32 packets alone give 15.30 Gb/s over the whole unit run because of its first reads and last hashes.
+- Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. Its −917 ps port-to-port path (`ingress_aes_block` op bits to `esp_lane_hmac_valid`) continues into the lanes' stage-0 enable and must be judged at `arr_esp` or `arr_top`. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
+- The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
+- The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). With about 20,700 cycles outside the core, e = 2^61 − 1 would land at about 400,000 at the top level and e = 2^64 − 1 at about 401,800 (worked out, not measured), so target 3 holds for e = 65,537 and short exponents but is at its edge for exponents with about 60 one bits. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
+- Synthesis does not yet cover the whole block. `arr_esp` has not been synthesized since its job FIFOs, header fetch and commit tail table moved into RAM wrappers; the run from before the change spent 44 minutes in the front end and was stopped after 97 minutes, 75 of them in ABC on the flat `arr_esp_commit`, whose tail table is now a RAM. `arr_sa` was not run after its request queue change, `arr_chacha_lane` was stopped after more than 30 minutes of ABC on `arr_chacha_poly_mul`, `arr_aes_lane` (so also `arr_aes_ghash`, −4 ps on an input in its last run) was not run, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka`, `arr_dma` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
 - CI is over its time bounds on 2 cores and has not been timed here on 8. `.ci/run` on a fresh clone of this tree with an empty HOME, restricted to six CPUs (`taskset -c 2-7`, because the other two were running the 2-core measurement), took 342 s for the build stage (1,715 CPU-s) and 1,085 s for `make test` (6,254 CPU-s, 315 passed, no expected failures left). Its mutants stage was cut short when the disk filled up, and was then run again alone in the same clone: 532 s on eight CPUs (about 3,170 CPU-s, with the C++ cache already warm from the cut-short run), 93 rows: 89 killed, 2 equivalent (m02, and m99, which `dv/mutants/equiv.py m99 --engine induct` proves with Yosys's equivalence passes) and 2 waived. The 2-core run (`taskset -c 0,1`) was made on an earlier tree of this build, after the testbench speedup but before the outbound CBC, PKA, ECC, synthesis and second CI-time changes: build 802 s (1,527 CPU-s), `make test` 2,980 s (5,851 CPU-s, 301 passed and 10 strict expected failures), and the mutants stage had run 50 of its 100 rows in about 35 minutes when it was stopped, so the whole run would take about 100 to 105 minutes, over the 75-minute aim and under the 120-minute limit. The top-level model runs about 2,300 idle cycles a second at `-O2`, and `perf` puts about 97% of a top-level run in the Verilator model, so the testbench has little left to give. The slowest cases on 2 cores were the DMA unit test (252 s, since cut to about half), target 4 (241 s), `test_sa_recovery` (225 s) and target 3 (224 s). The previous landing took 2,123 s on the CI machine's 8 cores.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 - The DMA unit test logs 0.666 / 0.661 read beats per cycle for 1,400-byte 3-segment scatter-gather at 0% / 10% ready drops on this tree, where Measured results gives 0.905 / 0.899 from an earlier tree, and a W-ready share of 99.2% / 99.4%. Only the flat read rate and the W-ready share are asserted, so the drop was not caught, and its cause has not been found.
-- Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs about 1,400 to 2,300 cycles a second, about 97% of it in the Verilator model itself (the idle AES lanes, the ESP dispatch and the SA store RAMs lead a `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
+- Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.
 - A job whose key or HMAC state read is uncorrectable writes nothing, but it still reads its payload, because that read is issued before the key read. An outbound one keeps the sequence number and counts it took at dispatch, so the SA's numbers have a gap (the SA is poisoned) and its record's `info` is that number.
 - An uncorrectable reorder link halts its ring with `RING_LOST`. The jobs behind it keep their slots and stay in the ring's in-flight count, so the ring reset never finishes and only a soft reset recovers the ring. The reorder's 64 list heads and tails are flops without SECDED.
@@ -285,8 +277,8 @@ Weaknesses found and left:
 - The SA repair poisons any entry whose state word is still readable and valid, clean or dirty, so an uncorrectable tag of a clean entry poisons its SA as well. A damaged tag's repair is dropped when the tag is rewritten first.
 - The scrubber reads an SA tag and poison word only in a cycle in which the lookup has no request, so under lookup traffic without a pause that read waits, and with it the job table's scrubbing, which takes turns with it. No bound has been shown.
 - A job whose result word fails its check is recorded as uncorrectable but stays counted under its engine's status.
-- The inbound commit takes one job of an SA every two cycles. The commit's job table keeps one tail per SA entry in flops (1,024 x 9 bits) and picks ready jobs with a 256-wide round-robin arbiter, and neither has been timed.
-- Mutant rows m21 (a neighbour-signal swap that closes a combinational loop) and m39 (a stray write to the successor field of an SA's current tail, never read before a real link overwrites it) are waived with their reasons in the table. Row m88 left the table because its line went: it moved the HMAC AES pass's result-queue limit, which never stopped a block that the pass queue's own room check let through, so that check was removed and the checker now asserts that the result queue never overfills.
+- The inbound commit takes one job of an SA every two cycles. Its tail table is a 1,024 x 8 RAM read when a link arrives and written a cycle later, with a 256 x 10 flop SA entry per job telling a live tail from a stale one, and it picks ready jobs with a 256-wide round-robin arbiter. None of it has been timed.
+- Mutant rows m21 (a neighbour-signal swap that closes a combinational loop) and m101 (the reset value of the host core's register response valid, which the register port reads only with an access pending, and none can be pending then) are waived with their reasons in the table. m101 is not proven: `dv/mutants/equiv.py m101 -G NUM_RINGS=4` timed out in eqy's partition step and `--engine induct` left 2 unproven cells. Row m39, waived before, left with its line when the commit's tail table moved into a RAM. Rows m104 and m106 stop the AES pass's intake, and their kill comes from the ESP testbench's hang guard of 40,000 cycles. Row m88 left the table because its line went: it moved the HMAC AES pass's result-queue limit, which never stopped a block that the pass queue's own room check let through, so that check was removed and the checker now asserts that the result queue never overfills.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths. The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair is exercised only at the top level. The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues.
 - ECC jobs are long: a P-256 sign job takes 824,182 cycles and a verify 1,570,465 on the PKA unit. A ladder step is about 2,300 cycles, half of it in seven product pairs and half in adder passes, because every product is followed by an adder pass that brings it below p. The specification sets no ECC figure.
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
@@ -296,7 +288,8 @@ Weaknesses found and left:
 - Each outbound job reads its first 64 bytes on the HDR stream, which costs 2 read beats and a read latency per packet. Only one GCM packet can be open in a lane at a time.
 - A reset in the middle of a PKA job leaves key material in the operand RAM until the next job's opening clear, and a reset during a key unwrap leaves the partly unwrapped record in the unwrap server's RAM until a later unwrap overwrites it. The HMAC key XOR pad bytes of an `sa_add` stay in one hash context's block buffer until that context's next job, and zeroize does not clear it. No port reads either.
 - The key unwrap runs one AES block at a time on the key store's core, so an RSA-2048 private job spends about 18,000 cycles in it, and SA fills take about twice as long while it runs. Only blobs of 3 to 512 words are taken.
-- The random-word buffers withdraw a buffered word without a handshake when the DRBG fails or becomes usable again. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, a half result may come out as p or q instead of 0; the result and the check still come out right (`rsa_crt_multiple_of_prime`, RSA-1024 only).
+- The random-word buffers withdraw a buffered word without a handshake when the DRBG fails, or when it stops offering fault words. An entropy source slower than one sample per 4,095 cycles makes `IV_DRBG` and random-word PKA jobs fail with fault-check failure during its reseeds, and while the DRBG waits past that bound the good words still in its 16-word buffer are held back. The PKA operand memory is 512 Kbit, four times the plan's figure, because RSA-4096 needs a 16-entry window table of 64-word entries. For an RSA input that is a multiple of p or q, a half result may come out as p or q instead of 0; the result and the check still come out right (`rsa_crt_multiple_of_prime`, RSA-1024 only).
+- Unit models are still built with every signal public, because their testbenches read RAMs and internal signals by name, so their logic runs twice a cycle in Verilator's input region (about half of the SA unit model's time). The DMA, DRBG, ESP and SA unit testbenches still wake on every clock edge in the tasks that draw from a shared random generator, because sleeping them would change the stimulus.
 - Unit and top-level simulations keep the flop array in `arr_ram_1r1w`, so only the common unit testbench runs the macro tiling. The fakeregfile models are our own, and their read-enable and same-row behaviour are assumptions the wrapper relies on.
 - The specification leaves open the SA cache's index hash (`top_spec_sa` takes its sets from the SA unit testbench's hash, and its thrash cases fail their fill-count check if that changes), the status of a job whose SA fill read gets a bus error, when a tag written by a fill is next read, and which SA a lookup names for a bad poison-bitmap word, and the byte order of a random word and the size of the random port's generate requests (the ECDSA nonce check accepts either order and any size, and the runs found big-endian words with 8-block requests). The tests accept what they cannot derive and say so.
 - The memory model writes data when the W beats arrive, not when the B response is released, so a reordering between AXI IDs never shows in memory, and `top_spec_sa` checks the open-mark order from the port's issue and answer cycles instead.
