@@ -49,7 +49,6 @@ SLOW_CASES = [
     "test_chacha.py::test_chacha_lane",
     "test_pka.py::test_pka_ecc_jobs[ecdsa_verify_p256_changed]",
     "test_pka.py::test_pka_datapath",
-    "test_aes.py::test_cbc_slots[cbc_interleaved_28_backpressure]",
     "test_pka.py::test_pka_ecc_jobs[ecdh_keygen_timing]",
     "test_top.py::test_top[top-top_traffic.sa_misses_and_evictions]",
     "test_sa.py::test_sa",

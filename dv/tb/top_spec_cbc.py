@@ -413,7 +413,7 @@ def jobs_in_flight(env, jobs):
 async def cbc_28_in_flight_w_backpressure(dut):
     """64 CBC encryptions of 0.9 to 1.5 KB on four SAs of one cache set, each with its own odd
     source and destination offsets and SG layout, with 60% of W beats held off. Two rings of
-    32 in flight can fill all 28 slots of a lane. At least 28 jobs must be open at once, and
+    32 in flight can fill all 28 CBC chains. At least 28 jobs must be open at once, and
     every packet must be right."""
     env = await hmac_env(dut, seed=806, rings=(0, 1))
     rng = env.rng
