@@ -189,15 +189,19 @@ class Env:
     async def ring_command(self, number, command):
         await self.regs.write_ring(number, H.RING_CMD, command)
 
-    async def ring_reset(self, number, timeout_cycles=200000):
-        await self.ring_command(number, H.RING_CMD_RESET)
+    async def wait_ring_reset(self, number, timeout_cycles=200000, failure=None):
+        """Poll the ring's STATUS every 16 cycles until its reset is no longer busy, and return
+        the STATUS that showed it."""
         for _ in range(timeout_cycles // 16):
             status = await self.regs.read_ring(number, H.RING_STATUS)
             if not status & H.RING_STATUS_RESET_BUSY:
-                break
+                return status
             await self.memory.wait_cycles(16)
-        else:
-            raise AssertionError(f"ring {number} reset never finished")
+        raise AssertionError(failure or f"ring {number} reset never finished")
+
+    async def ring_reset(self, number, timeout_cycles=200000):
+        await self.ring_command(number, H.RING_CMD_RESET)
+        await self.wait_ring_reset(number, timeout_cycles)
         ring = self.rings[number]
         ring.clear_counters()
         self.memory.zero(ring.cq_base, ring.cq_entries * layouts.RECORD_BYTES)

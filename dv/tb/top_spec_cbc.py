@@ -787,13 +787,7 @@ async def cbc_ring_reset_holding_chains(dut):
     assert in_flight(status_at_reset) >= 4, f"STATUS 0x{status_at_reset:x}: the case needs CBC jobs of the ring in flight"
     others_before = env.scoreboard.completed[1]
     await env.ring_command(target, H.RING_CMD_RESET)
-    for _ in range(200_000 // 16):
-        status = await env.regs.read_ring(target, H.RING_STATUS)
-        if not status & H.RING_STATUS_RESET_BUSY:
-            break
-        await ClockCycles(dut.clk, 16)
-    else:
-        raise AssertionError("ring reset never finished")
+    await env.wait_ring_reset(target, failure="ring reset never finished")
     cut = env.memory.cycle
     assert env.scoreboard.completed[1] > others_before, "the other ring stalled during the ring reset"
 

@@ -523,13 +523,7 @@ async def ring_stop_and_reset_mid_traffic(dut):
     others_before = sum(env.scoreboard.completed[number] for number in others)
     await env.ring_command(target, H.RING_CMD_RESET)
     await env.ring_command(target, H.RING_CMD_START)
-    for _ in range(200_000 // 16):
-        status = await env.regs.read_ring(target, H.RING_STATUS)
-        if not status & H.RING_STATUS_RESET_BUSY:
-            break
-        await ClockCycles(dut.clk, 16)
-    else:
-        raise AssertionError("ring reset never finished")
+    status = await env.wait_ring_reset(target, failure="ring reset never finished")
     await env.regs.write_ring(target, H.RING_TAIL, 4)
     cut = env.memory.cycle
     assert not status & H.RING_STATUS_STARTED, "start written during the reset was taken"
@@ -618,12 +612,7 @@ async def ring_stop_and_reset_mid_traffic(dut):
         assert status & H.RING_STATUS_RESET_BUSY, "ring reset done with a record write unanswered"
         await ClockCycles(dut.clk, 64)
     hold.release()
-    for _ in range(100_000 // 16):
-        if not await env.regs.read_ring(target, H.RING_STATUS) & H.RING_STATUS_RESET_BUSY:
-            break
-        await ClockCycles(dut.clk, 16)
-    else:
-        raise AssertionError("ring reset never finished after the record write was answered")
+    await env.wait_ring_reset(target, 100_000, "ring reset never finished after the record write was answered")
     cut = env.memory.cycle
     await env.drain(ring, acknowledge=False)
     delivered = env.scoreboard.completed[target] - delivered_before
@@ -839,12 +828,7 @@ async def ring_reset_behind_a_held_fill(dut):
     await busy
     await env.wait_done([1])
     held.release()
-    for _ in range(50_000 // 16):
-        if not await env.regs.read_ring(target, H.RING_STATUS) & H.RING_STATUS_RESET_BUSY:
-            break
-        await ClockCycles(dut.clk, 16)
-    else:
-        raise AssertionError("ring reset never finished after the fill went on")
+    await env.wait_ring_reset(target, 50_000, "ring reset never finished after the fill went on")
     await env.drain(ring, acknowledge=False)
     assert env.scoreboard.completed[target] == len(waiting), "fetched jobs without a record before the reset was done"
     ring.clear_counters()
