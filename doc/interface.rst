@@ -292,10 +292,9 @@ repair clears the entry's tag and, when it poisoned an SA, the valid bit of the 
 word, and writes nothing else. The damaged word therefore stays in its RAM until a fill
 writes the entry again, and each later pass counts, reports and repairs it again, as in
 the job table, but these repairs poison nothing, so an SA that ``sa_add`` has replaced in
-the meantime keeps working. The same holds for a word that a read found before the
-scrubber did. A job of the SA that had passed its lookup before the repair can still
-write the state word and set the valid bit again, and the next pass then poisons the SA
-once more. An
+the meantime keeps working. A job's read that finds the word poisons that job's SA. A
+job of the SA that had passed its lookup before the repair can still write the state
+word and set the valid bit again, and the next pass then poisons the SA once more. An
 uncorrectable victim buffer word is counted and located (``ECC_LAST`` index the word,
 memory 9) but not reported to the capture by the scrubber, because the slot may be free.
 A held write-back that reads it fails as for a bus error on the write, so its SA is
@@ -900,9 +899,7 @@ For example, an RSA-2048 private job (h = 16) reads 1,448 bytes of wrapped key r
 256 bytes of input, and writes 256 bytes of result. The PKA runs one job at a time, in the
 order in which the block fetched the ``pk_*`` descriptors of all rings. A long job
 therefore delays the PKA jobs behind it on any ring, but never a job of another opcode.
-In this build the ECC operations are not built, so ``pk_ecdsa`` and ``pk_ecdh`` reach
-the PKA and complete with malformed descriptor. A build without the PKA refuses all
-three opcodes at descriptor validation.
+A build without the PKA refuses all three opcodes at descriptor validation.
 
 ECC jobs
 --------
@@ -1040,6 +1037,8 @@ and writes nothing, but it has taken its sequence number
 and counts against its SA like a job that fails on a bus error.
 
 An output larger than ``dst_len``, or of 64 KB or more, is malformed descriptor.
+For an inbound job the output is counted with its decrypted trailer: the ciphertext
+length, plus the IP header in transport mode.
 Each outbound job gets the next sequence number of its SA, in per-SA dispatch order.
 Before it does, the lifetimes are checked: a job fails with lifetime expired if its
 packet count or byte count (``src_len``) would pass a nonzero hard limit. Inbound jobs
