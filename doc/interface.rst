@@ -42,11 +42,12 @@ Reset
 ~~~~~
 
 While ``rst_n`` is low no port accepts or offers a transfer: every ready and valid output
-is low. The release of ``rst_n`` passes a two-stage synchronizer, so the register port
-and the memory port stay idle for the first two rising edges after ``rst_n`` rises and
-the ready outputs of the register port rise on the third edge. A register request held
-from the first cycle after reset is accepted then and completes normally. Every register
-then holds its reset value, every ring is stopped and empty, and no device key is loaded.
+is low. ``rst_n`` must stay low for at least two rising edges of ``clk``. The release of
+``rst_n`` passes a two-stage synchronizer, so the register port and the memory port stay
+idle for the first two rising edges after ``rst_n`` rises and the ready outputs of the
+register port rise on the third edge. A register request held from the first cycle after
+reset is accepted then and completes normally. Every register then holds its reset value,
+every ring is stopped and empty, and no device key is loaded.
 
 The entropy port takes a sample only while the DRBG is drawing entropy (the start-up
 samples, an instantiate or a reseed), so ``entropy_ready`` stays low after either reset
@@ -106,7 +107,8 @@ Offset   Name                 Access  Contents
 0x0038   ``ERR_IRQ_DATA``     RW      error interrupt message data
 0x0040   ``SA_IRQ_ADDR_LO``   RW      SA interrupt message address (0 disables)
 0x0044   ``SA_IRQ_ADDR_HI``   RW
-0x0048   ``SA_IRQ_DATA``      RW      SA interrupt data, bits 31:16 (bits 15:0 carry the SA index)
+0x0048   ``SA_IRQ_DATA``      RW      SA interrupt data, bits 31:16 (bits 15:0 carry the SA
+                                      index in the message); bits 15:0 read 0
 0x004C   ``SCRATCH``          RW      no function
 =======  ===================  ======  ==========================================================
 
@@ -310,7 +312,8 @@ An uncorrectable poison bitmap word has lost the poison bits of its 64 SAs. The 
 reports it (unit SA cache, ``ERR_ADDR`` the table record of the word's first SA) and
 rewrites the word with every bit set, so every SA of the word fails its jobs with
 uncorrectable memory error until ``sa_add`` replaces it. A lookup that reads such a word
-before the scrubber does treats the SA as poisoned in the same way.
+before the scrubber does treats the SA as poisoned in the same way, and reports it with
+``ERR_ADDR`` the table record of the SA it looked up.
 
 After a reset the job table is filled with valid zero words in the first 256 cycles,
 the replay windows, the victim buffer and the rest of the SA cache during their
@@ -450,7 +453,9 @@ writing the personalization string to ``DRBG_EXTRA0-7``, writing 0x101 to ``DRBG
 and polling ``DRBG_STATUS`` until it reads 1.
 
 The repetition-count and adaptive-proportion tests (NIST SP 800-90B section 4.4) see
-every accepted sample. The cutoffs are used as written, so they should be changed only
+every accepted sample. The 512-sample windows of the adaptive-proportion test run back to
+back over the accepted samples, across commands, and an instantiate that clears a failure
+starts both tests afresh. The cutoffs are used as written, so they should be changed only
 while the DRBG is idle. A failure sets ``DRBG_STATUS.HEALTH_FAILED``, clears the working
 state, lowers ``entropy_ready`` and is captured in ``ERR_STATUS`` as unit 9 (DRBG) with
 status fault-check failure. Only an instantiate clears the failure. Uninstantiate,
@@ -627,6 +632,9 @@ SG entries are 16 bytes: bytes 0-7 address, bytes 8-11 length, bytes 12-15 must 
 The list itself must be 16-byte aligned. Entries are used in order and may start and
 end at any byte. Entries of length 0 are skipped. If the list is misaligned or its
 entries hold fewer bytes than the transfer needs, the job completes with bus error.
+An outbound job whose source list is misaligned fails on its header read, before it
+takes a sequence number. One whose source list covers the leading bytes but not
+``src_len`` fails on its payload read, after it has taken one.
 
 A descriptor is malformed, and completes at once with malformed descriptor without
 touching anything else, when any of these holds: an unknown opcode, a reserved bit or
@@ -645,7 +653,7 @@ Bytes  Field           Meaning
 0-3    ``cookie``      from the descriptor
 4-5    ``desc_index``  ring index of the descriptor
 6      ``status``      status code
-7      ``flags``       bit 0 phase, bit 1 soft lifetime reached
+7      ``flags``       bit 0 phase, bit 1 soft lifetime reached, other bits 0
 8-11   ``out_len``     bytes written to the output buffer (0 on failure)
 12-15  ``info``        ESP: low 32 bits of the packet's sequence number; otherwise 0
 =====  ==============  =================================================================
@@ -668,8 +676,9 @@ Code  Status                      Raised by
 6     key unwrap failure          ``sa_add`` key wrap integrity check, a fill whose
                                   sealed blob fails its check, a private PK key
                                   record's wrap check, or no device key loaded
-7     bus error                   SLVERR or DECERR on any read or write of the job, or
-                                  an SG list shorter than the transfer
+7     bus error                   SLVERR or DECERR on any read or write of the job or
+                                  on the fill read of its SA, or an SG list shorter
+                                  than the transfer
 8     malformed descriptor        descriptor validation, a packet that cannot be
                                   parsed, an output larger than ``dst_len``, a staged
                                   SA record with an unsupported or invalid field
@@ -788,7 +797,8 @@ and write-backs ID 2, so the block keeps their order itself: a mark is written o
 every earlier write-back of its SA has been acknowledged, and a write-back of the SA only
 after its mark has been acknowledged. ``sa_flush`` writes
 the state back with ``open`` still set, because the entry stays cached and may change
-again. A fill that finds ``open`` or ``poisoned`` set poisons the SA.
+again. A fill that finds ``open`` or ``poisoned`` set poisons the SA. A mark that fails
+poisons the SA, and the job whose fill sent it completes with uncorrectable memory error.
 
 Key material begins with a 32-byte AES field: the AES key left-aligned (16, 24 or 32
 bytes by ``key_size``) and zero padding, all zero for NULL encryption, or the 32-byte
@@ -836,9 +846,10 @@ the last 32 the CTR key, as the AES-SIV definition orders them.
 set to the index, ``state_flags`` cleared and the new blob. Its write ends with byte 343
 for AES-GCM and ChaCha20-Poly1305 and with byte 471 for an HMAC SA, and the bytes between
 the end of the sealed blob and the end of the write are zero. ``sa_delete`` clears
-``flags.valid`` in the table record and drops the cached entry. ``sa_flush`` writes back
-the SA's state if it is dirty (or every dirty SA with ``FLUSH_ALL``). A job whose SA
-record is not valid completes with malformed descriptor.
+``flags.valid`` in the table record and drops the cached entry. ``sa_delete`` leaves a
+poisoned SA poisoned until ``sa_add``. ``sa_flush`` writes back the SA's state if it is
+dirty (or every dirty SA with ``FLUSH_ALL``). A job whose SA record is not valid
+completes with malformed descriptor.
 
 A staged record is rejected with malformed descriptor when ``flags.valid`` is clear,
 ``blob_format`` is not 1, its ``cipher`` and ``auth`` pair is not in the table above, its
@@ -847,10 +858,10 @@ AES-CBC, AES-CTR or NULL without an HMAC, and AES-GCM or ChaCha20-Poly1305 with 
 therefore malformed. It fails with key unwrap failure when the unwrap integrity check
 fails, the unwrapped length differs from the staged material's (the length indicator
 must equal it, and the padding bytes behind the 52 bytes of an HMAC-SHA1-96 SA must be
-zero), or no device key is loaded. The build with ``CHACHA_EN=0`` (``CONFIG`` bit 1
-clear) has no ChaCha20-Poly1305 lane and refuses ChaCha20-Poly1305 records with
-malformed descriptor, so its jobs on such an SA find no valid record. A fill applies the
-same check to the table record.
+zero), or no device key is loaded. A refused or failed ``sa_add`` writes nothing to the
+table. The build with ``CHACHA_EN=0`` (``CONFIG`` bit 1 clear) has no ChaCha20-Poly1305
+lane and refuses ChaCha20-Poly1305 records with malformed descriptor, so its jobs on
+such an SA find no valid record. A fill applies the same check to the table record.
 
 RSA jobs
 --------
@@ -958,9 +969,11 @@ accepts when the point's x mod n equals r. Key generation writes Q = d·G, and t
 secret is the x coordinate of d·P.
 
 Every job that uses d multiplies by the blinded scalar d + b·n (sign uses k + b·n), with b
-the low 64 bits of a random word. Sign, key generation and shared secret take random words
-of 128 bits from the DRBG's random port once the key record and the input have been read,
-and a job that has already failed takes none. Word 0 is the blinding word, and sign takes
+the low 64 bits of a random word. A random word's value is its 16 bytes of DRBG output
+read big-endian, the first byte most significant. Sign, key generation and shared secret
+take random words of 128 bits from the DRBG's random port once the key record and the
+input have been read, and a job that has already failed takes none. Word 0 is the
+blinding word, and sign takes
 (h + 2)/2 more, rounded down (3 for P-256, 4 for P-384). Their values, least
 significant word first, form c, whose low 64(h + 1) bits give the nonce k = c mod n.
 Verify takes no random word. A job waits for as long as the port has no word. A word
@@ -1051,8 +1064,9 @@ nothing. Each outbound job first reads its packet's leading bytes, and a bus err
 also fails the job before dispatch. A job that fails later (a bus error on its payload
 read or its output write) has used its number, which is never given out again.
 
-Inbound (``esp_in``) takes an ESP packet with its outer IP header. The block checks the
-SPI against the SA (a mismatch is malformed descriptor), decrypts and checks the ICV in
+Inbound (``esp_in``) takes an ESP packet with its outer IP header. The outer IPv4
+header may carry options. The block checks the SPI against the SA (a mismatch is
+malformed descriptor), decrypts and checks the ICV in
 constant time, then the padding. In tunnel mode it writes the inner packet. In transport
 mode it writes the IP header, with protocol or next header taken from the trailer and
 the lengths and checksum updated, followed by the payload, and the header is written
@@ -1109,7 +1123,8 @@ top and the window still move on success, because the ESN inference needs them, 
 of a packet is accepted again.
 
 An inbound job that fails at dispatch with malformed descriptor or bus error (on its
-header read) never enters the commit. Every other inbound job, pre-rejected or not,
+header read) never enters the commit and has ``info`` 0. The SPI check and the AES-CBC
+whole-block check are made at dispatch. Every other inbound job, pre-rejected or not,
 passes the commit, and its record carries the low sequence word in ``info`` whatever its
 status. For example, with a hard packet limit of 10 and 9 packets counted, packets 20,
 21 and 20 again dispatched together complete with success, lifetime expired and
@@ -1135,8 +1150,9 @@ Ordering
   use the old entry and jobs behind it the new one. Jobs of other SAs are not held.
 * A ring reset with jobs in flight completes every fetched job exactly once before the
   reset is reported done.
-* Zeroize waits for jobs that hold an SA entry to finish, writes back dirty state, then
-  clears the cached keys, the device key and the table key and invalidates the cache.
+* Zeroize waits for jobs that hold an SA entry to finish, writes back dirty state with
+  ``open`` cleared, as for an eviction, then clears the cached keys, the device key and
+  the table key and invalidates the cache.
   It also clears the DRBG's working state at once, as an uninstantiate does.
   Jobs looked up after the zeroize started miss and complete with key unwrap failure
   until the device key is loaded again. A private ``pk_rsa`` job whose key record is

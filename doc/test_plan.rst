@@ -576,9 +576,9 @@ datagram gains a header). CBC IVs from the DRBG are matched against the CTR_DRBG
 ``dv/model/drbg_iv.py``. An ECDSA signature uses a random nonce, so it is checked by verifying
 it with the package. Its nonce k is then recovered from the signature with d and must be
 made of words of the CTR_DRBG model's output as the specification's ECC jobs section
-says. The specification does not fix a word's byte order or the random port's request
-size, and other jobs take words in between, so ``pk.find_nonce`` tries both byte orders,
-the request sizes of ``drbg_iv`` and any rising choice of the first 24 blocks. Until an engine's sources are in the top level's file list, the default
+says. The specification does not fix the random port's request size, and other jobs
+take words in between, so ``pk.find_nonce`` tries the request sizes of ``drbg_iv`` and
+any rising choice of the first 24 blocks, in both byte orders. Until an engine's sources are in the top level's file list, the default
 build refuses its jobs and these cases are strict expected failures there.
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order
