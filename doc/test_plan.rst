@@ -578,7 +578,7 @@ it with the package. Its nonce k is then recovered from the signature with d and
 made of words of the CTR_DRBG model's output as the specification's ECC jobs section
 says. The specification does not fix the random port's request size, and other jobs
 take words in between, so ``pk.find_nonce`` tries the request sizes of ``drbg_iv`` and
-any rising choice of the first 24 blocks, in both byte orders. Until an engine's sources are in the top level's file list, the default
+any rising choice of the first 24 blocks, with each word read big-endian. Until an engine's sources are in the top level's file list, the default
 build refuses its jobs and these cases are strict expected failures there.
 
 The replay model (``dv/model/replay.py``) judges each SA's inbound jobs in dispatch order

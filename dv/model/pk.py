@@ -315,19 +315,17 @@ def nonce_from_words(curve, words):
 
 
 def find_nonce(drbg, curve, k, blocks=24):
-    """(request blocks, byte order, block positions) of random words from the CTR_DRBG model
-    that give the nonce k, or None.
+    """(request blocks, block positions) of random words from the CTR_DRBG model that give the
+    nonce k, or None.
 
-    The specification fixes which words form the nonce, but not the byte order of a word or
-    how the random port splits its generate requests, and other jobs take words in between.
-    So we try each request size and byte order and any rising choice of blocks."""
+    The specification fixes which words form the nonce and that a word is read big-endian,
+    but not how the random port splits its generate requests, and other jobs take words in
+    between. So we try each request size and any rising choice of blocks."""
     for size in drbg_iv.REQUEST_SIZES:
-        stream = drbg_iv.output_blocks(drbg, size, blocks)
-        for order in ("big", "little"):
-            values = [int.from_bytes(block, order) for block in stream]
-            for places in itertools.combinations(range(blocks), nonce_words(curve)):
-                if nonce_from_words(curve, [values[place] for place in places]) == k:
-                    return size, order, places
+        values = [int.from_bytes(block, "big") for block in drbg_iv.output_blocks(drbg, size, blocks)]
+        for places in itertools.combinations(range(blocks), nonce_words(curve)):
+            if nonce_from_words(curve, [values[place] for place in places]) == k:
+                return size, places
     return None
 
 

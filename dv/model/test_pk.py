@@ -138,12 +138,12 @@ def test_nonce_from_drbg():
     source.instantiate()
     for curve, places in ((pk.P256, (1, 2, 3)), (pk.P384, (2, 3, 5, 6))):
         blocks = drbg_iv.output_blocks(source, 8, 8)
-        k = pk.nonce_from_words(curve, [int.from_bytes(blocks[place], "little") for place in places])
+        k = pk.nonce_from_words(curve, [int.from_bytes(blocks[place], "big") for place in places])
         d = rng.randrange(1, curve.n)
         e = rng.randrange(2 ** (8 * curve.length))
         r = pk.package_point(curve, k)[0] % curve.n
         s = pow(k, -1, curve.n) * (e + r * d) % curve.n
         assert pk.package_verify(curve, *pk.package_point(curve, d), pk.be(e, curve), r, s)
         assert pk.signature_nonce(curve, d, e, r, s) == k
-        assert pk.find_nonce(source, curve, k) == (8, "little", places)
+        assert pk.find_nonce(source, curve, k) == (8, places)
         assert pk.find_nonce(source, curve, (k + 1) % curve.n) is None

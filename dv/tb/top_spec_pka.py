@@ -356,8 +356,7 @@ def check_signature(env, drbg, curve, job, d, qx, qy, e):
     k = pk.signature_nonce(curve, d, int.from_bytes(e, "big"), r, s)
     found = pk.find_nonce(drbg, curve, k)
     assert found is not None, f"{curve.name} nonce 0x{k:x} is not made of DRBG output words"
-    env.dut._log.info("%s nonce from DRBG output blocks %s (%s-endian words, requests of %d blocks)",
-                      curve.name, found[2], found[1], found[0])
+    env.dut._log.info("%s nonce from DRBG output blocks %s (requests of %d blocks)", curve.name, found[1], found[0])
 
 
 async def whole_ecc_jobs(dut, curve, seed, corrupted_verify=True, keygen=True):
