@@ -858,8 +858,9 @@ AES-CBC, AES-CTR or NULL without an HMAC, and AES-GCM or ChaCha20-Poly1305 with 
 therefore malformed. It fails with key unwrap failure when the unwrap integrity check
 fails, the unwrapped length differs from the staged material's (the length indicator
 must equal it, and the padding bytes behind the 52 bytes of an HMAC-SHA1-96 SA must be
-zero), or no device key is loaded. A refused or failed ``sa_add`` writes nothing to the
-table. The build with ``CHACHA_EN=0`` (``CONFIG`` bit 1 clear) has no ChaCha20-Poly1305
+zero), or no device key is loaded. A refused ``sa_add``, or one that fails before its
+table write, writes nothing to the table. One whose table write gets SLVERR or DECERR
+completes with bus error and may leave the record partly written. The build with ``CHACHA_EN=0`` (``CONFIG`` bit 1 clear) has no ChaCha20-Poly1305
 lane and refuses ChaCha20-Poly1305 records with malformed descriptor, so its jobs on
 such an SA find no valid record. A fill applies the same check to the table record.
 
