@@ -2205,7 +2205,9 @@ buffer at once. From then on the random port answers every request with a fault 
 (``rand_word_t.fault`` set and data zero), and a ``drbg`` job completes with fault-check
 failure. A job that was already writing sends zeros for the rest of its bytes, so the
 destination holds the random bytes generated before the failure followed by zeros, and
-software must not use it. Only an instantiate clears the failure.
+software must not use it. The failure also drops a pending command, an instantiate still
+in its start-up samples included, so only an instantiate written after the failure clears
+it.
 
 A source that stops sending fails no health test, and a reseed would then wait for it
 forever while the IV consumer holds the HMAC framer's ingress. So a 12-bit counter in

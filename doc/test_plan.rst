@@ -157,12 +157,14 @@ Testbench                   What it covers
                             AES: instantiate with and without a personalization string, jobs of
                             1 byte to 4 KB, reseed by command and by interval, the random port
                             interleaved with jobs, both health tests at the cutoff and one sample
-                            short, a failure in mid-job, uninstantiate and zeroize mid-job, a
-                            write error, malformed sizes, reset in a job, random-port rate, an
-                            entropy port that runs dry in a reseed (fault words exactly 4,095
-                            cycles after the DRBG began to wait, the model's words once it
-                            resumes). The word arbiter alone: fault words kept while offered,
-                            dropped once they are not, good words dropped on a failure
+                            short, both failing in the start-up samples and held for 5,000 cycles
+                            until a new instantiate, a failure in mid-job, uninstantiate and
+                            zeroize mid-job, a write error, malformed sizes, reset in a job,
+                            random-port rate, an entropy port that runs dry in a reseed (fault
+                            words exactly 4,095 cycles after the DRBG began to wait, the model's
+                            words once it resumes). The word arbiter alone: fault words kept
+                            while offered, dropped once they are not, good words dropped on a
+                            failure
 ==========================  =========================================================================
 
 Top-level tests

@@ -201,14 +201,15 @@ module arr_drbg
   assign drbg_host_err_valid = health_failed && !health_failed_q;
   assign drbg_host_err = '{unit: UNIT_DRBG, code: ST_FAULT_CHECK, ring: '0, job: '0, addr: '0};
 
-  // Commands: one held at a time, a later write replaces a pending one
+  // Commands: one held at a time, a later write replaces a pending one. A failure drops it,
+  // or an instantiate still in its start-up samples would clear the failure it just raised.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_pending_q <= 1'b0;
       cmd_q <= DRBG_CMD_UNINSTANTIATE;
       extra_q <= 1'b0;
     end else begin
-      if (pick_command || uninstantiate || drop_command) begin
+      if (pick_command || uninstantiate || drop_command || drbg_host_err_valid) begin
         cmd_pending_q <= 1'b0;
       end
       if (host_drbg_cmd_valid) begin

@@ -425,6 +425,83 @@ async def adaptive_proportion_cutoff(dut):
     assert window_start < bench.taken <= window_start + 512
 
 
+# Cycles a failure must hold with no new instantiate
+HOLD_CYCLES = 5000
+
+
+def status(dut):
+    """The DRBG_STATUS bits: instantiated, health test failed, busy."""
+    return (int(dut.drbg_host_instantiated.value) | int(dut.drbg_host_health_failed.value) << 1
+            | int(dut.drbg_host_busy.value) << 2)
+
+
+async def startup_failure_holds(bench, failing_sample):
+    """An instantiate whose start-up samples fail on failing_sample stops there and stays failed
+    until software writes another instantiate, which then runs from the next sample."""
+    dut = bench.dut
+    errors = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.drbg_host_err_valid.value):
+                errors.append(bench.taken)
+
+    cocotb.start_soon(watch())
+    await bench.command(CMD_INSTANTIATE)
+    await bench.wait_idle()
+    taken = failing_sample + 1
+    assert (status(dut), bench.taken) == (0x2, taken), \
+        f"DRBG_STATUS 0x{status(dut):x} after {bench.taken} samples"
+
+    for _ in range(HOLD_CYCLES):
+        await RisingEdge(dut.clk)
+        assert int(dut.entropy_ready.value) == 0, f"entropy_ready high after {bench.taken} samples"
+        assert status(dut) == 0x2, f"DRBG_STATUS 0x{status(dut):x} while failed"
+    assert bench.taken == taken
+    assert len(errors) == 1, f"failures reported at samples {errors}"
+
+    bench.model = CtrDrbg(bench.entropy[taken:], bench.reseed_interval)
+    bench.requests.clear()
+    await bench.instantiate()
+    assert status(dut) == 0x1
+    assert bench.taken == taken + STARTUP_SAMPLES + INSTANTIATE_SAMPLES
+    await bench.job(1, 100)
+    await expect_job(bench, 1, 100)
+    assert bench.writes[1][1] == bench.replay_requests()["job"][:100]
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def startup_adaptive_proportion_failure(dut):
+    cutoff = 17
+    rng = random.Random(12)
+    stream = healthy_stream(rng, 4000)
+    # Every third sample matches the first and no two neighbours match, so the 17th copy fails
+    reference = 0xC3
+    for index in range(3 * (cutoff - 1) + 1):
+        if index % 3 == 0:
+            stream[index] = reference
+        else:
+            stream[index] = rng.choice([value for value in range(256)
+                                        if value not in (reference, stream[index - 1])])
+    bench = Bench(dut, 12, stream, apt_cutoff=cutoff, entropy_rate=1.0)
+    await bench.start()
+    await startup_failure_holds(bench, 3 * (cutoff - 1))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def startup_repetition_count_failure(dut):
+    cutoff = 21
+    rng = random.Random(13)
+    stream = healthy_stream(rng, 4000)
+    run_start = 300
+    stream[run_start - 1] = 0x00
+    stream[run_start:run_start + cutoff] = bytes([0x5A]) * cutoff
+    bench = Bench(dut, 13, stream, entropy_rate=1.0)
+    await bench.start()
+    await startup_failure_holds(bench, run_start + cutoff - 1)
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def failure_in_mid_job(dut):
     stream = healthy_stream(random.Random(7), 8000)

@@ -12,6 +12,8 @@ TESTS = [
     "random_port_interleaved_with_jobs",
     "repetition_count_cutoff",
     "adaptive_proportion_cutoff",
+    "startup_adaptive_proportion_failure",
+    "startup_repetition_count_failure",
     "failure_in_mid_job",
     "uninstantiate_and_zeroize",
     "bus_error_and_malformed",
