@@ -450,7 +450,8 @@ If more than one command bit is set, uninstantiate wins over instantiate and ins
 over reseed. A command written while another is still pending replaces it. A reseed of a
 DRBG that is not instantiated is dropped. For example, software brings the DRBG up by
 writing the personalization string to ``DRBG_EXTRA0-7``, writing 0x101 to ``DRBG_CMD``
-and polling ``DRBG_STATUS`` until it reads 1.
+and polling ``DRBG_STATUS`` until it reads 1, or until bit 1 shows a health-test failure,
+after which it must write the instantiate again.
 
 The repetition-count and adaptive-proportion tests (NIST SP 800-90B section 4.4) see
 every accepted sample. The 512-sample windows of the adaptive-proportion test run back to
@@ -458,7 +459,9 @@ back over the accepted samples, across commands, and an instantiate that clears 
 starts both tests afresh. The cutoffs are used as written, so they should be changed only
 while the DRBG is idle. A failure sets ``DRBG_STATUS.HEALTH_FAILED``, clears the working
 state, lowers ``entropy_ready`` and is captured in ``ERR_STATUS`` as unit 9 (DRBG) with
-status fault-check failure. Only an instantiate clears the failure. Uninstantiate,
+status fault-check failure. Only an instantiate clears the failure. A failure also drops
+a command still pending, an instantiate in its start-up samples included, so only an
+instantiate written after the failure clears it. Uninstantiate,
 zeroize (``KEY_CMD`` bit 1) and either reset also clear the working state.
 
 A source that simply stops sending fails no health test, so the DRBG also bounds how long
