@@ -169,8 +169,9 @@ Top-level tests
 ---------------
 
 The top-level tests in ``dv/tb`` drive ``arr_top`` through its ports only, with the memory
-model of ``dv/tb/axi_mem.py`` (200-cycle read latency, 10% ready drops on AR, AW and W,
-SLVERR and DECERR injection, held write responses and held reads). The scoreboard checks
+model of ``dv/tb/axi_mem.py`` (200-cycle read latency, or a latency drawn per burst from a
+range, 10% ready drops on AR, AW and W, SLVERR and DECERR injection, held write responses
+and held reads). The scoreboard checks
 per-ring order, exactly once, status, output bytes and length, and that no outbound
 sequence number is ever used twice, across resets too.
 
@@ -463,7 +464,22 @@ Module                             Tests
                                    jobs in flight and jobs rung in while it runs, SLVERR on two
                                    descriptor reads beside two other rings, a failed write-back
                                    of a dirty SA poisoning it until ``sa_add``, write errors on two
-                                   ``drbg`` jobs and a health test failure in the middle of one
+                                   ``drbg`` jobs and a health test failure in the middle of one.
+                                   A zeroize written 100 to 600 cycles after the doorbell, with
+                                   reads answered in 5 to 120 cycles, in ten trials: seven while
+                                   the jobs of three unused SAs fill one after another, and
+                                   three while two ``sa_add`` commands run on one ring, with a
+                                   job behind each, and three misses wait on another. In each
+                                   trial ``ZEROIZE_BUSY`` must clear within 20,000 cycles of the
+                                   write (twice the time the seven jobs and commands, the
+                                   write-backs and a pass over the cache take one after
+                                   another), the device key must read unloaded, every job and
+                                   command must complete once with key unwrap failure or with
+                                   success and the model's bytes, and the rings must drain.
+                                   Jobs then fail their unwrap until the device key is loaded
+                                   and ``sa_add`` gives the SAs new keys, after which they
+                                   succeed. A trial that hangs is reported and followed by a
+                                   soft reset, so the later trials still run
 ``top_spec_sa``                    the SA cache's fill path from the specification alone: twelve
                                    SAs thrashing two sets on four rings with every write-back
                                    answered late and one held while its SA misses again, a

@@ -196,6 +196,7 @@ class ArrMemory:
         self.dut = dut
         self.clock = clock
         self.latency = latency
+        self.latency_range = None
         self.ready_drop = ready_drop
         self.rng = random.Random(seed)
 
@@ -278,6 +279,20 @@ class ArrMemory:
         target = self._anchor + (self.cycle + count - 2) * self._period
         await Timer(target - self._period // 2 - get_sim_time(), unit="step")
         await RisingEdge(self.clock)
+
+    # read latency
+    def spread_read_latency(self, low, high, seed):
+        """Answer each later read burst after a latency drawn from [low, high].
+
+        The draws come from a generator of their own, so the ready drops keep the cycles their
+        seed gave them."""
+        self.latency_range = (low, high, random.Random(seed))
+
+    def _read_latency(self):
+        if self.latency_range is None:
+            return self.latency
+        low, high, rng = self.latency_range
+        return rng.randint(low, high)
 
     # backpressure
     def _install_backpressure(self):
@@ -471,7 +486,7 @@ class ArrMemory:
             self.read_log.append((self.cycle, int(request.arid), base, length))
             delay, hold = self._take_hold("read", base, length, self.cycle)
             self._pending_reads.append(
-                (self.cycle + self.latency + delay, int(request.arid), data, length, errors, hold)
+                (self.cycle + self._read_latency() + delay, int(request.arid), data, length, errors, hold)
             )
             self.reads_in_flight += 1
             self.max_reads_in_flight = max(self.max_reads_in_flight, self.reads_in_flight)

@@ -172,6 +172,7 @@ TOP_TESTS = {
         "five_sas_one_set",
         "fifth_sa_beside_busy_set",
         "zeroize_with_jobs_in_flight",
+        "zeroize_behind_queued_misses",
         "descriptor_fetch_bus_error",
         "sa_writeback_error",
         "drbg_write_error",

@@ -227,6 +227,184 @@ async def zeroize_with_jobs_in_flight(dut):
     env.finish()
 
 
+# Zeroize written while SA fills and sa_add commands are under way. Reads answer in 5 to 120
+# cycles, and KEY_CMD is written at each of these delays after the doorbells.
+ZEROIZE_READ_LATENCY = (5, 120)
+ZEROIZE_DELAYS_MISSES = (100, 175, 250, 325, 400, 500, 600)
+ZEROIZE_DELAYS_COMMANDS = (100, 350, 600)
+# A zeroize waits for at most two sa_add commands and five jobs. Each reads a 512-byte record
+# and at most 1,400 bytes, a few bursts at up to 120 cycles each, and writes its output and
+# record, so done one after another they take under 10,000 cycles, write-backs of the five
+# entries and a sweep of the 1,024 cache entries included. We allow twice as much.
+ZEROIZE_BOUND = 20_000
+SETTLE_CYCLES = 2_000
+
+
+def refusable(expected):
+    """Also accept key unwrap failure, for a job or command that the zeroize may catch."""
+    refused = Expected(ring=expected.ring, index=expected.index, cookie=expected.cookie,
+                       status=H.ST_KEY_UNWRAP_FAIL, note="caught by the zeroize")
+    expected.candidates = [Expected(**expected.__dict__), refused]
+    return expected
+
+
+async def ring_all(env, rings):
+    for number in rings:
+        await env.doorbell(number)
+    return env.memory.cycle
+
+
+async def records_in(env, rings, limit_cycles):
+    start = env.memory.cycle
+    while any(env.scoreboard.outstanding(number) for number in rings):
+        if env.memory.cycle - start > limit_cycles:
+            return False
+        await env.memory.wait_cycles(64)
+    return True
+
+
+async def in_flight(env, number):
+    status = await env.regs.read_ring(number, H.RING_STATUS)
+    return (status & H.RING_STATUS_INFLIGHT_MASK) >> H.RING_STATUS_INFLIGHT_SHIFT
+
+
+async def restart(env, rings):
+    """Soft reset and set the block up again, so the next trial starts clean."""
+    await env.soft_reset()
+    await env.configure()
+    for number in rings:
+        await env.setup_ring(number)
+    await env.memory.wait_cycles(SETTLE_CYCLES)
+
+
+async def zeroize_and_recover(env, label, rings, sa_indices, started, delay):
+    """Zeroize delay cycles after the doorbells, then check the block clears it, completes the
+    jobs posted before it and serves the SAs again once the device key is back."""
+    dut = env.dut
+    rng = env.rng
+    problems = []
+
+    await env.memory.wait_cycles(max(started + delay - env.memory.cycle, 1))
+    records = {env.model.sa_base + 512 * index for index in sa_indices}
+    fills = sum(1 for cycle, _, base, _ in env.memory.read_log if cycle >= started and base in records)
+    waiting = {number: env.scoreboard.outstanding(number) for number in rings}
+    await env.regs.write(H.REG_KEY_CMD, H.KEY_CMD_ZEROIZE)
+    written = env.memory.cycle
+    env.model.zeroize()
+    dut._log.info("%s: zeroize at +%d with %d table records read and records outstanding %s",
+                  label, written - started, fills, waiting)
+
+    # zeroize busy within the bound
+    while True:
+        status = await env.regs.read(H.REG_KEY_STATUS)
+        took = env.memory.cycle - written
+        if not status & H.KEY_STATUS_ZEROIZE_BUSY or took > ZEROIZE_BOUND:
+            break
+        await env.memory.wait_cycles(16)
+    if status & H.KEY_STATUS_ZEROIZE_BUSY:
+        missing = {number: env.scoreboard.outstanding(number) for number in rings}
+        counts = {number: await in_flight(env, number) for number in rings}
+        unfetched = {}
+        for number in rings:
+            head = await env.regs.read_ring(number, H.RING_HEAD)
+            unfetched[number] = (env.rings[number].tail - head) % env.rings[number].entries
+        memory = env.memory
+        problems.append(f"{label}: KEY_STATUS 0x{status:x} {took} cycles after the zeroize, records "
+                        f"missing {missing}, in flight {counts}, not fetched {unfetched}, memory "
+                        f"owing {memory.reads_in_flight} reads and {memory.writes_in_flight} writes")
+        await restart(env, rings)
+        return problems
+    dut._log.info("%s: zeroize done %d cycles after the write", label, took)
+    if status & H.KEY_STATUS_LOADED:
+        problems.append(f"{label}: KEY_STATUS 0x{status:x} after the zeroize, device key still loaded")
+
+    # every job once, and the rings empty
+    if not await records_in(env, rings, ZEROIZE_BOUND):
+        missing = {number: env.scoreboard.outstanding(number) for number in rings}
+        problems.append(f"{label}: records missing {missing} after the zeroize finished")
+        await restart(env, rings)
+        return problems
+    await env.memory.wait_cycles(SETTLE_CYCLES)
+    for number in rings:
+        ring = env.rings[number]
+        counts = await in_flight(env, number)
+        tail = await env.regs.read_ring(number, H.RING_CQ_TAIL)
+        if counts or tail != ring.tail % ring.cq_entries:
+            problems.append(f"ring {number}: {counts} jobs in flight and CQ_TAIL {tail} after "
+                            f"{ring.tail} records ({label})")
+
+    # Without the device key every SA misses and finds no key
+    for index in sa_indices:
+        expected = env.esp_out(rings[-1], index, inner_packet(rng, 200))
+        assert expected.status == H.ST_KEY_UNWRAP_FAIL
+    await ring_all(env, rings)
+    await env.wait_done(rings)
+
+    # the device key again, new keys by sa_add, then traffic
+    await env.load_device_key()
+    for index in sa_indices:
+        env.sa_add(0, sa_fields(rng, index))
+    await ring_all(env, [0])
+    await env.wait_done(rings)
+    for number in rings:
+        for index in sa_indices:
+            expected = env.esp_out(number, index, inner_packet(rng, rng.randrange(64, 1400)))
+            assert expected.status == H.ST_SUCCESS
+    await ring_all(env, rings)
+    await env.wait_done(rings)
+    return problems
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def zeroize_behind_queued_misses(dut):
+    env = await bring_up(dut, seed=78, rings=(0, 1))
+    env.memory.spread_read_latency(*ZEROIZE_READ_LATENCY, seed=78)
+    rng = env.rng
+
+    # The SA cache clears its tags for about 1,024 cycles after a reset. Each trial starts
+    # after that, so the zeroize meets lookups and fills rather than the clearing.
+    await env.memory.wait_cycles(SETTLE_CYCLES)
+    problems = []
+    first_index = 1300
+
+    # Three outbound SAs, valid in the table and never used, so their three jobs miss. The
+    # first fill opens its keys while the other two misses wait.
+    for delay in ZEROIZE_DELAYS_MISSES:
+        sa_list = [sa_fields(rng, first_index + k) for k in range(3)]
+        first_index += 8
+        for fields in sa_list:
+            env.install_sa(fields)
+            refusable(env.esp_out(0, fields.index, inner_packet(rng, rng.randrange(200, 1400))))
+        started = await ring_all(env, [0])
+        label = f"three misses, zeroize at +{delay}"
+        problems += await zeroize_and_recover(env, label, [0], [fields.index for fields in sa_list], started, delay)
+
+    # Two sa_add commands replacing SAs on ring 0, a job behind each, and three misses on ring
+    # 1. The commands and the fills take turns on the AES core when the zeroize comes.
+    for delay in ZEROIZE_DELAYS_COMMANDS:
+        replaced = [sa_fields(rng, first_index + k) for k in range(2)]
+        uncached = [sa_fields(rng, first_index + 2 + k) for k in range(3)]
+        first_index += 8
+        for fields in replaced + uncached:
+            env.install_sa(fields)
+        for fields in replaced:
+            refusable(env.sa_add(0, sa_fields(rng, fields.index)))
+        for fields in replaced:
+            refusable(env.esp_out(0, fields.index, inner_packet(rng, rng.randrange(200, 1400))))
+        for fields in uncached:
+            refusable(env.esp_out(1, fields.index, inner_packet(rng, rng.randrange(200, 1400))))
+        started = await ring_all(env, [0, 1])
+        label = f"two sa_add and three misses, zeroize at +{delay}"
+        indices = [fields.index for fields in replaced + uncached]
+        problems += await zeroize_and_recover(env, label, [0, 1], indices, started, delay)
+
+    statuses = {status: count for status, count in sorted(env.scoreboard.statuses.items())}
+    dut._log.info("record statuses %s", statuses)
+    problems += env.scoreboard.errors
+    assert not problems, "\n".join(problems)
+    env.finish()
+
+
 @cocotb.test(timeout_time=8, timeout_unit="ms")
 async def descriptor_fetch_bus_error(dut):
     env = await bring_up(dut, seed=73, rings=(0, 1, 2))
