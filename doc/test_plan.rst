@@ -303,7 +303,22 @@ Module                             Tests
                                    every byte replayed through the CTR_DRBG model with a short reseed
                                    interval, a stuck entropy source and its captured error,
                                    reinstantiate, zeroize, the entropy port through ``rst_n`` and
-                                   soft reset with a sample held from the first cycle
+                                   soft reset with a sample held from the first cycle. Two
+                                   instantiates whose start-up samples fail a health test, with
+                                   a sample offered every cycle: the adaptive-proportion test at
+                                   a cutoff of 17 (every third sample from 0 to 48 equal, so
+                                   sample 48 fails) and the repetition count at its reset
+                                   cutoff (21 equal samples from sample 300). For 6,000 cycles
+                                   after each, ``DRBG_STATUS`` must read 0x2, no sample may be
+                                   taken, the capture must hold unit 9 with fault-check failure
+                                   and one error interrupt must have gone out, and a ``drbg``
+                                   job must complete with fault-check failure and write
+                                   nothing. The specification does not say how soon
+                                   ``entropy_ready`` falls after the failing sample, so any
+                                   count from that sample to the last start-up sample is
+                                   accepted and the count is logged. A new instantiate on good
+                                   samples then clears the failure, and a job's bytes follow
+                                   the CTR_DRBG model
 ``top_hmac``                       ``sa_add`` of every HMAC pair with its own wrapped key material
                                    (wrapped lengths checked against the register header), refused
                                    in this build, and of pairs outside the specification's table

@@ -402,3 +402,164 @@ async def entropy_port_resets(dut):
     source.quiet = False
     await run_one_job(env, source, drbg, 3, 4097)
     env.finish()
+
+
+# Health test failures in an instantiate's start-up samples
+START_UP_SAMPLES = 1024
+APT_WINDOW = 512
+APT_CUTOFF = 17
+APT_SPACING = 3
+RCT_RUN_OFFSET = 300
+HOLD_CYCLES = 6_000
+STATUS_PERIOD = 250
+# Samples are offered every cycle, so the start-up samples and the DRBG's reaction to a
+# failure among them fit well inside this
+FAILURE_WAIT = 20_000
+
+
+def health_failure(stream, rct_cutoff, apt_cutoff):
+    """Position of the first sample that fails either test of SP 800-90B section 4.4, with
+    the first window starting at position 0, or None."""
+    run = count = 0
+    reference = None
+    for position, value in enumerate(stream):
+        run = run + 1 if position and value == stream[position - 1] else 1
+        if position % APT_WINDOW == 0:
+            reference, count = value, 0
+        count += value == reference
+        if run >= rct_cutoff or count >= apt_cutoff:
+            return position
+    return None
+
+
+def passing_stream(rng, length, avoid):
+    """Shuffled rounds of every byte value but avoid, no value following itself, so no window
+    of 512 holds a value more than four times wherever it starts."""
+    values = [value for value in range(256) if value != avoid]
+    stream = bytearray()
+    while len(stream) < length:
+        rng.shuffle(values)
+        if stream and values[0] == stream[-1]:
+            values.reverse()
+        stream += bytes(values)
+    return stream[:length]
+
+
+async def wait_not_busy(env, limit_cycles):
+    """DRBG_STATUS once BUSY has read 0 twice in a row, or the last value read at the limit."""
+    start = env.memory.cycle
+    clear = 0
+    while env.memory.cycle - start < limit_cycles:
+        status = await env.regs.read(H.REG_DRBG_STATUS)
+        clear = clear + 1 if not status & H.DRBG_STATUS_BUSY else 0
+        if clear == 2:
+            break
+        await env.memory.wait_cycles(32)
+    return status
+
+
+async def failing_instantiate(env, source, label, failing):
+    """Instantiate on samples that fail a health test at stream position failing, and return
+    the problems with the state the failure leaves."""
+    dut = env.dut
+    problems = []
+    interrupts = len(env.error_interrupts)
+    first = source.taken
+    await drbg_command(env, H.DRBG_CMD_INSTANTIATE)
+    env.model.drbg_usable = False
+
+    start = env.memory.cycle
+    while source.taken <= failing and env.memory.cycle - start < FAILURE_WAIT:
+        await env.memory.wait_cycles(16)
+    if source.taken <= failing:
+        return [f"{label}: the DRBG took {source.taken - first} samples and never reached the failing one"]
+    status = await wait_not_busy(env, FAILURE_WAIT)
+    taken = source.taken - first
+    dut._log.info("%s: sample %d fails, DRBG_STATUS 0x%x with %d samples taken",
+                  label, failing - first, status, taken)
+    valid, unit, code = await error_capture(env)
+    if not valid or unit != H.ERR_UNIT_DRBG or code != H.ST_FAULT_CHECK:
+        problems.append(f"{label}: ERR_STATUS valid {valid} unit {unit} status {code}, "
+                        f"expected DRBG fault-check failure")
+
+    # The failed state holds, and a drbg job arriving in it is refused
+    held_at = source.taken
+    source.quiet = True
+    refused = post_drbg(env, 1, 256)
+    assert refused.status == H.ST_FAULT_CHECK
+    await env.doorbell(1)
+    seen = set()
+    for _ in range(HOLD_CYCLES // STATUS_PERIOD):
+        seen.add(await env.regs.read(H.REG_DRBG_STATUS))
+        await env.memory.wait_cycles(STATUS_PERIOD)
+    source.quiet = False
+    await env.wait_done([1])
+
+    if seen != {H.DRBG_STATUS_HEALTH_FAILED}:
+        values = ", ".join(f"0x{value:x}" for value in sorted(seen))
+        problems.append(f"{label}: DRBG_STATUS read {values} over {HOLD_CYCLES} cycles after the failure, "
+                        f"expected 0x{H.DRBG_STATUS_HEALTH_FAILED:x}")
+    if source.violations or source.taken != held_at:
+        problems.append(f"{label}: entropy_ready high after the failure, "
+                        f"{source.taken - held_at} more samples taken")
+    # The specification does not say how soon entropy_ready falls after the failing sample,
+    # so any count from that sample to the end of the start-up samples is accepted here
+    if not failing - first + 1 <= taken <= START_UP_SAMPLES:
+        problems.append(f"{label}: {taken} samples taken, the failing one was sample {failing - first} "
+                        f"of the {START_UP_SAMPLES} start-up samples")
+    if len(env.error_interrupts) - interrupts != 1:
+        problems.append(f"{label}: {len(env.error_interrupts) - interrupts} error interrupts for one capture")
+    address, byte_count = refused.dst[0]
+    if env.memory.read(address, byte_count) != bytes(byte_count):
+        problems.append(f"{label}: the refused drbg job wrote its destination")
+    return problems
+
+
+async def recover(env, source, drbg, rng):
+    """A fresh instantiate on good samples clears the failure, and a drbg job follows the model."""
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    await instantiate(env, source, drbg, personalization=rng.randbytes(32))
+    jobs = [post_drbg(env, 1, 1500)]
+    await env.doorbell(1)
+    await env.wait_done([1], stall_cycles=LONG_STALL)
+    check_outputs(env, drbg, jobs)
+    assert drbg.position == source.taken, f"model drew {drbg.position} samples, the port gave {source.taken}"
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def health_failure_in_startup(dut):
+    env = await bring_up(dut, seed=64, rings=(0, 1))
+    rng = env.rng
+    problems = []
+
+    # Every third sample from 0 to 48 carries one value, so with a cutoff of 17 the
+    # adaptive-proportion test fails on sample 48. The other samples pass both tests
+    # wherever a window starts, and never carry that value.
+    stuck = rng.randrange(256)
+    stream = passing_stream(rng, 40_000, avoid=stuck)
+    copies = APT_CUTOFF * APT_SPACING
+    stream[0:copies:APT_SPACING] = bytes([stuck]) * APT_CUTOFF
+    failing = copies - APT_SPACING
+    assert health_failure(stream, H.DRBG_RCT_CUTOFF_DEFAULT, APT_CUTOFF) == failing
+    source = Entropy(dut, stream, seed=64, rate=1.0)
+    drbg = CtrDrbg(source.stream, H.DRBG_RESEED_INTERVAL_DEFAULT)
+
+    await env.regs.write(H.REG_DRBG_APT_CUTOFF, APT_CUTOFF)
+    problems += await failing_instantiate(env, source, "adaptive proportion", failing)
+    await recover(env, source, drbg, rng)
+
+    # The default cutoffs again, and a run of 21 equal samples 300 into the start-up samples
+    # of a second instantiate
+    await env.regs.write(H.REG_DRBG_APT_CUTOFF, H.DRBG_APT_CUTOFF_DEFAULT)
+    first = source.taken
+    run = H.DRBG_RCT_CUTOFF_DEFAULT
+    stream[first + RCT_RUN_OFFSET : first + RCT_RUN_OFFSET + run] = bytes([stuck]) * run
+    failing = first + RCT_RUN_OFFSET + run - 1
+    expected = health_failure(stream[first:], H.DRBG_RCT_CUTOFF_DEFAULT, H.DRBG_APT_CUTOFF_DEFAULT)
+    assert expected == failing - first, expected
+    problems += await failing_instantiate(env, source, "repetition count", failing)
+    await recover(env, source, drbg, rng)
+
+    problems += env.scoreboard.errors
+    assert not problems, "\n".join(problems)
+    env.finish()
