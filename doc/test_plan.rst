@@ -387,6 +387,22 @@ Module                             Tests
                                    chunks counted as two corrections), and a
                                    ``drbg`` job before instantiate, with ``STATUS_COUNT``, the
                                    first-error capture and its interrupt checked.
+                                   A double-bit error in a descriptor word, with the two bits
+                                   spread over the whole 121-bit word, on a 64-entry ring, on
+                                   an 8-entry ring past its second wrap and behind four jobs of
+                                   the ring held in flight, halts the ring with ``ERROR``
+                                   naming the first descriptor whose record was not written.
+                                   Nothing is written for the job or those behind it (jobs
+                                   ahead that share its completion-queue write may be lost with
+                                   it), ``RING_HALTED``, ``RING_LOST`` and ``RING_HALTS`` show
+                                   the halt, another ring runs on, and the ring reset clears
+                                   the queue state before the ring runs again from index 0.
+                                   A completion message answered with SLVERR or DECERR, below
+                                   and above 4 GB and with four rings' messages open at once,
+                                   is captured as unit host and bus error with ``ERR_ADDR``
+                                   the message address. No ring halts, ``STATUS_COUNT``
+                                   still matches the records, and the ring's next record sends
+                                   its message again.
                                    The CBC with HMAC statuses are a strict expected failure until
                                    the HMAC pairs are accepted
 ``top_spec_errors``                double-bit errors in an SA's state word, parameters, lane 0 key

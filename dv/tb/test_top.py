@@ -143,6 +143,8 @@ TOP_TESTS = {
         "parameters_error_at_sa_add",
         "key_error_at_fill",
         "cbc_hmac_statuses",
+        "descriptor_word_error_index",
+        "message_write_error_address",
     ],
     "top_spec_errors": [
         "sa_state_double_errors",

@@ -34,6 +34,8 @@ STATUS_NAMES = {
 }
 SCRUB_OFF = 1 << H.SCRUB_CFG_INTERVAL_SHIFT
 INIT_CYCLES = 3000
+UNKNOWN_OPCODE = 0x05
+HELD_MESSAGE = 2000
 
 
 class Plan:
@@ -566,3 +568,320 @@ async def cbc_hmac_statuses(dut):
     await env.wait_done(timeout_cycles=600_000)
     seen_statuses(env, plan)
     env.finish()
+
+
+def unknown_job(env, number):
+    job = env.post(number, layouts.esp_descriptor(UNKNOWN_OPCODE, env.next_cookie(), 0, 100, 0, 0, 100))
+    assert job.status == H.ST_MALFORMED, "the model does not refuse an unknown opcode"
+    return job
+
+
+async def poll(env, read, done, cycles, failure):
+    for _ in range(cycles // 32):
+        value = await read()
+        if done(value):
+            return value
+        await ClockCycles(env.dut.clk, 32)
+    raise AssertionError(failure)
+
+
+async def ring_bits(env, low):
+    return await env.regs.read(low + 4) << 32 | await env.regs.read(low)
+
+
+async def fill_ring(env, number, count):
+    """Run count unknown-opcode jobs through a ring, a ring's worth at a time."""
+    while count:
+        batch = min(count, env.room(number))
+        for _ in range(batch):
+            unknown_job(env, number)
+        await env.doorbell(number)
+        await env.wait_done([number])
+        count -= batch
+
+
+async def lose_descriptor(env, number, bits, fields, other, ahead=0):
+    """Damage the descriptor word of the next job of ring number with a double-bit error and
+    post jobs behind it in the same doorbell. With ahead, that many jobs of the ring are held
+    in flight by their output writes while the damaged one arrives. Returns the problems
+    found once the ring has halted."""
+    ring = env.rings[number]
+    where = f"ring {number} code bits {bits[0]} and {bits[1]}"
+    problems = []
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    interrupts = len(env.error_interrupts)
+    halts = await env.regs.read(H.REG_RING_HALTS)
+
+    # jobs ahead, each seen writing its output before the injection is armed
+    hold = None
+    if ahead:
+        held = [env.esp_out(number, fields[number].index, inner_packet(env.rng, 1200)) for _ in range(ahead)]
+        start = held[0].dst[0][0]
+        end = held[-1].dst[0][0] + held[-1].dst[0][1]
+        hold = env.memory.hold_b(start, end)
+        await env.doorbell(number)
+
+        def writing(job):
+            address, length = job.dst[0]
+            return any(address <= base < address + length for _, base, _ in env.memory.burst_log)
+
+        for _ in range(40_000 // 64):
+            if all(writing(job) for job in held):
+                break
+            await ClockCycles(env.dut.clk, 64)
+        else:
+            raise AssertionError(f"{where}: the jobs ahead never started writing")
+
+    # damaged job and the jobs behind it
+    await arm(env, H.MEM_JOB_INFO, *bits)
+    position = ring.tail
+    unknown_job(env, number)
+    env.esp_out(number, fields[number].index, inner_packet(env.rng, 400))
+    unknown_job(env, number)
+    env.esp_out(number, fields[number].index, inner_packet(env.rng, 400))
+    await env.doorbell(number)
+    await poll(env, lambda: env.regs.read(H.REG_ECC_INJECT), lambda value: not value & H.ECC_INJECT_ARM, 20_000,
+               f"{where}: the descriptor never took the injection")
+    if hold is not None:
+        hold.release()
+
+    # another ring keeps going
+    for _ in range(4):
+        env.esp_out(other, fields[other].index, inner_packet(env.rng, 600))
+    await env.doorbell(other)
+    await env.wait_done([other])
+
+    await poll(env, lambda: env.regs.read_ring(number, H.RING_STATUS), lambda value: value & H.RING_STATUS_HALTED, 40_000,
+               f"{where}: the ring never halted")
+    await ClockCycles(env.dut.clk, 3000)
+    await env.drain(ring)
+
+    # records up to the damaged job only. Jobs ahead that share its completion-queue write
+    # (four records at most) may be lost with it, and ERROR then names the first of them.
+    delivered = ring.consumed
+    if delivered > position:
+        problems.append(f"{where}: {delivered - position} records written for the damaged job and those behind it")
+    elif delivered < position - min(ahead, 3):
+        problems.append(f"{where}: {position - delivered} records lost ahead of the damaged job")
+    error = await env.regs.read_ring(number, H.RING_ERROR)
+    env.dut._log.info("%s: damaged job at index %d, %d records delivered, ERROR 0x%08x",
+                      where, position % ring.entries, delivered, error)
+    wanted = (delivered % ring.entries) << H.RING_ERROR_INDEX_SHIFT | H.RING_ERROR_VALID
+    if error & (H.RING_ERROR_INDEX_MASK | H.RING_ERROR_VALID) != wanted:
+        problems.append(f"{where}: ERROR 0x{error:08x}, expected 0x{wanted:08x} (damaged job at index {position % ring.entries})")
+    tail = await env.regs.read_ring(number, H.RING_CQ_TAIL)
+    if tail != delivered % ring.cq_entries:
+        problems.append(f"{where}: CQ_TAIL {tail} after {delivered} records")
+
+    # error manager view of the halt
+    bit = 1 << number
+    halted = await ring_bits(env, H.REG_RING_HALTED_LO)
+    lost = await ring_bits(env, H.REG_RING_LOST_LO)
+    count = await env.regs.read(H.REG_RING_HALTS)
+    if halted != bit or lost != bit or count != halts + 1:
+        problems.append(f"{where}: RING_HALTED 0x{halted:x}, RING_LOST 0x{lost:x}, RING_HALTS {halts} to {count}")
+
+    # first-error capture
+    valid, unit, code, info, _ = await capture(env)
+    ring_field = (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT
+    fatal = await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL
+    if not valid or code != H.ST_UNCORRECTABLE or ring_field != number or not fatal:
+        problems.append(f"{where}: capture valid {valid} unit {unit} code {code} ERR_INFO ring {ring_field}, STATUS.FATAL {bool(fatal)}")
+    if len(env.error_interrupts) != interrupts + 1:
+        problems.append(f"{where}: {len(env.error_interrupts) - interrupts} error interrupts for one capture")
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    return problems
+
+
+async def restart_ring(env, number, fields):
+    """Reset a halted ring, check that the reset cleared its queue state and halt, and run jobs
+    through it again from index 0."""
+    ring = env.rings[number]
+    problems = []
+    ring.consume = False
+    await env.ring_reset(number)
+    env.scoreboard.forget(number)
+    env.model.sa_inexact(fields.index)
+    names = ("STATUS", "ERROR", "HEAD", "TAIL", "CQ_HEAD", "CQ_TAIL")
+    offsets = (H.RING_STATUS, H.RING_ERROR, H.RING_HEAD, H.RING_TAIL, H.RING_CQ_HEAD, H.RING_CQ_TAIL)
+    values = [await env.regs.read_ring(number, offset) for offset in offsets]
+    values[0] &= H.RING_STATUS_STARTED | H.RING_STATUS_RESET_BUSY | H.RING_STATUS_HALTED | H.RING_STATUS_INFLIGHT_MASK
+    if any(values):
+        problems.append(f"ring {number} after its reset: " + ", ".join(f"{name} 0x{value:x}" for name, value in zip(names, values)))
+    halted = await ring_bits(env, H.REG_RING_HALTED_LO)
+    lost = await ring_bits(env, H.REG_RING_LOST_LO)
+    if (halted | lost) >> number & 1:
+        problems.append(f"ring {number} after its reset: RING_HALTED 0x{halted:x}, RING_LOST 0x{lost:x}")
+
+    ring.consume = True
+    await env.ring_command(number, H.RING_CMD_START)
+    unknown_job(env, number)
+    env.esp_out(number, fields.index, inner_packet(env.rng, 500))
+    unknown_job(env, number)
+    await env.doorbell(number)
+    await env.wait_done([number])
+    return problems
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def descriptor_word_error_index(dut):
+    """ERROR of a ring halted by an uncorrectable descriptor word names the damaged job's own
+    index, wherever the two bad bits sit in the word."""
+    target, other, small = 2, 1, 3
+    env = await bring_up(dut, seed=1209, rings=(0, other))
+    rng = env.rng
+    await env.setup_ring(target, size_log2=6, cq_log2=6)
+    await env.setup_ring(small, size_log2=3, cq_log2=3)
+    await env.regs.write(H.REG_SCRUB_CFG, 0)
+    await env.regs.write(H.REG_RING_HALTS, 0)
+    fields = {number: sa_fields(rng, 7600 + number) for number in (other, target, small)}
+    await add_sas(env, 0, list(fields.values()))
+    problems = []
+
+    # bit pairs over the whole 121-bit word, the first as reported with five jobs ahead
+    for bits, before in (((17, 111), 5), ((3, 40), 2), ((98, 104), 9), ((0, 120), 0), ((64, 112), 20), ((105, 110), 1)):
+        await fill_ring(env, target, before)
+        problems += await lose_descriptor(env, target, bits, fields, other)
+        problems += await restart_ring(env, target, fields[target])
+
+    # an 8-entry ring past its second wrap, damaged job at index 5
+    await fill_ring(env, small, 21)
+    problems += await lose_descriptor(env, small, (97, 111), fields, other)
+    problems += await restart_ring(env, small, fields[small])
+
+    # damaged job in the middle of a batch, four jobs of the ring still in flight ahead of it
+    await fill_ring(env, target, 3)
+    problems += await lose_descriptor(env, target, (50, 109), fields, other, ahead=4)
+    problems += await restart_ring(env, target, fields[target])
+
+    env.finish()
+    assert not problems, "\n".join(problems)
+
+
+async def open_messages(env, number, address):
+    """Send ring number's completion message to address after every record."""
+    messages = []
+    env.memory.allow_writes(address, 4, f"message{number}")
+    env.memory.on_write(address, 4, lambda at, data: messages.append(int.from_bytes(data, "little")))
+    await env.regs.write_ring(number, H.RING_IRQ_ADDR_LO, address & 0xFFFFFFFF)
+    await env.regs.write_ring(number, H.RING_IRQ_ADDR_HI, address >> 32)
+    await env.regs.write_ring(number, H.RING_IRQ_CFG, H.RING_IRQ_CFG_ENABLE | 1)
+    return messages
+
+
+async def wait_messages(env, messages, count, cycles=20_000):
+    start = env.memory.cycle
+    while len(messages) < count and env.memory.cycle - start < cycles:
+        await ClockCycles(env.dut.clk, 32)
+    return len(messages) >= count
+
+
+async def fail_message(env, addresses, failing, response, fields):
+    """One record on each ring of addresses, whose messages go out together, with the memory
+    answering ring failing's message with response. Returns the problems found."""
+    rings = list(addresses)
+    where = f"ring {failing} message at 0x{addresses[failing]:x} answered {'SLVERR' if response == SLVERR else 'DECERR'}"
+    problems = []
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    before = await clear_counts(env)
+    interrupts = len(env.error_interrupts)
+    boxes = {number: await open_messages(env, number, address) for number, address in addresses.items()}
+    rule = env.memory.inject_error(addresses[failing], addresses[failing] + 4, response, "write", count=1)
+    holds = {}
+    if len(rings) > 1:
+        holds = {number: env.memory.hold_b(address, address + 4, delay=HELD_MESSAGE, count=1) for number, address in addresses.items()}
+
+    for number in rings:
+        env.esp_out(number, fields[number].index, inner_packet(env.rng, 300))
+    for number in rings:
+        await env.doorbell(number)
+    await env.wait_done(rings)
+    await poll(env, lambda: env.regs.read(H.REG_ERR_STATUS), lambda value: value & H.ERR_STATUS_VALID, 20_000,
+               f"{where}: nothing captured")
+    for number in rings:
+        if number != failing and not await wait_messages(env, boxes[number], 1):
+            problems.append(f"ring {number}: no message beside the failed one")
+    if holds:
+        issued = {number: hold.first_hit_cycle for number, hold in holds.items()}
+        env.dut._log.info("messages by ring written at cycles %s, each answered %d cycles later", issued, HELD_MESSAGE)
+
+    if rule.hits != 1:
+        problems.append(f"{where}: {rule.hits} writes reached the message address")
+
+    # capture of the failed message
+    valid, unit, code, info, address = await capture(env)
+    status = await env.regs.read(H.REG_ERR_STATUS)
+    ring_field = (info & H.ERR_INFO_RING_MASK) >> H.ERR_INFO_RING_SHIFT
+    if not valid or status & H.ERR_STATUS_OVERFLOW or unit != H.UNIT_HOST or code != H.ST_BUS_ERROR:
+        problems.append(f"{where}: ERR_STATUS 0x{status:08x}, expected unit host and bus error without overflow")
+    if address != addresses[failing]:
+        problems.append(f"{where}: ERR_ADDR 0x{address:x}, expected the message address 0x{addresses[failing]:x}")
+    # We take 0 or the ring in ERR_INFO, because a message belongs to no job
+    if ring_field not in (0, failing):
+        problems.append(f"{where}: ERR_INFO 0x{info:08x} names ring {ring_field}")
+    if await env.regs.read(H.REG_STATUS) & H.STATUS_FATAL:
+        problems.append(f"{where}: STATUS.FATAL set for a bus error")
+
+    # the rings go on, and the failing one sends the message of its next record
+    for number in rings:
+        state = await env.regs.read_ring(number, H.RING_STATUS)
+        error = await env.regs.read_ring(number, H.RING_ERROR)
+        if state & H.RING_STATUS_HALTED or error:
+            problems.append(f"ring {number}: STATUS 0x{state:x} ERROR 0x{error:x} after a failed message")
+    halted = await ring_bits(env, H.REG_RING_HALTED_LO)
+    halts = await env.regs.read(H.REG_RING_HALTS)
+    if halted or halts:
+        problems.append(f"{where}: RING_HALTED 0x{halted:x}, RING_HALTS {halts}")
+    earlier = len(boxes[failing])
+    env.esp_out(failing, fields[failing].index, inner_packet(env.rng, 300))
+    await env.doorbell(failing)
+    await env.wait_done([failing])
+    if not await wait_messages(env, boxes[failing], earlier + 1):
+        problems.append(f"{where}: no message for the ring's next record")
+    for number in rings:
+        ring = env.rings[number]
+        tail = await env.regs.read_ring(number, H.RING_CQ_TAIL)
+        if tail != ring.consumed % ring.cq_entries:
+            problems.append(f"ring {number}: CQ_TAIL {tail} after {ring.consumed} records")
+        data = 0x1C00_0000 | number
+        if any(value != data for value in boxes[number]):
+            problems.append(f"ring {number}: messages {[hex(value) for value in boxes[number]]}, expected 0x{data:x}")
+        if number != failing and len(boxes[number]) != 1:
+            problems.append(f"ring {number}: {len(boxes[number])} messages for one record")
+        await env.regs.write_ring(number, H.RING_IRQ_CFG, 0)
+    await wait_messages(env, env.error_interrupts, interrupts + 1)
+    sent = [int.from_bytes(data, "little") for _, data in env.error_interrupts[interrupts:]]
+    if sent != [0xE0E0_0001]:
+        problems.append(f"{where}: error interrupts {[hex(value) for value in sent]} for one capture")
+    try:
+        await check_counts(env, before)
+    except AssertionError as counts:
+        problems.append(f"{where}: {counts}")
+    await env.regs.write(H.REG_ERR_STATUS, H.ERR_STATUS_VALID | H.ERR_STATUS_OVERFLOW)
+    return problems
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def message_write_error_address(dut):
+    """A completion message answered with an error is captured with its own address in
+    ERR_ADDR, and the ring's records and later messages still go out."""
+    env = await bring_up(dut, seed=1210, rings=(0, 1, 2, 3, 4))
+    rng = env.rng
+    await env.regs.write(H.REG_RING_HALTS, 0)
+    fields = {number: sa_fields(rng, 7700 + number) for number in (1, 2, 3, 4)}
+    await add_sas(env, 0, list(fields.values()))
+    problems = []
+
+    # one ring, below and above 4 GB
+    problems += await fail_message(env, {1: 0x8000_1040}, 1, SLVERR, fields)
+    problems += await fail_message(env, {1: 0x2B4C_6D8E_A0C2_E4C4}, 1, SLVERR, fields)
+    problems += await fail_message(env, {2: 0x03A5_C3D4_1000_0F88}, 2, DECERR, fields)
+
+    # four rings' messages held open together, one of them failing
+    addresses = {number: 0x0157_9BDF_0000_0000 + 0x1_0000_0000 * number + 0x40 * number for number in (1, 2, 3, 4)}
+    problems += await fail_message(env, addresses, 3, SLVERR, fields)
+    addresses = {number: 0x0246_8ACE_0000_0100 + 0x1_0000_0000 * number for number in (1, 2, 3, 4)}
+    problems += await fail_message(env, addresses, 2, DECERR, fields)
+
+    env.finish()
+    assert not problems, "\n".join(problems)
