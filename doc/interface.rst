@@ -458,7 +458,8 @@ every accepted sample. The 512-sample windows of the adaptive-proportion test ru
 back over the accepted samples, across commands, and an instantiate that clears a failure
 starts both tests afresh. The cutoffs are used as written, so they should be changed only
 while the DRBG is idle. A failure sets ``DRBG_STATUS.HEALTH_FAILED``, clears the working
-state, lowers ``entropy_ready`` and is captured in ``ERR_STATUS`` as unit 9 (DRBG) with
+state, lowers ``entropy_ready`` at once, so the failing sample is the last one taken, and
+is captured in ``ERR_STATUS`` as unit 9 (DRBG) with
 status fault-check failure. Only an instantiate clears the failure. A failure also drops
 a command still pending, an instantiate in its start-up samples included, so only an
 instantiate written after the failure clears it. Uninstantiate,

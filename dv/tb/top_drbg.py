@@ -405,7 +405,6 @@ async def entropy_port_resets(dut):
 
 
 # Health test failures in an instantiate's start-up samples
-START_UP_SAMPLES = 1024
 APT_WINDOW = 512
 APT_CUTOFF = 17
 APT_SPACING = 3
@@ -502,11 +501,9 @@ async def failing_instantiate(env, source, label, failing):
     if source.violations or source.taken != held_at:
         problems.append(f"{label}: entropy_ready high after the failure, "
                         f"{source.taken - held_at} more samples taken")
-    # The specification does not say how soon entropy_ready falls after the failing sample,
-    # so any count from that sample to the end of the start-up samples is accepted here
-    if not failing - first + 1 <= taken <= START_UP_SAMPLES:
-        problems.append(f"{label}: {taken} samples taken, the failing one was sample {failing - first} "
-                        f"of the {START_UP_SAMPLES} start-up samples")
+    if taken != failing - first + 1:
+        problems.append(f"{label}: {taken} samples taken, the failing one was sample {failing - first}, "
+                        f"which must be the last")
     if len(env.error_interrupts) - interrupts != 1:
         problems.append(f"{label}: {len(env.error_interrupts) - interrupts} error interrupts for one capture")
     address, byte_count = refused.dst[0]
