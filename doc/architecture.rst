@@ -540,6 +540,15 @@ record reads were seen within one read latency. Because the
 engine is the only writer of tags, entries and the host table, SA commands, flush-all,
 zeroize and error repair run there as well. They start only when no opening is in flight.
 
+A zeroize stops the lookup from taking new requests, and the engine goes on serving the
+misses and commands already in the miss table, and the misses of the jobs parked behind
+them as they replay, with the keys still loaded. What it waits for is therefore bounded
+by what the lookup had taken when the zeroize was written (at most 8 miss entries, the 64
+jobs that can be parked on them and the request being decided), however many requests
+arrive meanwhile. Once the lookup is idle and no entry is pinned, the engine writes back
+and drops every entry and clears the keys, and only then does the lookup take the waiting
+requests.
+
 A fill first reads 352 bytes (11 beats), which cover the header, the lifetimes, the state,
 the template and a whole AES-GCM or ChaCha20-Poly1305 blob. The engine learns the SA's
 algorithms from the first beat. For an HMAC SA it then asks for the other 120 bytes of the

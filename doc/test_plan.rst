@@ -84,7 +84,9 @@ Testbench                   What it covers
                             fills, the thrash fill rate (``ARR_LONG=1``),
                             write-back SLVERR, ``sa_add`` with wrap, seal and tamper checks, a
                             ChaCha20-Poly1305 SA and its cipher in the hit, rekey,
-                            zeroize with pins, SECDED in tags and keys, scrubbing and injection
+                            zeroize with pins, zeroize written while a fill opens its keys
+                            with two misses or three ``sa_add`` commands queued behind it,
+                            SECDED in tags and keys, scrubbing and injection
                             of the tags and the poison bitmap (``sa_scrub_tests``: a corrected
                             word written back, an uncorrectable tag repaired, a lost poison word
                             reported and every SA of it poisoned until ``sa_add``, a damaged

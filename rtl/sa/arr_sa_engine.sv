@@ -291,7 +291,6 @@ module arr_sa_engine
       .head_issued  (head_issued),
       .head_offered (head_offered),
       .head_read    (step_q == S_READ_CMD),
-      .ahead_enable (!zeroize_pending_q),
       .ahead_sa     (ahead_sa),
       .ahead_pending(ahead_pending),
       .tail_request (tail_request),
@@ -583,25 +582,24 @@ module arr_sa_engine
         end
 
         // An opened fill is finished first. While its keys are being opened only the
-        // next fill may start, and everything else waits for the opening.
+        // next fill may start, and everything else waits for the opening. A zeroize stops
+        // the lookup and starts once the misses and commands already taken, and those of
+        // the jobs parked behind them, have all been served and the lookup is idle.
         S_IDLE: begin
           if (opened_due) begin
             opened_return_q <= S_IDLE;
             step_q <= opened_ok_q ? S_OPENED_WRITE : S_OPENED_FINISH;
-          end else if (opened_valid_q &&
-                       !(head_valid && head_fill && !repair_pending && !zeroize_pending_q)) begin
+          end else if (opened_valid_q && !(head_valid && head_fill && !repair_pending)) begin
             step_q <= S_IDLE;
           end else if (repair_pending) begin
             evict_entry_q <= repair_pending_entry;
             repair_poisoned_q <= 1'b0;
             step_q <= S_REPAIR;
-          end else if (zeroize_pending_q) begin
-            if (lookup_idle && !head_valid) begin
-              step_q <= S_ZERO_PINS;
-            end
           end else if (head_valid) begin
             job_q  <= head;
             step_q <= S_DISPATCH;
+          end else if (zeroize_pending_q && lookup_idle) begin
+            step_q <= S_ZERO_PINS;
           end
         end
 

@@ -23,7 +23,6 @@ module arr_sa_fill_reads
     output logic                    head_issued,
     output logic                    head_offered,
     input  logic                    head_read,
-    input  logic                    ahead_enable,
     output logic     [SA_IDX_W-1:0] ahead_sa,
     input  logic                    ahead_pending,
     input  logic                    tail_request,
@@ -94,7 +93,7 @@ module arr_sa_fill_reads
   assign rd_cmd_valid = tail_select ||
                         (candidate_valid &&
                          (offer_q || (issued_q == '0 && head_read) ||
-                          (candidate_fill && ahead_enable && !ahead_pending && !candidate_conflict)));
+                          (candidate_fill && !ahead_pending && !candidate_conflict)));
 
   always_comb begin
     rd_cmd = '{

@@ -481,6 +481,98 @@ async def zeroize_with_pins(dut):
     bench.check_clean()
 
 
+async def zeroize_behind_opening(bench, queued, jobs, late_index):
+    """Write the zeroize while a fill's keys are being opened and `queued` misses or
+    commands wait in the miss table behind it, once every job in `jobs` has been looked
+    up. Then submit a job on SA `late_index`, which is looked up after the zeroize started,
+    wait for the zeroize and for every job, and return that job."""
+    dut = bench.dut
+    engine = dut.fill.engine
+
+    def queued_behind_opening():
+        return (int(engine.opened_valid_q.value) and not int(engine.opened_result_q.value) and
+                int(engine.fill_reads.count_q.value) == queued and
+                bench.sched.sent == len(jobs) and not int(dut.lookup.b_valid_q.value))
+
+    await wait_for(dut, queued_behind_opening, 5000, "an opening with the rest queued behind it")
+    assert not any(job in bench.esp.hit_jobs or job in bench.sched.done for job in jobs[1:])
+    dut.host_sa_zeroize.value = 1
+    await FallingEdge(dut.clk)
+    dut.host_sa_zeroize.value = 0
+    written = bench.memory.cycle
+    late = bench.sched.submit(OP_ESP_OUT, late_index)
+    try:
+        await wait_for(dut, lambda: int(dut.sa_host_zeroize_busy.value) == 0, 20000, "zeroize")
+    except AssertionError:
+        bench.dump()
+        raise
+    dut._log.info("zeroize took %d cycles", bench.memory.cycle - written)
+    assert int(dut.sa_host_key_loaded.value) == 0
+    await bench.wait_quiet(jobs + [late])
+    return late
+
+
+def check_zeroized(bench, jobs, late, records):
+    """Jobs looked up before the zeroize are served with the old keys, each once, and their
+    dirty state is written back closed. The job looked up after it misses and fails."""
+    hits = [hit["job"] for hit in bench.esp.hits]
+    for job in jobs:
+        assert hits.count(job) + (job in bench.sched.done) == 1, f"job {job} answered twice or never"
+    assert late not in bench.esp.hit_jobs
+    assert bench.sched.done.get(late) == ST_KEY_UNWRAP_FAIL, bench.sched.done.get(late)
+    for record in records:
+        host = state_of(bench.memory.record(record.index))
+        assert host["flags"] & STATE_OPEN == 0, f"SA {record.index} left open"
+        assert host["seq"] == bench.expect[record.index]["state"]["seq"], f"SA {record.index} not written back"
+    bench.check_clean()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def zeroize_behind_queued_misses(dut):
+    """A zeroize written while the first of three fills opens its keys and the other two
+    misses wait in the miss table: the queued misses are still served, with the old keys,
+    the zeroize finishes, and a job looked up after it started fails key unwrap."""
+    bench = Bench(dut, seed=18, read_latency=(5, 120))
+    await bench.reset()
+    await bench.load_key()
+    records = [SaRecord(index) for index in (120, 121, 122)]
+    for record in records:
+        bench.add_table_sa(record)
+    jobs = [bench.sched.submit(OP_ESP_OUT, record.index) for record in records]
+    late = await zeroize_behind_opening(bench, 2, jobs, records[1].index)
+    assert all(job in bench.esp.hit_jobs for job in jobs), bench.sched.done
+    check_zeroized(bench, jobs, late, records)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def zeroize_behind_queued_sa_adds(dut):
+    """A zeroize written while a fill opens its keys and three sa_add commands wait in the
+    miss table behind it, with a job parked behind the first command: the commands still
+    seal under the old keys, the parked job's fill that follows them is served, the zeroize
+    finishes, and a job looked up after it started fails key unwrap."""
+    bench = Bench(dut, seed=19, read_latency=(5, 120))
+    await bench.reset()
+    await bench.load_key()
+    cached = SaRecord(130)
+    bench.add_table_sa(cached)
+    added = [SaRecord(index, key=bytes(range(k, k + 16))) for k, index in enumerate((131, 132, 133))]
+    for k, record in enumerate(added):
+        bench.memory.write(STAGE_BASE + 0x1000 * k, record.staged_record(bench.device_key))
+        bench.model(record)
+    jobs = [bench.sched.submit(OP_ESP_OUT, cached.index)]
+    jobs += [bench.sched.submit(OP_ADD, record.index, STAGE_BASE + 0x1000 * k) for k, record in enumerate(added)]
+    jobs.append(bench.sched.submit(OP_ESP_OUT, added[0].index))
+    late = await zeroize_behind_opening(bench, 3, jobs, added[1].index)
+    assert jobs[0] in bench.esp.hit_jobs and jobs[-1] in bench.esp.hit_jobs, bench.sched.done
+    assert all(bench.sched.done.get(job) == ST_SUCCESS for job in jobs[1:4]), bench.sched.done
+    for record in added:
+        table = bench.memory.record(record.index)
+        blob = bytes(table[296:296 + int.from_bytes(table[288:290], "little")])
+        opened = AESSIV(table_key(bench.device_key)).decrypt(blob, [record.index.to_bytes(4, "little")])
+        assert opened == record.material(), f"SA {record.index} not sealed under the old table key"
+    check_zeroized(bench, jobs, late, [cached] + added)
+
+
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def ecc_tag_and_keys(dut):
     """A single-bit flip in a tag and in a key word is corrected; a double-bit flip in a
