@@ -231,7 +231,12 @@ Module                             Tests
 ``top_perf``                       target 1 with IPv4 and IPv6 outer headers over 64 rings and
                                    the same packets on one ring, 1,024 packets each, every job
                                    checked for success against the model. Each of the three runs
-                                   in a pytest case of its own after the same set-up
+                                   in a pytest case of its own after the same set-up. Every run
+                                   prints the rate from the first doorbell and the sustained rate,
+                                   which counts the 896 packets whose records follow the 128th
+                                   over the cycles from that record's write to the last. The
+                                   sustained rate must reach 100 Gb/s with both outer headers, and
+                                   one ring must reach one lane's rate over the whole run
 ``top_ecc``                        single- and double-bit errors injected into the job table's
                                    descriptor and result words and into the SA state word under
                                    traffic, found by the scrubber and by the retirement read or

@@ -16,13 +16,13 @@ BUILD_NAME = os.environ.get("ARR_PERF_BUILD", "top_probe" if PROBE else "top")
 
 
 # Each measurement of 1,024 packets runs in a case of its own after the same set-up, so the
-# three spread over the workers. Every case checks that each job succeeds. IPv4 outer headers
-# over 64 rings must reach the target, the IPv6 figure is printed, and one ring fed alone must
-# run at least at one lane's rate. The probe build keeps the three in one run, whose windows
-# dv/tb/probe_report.py numbers in order.
+# three spread over the workers. Every case checks that each job succeeds. Over 64 rings the
+# sustained rate must reach the target with IPv4 and with IPv6 outer headers, and one ring fed
+# alone must run at least at one lane's rate over the whole run. The probe build keeps the
+# three in one run, whose windows dv/tb/probe_report.py numbers in order.
 TARGET1_RUNS = {
     "ipv4": ["target1_gcm_tunnel", "target1_rate"],
-    "ipv6": ["target1_gcm_tunnel"],
+    "ipv6": ["target1_gcm_tunnel", "target1_rate"],
     "one_ring_ipv4": ["target1_gcm_tunnel", "one_ring_rate"],
 }
 if PROBE:

@@ -1,11 +1,13 @@
 """Target 1: outbound AES-256-GCM tunnel throughput with 1,400-byte packets."""
 
 import os
+from collections import namedtuple
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from driver import Env, inner_packet, sa_fields
+from model import layouts
 from model.header import H
 
 CLOCK_HZ = 480e6
@@ -20,10 +22,15 @@ LANE_GBPS = PACKET_BYTES * 8 * CLOCK_HZ / 91 / 1e9
 # Output room for the largest framing here: outer IPv6, ESP header, IV, padding, trailer and ICV
 SLACK = 128
 
+# The sustained rate is taken from this completion record to the last, once every lane has
+# had work and the pipeline has filled
+SUSTAINED_FROM = 128
+
 # Measurements of this run. CI runs each in a case of its own, so that the three share no
 # worker, and each then starts from the same warmed state.
 MEASUREMENTS = os.environ.get("ARR_PERF_MEASURE", "ipv4,ipv6,one_ring_ipv4").split(",")
 
+Rate = namedtuple("Rate", "whole sustained")
 figures = {}
 
 
@@ -33,11 +40,17 @@ def mark_window(env):
     env.dut.entropy_data.value = env.window
 
 
-async def measure(env, rings, sa_of_ring, label):
-    """Run PACKETS packets over the rings in turn and return input payload Gb/s.
+def gbps(packets, cycles):
+    return packets * PACKET_BYTES * 8 * CLOCK_HZ / cycles / 1e9
 
-    The time runs from the first doorbell to the last completion-queue write. Rings are
-    refilled as their records are consumed, so one ring can carry the whole run."""
+
+async def measure(env, rings, sa_of_ring, label):
+    """Run PACKETS packets over the rings in turn and return the input payload rates.
+
+    The whole-run rate counts from the first doorbell to the last completion record write,
+    and the sustained rate counts the packets whose records follow record SUSTAINED_FROM over
+    the cycles from that record's write to the last. Rings are refilled as their records are
+    consumed, so one ring can carry the whole run."""
     packets = [inner_packet(env.rng, PACKET_BYTES) for _ in range(8)]
     queues = {ring: [] for ring in rings}
     for count in range(PACKETS):
@@ -58,24 +71,29 @@ async def measure(env, rings, sa_of_ring, label):
     mark_window(env)
     await ClockCycles(env.dut.clk, 2)
 
-    queues = [(ring.cq_base, ring.cq_base + ring.cq_entries * 16) for ring in env.rings.values()]
-    low = min(start for start, _ in queues)
-    high = max(end for _, end in queues)
-    cq_writes = [
-        cycle
-        for cycle, address, _ in env.memory.write_log[start_log:]
-        if low <= address < high and any(start <= address < end for start, end in queues)
-    ]
-    cycles = max(cq_writes) - start
-    gbps = PACKETS * PACKET_BYTES * 8 * CLOCK_HZ / cycles / 1e9
-    figures[label] = gbps
+    # one entry per record, as two records can share a 32-byte beat
+    queues = [(ring.cq_base, ring.cq_base + ring.cq_entries * layouts.RECORD_BYTES) for ring in env.rings.values()]
+    first = min(low for low, _ in queues)
+    last = max(high for _, high in queues)
+    records = []
+    for cycle, address, data in env.memory.write_log[start_log:]:
+        if first <= address < last and any(low <= address < high for low, high in queues):
+            records += [cycle] * max(1, len(data) // layouts.RECORD_BYTES)
+    records.sort()
+    assert len(records) == PACKETS, f"{len(records)} completion records counted for {PACKETS} packets"
+
+    cycles = records[-1] - start
+    sustained_cycles = records[-1] - records[SUSTAINED_FROM - 1]
+    rate = Rate(gbps(PACKETS, cycles), gbps(PACKETS - SUSTAINED_FROM, sustained_cycles))
+    figures[label] = rate
     line = (
-        f"PERF target1 {label}: payload_gbps={gbps:.2f} cycles={cycles} "
-        f"cycles_per_packet={cycles / PACKETS:.1f} packets={PACKETS} rings={len(rings)}"
+        f"PERF target1 {label}: sustained_gbps={rate.sustained:.2f} sustained_cycles={sustained_cycles} "
+        f"payload_gbps={rate.whole:.2f} cycles={cycles} cycles_per_packet={cycles / PACKETS:.1f} "
+        f"packets={PACKETS} rings={len(rings)}"
     )
     env.dut._log.info(line)
     print(line)
-    return gbps
+    return rate
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -123,18 +141,17 @@ async def target1_gcm_tunnel(dut):
 
 @cocotb.test()
 async def target1_rate(dut):
-    """IPv4 outer headers over 64 rings reach the target. The IPv6 and one-ring figures are reported."""
-    assert "ipv4" in figures, "no measurement"
-    others = ", ".join(f"{label} {gbps:.2f}" for label, gbps in figures.items() if label != "ipv4")
-    assert figures["ipv4"] >= TARGET_GBPS, (
-        f"IPv4 outer {figures['ipv4']:.2f} Gb/s below {TARGET_GBPS} Gb/s ({others or 'no other figure'})"
-    )
+    """The sustained rate over 64 rings reaches the target with the outer headers of this run."""
+    measured = [label for label in ("ipv4", "ipv6") if label in figures]
+    assert measured, "no measurement"
+    short = [f"{label} {figures[label].sustained:.2f}" for label in measured if figures[label].sustained < TARGET_GBPS]
+    assert not short, f"sustained rate below {TARGET_GBPS} Gb/s: {', '.join(short)} Gb/s"
 
 
 @cocotb.test()
 async def one_ring_rate(dut):
     """One ring fed alone is not held below one lane's rate by its own fetch or completion path."""
     assert "one_ring_ipv4" in figures, "no measurement"
-    assert figures["one_ring_ipv4"] >= LANE_GBPS, (
-        f"one ring {figures['one_ring_ipv4']:.2f} Gb/s below one lane's {LANE_GBPS:.2f} Gb/s"
+    assert figures["one_ring_ipv4"].whole >= LANE_GBPS, (
+        f"one ring {figures['one_ring_ipv4'].whole:.2f} Gb/s below one lane's {LANE_GBPS:.2f} Gb/s"
     )
