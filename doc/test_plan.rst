@@ -292,7 +292,10 @@ Module                             Tests
                                    reset, and all three rings running after
 ``top_pka``                        no device key and a zeroize (private jobs fail their unwrap,
                                    public ones run), and target 3 (RSA-2048 against 400,000
-                                   cycles). Every other RSA job and the refusals run in
+                                   cycles) for e = 65,537 and for e = 2^64 - 1, the longest
+                                   exponent the key record holds. The check raises the result to
+                                   e, so the second key gives the longest check the block
+                                   accepts. Every other RSA job and the refusals run in
                                    ``top_spec_pka``
 ``top_pka_ecc``                    P-256 and P-384 jobs that end before the ladder, through the
                                    scheduler's PKA class, the unwrap server and the random-word
@@ -623,9 +626,10 @@ Case                                Jobs and checks
                                     RSA-2048 verify and an RSA-4096 encrypt
 ==================================  ==============================================================
 
-The RSA-2048 signature also runs in ``top_pka.target3_rsa2048`` in ``make test``, but that
-case is a strict expected failure while target 3 is missed, so it cannot show a wrong
-result.
+The RSA-2048 signature also runs in ``top_pka.target3_rsa2048`` in ``make test``, which
+checks it against the package. ``top_pka.target3_rsa2048_long_exponent`` checks its result
+as well, but it is a strict expected failure while target 3 is missed for e = 2^64 - 1, so
+it cannot show a wrong result.
 
 Planned tests
 -------------

@@ -17,6 +17,8 @@ SLOW_CASES = [
     "test_top.py::test_top[top-top_target4.target4_inbound_gcm]",
     "test_dma.py::test_dma",
     "test_top.py::test_top[top-top_pka.target3_rsa2048]",
+    # added after that run, about as long as the case above
+    "test_top.py::test_top[top-top_pka.target3_rsa2048_long_exponent]",
     "test_esp.py::test_esp_hmac[null_rate_memory_model]",
     "test_sa.py::test_sa_recovery",
     "test_esp.py::test_esp[outbound_modes]",

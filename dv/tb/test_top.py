@@ -113,7 +113,7 @@ TOP_TESTS = {
         "hmac_beside_gcm",
     ],
     # the other RSA jobs, the refusals and the PKA beside ESP run in top_spec_pka
-    "top_pka": ["rsa_without_device_key", "target3_rsa2048"],
+    "top_pka": ["rsa_without_device_key", "target3_rsa2048", "target3_rsa2048_long_exponent"],
     "top_pka_ecc": ["ecc_checks_with_random_words", "ecc_p384_checks", "ecc_unwrap_and_decode"],
     "top_chacha": [
         "chacha_sa_add",
@@ -230,7 +230,10 @@ TOP_SOURCES = sim.expand_file_list("rtl/top/top.f")
 
 
 # Cases that fail on a known missing feature or bug, by build, as strict expected failures
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+    ("top", "top_pka.target3_rsa2048_long_exponent"):
+        "target 3 missed for e = 2^64 - 1: 401,787 cycles from doorbell to record, against 400,000",
+}
 
 
 def case_marks(build_name, module, testcase):

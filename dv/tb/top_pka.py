@@ -1,6 +1,7 @@
 """pk_rsa jobs through the whole block, checked against the model and the cryptography package."""
 
 import hashlib
+import math
 import os
 
 import cocotb
@@ -43,7 +44,7 @@ def _probable_prime(rng, bits):
 def make_key(rng, bits, e=65537):
     while True:
         p, q = _probable_prime(rng, bits // 2), _probable_prime(rng, bits // 2)
-        if p != q and (p - 1) % e and (q - 1) % e:
+        if p != q and math.gcd(e, (p - 1) * (q - 1)) == 1:
             break
     if p < q:
         p, q = q, p
@@ -146,13 +147,12 @@ async def rsa_without_device_key(dut):
     env.finish()
 
 
-@cocotb.test(timeout_time=60, timeout_unit="ms")
-async def target3_rsa2048(dut):
+async def rsa2048_private_cycles(dut, e):
     """RSA-2048 CRT private with its check, from the doorbell write to the completion record
     write, against 200-cycle reads and 10% ready drops. The result is checked as well."""
     env = await pka_bring_up(dut, seed=86, rings=(60,))
     rng = env.rng
-    key = make_key(rng, 2048)
+    key = make_key(rng, 2048, e)
     blob = pka.wrap_record(env.device_key, private_record(key))
     message = rng.randbytes(100)
     encoded = sign_padding(message, 256)
@@ -166,8 +166,23 @@ async def target3_rsa2048(dut):
     assert job.status == H.ST_SUCCESS and record_writes, "no completion record"
     assert result_of(env, job) == key.sign(message, padding.PKCS1v15(), hashes.SHA256())
     cycles = record_writes[0] - start
-    dut._log.info("Target 3: RSA-2048 CRT private with its check, %d cycles from doorbell to record "
-                  "(target %d)", cycles, TARGET3_CYCLES)
+    dut._log.info("Target 3: RSA-2048 CRT private with its check, e = 0x%x, %d cycles from doorbell "
+                  "to record (target %d)", e, cycles, TARGET3_CYCLES)
     env.finish()
+    return cycles
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def target3_rsa2048(dut):
+    """Target 3 with the usual public exponent."""
+    cycles = await rsa2048_private_cycles(dut, 65537)
     assert cycles <= TARGET3_CYCLES, f"target 3 missed: {cycles} cycles"
 
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def target3_rsa2048_long_exponent(dut):
+    """Target 3 with e = 2^64 - 1, the longest exponent the key record's one word holds. The
+    check raises the result to e, so every one bit of e adds a product to the job."""
+    e = 2**64 - 1
+    cycles = await rsa2048_private_cycles(dut, e)
+    assert cycles <= TARGET3_CYCLES, f"target 3 missed for e = 2^64 - 1: {cycles} cycles"
