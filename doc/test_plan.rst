@@ -688,8 +688,7 @@ Planned tests
 These cases need parts that are not built yet, or were found by the protocol models or
 by reading the plan, and are kept here until their test exists.
 
-* Five SAs in one cache set with continuous traffic on four of them, checking that the
-  fifth completes within a bound.
+* RSA-3072 in the PKA unit testbench (the front end accepts it, but no test runs it yet).
 * A memory that never answers one ID, timing out each of its bursts in turn, is not
   tested at the top level yet.
 * A double-bit error in the SA parameters or an SA tag found first by the scrubber in a
@@ -697,9 +696,6 @@ by reading the plan, and are kept here until their test exists.
   ``top_spec_errors`` meets them first by the scrubber only in a way cleared by
   ``sa_delete``. Keys and HMAC states reach the scrubber first through a fill whose job is
   refused at dispatch for its output size, which reads neither.
-* Zeroize with jobs in flight at the top level.
-* RSA-4096 and RSA-3072 in the PKA unit testbench (the front end accepts them, but no test
-  runs them yet).
 * Whole P-256 ECDSA and ECDH jobs at the top level in ``make test``.
   ``top_spec_pka.ecdsa_and_ecdh_p256`` holds the fewest jobs its checks need (about 5.5
   million cycles), which would fit the per-landing budget of about 5 minutes only with a
