@@ -1159,6 +1159,8 @@ Ordering
   ``open`` cleared, as for an eviction, then clears the cached keys, the device key and
   the table key and invalidates the cache.
   It also clears the DRBG's working state at once, as an uninstantiate does.
+  Jobs and SA commands that had reached the SA lookup when the zeroize was written are
+  served first, with the old keys, and new lookups wait until the zeroize ends.
   Jobs looked up after the zeroize started miss and complete with key unwrap failure
   until the device key is loaded again. A private ``pk_rsa`` job whose key record is
   being unwrapped when the zeroize clears the device key, or when a new device key is
