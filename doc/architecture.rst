@@ -179,7 +179,8 @@ RAM                 Contents                                Read by
 ``irq_ram``         interrupt address and data, threshold,  message writer, register accesses
                     timer (136 bits)
 ``coalesce_ram``    copy of the threshold and timer         the retire path
-``retire_ram``      CQ tail and record count                the retire path
+``retire_ram``      CQ tail, descriptor index and record    the retire path
+                    count
 ``cq_tail_ram``     copy of the CQ tail                     register accesses
 ``error_ram``       index of the first undelivered          register accesses
                     descriptor
@@ -199,16 +200,21 @@ cells than the macro.
 The weight reaches the fetch with the snapshot, so the weighted round-robin arbiter
 only tells the fetch whether the current holder goes on. The coalescing threshold and
 timer of a ring are read when the scheduler reports a retire for it, one cycle ahead of
-the count update. The retire path reads the CQ tail and record count of its ring in the
-same cycle, adds the retired records and writes both back. A word written in the cycle
-of the read is taken from the write register instead. A ring reset clears the tail, and a
+the count update. The retire path reads the CQ tail, the descriptor index and the record
+count of its ring in the same cycle, adds the delivered records to each and writes them
+back. The descriptor index wraps at the ring size and the tail at the queue size, so the
+two differ when ``SIZE`` and ``CQ_SIZE`` do. A word written in the cycle of the read is
+taken from the write register instead. A ring reset clears the tail and the index, and a
 ring reset, an interrupt or a disabled interrupt clears the count, each through a
 per-ring flag that makes the stale field read as zero until the ring's next retire writes
 it. A ring's timer is loaded from ``IRQ_TIMER`` when its first record is
 counted and counts down from there, so a new ``IRQ_TIMER`` value takes effect from the
-next counted record, and a new threshold from the next retire. The error index is
-written by the first CQ write error of a ring, and the ring's error flag is sampled with
-the read, so a register read that meets the write sees neither.
+next counted record, and a new threshold from the next retire. The first CQ write error
+of a ring writes the descriptor index it read into the error RAM. We count the index here
+rather than take it from the scheduler, because the scheduler's copy sits in a job table
+word that can be uncorrectable, and that is one of the errors that halts the ring. The
+ring's error flag is sampled with the register read, so a read that meets the write sees
+neither.
 
 ``arr_host_fetch`` picks a ring with ``arr_wrr_arb``, takes a snapshot of its
 state, sizes the burst (1 to 4 descriptors) and commits it. The commit reserves in-flight
@@ -336,9 +342,9 @@ Descriptor word uncorrectable  no          1             0            halted
 =============================  ==========  ============  ===========  ===============
 
 A retirement frees the batch's slots, one per cycle, and ``sched_host_retire`` is
-asserted for one cycle after the last slot is back in the free list. Its ``desc_index``
-is that of the first record. ``host_sched_ring_clear_valid`` clears the halted state of
-one ring, and the host sends it only once the ring has no jobs left.
+asserted for one cycle after the last slot is back in the free list.
+``host_sched_ring_clear_valid`` clears the halted state of one ring, and the host sends it
+only once the ring has no jobs left.
 
 An uncorrectable result word is written as a record with status uncorrectable memory
 error, ``out_len`` 0 and ``info`` 0. Either kind of uncorrectable word is reported on
@@ -369,6 +375,8 @@ Test                     Checks
 ``retire_throughput``    intake rate and records per cycle with all jobs already done
 ``reset_mid_traffic``    all outputs low in reset, a descriptor held from the first cycle
 ``job_table_errors``     single-bit errors corrected, double-bit errors reported
+``head_desc_error``      a double-bit error in the descriptor word of a batch's first
+                         job: no record, a halt with the order lost, no address
 ``reorder_link_errors``  link word errors: single corrected on the walk and by a scrub,
                          an injected double halts the ring at its job with no record
 ``pka_blocked``          a PKA that takes no job holds up no other class
@@ -2095,7 +2103,8 @@ Ring and CQ bases, weight         ``arr_host``      64 x 124                  no
 Ring interrupt address, data,     ``arr_host``      64 x 136                  no      1 x 3 of 64x64
 threshold and timer
 Ring threshold and timer copy     ``arr_host``      64 x 40                   no      1 of 64x64
-Ring CQ tail and record count     ``arr_host``      64 x 25                   no      1 of 64x64
+Ring CQ tail, descriptor index    ``arr_host``      64 x 41                   no      1 of 64x64
+and record count
 Ring CQ tail copy                 ``arr_host``      64 x 16                   no      1 of 64x64
 Ring first error index            ``arr_host``      64 x 16                   no      1 of 64x64
 DMA read buffers                  ``arr_dma``       per stream, see Streams   no      1 x 6 of 32x46, 1 x 5 of

@@ -19,13 +19,17 @@ Testbench                   What it covers
                             ``rst_n`` and after a soft reset, fetch order across ring wrap, burst
                             size, weighted fairness over 64 rings, in-flight limit, completion-queue
                             back-pressure, slot accounting, interrupts by count and by timer, ring
-                            stop and reset with jobs in flight, halted ring, descriptor read error,
-                            slots held by the scheduler kept in the ring's in-flight count until
-                            released, with the ring reset waiting for the last release
+                            stop and reset with jobs in flight, halted ring, ``ERROR`` of a ring
+                            halted after its ring and queue have wrapped at different sizes,
+                            descriptor read error, slots held by the scheduler kept in the
+                            ring's in-flight count until released, with the ring reset waiting
+                            for the last release
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table
-                            SECDED, reorder link errors (a single-bit error corrected on the walk
+                            SECDED (a double-bit error in the descriptor word of a batch's first
+                            job halting the ring with no record and no address), reorder link
+                            errors (a single-bit error corrected on the walk
                             and by a scrub, an injected double-bit error halting the ring at its
                             job with no record, the jobs behind it left in their slots), reset in
                             traffic, a stalled DRBG or PKA queue beside the

@@ -424,7 +424,6 @@ package arr_pkg;
     logic [2:0]        count;
     logic              cq_error;
     logic              dropped;
-    logic [15:0]       desc_index;
   } retire_t;
 
   // Scheduler to SA cache: ordered lookup stream

@@ -5,8 +5,8 @@
 // from the ring number of the event, so nothing here needs a wide search. What is read one
 // ring at a time lives in RAMs: the bases and weight, the interrupt address, data,
 // threshold and timer, a copy of the threshold and timer for the retire path, the
-// completion-queue tail and record count, and the first error index. Register writes update one field of a word read earlier by the
-// same access.
+// completion-queue tail, descriptor index and record count, and the first error index.
+// Register writes update one field of a word read earlier by the same access.
 module arr_host_rings
   import arr_pkg::*;
   import arr_host_pkg::*;
@@ -92,6 +92,7 @@ module arr_host_rings
 
   typedef struct packed {
     logic [INDEX_W-1:0] cq_tail;
+    logic [INDEX_W-1:0] desc_index;
     logic [8:0]         irq_count;
   } ring_retire_t;
 
@@ -491,8 +492,9 @@ module arr_host_rings
                        COALESCE_RESET;
   assign irq_threshold_s1 = (coalesce_s1.threshold == '0) ? 9'd1 : {1'b0, coalesce_s1.threshold};
 
-  // Tail and record count of the retiring ring. A cleared ring's flags mask the stale word,
-  // and the word written in the cycle of the read is taken from the write register.
+  // Tail, descriptor index and record count of the retiring ring. A cleared ring's flags
+  // mask the stale word, and the word written in the cycle of the read is taken from the
+  // write register.
   assign retire_ring_s1 = retire_s1.ring[RING_IDX_W-1:0];
   assign retire_delivered_s1 = retire_valid_s1 && !retire_s1.cq_error && !retire_s1.dropped;
 
@@ -517,6 +519,7 @@ module arr_host_rings
     end
     if (cq_tail_zero[retire_ring_s1]) begin
       retire_old_s1.cq_tail = '0;
+      retire_old_s1.desc_index = '0;
     end
     if (irq_count_zero[retire_ring_s1]) begin
       retire_old_s1.irq_count = '0;
@@ -530,6 +533,8 @@ module arr_host_rings
   always_comb begin
     retire_new_s1.cq_tail = (retire_old_s1.cq_tail + INDEX_W'(retire_s1.count)) &
                             cq_mask[retire_ring_s1];
+    retire_new_s1.desc_index = (retire_old_s1.desc_index + INDEX_W'(retire_s1.count)) &
+                               ring_view[retire_ring_s1].mask;
     retire_new_s1.irq_count = irq_count_sum_s1;
     if (irq_fire_s1 || !irq_enable[retire_ring_s1]) begin
       retire_new_s1.irq_count = '0;
@@ -576,8 +581,9 @@ module arr_host_rings
     end
   end
 
-  // First undelivered descriptor of each ring. The valid bit is sampled with the read, so a
-  // register read that meets the write sees neither.
+  // First undelivered descriptor of each ring. We take the index from the ring's own count,
+  // because the scheduler's copy sits in a job table word that can be uncorrectable. The
+  // valid bit is sampled with the read, so a register read that meets the write sees neither.
   assign error_write = retire_valid_s1 && retire_s1.cq_error &&
                        !error_valid[retire_s1.ring[RING_IDX_W-1:0]];
   assign error_read = reg_lookup_valid && (reg_lookup_offset == RING_ERROR);
@@ -590,7 +596,7 @@ module arr_host_rings
       .clk         (clk),
       .write_enable(error_write),
       .write_addr  (retire_s1.ring[RING_IDX_W-1:0]),
-      .write_data  (retire_s1.desc_index),
+      .write_data  (retire_old_s1.desc_index),
       .read_enable (error_read),
       .read_addr   (reg_lookup_ring[RING_IDX_W-1:0]),
       .read_data   (error_read_data)

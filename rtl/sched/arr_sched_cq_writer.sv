@@ -60,11 +60,6 @@ module arr_sched_cq_writer
     OUT_DATA
   } out_state_e;
 
-  typedef struct packed {
-    batch_t      batch;
-    logic [15:0] desc_index;
-  } inflight_t;
-
   logic [NUM_RINGS-1:0] ring_halted;
 
   // Table read stage
@@ -92,7 +87,6 @@ module arr_sched_cq_writer
 
   logic [BATCH_MAX-1:0][RECORD_W-1:0] stage_records;
   logic [ADDR_W-1:0] stage_addr;
-  logic [15:0] stage_desc_index;
   logic stage_bad;
 
   cq_write_t write_entry;
@@ -116,10 +110,9 @@ module arr_sched_cq_writer
   logic pop_drop;
   dma_wr_beat_t next_beat;
 
-  inflight_t inflight_in;
   logic inflight_in_ready;
   logic inflight_out_valid;
-  inflight_t inflight_head;
+  batch_t inflight_head;
   logic [INFLIGHT_COUNT_W-1:0] inflight_count;
 
   // Retire stage
@@ -234,8 +227,7 @@ module arr_sched_cq_writer
       stage_records[t2_index] <= t2_record;
       if (t2_index == '0) begin
         stage_addr <= t2_addr;
-        stage_desc_index <= t2_record.desc_index;
-        stage_bad <= t2_bad;
+        stage_bad  <= t2_bad;
       end else begin
         stage_bad <= stage_bad || t2_bad;
       end
@@ -255,7 +247,6 @@ module arr_sched_cq_writer
     write_entry.records = stage_records;
     write_entry.records[t2_index] = t2_record;
     write_entry.addr = (t2_index == '0) ? t2_addr : stage_addr;
-    write_entry.desc_index = (t2_index == '0) ? t2_record.desc_index : stage_desc_index;
     write_entry.no_write = bad || halted;
     write_entry.cq_error = bad && !halted;
   end
@@ -350,18 +341,15 @@ module arr_sched_cq_writer
   end
 
   // Writes awaiting their response
-  assign inflight_in.batch = write_head.batch;
-  assign inflight_in.desc_index = write_head.desc_index;
-
   arr_fifo #(
-      .T    (inflight_t),
+      .T    (batch_t),
       .DEPTH(INFLIGHT_DEPTH)
   ) inflight_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (load_write),
       .in_ready (inflight_in_ready),
-      .in_data  (inflight_in),
+      .in_data  (write_head.batch),
       .out_valid(inflight_out_valid),
       .out_ready(resp_out_ready),
       .out_data (inflight_head),
@@ -395,7 +383,6 @@ module arr_sched_cq_writer
   always_ff @(posedge clk) begin
     if (pop_drop) begin
       drop_item.batch <= write_head.batch;
-      drop_item.desc_index <= write_head.desc_index;
       drop_item.cq_error <= write_head.cq_error;
       drop_item.dropped <= !write_head.cq_error;
       drop_item.lost_info <= write_head.cq_error;
@@ -429,8 +416,7 @@ module arr_sched_cq_writer
 
   always_ff @(posedge clk) begin
     if (resp_out_ready) begin
-      retire_item.batch <= inflight_head.batch;
-      retire_item.desc_index <= inflight_head.desc_index;
+      retire_item.batch <= inflight_head;
       retire_item.cq_error <= resp_out.error;
       retire_item.dropped <= 1'b0;
       retire_item.lost_info <= 1'b0;
@@ -459,7 +445,6 @@ module arr_sched_cq_writer
       retire.count <= retire_item.batch.count;
       retire.cq_error <= retire_item.cq_error;
       retire.dropped <= retire_item.dropped;
-      retire.desc_index <= retire_item.desc_index;
     end
   end
 

@@ -54,7 +54,7 @@ bind arr_sched_cq_writer arr_sched_cq_writer_checker #(
     .resp_job          (resp_out.job),
     .resp_slot         (resp_out.slot),
     .inflight_out_valid(inflight_out_valid),
-    .inflight_first_job(inflight_head.batch.jobs[0]),
+    .inflight_first_job(inflight_head.jobs[0]),
     .inflight_count    (inflight_count),
     .table_read_valid  (table_read_valid),
     .free_valid        (free_valid),

@@ -71,18 +71,16 @@ package arr_sched_pkg;
   typedef struct packed {
     batch_t                                       batch;
     logic [ADDR_W-1:0]                            addr;
-    logic [15:0]                                  desc_index;
     logic                                         no_write;
     logic                                         cq_error;
     logic [BATCH_MAX-1:0][$bits(cq_record_t)-1:0] records;
   } cq_write_t;
 
   typedef struct packed {
-    batch_t      batch;
-    logic [15:0] desc_index;
-    logic        cq_error;
-    logic        dropped;
-    logic        lost_info;
+    batch_t batch;
+    logic   cq_error;
+    logic   dropped;
+    logic   lost_info;
   } retire_item_t;
 
 endpackage

@@ -128,9 +128,8 @@ class HostEnv:
                      "slot_valid", "slot_release"):
             getattr(dut, name).value = 0
         for name in ("s_axil_awaddr", "s_axil_wdata", "s_axil_araddr", "rd_data_data",
-                     "rd_data_bytes", "retire_ring", "retire_count", "retire_desc_index",
-                     "sa_irq_sa", "err_valid", "err_unit", "err_code", "err_ring", "err_job",
-                     "err_addr", "slot_ring"):
+                     "rd_data_bytes", "retire_ring", "retire_count", "sa_irq_sa", "err_valid",
+                     "err_unit", "err_code", "err_ring", "err_job", "err_addr", "slot_ring"):
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
 
@@ -279,7 +278,6 @@ class HostEnv:
         dut.retire_valid.value = 1
         dut.retire_ring.value = ring
         dut.retire_count.value = count
-        dut.retire_desc_index.value = group[0]
         dut.retire_cq_error.value = int(cq_error)
         dut.retire_dropped.value = int(dropped)
         model = self.rings[ring]

@@ -68,17 +68,16 @@ module host_tb
     output logic         desc_cq_phase,
     output logic         desc_fetch_error,
 
-    input  logic        retire_valid,
-    input  logic [ 5:0] retire_ring,
-    input  logic [ 2:0] retire_count,
-    input  logic        retire_cq_error,
-    input  logic        retire_dropped,
-    input  logic [15:0] retire_desc_index,
-    output logic        ring_clear_valid,
-    output logic [ 5:0] ring_clear_ring,
-    input  logic        slot_valid,
-    input  logic [ 5:0] slot_ring,
-    input  logic        slot_release,
+    input  logic       retire_valid,
+    input  logic [5:0] retire_ring,
+    input  logic [2:0] retire_count,
+    input  logic       retire_cq_error,
+    input  logic       retire_dropped,
+    output logic       ring_clear_valid,
+    output logic [5:0] ring_clear_ring,
+    input  logic       slot_valid,
+    input  logic [5:0] slot_ring,
+    input  logic       slot_release,
 
     output logic [63:0] sa_table_base,
     output logic        sa_key_load,
@@ -167,7 +166,6 @@ module host_tb
   assign retire.count = retire_count;
   assign retire.cq_error = retire_cq_error;
   assign retire.dropped = retire_dropped;
-  assign retire.desc_index = retire_desc_index;
 
   for (genvar i = 0; i < NUM_ERR_SRC; i++) begin : g_err
     assign err[i].unit = unit_e'(err_unit[4*i+:4]);

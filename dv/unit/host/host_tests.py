@@ -554,6 +554,28 @@ async def completion_error_halts_ring(dut):
 
 
 @cocotb.test()
+async def error_index_after_wrap(dut):
+    """ERROR comes from the ring's own count of delivered records. Here a 16-entry ring with
+    an 8-entry queue halts after 24 records, at index 8 and queue entry 0."""
+    env = HostEnv(dut, seed=16)
+    await env.start()
+    model = await env.setup_ring(30, size_log2=4, cq_size_log2=3, weight=1)
+    for _ in range(4):
+        await env.post(30, 6)
+        await env.wait_until(lambda: env.ring_done(30), 3000, "ring 30 traffic")
+        await env.consume_cq(30)
+    assert model.cq_written == 24
+    env.cq_error_at[30] = 8
+    await env.post(30, 5)
+    await env.wait_until(lambda: 30 in env.halted and env.ring_done(30), 3000, "halt")
+    failing = [r for r in env.retires if r[1] == 30 and r[4]]
+    assert len(failing) == 1 and failing[0][3] == 8, f"failing retire {failing}"
+    error = await env.read(ring_reg(30, "ERROR"))
+    assert error == 1 | (8 << 16), f"ERROR {error:#x}, first undelivered index 8"
+    assert await env.read(ring_reg(30, "CQ_TAIL")) == 0
+
+
+@cocotb.test()
 async def descriptor_read_error(dut):
     """Poisoned descriptors reach the scheduler as zero, tied to ring and index."""
     env = HostEnv(dut, seed=12)

@@ -60,7 +60,7 @@ class Layout:
 
 
 FETCH_DESC = Layout([("fetch_error", 1), ("desc", 512), ("ring", 6), ("desc_index", 16), ("cq_addr", 64), ("cq_phase", 1)])
-RETIRE = Layout([("ring", 6), ("count", 3), ("cq_error", 1), ("dropped", 1), ("desc_index", 16)])
+RETIRE = Layout([("ring", 6), ("count", 3), ("cq_error", 1), ("dropped", 1)])
 SA_REQ = Layout([("job", 8), ("op", 3), ("sa_index", 16), ("record_addr", 64)])
 ESP_JOB = Layout(
     [
