@@ -226,7 +226,9 @@ as a fetch error, and the scheduler completes them with bus error.
 
 ``arr_host_msg`` writes interrupt messages on the MSG stream. Error and SA interrupts go
 ahead of ring interrupts, the rings take turns, and up to 4 message writes are open at
-once. ``arr_host_global`` keeps the first-error capture described under Errors.
+once. The writer keeps the address of each open write, which goes into the error report
+when the write fails. ``arr_host_global`` keeps the first-error capture described under
+Errors.
 
 The DRBG registers sit in ``arr_host_drbg``, which decodes its own 16-word window at
 0x0400 from the write-back stage and ORs its read data into the global read path. A

@@ -21,9 +21,10 @@ Testbench                   What it covers
                             back-pressure, slot accounting, interrupts by count and by timer, ring
                             stop and reset with jobs in flight, halted ring, ``ERROR`` of a ring
                             halted after its ring and queue have wrapped at different sizes,
-                            descriptor read error, slots held by the scheduler kept in the
-                            ring's in-flight count until released, with the ring reset waiting
-                            for the last release
+                            descriptor read error, a failed message write captured with its
+                            address while other writes are open, slots held by the scheduler
+                            kept in the ring's in-flight count until released, with the ring
+                            reset waiting for the last release
 ``dv/unit/sched``           every opcode and every malformed rule, per-ring order and exactly once
                             under random completion order from four engines over 64 rings, slot
                             exhaustion, four-record bursts, halted rings and ring clear, job-table

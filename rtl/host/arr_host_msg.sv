@@ -2,7 +2,7 @@
 //
 // Error and SA interrupts go ahead of ring interrupts, and rings take turns.
 // Every message is a 4-byte write. We keep up to MAX_OUTSTANDING writes open
-// and retire each one on its write response.
+// with their addresses and retire each one on its write response.
 module arr_host_msg
   import arr_pkg::*;
   import arr_host_pkg::*;
@@ -73,10 +73,12 @@ module arr_host_msg
   logic [31:0] load_data;
   logic outputs_free;
   logic send;
-  logic [2:0] outstanding;
+  logic send_write;
+  logic [ADDR_W-1:0] send_addr;
   logic room;
   logic start;
   logic resp_fire;
+  logic [ADDR_W-1:0] open_addr;
 
   // SA interrupt holding register
   assign sa_take = start && !err_irq_pending && sa_held;
@@ -118,7 +120,6 @@ module arr_host_msg
       .grant_valid(ring_valid)
   );
 
-  assign room = (outstanding < 3'(MAX_OUTSTANDING));
   assign start = !select_valid && !load_valid && room && (err_irq_pending || sa_held || ring_valid);
   assign err_irq_take = start && err_irq_pending;
 
@@ -176,13 +177,15 @@ module arr_host_msg
   // SA messages with no address are dropped here
   assign outputs_free = !host_dma_wr_cmd_valid && !host_dma_wr_data_valid;
   assign send = load_valid && outputs_free;
+  assign send_write = send && !(load_source == SOURCE_SA && load_addr == '0);
+  assign send_addr = (load_source == SOURCE_RING) ? msg_irq_addr : load_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_dma_wr_cmd_valid  <= 1'b0;
       host_dma_wr_data_valid <= 1'b0;
     end else begin
-      if (send && !(load_source == SOURCE_SA && load_addr == '0)) begin
+      if (send_write) begin
         host_dma_wr_cmd_valid  <= 1'b1;
         host_dma_wr_data_valid <= 1'b1;
       end else begin
@@ -205,39 +208,54 @@ module arr_host_msg
       host_dma_wr_cmd.length <= LEN_W'(MESSAGE_BYTES);
       host_dma_wr_data.bytes <= BEAT_COUNT_W'(MESSAGE_BYTES);
       host_dma_wr_data.last <= 1'b1;
+      host_dma_wr_cmd.addr <= send_addr;
       if (load_source == SOURCE_RING) begin
-        host_dma_wr_cmd.addr  <= msg_irq_addr;
         host_dma_wr_data.data <= {(AXI_DATA_W - 32)'(0), msg_irq_data};
       end else begin
-        host_dma_wr_cmd.addr  <= load_addr;
         host_dma_wr_data.data <= {(AXI_DATA_W - 32)'(0), load_data};
       end
     end
   end
 
-  // Open writes
+  // Open writes, answered in the order they were sent
   assign resp_fire = dma_host_wr_resp_valid && host_dma_wr_resp_ready;
+
+  arr_fifo #(
+      .T    (logic [ADDR_W-1:0]),
+      .DEPTH(MAX_OUTSTANDING)
+  ) open_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (send_write),
+      .in_ready (room),
+      .in_data  (send_addr),
+      // Every response has an open write, and in_ready gives the room
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_valid(),
+      .out_ready(resp_fire),
+      .out_data (open_addr),
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding <= '0;
       host_dma_wr_resp_ready <= 1'b0;
       msg_error_valid <= 1'b0;
     end else begin
       host_dma_wr_resp_ready <= 1'b1;
-      if ((send && !(load_source == SOURCE_SA && load_addr == '0)) != resp_fire) begin
-        outstanding <= resp_fire ? outstanding - 1'b1 : outstanding + 1'b1;
-      end
       msg_error_valid <= resp_fire && dma_host_wr_resp.error;
     end
   end
 
   always_ff @(posedge clk) begin
-    msg_error_event.unit <= UNIT_HOST;
-    msg_error_event.code <= ST_BUS_ERROR;
-    msg_error_event.ring <= '0;
-    msg_error_event.job  <= '0;
-    msg_error_event.addr <= '0;
+    if (resp_fire) begin
+      msg_error_event.unit <= UNIT_HOST;
+      msg_error_event.code <= ST_BUS_ERROR;
+      msg_error_event.ring <= '0;
+      msg_error_event.job  <= '0;
+      msg_error_event.addr <= open_addr;
+    end
   end
 
 endmodule

@@ -74,6 +74,7 @@ class HostEnv:
         self.retire_hold = set()
         self.wr_ready_rate = 0.8
         self.wr_resp_delay = (3, 15)
+        self.bad_msg_addrs = set()
 
         # Host memory and errors
         self.memory = {}
@@ -314,12 +315,13 @@ class HostEnv:
             addr = self.wr_cmds.popleft()
             word = self.wr_words.popleft()
             self.messages.append((self.cycle, addr, word))
-            self.pending_resps.append(self.cycle + self.rng.randint(*self.wr_resp_delay))
+            due = self.cycle + self.rng.randint(*self.wr_resp_delay)
+            self.pending_resps.append((due, addr in self.bad_msg_addrs))
 
-        if self.resp_driving is None and self.pending_resps and self.pending_resps[0] <= self.cycle:
+        if self.resp_driving is None and self.pending_resps and self.pending_resps[0][0] <= self.cycle:
             self.resp_driving = self.pending_resps.popleft()
         dut.wr_resp_valid.value = int(self.resp_driving is not None)
-        dut.wr_resp_error.value = 0
+        dut.wr_resp_error.value = int(self.resp_driving is not None and self.resp_driving[1])
         if self.resp_driving is not None and int(dut.wr_resp_ready.value):
             self.resp_driving = None
 

@@ -11,6 +11,7 @@ NUM_RINGS = 64
 NUM_JOBS = 256
 ALL_ONES = 0xFFFFFFFF
 
+UNIT_HOST = 0
 UNIT_SCHED = 1
 UNIT_DMA = 2
 ST_BUS_ERROR = 7
@@ -594,6 +595,40 @@ async def descriptor_read_error(dut):
     addr = await env.read(reg("ERR_ADDR_LO")) | (await env.read(reg("ERR_ADDR_HI")) << 32)
     assert addr == bad, f"ERR_ADDR {addr:#x}"
     assert in_flight_field(await env.read(ring_reg(13, "STATUS"))) == 0
+
+
+@cocotb.test()
+async def message_write_error_address(dut):
+    """A ring interrupt message answered with SLVERR is captured as unit host, bus error, with
+    its message address in ERR_ADDR. Messages of another ring are sent before and between
+    the failing ones, with responses 20 to 40 cycles late."""
+    env = HostEnv(dut, seed=15)
+    await env.start()
+    env.wr_resp_delay = (20, 40)
+    good_addr = 0xFEE0_0000_2000
+    bad_addr = 0xFEE0_0007_3004
+    for ring, addr in ((20, good_addr), (21, bad_addr)):
+        await env.setup_ring(ring, size_log2=6, weight=1)
+        await env.write(ring_reg(ring, "IRQ_ADDR_LO"), addr & ALL_ONES)
+        await env.write(ring_reg(ring, "IRQ_ADDR_HI"), addr >> 32)
+        await env.write(ring_reg(ring, "IRQ_CFG"), (1 << 31) | 1)
+    env.bad_msg_addrs.add(bad_addr)
+
+    # Ring 20 first, so the first failed write is not the first one sent
+    await env.post(20, 12)
+    await env.wait_until(lambda: env.messages, 2000, "first message")
+    await env.post(21, 12)
+    await env.wait_until(lambda: env.ring_done(20) and env.ring_done(21), 4000, "traffic")
+    await ClockCycles(dut.clk, 100)
+    addrs = [addr for _, addr, _ in env.messages]
+    assert addrs[0] == good_addr and bad_addr in addrs, f"messages to {[hex(a) for a in addrs]}"
+
+    err_status = await env.read(reg("ERR_STATUS"))
+    assert err_status & 1 and (err_status >> 4) & 0xF == UNIT_HOST, f"ERR_STATUS {err_status:#x}"
+    assert (err_status >> 8) & 0xFF == ST_BUS_ERROR, f"ERR_STATUS {err_status:#x}"
+    assert await env.read(reg("ERR_INFO")) == 0
+    addr = await env.read(reg("ERR_ADDR_LO")) | (await env.read(reg("ERR_ADDR_HI")) << 32)
+    assert addr == bad_addr, f"ERR_ADDR {addr:#x}, failed message to {bad_addr:#x}"
 
 
 @cocotb.test()
