@@ -74,6 +74,7 @@ class HostEnv:
         self.retire_hold = set()
         self.wr_ready_rate = 0.8
         self.wr_resp_delay = (3, 15)
+        self.bad_msg_addrs = set()
 
         # Host memory and errors
         self.memory = {}
@@ -128,9 +129,8 @@ class HostEnv:
                      "slot_valid", "slot_release"):
             getattr(dut, name).value = 0
         for name in ("s_axil_awaddr", "s_axil_wdata", "s_axil_araddr", "rd_data_data",
-                     "rd_data_bytes", "retire_ring", "retire_count", "retire_desc_index",
-                     "sa_irq_sa", "err_valid", "err_unit", "err_code", "err_ring", "err_job",
-                     "err_addr", "slot_ring"):
+                     "rd_data_bytes", "retire_ring", "retire_count", "sa_irq_sa", "err_valid",
+                     "err_unit", "err_code", "err_ring", "err_job", "err_addr", "slot_ring"):
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
 
@@ -279,7 +279,6 @@ class HostEnv:
         dut.retire_valid.value = 1
         dut.retire_ring.value = ring
         dut.retire_count.value = count
-        dut.retire_desc_index.value = group[0]
         dut.retire_cq_error.value = int(cq_error)
         dut.retire_dropped.value = int(dropped)
         model = self.rings[ring]
@@ -316,12 +315,13 @@ class HostEnv:
             addr = self.wr_cmds.popleft()
             word = self.wr_words.popleft()
             self.messages.append((self.cycle, addr, word))
-            self.pending_resps.append(self.cycle + self.rng.randint(*self.wr_resp_delay))
+            due = self.cycle + self.rng.randint(*self.wr_resp_delay)
+            self.pending_resps.append((due, addr in self.bad_msg_addrs))
 
-        if self.resp_driving is None and self.pending_resps and self.pending_resps[0] <= self.cycle:
+        if self.resp_driving is None and self.pending_resps and self.pending_resps[0][0] <= self.cycle:
             self.resp_driving = self.pending_resps.popleft()
         dut.wr_resp_valid.value = int(self.resp_driving is not None)
-        dut.wr_resp_error.value = 0
+        dut.wr_resp_error.value = int(self.resp_driving is not None and self.resp_driving[1])
         if self.resp_driving is not None and int(dut.wr_resp_ready.value):
             self.resp_driving = None
 
