@@ -123,7 +123,8 @@ descriptor), a completion-record write (unit scheduler) and an interrupt message
 failures are reported by the error manager on behalf of the unit named in the field, with
 the job's slot and ring.
 For a completion-record write ``ERR_ADDR`` is the queue entry of the first record that
-was not delivered. ``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
+was not delivered. For an interrupt message write it is the message address, and
+``ERR_INFO`` is 0. ``STATUS.FATAL`` is set when the captured error is a timeout or an uncorrectable memory
 error, and clears with the capture or a soft reset. The error interrupt is sent on each
 capture when ``ERR_IRQ_ADDR`` is not 0. An SA interrupt is dropped while
 ``SA_IRQ_ADDR`` is 0.
@@ -272,8 +273,10 @@ One in the job table is also reported to the first-error capture (unit error man
 ``ERR_INFO`` job and ``ERR_ADDR`` the slot). The word is left as it is, and each later
 pass reports it again until the slot is next written. A job whose result word is
 uncorrectable completes with uncorrectable memory error. A job whose descriptor word is
-uncorrectable has no trustworthy completion-queue address, so its record is not written
-and its ring halts as for a failed completion-record write.
+uncorrectable has no trustworthy completion-queue address, so its record is not written,
+nor those of the done jobs ahead of it in the same completion-queue write, and its ring
+halts as for a failed completion-record write. The retirement reports it with unit
+scheduler, uncorrectable memory error, the job and its ring, and ``ERR_ADDR`` 0.
 
 A slot's reorder link word holds the slot of the next job of its ring and whether that
 job's completion-queue entry follows. It is written when the next job arrives, and it is
@@ -550,7 +553,8 @@ record, the block writes the 4-byte ``IRQ_DATA`` to ``IRQ_ADDR`` on the memory p
 clears the count. Under continuous load a ring sends at most one interrupt per threshold
 records. A new threshold is compared from the next record counted. A new ``IRQ_TIMER``
 value applies from the next first counted record, so a timer that is already running
-keeps the value it started with.
+keeps the value it started with. A message write that fails is not sent again and is
+captured as described under Global registers.
 
 Ring commands
 ~~~~~~~~~~~~~
