@@ -337,6 +337,20 @@ async def failing_instantiate(bench, stream_fault):
     return int(bench.dut.drbg_host_health_failed.value), int(bench.dut.drbg_host_instantiated.value)
 
 
+def watch_errors(bench):
+    """The sample count at each error report from now on."""
+    errors = []
+
+    async def watch():
+        while True:
+            await RisingEdge(bench.dut.clk)
+            if int(bench.dut.drbg_host_err_valid.value):
+                errors.append(bench.taken)
+
+    cocotb.start_soon(watch())
+    return errors
+
+
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def repetition_count_cutoff(dut):
     cutoff = 21
@@ -353,15 +367,7 @@ async def repetition_count_cutoff(dut):
     # A stuck source fails at exactly the cutoff
     stuck = bench.taken + 50
     bench.entropy[stuck:stuck + 400] = bytes([0x33]) * 400
-    errors = []
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.drbg_host_err_valid.value):
-                errors.append(bench.taken)
-
-    cocotb.start_soon(watch())
+    errors = watch_errors(bench)
     await bench.command(CMD_RESEED)
     await bench.wait_idle()
     assert int(dut.drbg_host_health_failed.value) == 1
@@ -439,15 +445,7 @@ async def startup_failure_holds(bench, failing_sample):
     """An instantiate whose start-up samples fail on failing_sample stops there and stays failed
     until software writes another instantiate, which then runs from the next sample."""
     dut = bench.dut
-    errors = []
-
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.drbg_host_err_valid.value):
-                errors.append(bench.taken)
-
-    cocotb.start_soon(watch())
+    errors = watch_errors(bench)
     await bench.command(CMD_INSTANTIATE)
     await bench.wait_idle()
     taken = failing_sample + 1
