@@ -417,24 +417,33 @@ last burst of each command leaves an entry that becomes the command's write resp
 once all its B responses have returned.
 
 Round-robin arbiters pick one AR and one AW per cycle. MSG may have 2 bursts outstanding,
-CQ 8 writes, DESC and HDR 6 reads each, the PKA 4, and the other bulk streams (the lanes,
-DRBG) 16. The SA stream may have 8 reads and 8 writes outstanding, so the record reads of
-all eight miss entries overlap, but only 2 reads and 2 writes are its own. Its bursts past
-those (and the MARK writes, which share the SA stream's two) borrow from the bulk share,
-so the port still never exceeds 32, and the lanes lose nothing while the SA cache is not
-missing. The PKA's cap matches its 64-beat read
-buffer, so a key record read leaves the lanes at least 14 of their 18 reads, and at
-target 1, with no PKA jobs, it costs them nothing. DESC and HDR need the extra reads because every ESP
-job costs one read on each, and with many rings of weight 1 a DESC read often carries a
-single descriptor. At 200 cycles of read latency, 2 reads in flight would hold fetch to
-one descriptor per 100 cycles or so, which is half the rate of target 1. CQ needs more
-writes for a similar reason. Once AW has run ahead, a CQ write waits in the W order behind
-up to eight lane bursts, about 140 cycles at target 1, so with 2 writes in flight the
-records fell behind the jobs (one write per 65 cycles against one job per 54) and 60
-of them were still queued when the last packet had been written. With 8, as many as the
-completion writer keeps in flight, each record leaves as soon as its job is done. All bulk
-streams together get what the control caps leave: 18 reads and 20 writes. That caps the total at
-32 reads and 32 writes and keeps a slot free for every control stream.
+CQ 8 writes, DESC and HDR 6 reads each, the SA stream 8 reads and 8 writes, the PKA 4, and
+the other bulk streams (the lanes, DRBG) 16. Each control stream owns part of the port's 32
+reads and 32 writes: DESC, HDR and SA 2 reads each, SA (shared with MARK) and MSG 2 writes
+each, and CQ 8 writes. The bulk streams share the rest, 26 reads and 20 writes, and a
+control stream's bursts past its own borrow from that share. So the port never exceeds 32
+reads and 32 writes, every control stream always finds a slot, and the lanes lose nothing
+while the control streams are quiet. One register counts the reads that hold a slot of the
+share, so the AR request only compares a flop with a constant.
+
+The SA stream's 8 reads let the record reads of all eight miss entries overlap. DESC and
+HDR need several reads because every ESP job costs one read on each, and with many rings
+of weight 1 a DESC read often carries a single descriptor. At 200 cycles of read latency,
+2 reads in flight would hold fetch to one descriptor per 100 cycles or so, which is half
+the rate of target 1. Their extra reads are borrowed rather than reserved because the lanes
+need nearly the whole share for scatter-gather. A 1,400-byte packet in three segments
+costs the lanes about 5.75 reads of 8.5 beats (the SG list, and bursts cut at the segment
+edges). At about 220 cycles from AR to the last R beat, one beat per cycle then takes
+26 reads in flight, and with 18 the lanes get about 0.67 beats per cycle. The PKA's cap
+matches its 64-beat read buffer, so a key record read leaves the lanes at least 22 of
+their 26 reads, and at target 1, with no PKA jobs, it costs them nothing.
+
+CQ needs more writes than the other control streams. Once AW has run ahead, a CQ write
+waits in the W order behind up to eight lane bursts, about 140 cycles at target 1, so with
+2 writes in flight the records fell behind the jobs (one write per 65 cycles against one
+job per 54) and 60 of them were still queued when the last packet had been written. With
+8, as many as the completion writer keeps in flight, each record leaves as soon as its job
+is done.
 
 The SA read buffer holds 128 beats, because a read burst reserves its space before it is
 issued. Eight fill reads of 11 beats need 88.

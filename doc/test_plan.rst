@@ -38,9 +38,13 @@ Testbench                   What it covers
 ``dv/unit/dma``             SG layouts, lengths from 1 byte to 64 KB, every alignment, 4 KB
                             crossings, interleaved slots on one stream, SLVERR and DECERR on first,
                             middle and last beats, short SG lists, soft reset and ``rst_n`` in
-                            mid-transfer, throughput with 200-cycle read latency and 10% drops,
-                            a read burst and a B held past the watchdog limit (one timeout for
-                            the owning job, the next job clean, the late response dropped)
+                            mid-transfer, DESC, HDR and SA reads past their own slots beside
+                            lane reads that fill the bulk share (and a DESC read granted in the
+                            cycle one returns), throughput with 200-cycle read latency and 10%
+                            drops (flat reads and 1,400-byte 3-segment SG reads at 0.85 beats
+                            per cycle or more), a read burst and a B held past the watchdog
+                            limit (one timeout for the owning job, the next job clean, the late
+                            response dropped)
 ``dv/unit/aes``             GCM at every key size against ``AESGCM``, inbound tag compare, CBC
                             blocks, back-to-back keys, random back-pressure, throughput. CTR
                             blocks on the HMAC port, offered every cycle beside a GCM

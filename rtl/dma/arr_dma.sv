@@ -213,7 +213,7 @@ module arr_dma
 
   // Bulk streams share what the control streams leave
   logic [NUM_STREAMS-1:0] bulk;
-  logic [OUTSTANDING_W-1:0] rd_bulk_count;
+  logic [OUTSTANDING_W-1:0] rd_pool_count;
   logic [OUTSTANDING_W-1:0] wr_bulk_count;
   logic rd_bulk_ok;
   logic wr_bulk_ok;
@@ -224,24 +224,28 @@ module arr_dma
     end
   end
 
-  // SA and MARK bursts past the CONTROL_CAP they share count against the bulk share
+  // DESC, HDR and SA own CONTROL_CAP reads each, and their reads past those count against
+  // the bulk share. SA and MARK bursts past the CONTROL_CAP writes they share do the same.
+  logic [OUTSTANDING_W-1:0] rd_desc_count;
+  logic [OUTSTANDING_W-1:0] rd_hdr_count;
   logic [OUTSTANDING_W-1:0] rd_sa_count;
   logic [OUTSTANDING_W-1:0] wr_sa_count;
-  logic [OUTSTANDING_W-1:0] rd_sa_borrowed;
   logic [OUTSTANDING_W-1:0] wr_sa_borrowed;
   logic [  NUM_STREAMS-1:0] rd_pooled;
   logic [  NUM_STREAMS-1:0] wr_pooled;
 
-  assign rd_sa_borrowed = (rd_sa_count > OUTSTANDING_W'(CONTROL_CAP)) ?
-      rd_sa_count - OUTSTANDING_W'(CONTROL_CAP) : '0;
+  // Every read that holds a slot of the bulk share is counted in one register, so the AR
+  // request compares a flop with a constant and gets no adder for the borrowed reads
   assign wr_sa_borrowed = (wr_sa_count > OUTSTANDING_W'(CONTROL_CAP)) ?
       wr_sa_count - OUTSTANDING_W'(CONTROL_CAP) : '0;
-  assign rd_bulk_ok = rd_bulk_count + rd_sa_borrowed < OUTSTANDING_W'(READ_BULK_LIMIT);
+  assign rd_bulk_ok = rd_pool_count < OUTSTANDING_W'(READ_BULK_LIMIT);
   assign wr_bulk_ok = wr_bulk_count + wr_sa_borrowed < OUTSTANDING_W'(WRITE_BULK_LIMIT);
 
   always_comb begin
     rd_pooled = bulk;
     wr_pooled = bulk;
+    rd_pooled[STREAM_DESC] = (rd_desc_count >= OUTSTANDING_W'(CONTROL_CAP));
+    rd_pooled[STREAM_HDR] = (rd_hdr_count >= OUTSTANDING_W'(CONTROL_CAP));
     rd_pooled[STREAM_SA] = (rd_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
     wr_pooled[STREAM_SA] = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
     wr_pooled[STREAM_MARK] = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
@@ -252,10 +256,10 @@ module arr_dma
   logic [NUM_STREAMS-1:0] ar_winner;
   logic [INDEX_W-1:0] ar_index;
   logic ar_any;
-  logic rd_bulk_issue;
-  logic rd_bulk_done;
-  logic rd_sa_issue;
-  logic rd_sa_done;
+  logic [NUM_STREAMS-1:0] rd_returned;
+  logic [NUM_STREAMS-1:0] rd_freed;
+  logic rd_pool_issue;
+  logic rd_pool_done;
 
   assign ar_request = ar_valid & ~ar_block & ~(rd_pooled &{NUM_STREAMS{!rd_bulk_ok}});
 
@@ -274,10 +278,23 @@ module arr_dma
   assign ar_in_valid = ar_any;
   assign ar_in = ar[ar_index];
   assign ar_grant = ar_winner & {NUM_STREAMS{ar_in_ready}};
-  assign rd_bulk_issue = ar_any && ar_in_ready && bulk[ar_index];
-  assign rd_bulk_done = axi_r_valid && axi_r.last && bulk[axi_r.id];
-  assign rd_sa_issue = ar_any && ar_in_ready && (ar_index == INDEX_W'(STREAM_SA));
-  assign rd_sa_done = axi_r_valid && axi_r.last && (axi_r.id == AXI_ID_W'(STREAM_SA));
+  assign rd_returned = (axi_r_valid && axi_r.last) ? NUM_STREAMS'(1) << axi_r.id : '0;
+
+  // A returned DESC, HDR or SA read frees a bulk slot while its stream holds more than its
+  // own reads, counting a read of the stream granted in the same cycle
+  function automatic logic past_own(logic [OUTSTANDING_W-1:0] count, logic granted);
+    return count > OUTSTANDING_W'(CONTROL_CAP) || (count == OUTSTANDING_W'(CONTROL_CAP) && granted);
+  endfunction
+
+  always_comb begin
+    rd_freed = bulk;
+    rd_freed[STREAM_DESC] = past_own(rd_desc_count, ar_grant[STREAM_DESC]);
+    rd_freed[STREAM_HDR] = past_own(rd_hdr_count, ar_grant[STREAM_HDR]);
+    rd_freed[STREAM_SA] = past_own(rd_sa_count, ar_grant[STREAM_SA]);
+  end
+
+  assign rd_pool_issue = |(ar_grant & rd_pooled);
+  assign rd_pool_done  = |(rd_returned & rd_freed);
 
   // AW arbitration
   logic [NUM_STREAMS-1:0] aw_request;
@@ -363,19 +380,27 @@ module arr_dma
 
   always_ff @(posedge clk or negedge core_reset_n) begin
     if (!core_reset_n) begin
-      rd_bulk_count <= '0;
+      rd_pool_count <= '0;
       wr_bulk_count <= '0;
+      rd_desc_count <= '0;
+      rd_hdr_count  <= '0;
       rd_sa_count   <= '0;
       wr_sa_count   <= '0;
     end else begin
-      if (rd_sa_issue != rd_sa_done) begin
-        rd_sa_count <= rd_sa_done ? rd_sa_count - 1'b1 : rd_sa_count + 1'b1;
+      if (ar_grant[STREAM_DESC] != rd_returned[STREAM_DESC]) begin
+        rd_desc_count <= rd_returned[STREAM_DESC] ? rd_desc_count - 1'b1 : rd_desc_count + 1'b1;
+      end
+      if (ar_grant[STREAM_HDR] != rd_returned[STREAM_HDR]) begin
+        rd_hdr_count <= rd_returned[STREAM_HDR] ? rd_hdr_count - 1'b1 : rd_hdr_count + 1'b1;
+      end
+      if (ar_grant[STREAM_SA] != rd_returned[STREAM_SA]) begin
+        rd_sa_count <= rd_returned[STREAM_SA] ? rd_sa_count - 1'b1 : rd_sa_count + 1'b1;
       end
       if (wr_sa_issue != wr_sa_done) begin
         wr_sa_count <= wr_sa_done ? wr_sa_count - 1'b1 : wr_sa_count + 1'b1;
       end
-      if (rd_bulk_issue != rd_bulk_done) begin
-        rd_bulk_count <= rd_bulk_done ? rd_bulk_count - 1'b1 : rd_bulk_count + 1'b1;
+      if (rd_pool_issue != rd_pool_done) begin
+        rd_pool_count <= rd_pool_done ? rd_pool_count - 1'b1 : rd_pool_count + 1'b1;
       end
       if (wr_bulk_issue != wr_bulk_done) begin
         wr_bulk_count <= wr_bulk_done ? wr_bulk_count - 1'b1 : wr_bulk_count + 1'b1;

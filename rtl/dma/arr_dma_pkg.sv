@@ -18,11 +18,14 @@ package arr_dma_pkg;
   localparam int unsigned BULK_CAP = 16;
   localparam int unsigned PKA_CAP = 4;
 
-  // Bulk streams share what the control streams' caps leave of the 32 reads and 32 writes,
-  // so a control stream always finds a slot. The PKA's cap matches its 64-beat read buffer,
-  // so a key record read leaves the lanes at least 14 of their reads. DESC and HDR need several reads in flight,
-  // because each job costs one read on both and the memory latency is 200 cycles, while
-  // the weighted fetch of many rings often reads a single descriptor per burst.
+  // Bulk streams share what the control streams' own slots leave of the 32 reads and 32
+  // writes, so a control stream always finds a slot. The PKA's cap matches its 64-beat read
+  // buffer, so a key record read leaves the lanes at least 22 of their 26 reads. DESC and
+  // HDR need several reads in flight, because each job costs one read on both and the
+  // memory latency is 200 cycles, while the weighted fetch of many rings often reads a
+  // single descriptor per burst. They own CONTROL_CAP reads each and borrow the rest from
+  // the bulk share. Reserving all of them would leave the lanes 18 reads, which cannot
+  // cover the latency with the short bursts of SG segments.
   // A CQ write waits in the W order behind the lane bursts already granted (about 140
   // cycles at target 1 load), so CQ gets as many writes as the completion writer keeps in
   // flight. With two, records fell behind the jobs and queued up at the end of a run.
@@ -32,7 +35,7 @@ package arr_dma_pkg;
   // whenever the SA cache is not missing. The SA cache's open marks have an AXI ID of
   // their own (MARK), so they never wait for write-back responses, and MARK shares the
   // SA stream's writes.
-  localparam int unsigned READ_BULK_LIMIT = 32 - DESC_CAP - CONTROL_CAP - HDR_CAP;
+  localparam int unsigned READ_BULK_LIMIT = 32 - 3 * CONTROL_CAP;
   localparam int unsigned WRITE_BULK_LIMIT = 32 - 2 * CONTROL_CAP - CQ_CAP;
   localparam int unsigned WRITE_ORDER_DEPTH = 32;
   localparam int unsigned RESP_DEPTH = 4;

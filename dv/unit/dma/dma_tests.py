@@ -14,9 +14,12 @@ from dma_model import (
     SG_STREAMS,
     SLVERR,
     STREAM_CQ,
+    STREAM_DESC,
+    STREAM_HDR,
     STREAM_LANE0,
     STREAM_LANE1,
     STREAM_LANE2,
+    STREAM_LANE3,
     STREAM_SA,
     WRITE_STREAMS,
     AxiMemoryModel,
@@ -273,6 +276,51 @@ async def read_streams_random(dut):
         commands = read_plan(bench, stream, count, limit, stream in SG_STREAMS)
         tasks.append(cocotb.start_soon(check_reads(bench, stream, commands)))
     await Combine(*tasks)
+    assert not bench.errors
+
+
+@cocotb.test()
+async def control_reads_beside_bulk(dut):
+    """DESC, HDR and SA reads past their own slots, alone and beside lane reads that fill the
+    bulk share."""
+    bench = Bench(dut, seed=14, drop=0.0)
+    bench.fill(READ_BASE, READ_SPAN)
+    await bench.start()
+    streams = bench.streams
+    memory = bench.model.memory
+
+    async def spaced_reads(addresses, gap):
+        for index, addr in enumerate(addresses):
+            if index == 2:
+                await ClockCycles(dut.clk, gap)
+            await streams.send_cmd("rd", STREAM_DESC, (index, 0, 0, addr, 0, 32))
+
+    # Two DESC reads, and a third after a gap. One gap of the sweep grants the third in the
+    # cycle the first returns, while the stream holds just its own two reads.
+    for gap in range(180, 230):
+        addresses = [READ_BASE + 0x1000 * gap + 64 * index for index in range(3)]
+        task = cocotb.start_soon(spaced_reads(addresses, gap))
+        beats = await streams.receive_beats(STREAM_DESC, 3)
+        await task
+        assert [beat["data"] for beat in beats] == [memory.read(addr, 32) for addr in addresses]
+
+    # Short control reads beside SG and flat lane reads
+    rng = bench.rng
+    reads = {}
+    for stream in (STREAM_DESC, STREAM_HDR, STREAM_SA):
+        reads[stream] = [
+            (job, 0, 0, READ_BASE + rng.randrange(READ_SPAN - 0x1000), 0, rng.randint(1, 96))
+            for job in range(80)
+        ]
+    for stream in (STREAM_LANE0, STREAM_LANE1):
+        reads[stream] = []
+        for job in range(40):
+            base = READ_BASE + rng.randrange(READ_SPAN - 0x1000)
+            segments = [(base + 7, 500), (base + 0x600 + 3, 600), (base + 0xD00 + 30, 300)]
+            reads[stream].append((job, 0, 3, bench.make_sg(segments), 0, 1400))
+    for stream in (STREAM_LANE2, STREAM_LANE3):
+        reads[stream] = [(job, 0, 0, READ_BASE + job * 0x8000, 0, 16384) for job in range(4)]
+    await Combine(*[bench.spawn(check_reads(bench, s, reads[s], stall=0.0)) for s in reads])
     assert not bench.errors
 
 
@@ -685,6 +733,13 @@ async def throughput(dut):
             100 * write_share,
         )
         assert read_rate >= 0.85, f"R {read_rate:.3f} beats/cycle"
+
+        # A packet here costs about 5.75 reads of 8.5 beats (bursts cut at the segment edges,
+        # and its SG list). The 26 reads of the bulk share, each about 220 cycles from AR to
+        # last R beat, keep 26 * 8.5 / 220 = 1.0 beat per cycle in flight, so the port bounds
+        # the rate, less about 5% for the first list fetch. We ask for 0.85, which a share of
+        # 18 reads (about 0.7) misses.
+        assert sg_rate >= 0.85, f"R {sg_rate:.3f} beats/cycle with SG"
 
         assert write_share >= 0.97 or drop == 0.0, f"W on {write_share:.3f} of ready cycles"
 
