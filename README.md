@@ -150,7 +150,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | NULL and CTR jobs on two rings behind 24 `IV_DRBG` jobs whose reseed gets no entropy | all complete with success within the entropy bound plus their usual latency (2,040 cycles for the pair with a working source) | `make test` (`top_spec_cbc.iv_drbg_entropy_stall`) |
 | DRBG random-word port, one consumer taking every word | 0.702 bytes per cycle (877 words in 20,000 cycles; the unit test asserts above 0.5) | `make test` (`dv/unit/drbg`, `random_port_rate`) |
 | DMA read, LANE0 and LANE1, flat 32 KB commands, 0% and 10% drops | 0.997 beats per cycle | `make test` (`dv/unit/dma`) |
-| DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle on an earlier tree, 0.666 / 0.661 logged on this one (see Known issues) | `make test` (`dv/unit/dma`) |
+| DMA read, 1,400-byte 3-segment SG, 0% / 10% drops | 0.905 / 0.899 beats per cycle (the unit test asserts 0.85) | `make test` (`dv/unit/dma`) |
 | DMA write, 0% / 10% drops | 0.993 / 0.893 beats per cycle | `make test` (`dv/unit/dma`) |
 | DMA write, W-ready cycles that carry a beat | 99.3% | `make test` (`dv/unit/dma`) |
 | Descriptor fetch | 0.50 descriptors per cycle | `make test` (`dv/unit/host`) |
@@ -261,7 +261,6 @@ Features not built, targets missed and checks not run:
 - Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` was stopped after about 35 minutes in ABC on `arr_sa_lookup` (`make synth UNIT=arr_sa FLOW_TARGET=1_synth`), so its request queue change is not confirmed, `arr_chacha_lane` was stopped after more than 30 minutes of ABC on `arr_chacha_poly_mul`, `arr_aes_lane` (so also `arr_aes_ghash`, −4 ps on an input in its last run) was not run, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka`, `arr_dma` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
 - CI misses its 25-minute aim on eight cores by 49 s. Figures from `.ci/run` on fresh clones of this tree with an empty HOME (cold C++ cache): on two CPUs (`taskset -c 0,1`) 4,038 s, that is build 731 s (1,416 CPU-s), `make test` 2,400 s (4,770 CPU-s, 314 passed) and mutants 888 s (1,726 CPU-s, 92 rows: 88 killed, 2 equivalent, 2 waived), within the 75-minute aim. On six CPUs (`taskset -c 2-7`, beside the two-CPU run) 1,637 s: build 289 s, `make test` 841 s (4,933 CPU-s), mutants 489 s (2,101 CPU-s), over the 25-minute aim for eight. On all eight CPUs, run afterwards (a synthesis timing report finished on one CPU in its first minute or two), 1,549 s (25 min 49 s): build 327 s (1,666 CPU-s), `make test` 753 s (5,153 CPU-s, 314 passed) and mutants 449 s (2,249 CPU-s), which misses the 25-minute aim by 49 s; the longest unit cases set the test stage's end on eight workers. Before this build's changes, main took 6,622 s on the same two CPUs (build 920 s, `make test` 3,250 s with 6,240 CPU-s, mutants 2,434 s with 4,642 CPU-s) on a machine at a load of 30 to 40, and 1,837 s on the CI machine's eight. Most of the time is now in the unit testbenches (the DMA 204 s, the ESP NULL rate run 179 s, `test_sa_recovery` 168 s and `test_pka_rsa` 158 s on six CPUs), target 3 (174 s) and target 4 (172 s), and the slowest mutant row is m70 (226 s, on `ecdsa_sign_p256`).
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
-- The DMA unit test logs 0.666 / 0.661 read beats per cycle for 1,400-byte 3-segment scatter-gather at 0% / 10% ready drops on this tree, where Measured results gives 0.905 / 0.899 from an earlier tree, and a W-ready share of 99.2% / 99.4%. Only the flat read rate and the W-ready share are asserted, so the drop was not caught, and its cause has not been found.
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.
 - A job whose key or HMAC state read is uncorrectable writes nothing, but it still reads its payload, because that read is issued before the key read. An outbound one keeps the sequence number and counts it took at dispatch, so the SA's numbers have a gap (the SA is poisoned) and its record's `info` is that number.
