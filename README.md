@@ -279,7 +279,7 @@ Weaknesses found and left:
 - The scrubber reads an SA tag and poison word only in a cycle in which the lookup has no request, so under lookup traffic without a pause that read waits, and with it the job table's scrubbing, which takes turns with it. No bound has been shown.
 - A job whose result word fails its check is recorded as uncorrectable but stays counted under its engine's status.
 - The inbound commit takes one job of an SA every two cycles. Its tail table is a 1,024 x 8 RAM read when a link arrives and written a cycle later, with a 256 x 10 flop SA entry per job telling a live tail from a stale one, and it picks ready jobs with a 256-wide round-robin arbiter. None of it has been timed.
-- Mutant rows m21 (a neighbour-signal swap that closes a combinational loop) and m101 (the reset value of the host core's register response valid, which the register port reads only with an access pending, and none can be pending then) are waived with their reasons in the table. m101 is not proven: `dv/mutants/equiv.py m101 -G NUM_RINGS=4` timed out in eqy's partition step and `--engine induct` left 2 unproven cells. Row m39, waived before, left with its line when the commit's tail table moved into a RAM. Rows m104 and m106 stop the AES pass's intake, and their kill comes from the ESP testbench's hang guard of 40,000 cycles. Row m88 left the table because its line went: it moved the HMAC AES pass's result-queue limit, which never stopped a block that the pass queue's own room check let through, so that check was removed and the checker now asserts that the result queue never overfills.
+- Mutant rows m21 (a neighbour-signal swap that closes a combinational loop) and m101 (the reset value of the host core's register response valid, which the register port reads only with an access pending, and none can be pending then) are waived with their reasons in the table. m101 is not proven: `dv/mutants/equiv.py m101 -G NUM_RINGS=4` timed out in eqy's partition step and `--engine induct` left 2 unproven cells. Row m39, waived before, left with its line when the commit's tail table moved into a RAM. Rows m104 and m106 stop the AES pass's intake, and their kill comes from the ESP testbench's hang guard of 40,000 cycles. Row m06 left the table because its line went, when the completion writer stopped carrying a descriptor index, which the host unit now counts itself. Row m88 left the table because its line went: it moved the HMAC AES pass's result-queue limit, which never stopped a block that the pass queue's own room check let through, so that check was removed and the checker now asserts that the result queue never overfills.
 - Each ChaCha20-Poly1305 packet's sixth Poly1305 block waits about 15 cycles for its r^5, which is hidden at 1,400 bytes but not measured at other lengths. The ESP unit testbench has no ChaCha20-Poly1305 lane model, so the ChaCha framer pair is exercised only at the top level. The build with `CHACHA_EN=0` keeps the DMA's 256-beat LANE2 read buffer and the ESP engine's ChaCha class queues.
 - ECC jobs are long: a P-256 sign job takes 824,182 cycles and a verify 1,570,465 on the PKA unit. A ladder step is about 2,300 cycles, half of it in seven product pairs and half in adder passes, because every product is followed by an adder pass that brings it below p. The specification sets no ECC figure.
 - The on-curve check of a computed point is reached in the unit tests only through `EC_TO_AFFINE` with the point at infinity, because a correct core never computes an off-curve point and no test injects a fault into the operand memory during a job.
