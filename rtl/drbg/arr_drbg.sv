@@ -162,10 +162,7 @@ module arr_drbg
   // Health tests see every accepted sample
   assign sample_fire = entropy_valid && entropy_ready;
   assign startup_active = (startup_left_q != '0);
-  // The reset gates ready as well. A simulation from random state can start with the reset
-  // synchronizer already low, so the flops see no reset edge and clear only at the first clock
-  // edge, and without the gate the port could show a random ready at that edge.
-  assign entropy_ready = rst_n && !health_failed && (startup_active || core_sample_ready);
+  assign entropy_ready = !health_failed && (startup_active || core_sample_ready);
 
   // A source that stops sending fails no health test, so a wait of 2^STARVE_W - 1 cycles
   // turns the random port to fault words until the next sample is taken

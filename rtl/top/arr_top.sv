@@ -840,11 +840,13 @@ module arr_top
   end
 
   // DRBG
+  logic drbg_entropy_ready;
+
   arr_drbg drbg (
       .clk                      (clk),
       .rst_n                    (core_rst_n),
       .entropy_valid            (entropy_valid),
-      .entropy_ready            (entropy_ready),
+      .entropy_ready            (drbg_entropy_ready),
       .entropy_data             (entropy_data),
       .host_drbg_cmd_valid      (host_drbg_cmd_valid),
       .host_drbg_cmd            (host_drbg_cmd),
@@ -878,6 +880,11 @@ module arr_top
       .drbg_host_err_valid      (unit_host_err_valid[ERR_SRC_DRBG]),
       .drbg_host_err            (unit_host_err[ERR_SRC_DRBG])
   );
+
+  // Gate ready with the DRBG's reset here and not in the unit, because a reset reaching a
+  // unit's output is a port-to-port path. A model from random state can start with the
+  // synchronizer low, and the DRBG's flops then clear only at the first clock edge.
+  assign entropy_ready = drbg_entropy_ready && core_rst_n;
 
   // Random words, one buffer per consumer
   arr_drbg_rand_arb #(
