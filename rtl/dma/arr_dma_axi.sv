@@ -9,6 +9,7 @@ module arr_dma_axi
     input logic clk,
     input logic rst_n,
     input logic core_rst_n,
+    input logic host_core_reset,
 
     // Core side
     input  logic        ar_in_valid,
@@ -54,11 +55,11 @@ module arr_dma_axi
   localparam int unsigned W_QUEUE_DEPTH = 4;
   localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
 
+  // host_core_reset rises a cycle before core_rst_n falls, so drain is already a flop output
+  // in the cycle in which the core's flops clear. That clear is not a timed arc, and drain
+  // masks every intake below from the start of the cycle.
   logic drain;
-  logic drain_hold;
   logic idle;
-
-  assign drain = drain_hold || !core_rst_n;
 
   // Address slices
   logic ar_slice_ready;
@@ -224,7 +225,7 @@ module arr_dma_axi
       b_out_valid <= 1'b0;
       rd_outstanding <= '0;
       wr_outstanding <= '0;
-      drain_hold <= 1'b1;
+      drain <= 1'b1;
       host_idle <= 1'b0;
     end else begin
       m_r_ready   <= !r_stall || drain;
@@ -237,8 +238,8 @@ module arr_dma_axi
       if ((m_aw_valid && m_aw_ready) != b_taken) begin
         wr_outstanding <= b_taken ? wr_outstanding - 1'b1 : wr_outstanding + 1'b1;
       end
-      drain_hold <= !core_rst_n || (drain_hold && !idle);
-      host_idle  <= idle;
+      drain <= host_core_reset || !core_rst_n || (drain && !idle);
+      host_idle <= idle;
     end
   end
 

@@ -5,6 +5,7 @@ module arr_dma_checker
     input logic                           clk,
     input logic                           rst_n,
     input logic                           core_rst_n,
+    input logic                           host_core_reset,
     input logic         [NUM_STREAMS-1:0] rd_data_valid,
     input dma_rd_beat_t [NUM_STREAMS-1:0] rd_data,
     input logic                           dma_host_idle
@@ -17,18 +18,24 @@ module arr_dma_checker
         && (rd_data[stream].last || rd_data[stream].bytes == 6'd32));
   end
 
+  // The front end's drain needs this cycle of notice
+  assert_soft_reset_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(core_rst_n) |-> $past(host_core_reset));
+
   assert_idle_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !dma_host_idle);
 
 endmodule
 
 bind arr_dma arr_dma_checker dma_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .core_rst_n   (core_rst_n),
-    .rd_data_valid(rd_data_valid),
-    .rd_data      (rd_data),
-    .dma_host_idle(dma_host_idle)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .core_rst_n     (core_rst_n),
+    .host_core_reset(host_core_reset),
+    .rd_data_valid  (rd_data_valid),
+    .rd_data        (rd_data),
+    .dma_host_idle  (dma_host_idle)
 );
 
 // Stream ports, quiet while either reset is asserted

@@ -94,6 +94,7 @@ module arr_top
   logic core_rst_n_raw;
   logic core_rst_n;
   logic host_core_reset;
+  logic host_core_reset_d1;
   logic dma_host_idle;
 
   arr_reset_sync block_reset_sync (
@@ -102,7 +103,17 @@ module arr_top
       .rst_n_out(rst_n_sync)
   );
 
-  assign core_rst_n_raw = rst_n_sync && !host_core_reset;
+  // The soft reset clears the core a cycle after the DMA front end sees host_core_reset, so
+  // the front end already masks its intakes from a flop when the core's flops clear
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      host_core_reset_d1 <= 1'b0;
+    end else begin
+      host_core_reset_d1 <= host_core_reset;
+    end
+  end
+
+  assign core_rst_n_raw = rst_n_sync && !host_core_reset_d1;
 
   arr_reset_sync core_reset_sync (
       .clk      (clk),
@@ -989,46 +1000,47 @@ module arr_top
 
   // DMA
   arr_dma dma (
-      .clk          (clk),
-      .rst_n        (rst_n_sync),
-      .core_rst_n   (core_rst_n),
-      .rd_cmd_valid (rd_cmd_valid),
-      .rd_cmd_ready (rd_cmd_ready),
-      .rd_cmd       (rd_cmd),
-      .rd_data_valid(rd_data_valid),
-      .rd_data_ready(rd_data_ready),
-      .rd_data      (rd_data),
-      .wr_cmd_valid (wr_cmd_valid),
-      .wr_cmd_ready (wr_cmd_ready),
-      .wr_cmd       (wr_cmd),
-      .wr_data_valid(wr_data_valid),
-      .wr_data_ready(wr_data_ready),
-      .wr_data      (wr_data),
-      .wr_resp_valid(wr_resp_valid),
-      .wr_resp_ready(wr_resp_ready),
-      .wr_resp      (wr_resp),
-      .m_aw_valid   (dma_aw_valid),
-      .m_aw_ready   (dma_aw_ready),
-      .m_aw         (dma_aw),
-      .m_w_valid    (dma_w_valid),
-      .m_w_ready    (dma_w_ready),
-      .m_w          (dma_w),
-      .m_b_valid    (dma_b_valid),
-      .m_b_ready    (dma_b_ready),
-      .m_b          (dma_b),
-      .m_ar_valid   (dma_ar_valid),
-      .m_ar_ready   (dma_ar_ready),
-      .m_ar         (dma_ar),
-      .m_r_valid    (dma_r_valid),
-      .m_r_ready    (dma_r_ready),
-      .m_r          (dma_r),
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .core_rst_n           (core_rst_n),
+      .host_core_reset      (host_core_reset),
+      .rd_cmd_valid         (rd_cmd_valid),
+      .rd_cmd_ready         (rd_cmd_ready),
+      .rd_cmd               (rd_cmd),
+      .rd_data_valid        (rd_data_valid),
+      .rd_data_ready        (rd_data_ready),
+      .rd_data              (rd_data),
+      .wr_cmd_valid         (wr_cmd_valid),
+      .wr_cmd_ready         (wr_cmd_ready),
+      .wr_cmd               (wr_cmd),
+      .wr_data_valid        (wr_data_valid),
+      .wr_data_ready        (wr_data_ready),
+      .wr_data              (wr_data),
+      .wr_resp_valid        (wr_resp_valid),
+      .wr_resp_ready        (wr_resp_ready),
+      .wr_resp              (wr_resp),
+      .m_aw_valid           (dma_aw_valid),
+      .m_aw_ready           (dma_aw_ready),
+      .m_aw                 (dma_aw),
+      .m_w_valid            (dma_w_valid),
+      .m_w_ready            (dma_w_ready),
+      .m_w                  (dma_w),
+      .m_b_valid            (dma_b_valid),
+      .m_b_ready            (dma_b_ready),
+      .m_b                  (dma_b),
+      .m_ar_valid           (dma_ar_valid),
+      .m_ar_ready           (dma_ar_ready),
+      .m_ar                 (dma_ar),
+      .m_r_valid            (dma_r_valid),
+      .m_r_ready            (dma_r_ready),
+      .m_r                  (dma_r),
       .err_dma_wdog_tick    (err_dma_wdog_tick),
       .err_dma_wdog_limit   (err_dma_wdog_limit),
       .dma_err_timeout_valid(dma_err_timeout_valid),
       .dma_err_timeout_job  (dma_err_timeout_job),
-      .dma_host_idle(dma_host_idle),
-      .dma_host_err_valid(unit_host_err_valid[ERR_SRC_DMA]),
-      .dma_host_err (unit_host_err[ERR_SRC_DMA])
+      .dma_host_idle        (dma_host_idle),
+      .dma_host_err_valid   (unit_host_err_valid[ERR_SRC_DMA]),
+      .dma_host_err         (unit_host_err[ERR_SRC_DMA])
   );
 
   // Memory port slices

@@ -5,6 +5,7 @@ module dma_tb
     input logic clk,
     input logic rst_n,
     input logic core_rst_n,
+    input logic host_core_reset,
 
     input  logic         [NUM_STREAMS-1:0] rd_cmd_valid,
     output logic         [NUM_STREAMS-1:0] rd_cmd_ready,
@@ -76,6 +77,7 @@ module dma_tb
       .clk               (clk),
       .rst_n             (rst_n),
       .core_rst_n        (core_rst_n),
+      .host_core_reset   (host_core_reset),
       .rd_cmd_valid      (rd_cmd_valid),
       .rd_cmd_ready      (rd_cmd_ready),
       .rd_cmd            (rd_cmd),

@@ -51,6 +51,7 @@ class Bench:
         dut.clk.value = 0
         dut.rst_n.value = 1
         dut.core_rst_n.value = 1
+        dut.host_core_reset.value = 0
         dut.err_dma_wdog_tick.value = 0
         dut.err_dma_wdog_limit.value = 0
         self.streams.clear()
@@ -545,6 +546,9 @@ async def soft_reset_round(bench, hold_until_idle):
         await RisingEdge(dut.clk)
     assert model.ar_queue or model.r_burst, "no read in flight at the soft reset"
     assert model.aw_queue, "no write burst owes beats at the soft reset"
+    # As in arr_top, the front end sees host_core_reset a cycle before the core clears
+    dut.host_core_reset.value = 1
+    await RisingEdge(dut.clk)
     dut.core_rst_n.value = 0
     bench.cancel_all()
     bench.streams.clear()
@@ -561,6 +565,7 @@ async def soft_reset_round(bench, hold_until_idle):
             assert waited < 20000, "front end never idle in soft reset"
     else:
         await ClockCycles(dut.clk, 3)
+    dut.host_core_reset.value = 0
     dut.core_rst_n.value = 1
 
     # Fresh traffic from the first cycle after the reset
