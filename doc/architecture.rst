@@ -2038,6 +2038,19 @@ reset with the core. While the sequencer runs, register accesses other than ``CT
 ``STATUS`` are answered with 0 and writes are dropped. ``STATUS.SOFT_RESET_BUSY`` reads
 1 until the sequencer is back in ``SOFT_IDLE``.
 
+``arr_top`` passes ``host_core_reset`` through one flop before the core reset
+synchronizer, so a soft reset clears the core a cycle after ``host_core_reset`` rises.
+``arr_dma_axi`` takes ``host_core_reset`` straight into its ``drain`` flop, so ``drain`` is
+already high in the cycle in which the core's flops clear. The clear reaches those flops
+partway through the cycle on an arc that is not timed, and the front end may sample their
+outputs half cleared. ``drain`` masks the valids into the AR and AW slices and the W order
+queue, stops the write buffer reads and raises the R and B readies. The slices may still
+load a half-cleared ``ar_in`` or ``aw_in`` into an empty output register, but only with
+the valid low, and the W beats come from the write buffer RAM, which has no reset. A
+burst length therefore never enters the AW slice without its W order entry, or the other
+way round. ``arr_dma_checker`` asserts that ``core_rst_n`` falls only after a cycle of
+``host_core_reset``, except in a reset by ``rst_n``.
+
 In two-state simulation from a random initial state, an asynchronous reset whose net
 powers up low has no falling edge, so the flops behind it keep their random values until
 the first clock edge in reset. ``arr_top_checker`` holds every assertion off until a clock
@@ -2503,12 +2516,27 @@ Synthesis and timing
 
 Each unit is synthesized and timed alone with ``make synth UNIT=<unit>``, which runs the
 OpenROAD flow on ASAP7 with ``syn/config.mk`` and ``syn/constraint.sdc`` and prints the
-worst setup slack at the slow corner for four path groups: internal paths, paths from
-inputs, paths to outputs and port-to-port paths. The clock is 2,083 ps. Every data port
-has a maximum delay of 60% of the period outside the unit, because unit outputs come from
-flops, so a port-to-port path cannot pass and an input or output path has 833 ps inside.
-``FLOW_TARGET=1_synth`` stops after synthesis, and ``NUM_CORES`` limits the flow's
-threads. Memories over 4,096 bits are built from macros as described under Memories.
+worst setup slack at the slow corner for five path groups: internal paths, paths from
+inputs, paths to outputs, port-to-port paths and data uses of the resets
+(``reset_data``). The clock is 2,083 ps. Every data port has a maximum delay of 60% of
+the period outside the unit, because unit outputs come from flops, so a port-to-port path
+cannot pass and an input or output path has 833 ps inside. ``FLOW_TARGET=1_synth`` stops
+after synthesis, and ``NUM_CORES`` limits the flow's threads. Memories over 4,096 bits
+are built from macros as described under Memories.
+
+A unit's ``rst_n`` and ``core_rst_n`` come from the flops of the reset synchronizers in
+``arr_top``, so they get the same input delays as the data inputs. This times recovery and
+removal at every flop with an asynchronous reset, and also the places where a reset is
+read as data (the ``drain`` flop of ``arr_dma_axi``, ``core_up`` in ``arr_host_axil`` and
+the AND of the two resets in ``arr_dma``). The one exception is a false path from the
+``rst_n`` pad of ``arr_top``, which is asynchronous. Through the AND at the output of
+``arr_reset_sync`` the pad asserts every reset at once, while the release comes from the
+synchronizer's last flop and is timed. ``syn/slack.tcl`` prints recovery and removal on
+lines of their own. The flow first buffers the reset nets in the placement resize step
+(``3_4_place_resized``), so at earlier stages those two lines come from unbuffered nets
+and are marked as not meaningful. A reset that reaches an output port makes a port-to-port
+path, which cannot pass, so the DRBG's ``entropy_ready`` is gated with ``core_rst_n`` in
+``arr_top`` and not inside the unit.
 
 Iterative AES core
 ~~~~~~~~~~~~~~~~~~
