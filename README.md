@@ -195,7 +195,7 @@ Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`.
 
 ## Synthesis and timing
 
-`make synth UNIT=<unit>` takes one unit through the OpenROAD flow on ASAP7 and stops after the floorplan step's timing repair (`2_1_floorplan`). It then prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget alone, and such a path is judged at the level that contains both ends. Only data pins are timed before placement, because resets are not yet buffered.
+`make synth UNIT=<unit>` takes one unit through the OpenROAD flow on ASAP7 and stops after the floorplan step's timing repair (`2_1_floorplan`). It then prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget alone, and such a path is judged at the level that contains both ends. A unit's `rst_n` and `core_rst_n` carry the outputs of the reset synchronizers in `arr_top`, so they get the same input delays as the other inputs, and recovery, removal and every path that reads a reset as data are timed. The SDC's one exception is a false path from the `rst_n` pad, applied only when the design is `arr_top`, because the pad asserts every reset at once through the AND at the output of `arr_reset_sync`, while the release comes from the synchronizer's last flop, which stays timed. `syn/slack.tcl` reports the data uses of the two resets as a group of their own (`reset_data`, paths from `rst_n` and `core_rst_n` to data pins and outputs) and prints recovery and removal on separate lines. The flow first buffers the reset nets in the placement resize step (`3_4_place_resized`), so before it those two lines are marked as not meaningful.
 
 ### RAM macros
 
@@ -207,6 +207,11 @@ Every run below is at the slow corner and 480 MHz, with memories over 4,096 bits
 
 | Unit and tree | Cells | Macros | Worst internal path | Worst port path | Printed by |
 |---|---|---|---|---|---|
+| `arr_host`, after the floorplan repair, resets timed | 176,752 | 9 | +130 ps (`retire_s1` to a ring's `irq_left`) | +393 ps on inputs, +313 ps on outputs, `reset_data` +761 ps (`core_rst_n` to the register port's `soft_state`), no port-to-port path | `make synth UNIT=arr_host` (5 minutes) |
+| `arr_host`, placement resize step | 175,379 | 9 | −19 ps (fetch `size_meta` to the rings' `shared_delta_slot`, before the post-placement repair) | +23 ps on inputs, +307 ps on outputs, `reset_data` +426 ps, recovery +232 ps, removal +9 ps | `make synth UNIT=arr_host FLOW_TARGET=3_4_place_resized` |
+| `arr_drbg`, after the floorplan repair, resets timed | 62,840 | 0 | +803 ps (`arr_aes_iter` `key_size_q` to `round_key_q`) | +361 ps on inputs, +319 ps on outputs, no `reset_data` path, no port-to-port path | `make synth UNIT=arr_drbg` (6 minutes) |
+| `arr_drbg`, placement resize step | 60,619 | 0 | +304 ps | +222 ps on inputs, +113 ps on outputs, recovery +524 ps, removal +8 ps | `make synth UNIT=arr_drbg FLOW_TARGET=3_4_place_resized` |
+| `arr_dma`, after the floorplan repair, resets timed, before DESC and HDR reads moved into the bulk share's one count | 930,974 | 124 | +321 ps (a read generator's address to its credit count) | +116 ps on inputs (`wr_data` to a write buffer macro), +538 ps on outputs, `reset_data` +757 ps (`core_rst_n` to the front end's `drain`), no port-to-port path | `make synth UNIT=arr_dma` (30 minutes) |
 | `arr_host`, end of synthesis, with the ring RAMs and a module per ring | 173,562 | 9 | +130 ps (`retire_s1` to a ring's `irq_left`) | +393 ps on inputs, +313 ps on outputs, no port-to-port path | `make synth UNIT=arr_host FLOW_TARGET=1_synth` |
 | `arr_host`, same, before the ring RAMs (1,296 s of ABC became 2,272 s with one flat ring module) | 187,226 | 4 | +241 ps | +347 ps on inputs, +589 ps on outputs | same command, earlier tree |
 | `arr_esp`, end of synthesis, with the job records in RAM FIFOs, the commit tail table in a RAM and the 28 CBC chains | 761,920 | 520 | −709 ps (the AES pass's window `head` through the done-bit select and the chain pick to the text RAM's `raddr_in`, as in `arr_esp_hmac_aes` below) | −846 ps port to port (`lane_esp_hmac_ready` to `esp_lane_hmac_valid`, the lanes' HMAC port handshake, which closes only at `arr_top`) | `make synth UNIT=arr_esp FLOW_TARGET=1_synth` (35 minutes) |
@@ -223,7 +228,7 @@ Every run below is at the slow corner and 480 MHz, with memories over 4,096 bits
 | `arr_aes_iter` with the round key from a register, end of synthesis | 35,005 | 0 | +830 ps (`key_size_q` to `round_key_q`) | −277 ps on an input (`decrypt` to the key window, from flops through one mux inside `arr_drbg` and the SA key engine), +495 ps on an output | `make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f FLOW_TARGET=1_synth` |
 | `arr_sa_lookup` alone, after the floorplan repair, before the request queue ahead of it | 122,584 | 24 | +76 ps (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` |
 
-The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. Since the `arr_dma` run, its watchdog registers the limit port before any timer compares with it, and a skid register in front of the write packer drives `wr_data_ready` from a flop, which ends both failing port paths by construction; the unit was not run again (two hours). Since the `arr_pka` run, the three 64x64 memories of each Montgomery lane are on `fakeregfile_64x64` macros (each was 21,323 cells in flops, so the unit should come to about 190,000 cells and 72 macros, worked out from the run's per-module statistics) and the front end's operand-memory writes pass a register, which takes `keys_pka_unwrap_req_ready` off the macro's write address. The `arr_sa` request queue now loads on the scheduler's valid alone and the lookup's decision moves only its read pointer and count, so `req_ready` comes from a flop. None of these three has been confirmed by a run. `arr_sa`, `arr_aes_lane` and `arr_chacha_lane` have not been synthesized whole (see Known issues), nor `arr_top`.
+The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. The older `arr_dma` run's two failing port paths are gone in the new one, because the watchdog registers the limit port before any timer compares with it and a skid register in front of the write packer drives `wr_data_ready` from a flop. Since the `arr_pka` run, the three 64x64 memories of each Montgomery lane are on `fakeregfile_64x64` macros (each was 21,323 cells in flops, so the unit should come to about 190,000 cells and 72 macros, worked out from the run's per-module statistics) and the front end's operand-memory writes pass a register, which takes `keys_pka_unwrap_req_ready` off the macro's write address. The `arr_sa` request queue now loads on the scheduler's valid alone and the lookup's decision moves only its read pointer and count, so `req_ready` comes from a flop. None of these three has been confirmed by a run. `arr_sa` has not been synthesized whole (see Known issues), nor `arr_top`.
 
 The runs below came before the macro mapping, with memories over 4,096 bits cut to one row (`SYNTH_MOCK_LARGE_MEMORIES`), and each gives one worst slack over all path groups. They have not been repeated.
 
@@ -260,7 +265,7 @@ Features not built, targets missed and checks not run:
 - Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. Its −917 ps port-to-port path (`ingress_aes_block` op bits to `esp_lane_hmac_valid`) continues into the lanes' stage-0 enable and must be judged at `arr_esp` or `arr_top`. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
-- Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` was stopped after about 35 minutes in ABC on `arr_sa_lookup` (`make synth UNIT=arr_sa FLOW_TARGET=1_synth`), so its request queue change is not confirmed, `arr_aes_lane` ends synthesis with +1,038 ps on its internal paths, which include the paths into `arr_aes_ghash` that missed by 4 ps from its own ports in its last run alone, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka`, `arr_dma` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
+- Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` was stopped after about 35 minutes in ABC on `arr_sa_lookup` (`make synth UNIT=arr_sa FLOW_TARGET=1_synth`), so its request queue change is not confirmed, `arr_aes_lane` ends synthesis with +1,038 ps on its internal paths, which include the paths into `arr_aes_ghash` that missed by 4 ps from its own ports in its last run alone, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
 - CI misses its 25-minute aim on eight cores by 49 s. Figures from `.ci/run` on fresh clones of this tree with an empty HOME (cold C++ cache): on two CPUs (`taskset -c 0,1`) 4,038 s, that is build 731 s (1,416 CPU-s), `make test` 2,400 s (4,770 CPU-s, 314 passed) and mutants 888 s (1,726 CPU-s, 92 rows: 88 killed, 2 equivalent, 2 waived), within the 75-minute aim. On six CPUs (`taskset -c 2-7`, beside the two-CPU run) 1,637 s: build 289 s, `make test` 841 s (4,933 CPU-s), mutants 489 s (2,101 CPU-s), over the 25-minute aim for eight. On all eight CPUs, run afterwards (a synthesis timing report finished on one CPU in its first minute or two), 1,549 s (25 min 49 s): build 327 s (1,666 CPU-s), `make test` 753 s (5,153 CPU-s, 314 passed) and mutants 449 s (2,249 CPU-s), which misses the 25-minute aim by 49 s; the longest unit cases set the test stage's end on eight workers. Before this build's changes, main took 6,622 s on the same two CPUs (build 920 s, `make test` 3,250 s with 6,240 CPU-s, mutants 2,434 s with 4,642 CPU-s) on a machine at a load of 30 to 40, and 1,837 s on the CI machine's eight. Most of the time is now in the unit testbenches (the DMA 204 s, the ESP NULL rate run 179 s, `test_sa_recovery` 168 s and `test_pka_rsa` 158 s on six CPUs), target 3 (174 s) and target 4 (172 s), and the slowest mutant row is m70 (226 s, on `ecdsa_sign_p256`).
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
