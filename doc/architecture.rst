@@ -2625,21 +2625,19 @@ Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path
                                                                 RAM read data (internal)
 ``arr_err``    7,850      0       +1271 ps  +157 ps   +693 ps   ``sched_err_done_status`` to
                                                                 the status counts (input)
-``arr_dma``    1,008,382  124     +297 ps   −771 ps   −230 ps   watchdog limit to ``wr_live``
-                                                                (input), meta FIFO to
-                                                                ``wr_data_ready`` (output)
-``arr_host``   173,562    9       +130 ps   +393 ps   +313 ps   ``retire_s1`` to a ring's
+``arr_dma``    930,974    124     +321 ps   +116 ps   +538 ps   ``wr_data`` to a write buffer
+                                                                macro (input)
+``arr_host``   176,752    9       +130 ps   +393 ps   +313 ps   ``retire_s1`` to a ring's
                                                                 interrupt countdown (internal)
-``arr_drbg``   63,495     0       +768 ps   +362 ps   +285 ps   ``cmd_q`` through the abort to
-                                                                ``entropy_ready`` (output)
+``arr_drbg``   62,840     0       +803 ps   +361 ps   +319 ps   ``entropy_data`` to the health
+                                                                test's failure flag (input)
 =============  =========  ======  ========  ========  ========  ================================
 
 Before the error manager registered its scrub results ahead of the counts, its worst
 input path ran from ``sched_err_scrub_result_valid`` through three chained saturating
-increments of the uncorrectable count and missed by 56 ps (8,112 cells). The ``arr_dma`` row is at the end of
-synthesis, before the floorplan repair (``make synth UNIT=arr_dma FLOW_TARGET=slack
-SLACK_STAGE=1_synth``), and from before the rotation change and the two port fixes
-described above. The whole unit has not been run again since.
+increments of the uncorrectable count and missed by 56 ps (8,112 cells). The ``arr_dma``, ``arr_host`` and
+``arr_drbg`` rows have the resets timed as data, and the ``arr_dma`` row is from before
+DESC and HDR reads moved into the bulk share's one count.
 
 ``arr_hash`` (``make synth UNIT=arr_hash UNIT_F=syn/hash.f FLOW_TARGET=1_synth``) now gets
 through the front end in about 20 minutes on a machine at a load of 30 to 40, with the block
@@ -2656,11 +2654,9 @@ still in flops, and ``arr_esp`` has not been run since the change.
 About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits, which
 are under the macro threshold and are built from flops with their read muxes (about
 16,000 cells each). The write packers take another 16,000 cells each before the rotation
-change. The ``arr_host`` and ``arr_drbg`` rows are at the end of synthesis (``make synth
-UNIT=arr_host FLOW_TARGET=1_synth``, and the same for ``arr_drbg``), and neither unit has
-a port-to-port path. In ``arr_drbg`` the worst internal path is the key schedule of
+change. None of the three has a port-to-port path. In ``arr_drbg`` the worst internal path is the key schedule of
 ``arr_aes_iter`` (``phase_q`` to ``key_last``), so the round, which missed by 440 ps
-when its key was expanded inside it, now meets with at least 768 ps to spare, and the
+when its key was expanded inside it, now meets with at least 803 ps to spare, and the
 registered zeroize ends the 774 ps port-to-port miss from ``host_drbg_zeroize`` to
 ``entropy_ready``. Before the ring state moved into the
 RAMs and into ``arr_host_ring``, the same run gave 187,226 cells with 4 macros, of which
