@@ -2655,7 +2655,7 @@ About 290,000 of the ``arr_dma`` cells are the 18 SG table banks of 32 x 96 bits
 are under the macro threshold and are built from flops with their read muxes (about
 16,000 cells each). The write packers take another 16,000 cells each before the rotation
 change. None of the three has a port-to-port path. In ``arr_drbg`` the worst internal path is the key schedule of
-``arr_aes_iter`` (``phase_q`` to ``key_last``), so the round, which missed by 440 ps
+``arr_aes_iter`` (``key_size_q`` to ``round_key_q``), so the round, which missed by 440 ps
 when its key was expanded inside it, now meets with at least 803 ps to spare, and the
 registered zeroize ends the 774 ps port-to-port miss from ``host_drbg_zeroize`` to
 ``entropy_ready``. Before the ring state moved into the
