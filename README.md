@@ -302,5 +302,6 @@ Weaknesses found and left:
 - Unit and top-level simulations keep the flop array in `arr_ram_1r1w`, so only the common unit testbench runs the macro tiling. The fakeregfile models are our own, and their read-enable and same-row behaviour are assumptions the wrapper relies on.
 - The specification leaves open the SA cache's index hash (`top_spec_sa` takes its sets from the SA unit testbench's hash, and its thrash cases fail their fill-count check if that changes), when a tag written by a fill is next read, and the size of the random port's generate requests (the ECDSA nonce check accepts any size, and the runs found 8-block requests). The tests accept what they cannot derive and say so.
 - On a soft reset the core's flops clear asynchronously, and the clear to their outputs is not a timed arc. The DMA front end, which stays out of that reset, masks every intake from a flop set a cycle before the clear (`host_core_reset` reaches it a cycle ahead of `core_rst_n`). The other logic on the block reset that reads core outputs (the register port's front end in `arr_host`, `arr_err` and the port slices) has not been analysed for the same cycle.
+- A job whose descriptor word is uncorrectable also drops the records of the done jobs ahead of it in the same completion-queue write, as a failed write does, so software that resubmits from the ring's `ERROR` index runs those jobs again (an outbound packet goes out twice, under new sequence numbers).
 - The memory model writes data when the W beats arrive, not when the B response is released, so a reordering between AXI IDs never shows in memory, and `top_spec_sa` checks the open-mark order from the port's issue and answer cycles instead.
 - The RTL is about 39,300 lines, well above the requirements' guide of 16,000 to 22,000. One shared handshake checker (`arr_handshake_checker`) now carries the valid, payload and reset rules that most units' checkers repeated, which saved only about 50 lines, because each binding costs about as many lines as the assertions it replaced.
