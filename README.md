@@ -52,6 +52,8 @@ make mutants
 
 These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment, with pytest workers and C++ jobs sized from the CPUs the process may use (`os.sched_getaffinity`), and prints the wall and CPU seconds of each stage. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, one pytest worker per CPU, slowest cases first. Every top-level case runs in the default build. The reduced build runs the cases that reach what its parameters change (the `pk_*` and ChaCha refusals, the classes and streams beside the missing engines, resets and power-up) and one case of each engine it keeps, as listed in the test plan. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, whole ECC jobs at the top level, the SA fill rate, the ESP engine with real lanes).
 
+`.ci/run` on fresh clones with an empty HOME took 884 s on eight CPUs (a synthesis run used two more at a lower priority): build 155 s (826 CPU-s), `make test` 430 s (3,129 CPU-s, 320 passed and 1 strict expected failure) and mutants 288 s (1,355 CPU-s, 91 rows: 87 killed, 2 equivalent, 2 waived). On two CPUs (`taskset -c 0,1`) it took 2,426 s: build 381 s, `make test` 1,465 s (2,911 CPU-s) and mutants 571 s (1,106 CPU-s).
+
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
 These targets run outside CI:
@@ -267,7 +269,6 @@ Features not built, targets missed and checks not run:
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
 - Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` was stopped after about 35 minutes in ABC on `arr_sa_lookup` (`make synth UNIT=arr_sa FLOW_TARGET=1_synth`), so its request queue change is not confirmed, `arr_aes_lane` ends synthesis with +1,038 ps on its internal paths, which include the paths into `arr_aes_ghash` that missed by 4 ps from its own ports in its last run alone, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
-- CI is within its aims on this tree. `.ci/run` on fresh clones with an empty HOME took 884 s on eight CPUs (a synthesis run used two more at a lower priority): build 155 s (826 CPU-s), `make test` 430 s (3,129 CPU-s, 320 passed and 1 strict expected failure) and mutants 288 s (1,355 CPU-s, 91 rows: 87 killed, 2 equivalent, 2 waived). On two CPUs (`taskset -c 0,1`) it took 2,426 s: build 381 s, `make test` 1,465 s (2,911 CPU-s) and mutants 571 s (1,106 CPU-s).
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.
