@@ -52,7 +52,7 @@ make mutants
 
 These are the CI commands, and `.ci/run` runs them on a fresh machine in a virtual environment, with pytest workers and C++ jobs sized from the CPUs the process may use (`os.sched_getaffinity`), and prints the wall and CPU seconds of each stage. `lint` runs Verilator `-Wall` and slang on the default build and on the build with `PKA_EN=0 CHACHA_EN=0`. `elab` reads the design into Yosys and checks for latches, loops and undriven nets (checker modules are left out, because the Yosys reader does not take concurrent assertions). `models` builds the two shipped top-level models (`top`, and `top_reduced` with `PKA_EN=0 CHACHA_EN=0`) with only their ports public, because the stock runner makes every signal public and that slows the model down. `test` runs every unit test and every top-level test from random initial state with assertions on, one pytest worker per CPU, slowest cases first. Every top-level case runs in the default build. The reduced build runs the cases that reach what its parameters change (the `pk_*` and ChaCha refusals, the classes and streams beside the missing engines, resets and power-up) and one case of each engine it keeps, as listed in the test plan. `mutants` plants each deliberate one-line fault of `dv/mutants/mutants.tsv` in its own copy of the tree and fails unless every one is caught by its test, proved equivalent or waived with a reason (see `dv/mutants/README.md`). Set `ARR_LONG=1` for the longer runs (RSA-2048 and RSA-4096 in the PKA unit and at the top level, whole ECC jobs at the top level, the SA fill rate, the ESP engine with real lanes).
 
-`.ci/run` on fresh clones with an empty HOME took 884 s on eight CPUs (a synthesis run used two more at a lower priority): build 155 s (826 CPU-s), `make test` 430 s (3,129 CPU-s, 320 passed and 1 strict expected failure) and mutants 288 s (1,355 CPU-s, 91 rows: 87 killed, 2 equivalent, 2 waived). On two CPUs (`taskset -c 0,1`) it took 2,426 s: build 381 s, `make test` 1,465 s (2,911 CPU-s) and mutants 571 s (1,106 CPU-s).
+`.ci/run` on fresh clones of this tree with an empty HOME took 884 s on eight CPUs (a synthesis run used two more at a lower priority): build 155 s (826 CPU-s), `make test` 430 s (3,129 CPU-s, 320 passed and 1 strict expected failure) and mutants 288 s (1,355 CPU-s, 91 rows: 87 killed, 2 equivalent, 2 waived). On two CPUs (`taskset -c 0,1`) it took 2,426 s: build 381 s, `make test` 1,465 s (2,911 CPU-s) and mutants 571 s (1,106 CPU-s).
 
 A model is built once and then reused until its sources, parameters or build settings change. `dv/common/sim.py` keeps a hash of them in `model.sha256` in the model's build folder and builds under a file lock, so the pytest workers that need the same model wait for one build. C++ is compiled through ccache when it is installed (`.ci/run` installs it), with the cache in `build/ccache`.
 
