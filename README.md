@@ -227,10 +227,11 @@ Every run below is at the slow corner and 480 MHz, with memories over 4,096 bits
 | `arr_dma`, end of synthesis, before its byte rotations were rewritten and before the two port fixes below | 1,008,382 | 124 | +297 ps | −771 ps (`err_dma_wdog_limit` to the watchdog's `wr_live`), −230 ps (write packer meta FIFO head to `wr_data_ready`) | `make synth UNIT=arr_dma FLOW_TARGET=slack SLACK_STAGE=1_synth` (about two hours) |
 | `arr_aes_lane`, end of synthesis, with the reset false path that the SDC had then | 449,791 | 15 | +1,038 ps (`ghash` accumulator index to the fold multiplier's middle stage) | −731 ps port to port (`esp_lane_valid` to `lane_esp_hmac_ready`, the HMAC port handshake, as in `arr_esp`) | `make synth UNIT=arr_aes_lane FLOW_TARGET=1_synth` (17 minutes) |
 | `arr_chacha_lane`, end of synthesis, with the reset false path that the SDC had then | 293,960 | 18 | +491 ps (a Poly1305 multiplier operand to its product register) | +277 ps on inputs, +715 ps on outputs, no port-to-port path | `make synth UNIT=arr_chacha_lane FLOW_TARGET=1_synth` (11 minutes) |
+| `arr_sa`, end of synthesis, with the reset false path that the SDC had then | 498,523 | 816 | −3,599 ps (the SA engine's `step_q` to the write address of an HMAC state RAM macro, `store/auth_ram`) | +63 ps on inputs, +430 ps on outputs, no port-to-port path | `make synth UNIT=arr_sa FLOW_TARGET=1_synth` (86 minutes, most of it in ABC on `arr_sa_lookup`) |
 | `arr_aes_iter` with the round key from a register, end of synthesis | 35,005 | 0 | +830 ps (`key_size_q` to `round_key_q`) | −277 ps on an input (`decrypt` to the key window, from flops through one mux inside `arr_drbg` and the SA key engine), +495 ps on an output | `make synth UNIT=arr_aes_iter UNIT_F=rtl/common/common.f FLOW_TARGET=1_synth` |
 | `arr_sa_lookup` alone, after the floorplan repair, before the request queue ahead of it | 122,584 | 24 | +76 ps (tag RAM `rdata_out` to the poison RAM's `raddr_in`) | −588 ps to `req_ready`, −559 ps port to port (`stop` to `req_ready`) | `make synth UNIT=arr_sa_lookup` |
 
-The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. The older `arr_dma` run's two failing port paths are gone in the new one, because the watchdog registers the limit port before any timer compares with it and a skid register in front of the write packer drives `wr_data_ready` from a flop. Since the `arr_pka` run, the three 64x64 memories of each Montgomery lane are on `fakeregfile_64x64` macros (each was 21,323 cells in flops, so the unit should come to about 190,000 cells and 72 macros, worked out from the run's per-module statistics) and the front end's operand-memory writes pass a register, which takes `keys_pka_unwrap_req_ready` off the macro's write address. The `arr_sa` request queue now loads on the scheduler's valid alone and the lookup's decision moves only its read pointer and count, so `req_ready` comes from a flop. None of these three has been confirmed by a run. `arr_sa` has not been synthesized whole (see Known issues), nor `arr_top`.
+The port groups overlap, so a port-to-port path is reported as the worst input path and the worst output path as well. The older `arr_dma` run's two failing port paths are gone in the new one, because the watchdog registers the limit port before any timer compares with it and a skid register in front of the write packer drives `wr_data_ready` from a flop. Since the `arr_pka` run, the three 64x64 memories of each Montgomery lane are on `fakeregfile_64x64` macros (each was 21,323 cells in flops, so the unit should come to about 190,000 cells and 72 macros, worked out from the run's per-module statistics) and the front end's operand-memory writes pass a register, which takes `keys_pka_unwrap_req_ready` off the macro's write address. The `arr_sa` request queue now loads on the scheduler's valid alone and the lookup's decision moves only its read pointer and count, so `req_ready` comes from a flop, and the whole-unit run below has no port-to-port path. The `arr_pka` changes have not been confirmed by a run, and `arr_top` has not been synthesized.
 
 The runs below came before the macro mapping, with memories over 4,096 bits cut to one row (`SYNTH_MOCK_LARGE_MEMORIES`), and each gives one worst slack over all path groups. They have not been repeated.
 
@@ -267,7 +268,7 @@ Features not built, targets missed and checks not run:
 - Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. Its −917 ps port-to-port path (`ingress_aes_block` op bits to `esp_lane_hmac_valid`) continues into the lanes' stage-0 enable and must be judged at `arr_esp` or `arr_top`. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
-- Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` was stopped after about 35 minutes in ABC on `arr_sa_lookup` (`make synth UNIT=arr_sa FLOW_TARGET=1_synth`), so its request queue change is not confirmed, `arr_aes_lane` ends synthesis with +1,038 ps on its internal paths, which include the paths into `arr_aes_ghash` that missed by 4 ps from its own ports in its last run alone, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
+- Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` now finishes synthesis and misses 480 MHz inside by 3,599 ps, from the SA engine's `step_q` through its sequencer to the write address of the HMAC state RAM (`store/auth_ram`), which has not been studied or fixed, `arr_aes_lane` ends synthesis with +1,038 ps on its internal paths, which include the paths into `arr_aes_ghash` that missed by 4 ps from its own ports in its last run alone, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
