@@ -229,13 +229,18 @@ module arr_dma
 
   // DESC, HDR and SA own CONTROL_CAP reads each, and their reads past those count against
   // the bulk share. SA and MARK bursts past the CONTROL_CAP writes they share do the same.
-  logic [OUTSTANDING_W-1:0] rd_desc_count;
-  logic [OUTSTANDING_W-1:0] rd_hdr_count;
-  logic [OUTSTANDING_W-1:0] rd_sa_count;
+  localparam int unsigned OWN_READ_STREAMS = 3;
+
+  // The read counts below are indexed by stream number
+  if (STREAM_DESC != 0 || STREAM_HDR != 1 || STREAM_SA != 2) begin : gen_own_read_order
+    $error("DESC, HDR and SA must be streams 0 to 2");
+  end
+
+  logic [OWN_READ_STREAMS-1:0][OUTSTANDING_W-1:0] rd_own_count;
   logic [OUTSTANDING_W-1:0] wr_sa_count;
   logic [OUTSTANDING_W-1:0] wr_sa_borrowed;
-  logic [  NUM_STREAMS-1:0] rd_pooled;
-  logic [  NUM_STREAMS-1:0] wr_pooled;
+  logic [NUM_STREAMS-1:0] rd_pooled;
+  logic [NUM_STREAMS-1:0] wr_pooled;
 
   // Every read that holds a slot of the bulk share is counted in one register, so the AR
   // request compares a flop with a constant and gets no adder for the borrowed reads
@@ -247,10 +252,10 @@ module arr_dma
   always_comb begin
     rd_pooled = bulk;
     wr_pooled = bulk;
-    rd_pooled[STREAM_DESC] = (rd_desc_count >= OUTSTANDING_W'(CONTROL_CAP));
-    rd_pooled[STREAM_HDR] = (rd_hdr_count >= OUTSTANDING_W'(CONTROL_CAP));
-    rd_pooled[STREAM_SA] = (rd_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
-    wr_pooled[STREAM_SA] = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
+    for (int stream = 0; stream < OWN_READ_STREAMS; stream++) begin
+      rd_pooled[stream] = (rd_own_count[stream] >= OUTSTANDING_W'(CONTROL_CAP));
+    end
+    wr_pooled[STREAM_SA]   = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
     wr_pooled[STREAM_MARK] = (wr_sa_count >= OUTSTANDING_W'(CONTROL_CAP));
   end
 
@@ -291,9 +296,9 @@ module arr_dma
 
   always_comb begin
     rd_freed = bulk;
-    rd_freed[STREAM_DESC] = past_own(rd_desc_count, ar_grant[STREAM_DESC]);
-    rd_freed[STREAM_HDR] = past_own(rd_hdr_count, ar_grant[STREAM_HDR]);
-    rd_freed[STREAM_SA] = past_own(rd_sa_count, ar_grant[STREAM_SA]);
+    for (int stream = 0; stream < OWN_READ_STREAMS; stream++) begin
+      rd_freed[stream] = past_own(rd_own_count[stream], ar_grant[stream]);
+    end
   end
 
   assign rd_pool_issue = |(ar_grant & rd_pooled);
@@ -385,19 +390,14 @@ module arr_dma
     if (!core_reset_n) begin
       rd_pool_count <= '0;
       wr_bulk_count <= '0;
-      rd_desc_count <= '0;
-      rd_hdr_count  <= '0;
-      rd_sa_count   <= '0;
+      rd_own_count  <= '0;
       wr_sa_count   <= '0;
     end else begin
-      if (ar_grant[STREAM_DESC] != rd_returned[STREAM_DESC]) begin
-        rd_desc_count <= rd_returned[STREAM_DESC] ? rd_desc_count - 1'b1 : rd_desc_count + 1'b1;
-      end
-      if (ar_grant[STREAM_HDR] != rd_returned[STREAM_HDR]) begin
-        rd_hdr_count <= rd_returned[STREAM_HDR] ? rd_hdr_count - 1'b1 : rd_hdr_count + 1'b1;
-      end
-      if (ar_grant[STREAM_SA] != rd_returned[STREAM_SA]) begin
-        rd_sa_count <= rd_returned[STREAM_SA] ? rd_sa_count - 1'b1 : rd_sa_count + 1'b1;
+      for (int stream = 0; stream < OWN_READ_STREAMS; stream++) begin
+        if (ar_grant[stream] != rd_returned[stream]) begin
+          rd_own_count[stream] <= rd_returned[stream] ? rd_own_count[stream] - 1'b1 :
+              rd_own_count[stream] + 1'b1;
+        end
       end
       if (wr_sa_issue != wr_sa_done) begin
         wr_sa_count <= wr_sa_done ? wr_sa_count - 1'b1 : wr_sa_count + 1'b1;
