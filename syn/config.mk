@@ -29,3 +29,11 @@ export TNS_END_PERCENT = 100
 # syn/slack.tcl prints the figures we use, and the flow's metrics report takes longer than
 # the floorplan repair on the larger units
 export SKIP_REPORT_METRICS = 1
+
+# Reduced layouts pass their sizes to the top module
+export VERILOG_TOP_PARAMS ?=
+
+# The PKA's microcode ROM is 26,624 bits and has no macro, so it stays in cells
+ifeq ($(UNIT),arr_pka)
+export SYNTH_MEMORY_MAX_BITS = 32768
+endif
