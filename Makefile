@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced test pka-long models elab model synth flops perf mutants clean
+.PHONY: lint lint-default lint-reduced test pka-long models elab model synth pnr flops perf mutants clean
 
 # The two shipped builds lint side by side under make -j
 lint: lint-default lint-reduced
@@ -45,13 +45,27 @@ elab:
 model:
 	dv/murphi/run $(BUILD)/murphi
 
-# One unit through the OpenROAD flow up to floorplan timing (outside CI): make synth UNIT=arr_aes_round
+# Every unit at full size through the floorplan repair, each failing on a negative slack group
+# (syn/units.tsv, SYNTH_JOBS at a time): make synth
+# One unit or module: make synth UNIT=arr_aes_round
 # Slack of an earlier run at the end of synthesis: make synth UNIT=arr_drbg FLOW_TARGET=slack SLACK_STAGE=1_synth
-UNIT ?= arr_aes_round
+UNIT ?=
 UNIT_F ?= $(TOP_F)
 FLOW_TARGET ?= 2_1_floorplan
+SYNTH_JOBS ?= 4
 synth:
+ifeq ($(UNIT),)
+	TMPDIR=/tmp syn/all synth $(BUILD)/syn $(SYNTH_JOBS)
+else
 	TMPDIR=/tmp syn/run $(UNIT) $(UNIT_F) $(BUILD)/syn/$(UNIT) $(FLOW_TARGET)
+endif
+
+# Every layout of syn/units.tsv through routing and its sign-off checks, PNR_JOBS at a time,
+# or the named ones: make pnr PIECES="arr_err arr_host"
+PNR_JOBS ?= 2
+PIECES ?=
+pnr:
+	TMPDIR=/tmp syn/all pnr $(BUILD)/pnr $(PNR_JOBS) $(PIECES)
 
 # Flop bits per instance group of one unit, from elaboration: make flops UNIT=arr_host
 flops:

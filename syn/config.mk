@@ -37,3 +37,7 @@ export VERILOG_TOP_PARAMS ?=
 ifeq ($(UNIT),arr_pka)
 export SYNTH_MEMORY_MAX_BITS = 32768
 endif
+
+# Hold repair may buffer every input path (syn/repair_hold.tcl)
+export PRE_CTS_TCL = $(SYN_DIR)/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_hold.tcl
