@@ -24,6 +24,10 @@ module arr_ram_1r1w_tiled #(
   localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+  // Deep and wide memories gate the row address per bank. A shared row net would reach
+  // every macro, and the flow adds no buffers to it before placement. A macro ignores its
+  // row while its enable is low, so the gated rows change nothing.
+  localparam bit BANK_ROWS = (BANKS > 1) && (BANKS * COLUMNS > 8);
 
   logic [MACRO_ADDR_W-1:0] write_row;
   logic [MACRO_ADDR_W-1:0] read_row;
@@ -61,9 +65,19 @@ module arr_ram_1r1w_tiled #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
     logic bank_write;
     logic bank_read;
+    logic [MACRO_ADDR_W-1:0] bank_write_row;
+    logic [MACRO_ADDR_W-1:0] bank_read_row;
 
     assign bank_write = write_enable && (write_bank == BANK_W'(bank));
     assign bank_read  = read_enable && (read_bank == BANK_W'(bank));
+
+    if (BANK_ROWS) begin : gen_bank_rows
+      assign bank_write_row = write_row & {MACRO_ADDR_W{write_bank == BANK_W'(bank)}};
+      assign bank_read_row  = read_row & {MACRO_ADDR_W{read_bank == BANK_W'(bank)}};
+    end else begin : gen_shared_rows
+      assign bank_write_row = write_row;
+      assign bank_read_row  = read_row;
+    end
 
     for (genvar column = 0; column < COLUMNS; column++) begin : gen_column
       localparam int unsigned LOW = column * MACRO_WIDTH;
@@ -75,8 +89,8 @@ module arr_ram_1r1w_tiled #(
             .rdata_out(bank_read_word[bank][LOW+:MACRO_WIDTH]),
             .wen_in   (bank_write),
             .ren_in   (bank_read),
-            .raddr_in (read_row),
-            .waddr_in (write_row),
+            .raddr_in (bank_read_row),
+            .waddr_in (bank_write_row),
             .wdata_in (write_word[LOW+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
         );
@@ -87,8 +101,8 @@ module arr_ram_1r1w_tiled #(
             .rdata_out(bank_read_word[bank][LOW+:MACRO_WIDTH]),
             .wen_in   (bank_write),
             .ren_in   (bank_read),
-            .raddr_in (read_row),
-            .waddr_in (write_row),
+            .raddr_in (bank_read_row),
+            .waddr_in (bank_write_row),
             .wdata_in (write_word[LOW+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
         );
@@ -99,8 +113,8 @@ module arr_ram_1r1w_tiled #(
             .rdata_out(bank_read_word[bank][LOW+:MACRO_WIDTH]),
             .wen_in   (bank_write),
             .ren_in   (bank_read),
-            .raddr_in (read_row),
-            .waddr_in (write_row),
+            .raddr_in (bank_read_row),
+            .waddr_in (bank_write_row),
             .wdata_in (write_word[LOW+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}})
         );

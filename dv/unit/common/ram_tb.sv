@@ -1,4 +1,4 @@
-// Tiled RAM testbench, three shapes that map to each fakeregfile macro
+// Tiled RAM testbench, shapes that map to each fakeregfile macro and one with per-bank rows
 module ram_tb (
     input logic clk
 );
@@ -64,6 +64,27 @@ module ram_tb (
       .read_enable (shallow_read_enable),
       .read_addr   (shallow_read_addr),
       .read_data   (shallow_read_data)
+  );
+
+  // 300 x 250 bits, three banks of four fakeregfile_128x64 columns, rows gated per bank
+  logic         wide_write_enable;
+  logic [  8:0] wide_write_addr;
+  logic [249:0] wide_write_data;
+  logic         wide_read_enable;
+  logic [  8:0] wide_read_addr;
+  logic [249:0] wide_read_data;
+
+  arr_ram_1r1w_tiled #(
+      .WIDTH(250),
+      .DEPTH(300)
+  ) wide_ram (
+      .clk         (clk),
+      .write_enable(wide_write_enable),
+      .write_addr  (wide_write_addr),
+      .write_data  (wide_write_data),
+      .read_enable (wide_read_enable),
+      .read_addr   (wide_read_addr),
+      .read_data   (wide_read_data)
   );
 
 endmodule

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-SHAPES = {"deep": (300, 100), "middle": (64, 70), "shallow": (20, 250)}
+SHAPES = {"deep": (300, 100), "middle": (64, 70), "shallow": (20, 250), "wide": (300, 250)}
 
 
 async def random_traffic(dut, prefix, seed):
