@@ -91,6 +91,12 @@ module arr_sa_store
   logic [NUM_LANES-1:0][SA_ENTRY_W-1:0] key_entry_s1;
   logic auth_valid_s1;
   logic [SA_ENTRY_W-1:0] auth_entry_s1;
+  logic install_s1;
+  logic [SA_ENTRY_W-1:0] install_entry_s1;
+  sa_params_t install_params_s1;
+  logic [SA_IDX_W-1:0] install_index_s1;
+  sa_keys_t install_keys_s1;
+  sa_auth_t install_auth_s1;
 
   // RAM stage
   logic rd_valid_s2;
@@ -263,6 +269,27 @@ module arr_sa_store
   assign entry_install = install_valid && install_ready && !install_state_only;
   assign state_install = install_valid && !(install_state_only && engine_read_stale_q);
 
+  // Entry installs reach the parameter, index, key and HMAC state RAMs one cycle after the
+  // engine hands them over, which keeps the sequencer off their write ports. The ESP can
+  // reach the entry only after a tag hit, which takes longer, and no one else reads them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_s1 <= 1'b0;
+    end else begin
+      install_s1 <= entry_install;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_install) begin
+      install_entry_s1 <= install_entry;
+      install_params_s1 <= install_params;
+      install_index_s1 <= install_word.sa_index;
+      install_keys_s1 <= install_keys;
+      install_auth_s1 <= install_auth;
+    end
+  end
+
   // State RAM ports: the ESP first, the engine in free cycles
   assign state_read_enable = rd_valid_s1 || state_read_valid;
   assign state_read_addr = rd_valid_s1 ? rd_entry_s1 : state_read_entry;
@@ -308,9 +335,9 @@ module arr_sa_store
       .DEPTH (SA_ENTRIES)
   ) index_ram (
       .clk         (clk),
-      .write_enable(entry_install),
-      .write_addr  (install_entry),
-      .write_data  (install_word.sa_index),
+      .write_enable(install_s1),
+      .write_addr  (install_entry_s1),
+      .write_data  (install_index_s1),
       .read_enable (esp_sa_state_wr_valid),
       .read_addr   (esp_sa_state_wr_entry),
       .read_data   (index_read),
@@ -324,9 +351,9 @@ module arr_sa_store
   ) params_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .write_enable       (entry_install),
-      .write_addr         (install_entry),
-      .write_data         (install_params),
+      .write_enable       (install_s1),
+      .write_addr         (install_entry_s1),
+      .write_data         (install_params_s1),
       .read_enable        (rd_valid_s1),
       .read_addr          (rd_entry_s1),
       .read_data          (params_read),
@@ -353,9 +380,9 @@ module arr_sa_store
     ) keys_ram (
         .clk                (clk),
         .rst_n              (rst_n),
-        .write_enable       (entry_install),
-        .write_addr         (install_entry),
-        .write_data         (install_keys),
+        .write_enable       (install_s1),
+        .write_addr         (install_entry_s1),
+        .write_data         (install_keys_s1),
         .read_enable        (key_valid_s1[lane]),
         .read_addr          (key_entry_s1[lane]),
         .read_data          (keys_read[lane]),
@@ -381,9 +408,9 @@ module arr_sa_store
   ) auth_ram (
       .clk                (clk),
       .rst_n              (rst_n),
-      .write_enable       (entry_install),
-      .write_addr         (install_entry),
-      .write_data         (install_auth),
+      .write_enable       (install_s1),
+      .write_addr         (install_entry_s1),
+      .write_data         (install_auth_s1),
       .read_enable        (auth_valid_s1),
       .read_addr          (auth_entry_s1),
       .read_data          (auth_read),
