@@ -611,6 +611,15 @@ issued after a state write sees the new value. Each lane has a separate copy of 
 so that both lanes can read keys in the same cycle. The HMAC states of an entry sit in a
 RAM of their own, read on the auth port below.
 
+An engine install is registered in the store before it reaches the parameter, index, key
+and HMAC state RAMs, so those four RAMs are written one cycle after the engine hands the
+install over. This keeps the engine's sequencer off the write ports of about 560 macros.
+The state word is still written in the handover cycle, because its write port is shared
+with the ESP. The delay is safe because nothing reads a newly installed entry that early.
+The ESP reaches it only through a tag hit, which passes two queues on its way and comes
+several cycles after the tag write, and a scrub read in the write cycle is marked stale by
+each RAM as usual.
+
 The key engine runs one iterative AES core (``arr_aes_iter``, one round per cycle) and
 the GF multiplier through a fixed sequence per request. Loading the device key derives
 the AES-SIV table key. ``sa_add`` unwraps the RFC 5649 blob under the device key and
@@ -2110,6 +2119,12 @@ in, and so does a read. The bank of the last read is registered and steers a mux
 macros, so read data holds between reads as it does in the flop array. For example the SA
 key RAM (1,024 words of 1,152 bits with SECDED) is 8 banks of 18 columns, 144 macros per
 lane.
+
+Before placement the flow buffers no net, so a row address shared by all 144 macros of
+such a RAM took about 4.6 ns to switch. When a tiling has more than one bank and more
+than eight macros, each bank therefore gets its own copy of the row, ANDed with its bank
+match, and a row net reaches only the columns of one bank. A macro ignores its row while
+its enable is low, so the gated rows do not change what is read or written.
 
 The tiling is selected by ``SYNTHESIS``, which the flow defines. Simulation keeps the
 flop array in every wrapper, because the scheduler, SA and PKA testbenches inject errors
