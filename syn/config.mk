@@ -34,10 +34,15 @@ export SKIP_REPORT_METRICS = 1
 export VERILOG_TOP_PARAMS ?=
 
 # The PKA's microcode ROM is 26,624 bits and has no macro, so it stays in cells
-ifeq ($(UNIT),arr_pka)
+ifneq ($(filter arr_pka arr_pka_seq,$(UNIT)),)
 export SYNTH_MEMORY_MAX_BITS = 32768
 endif
 
 # Hold repair may buffer every input path (syn/repair_hold.tcl)
 export PRE_CTS_TCL = $(SYN_DIR)/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_hold.tcl
+
+# The hash dispatcher carries 512-bit states on its ports, so its die is sized by its pins
+ifeq ($(UNIT),arr_hash_dispatch)
+export CORE_UTILIZATION = 14
+endif
