@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced test pka-long models elab model synth flops perf mutants clean
+.PHONY: lint lint-default lint-reduced test pka-long models elab model synth flops perf mutants gate-reset clean
 
 # The two shipped builds lint side by side under make -j
 lint: lint-default lint-reduced
@@ -62,6 +62,13 @@ flops:
 
 perf:
 	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target3 or target4"
+
+# Gate-level checks on the unit netlists that make synth left under SYN_BUILD, for example
+# make gate-reset SYN_BUILD=/path/to/synthesis/build. GATE_UNITS picks some of the units.
+SYN_BUILD ?= $(BUILD)
+GATE_UNITS ?=
+gate-reset:
+	$(PYTHON) syn/gate_reset.py --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-reset $(if $(GATE_UNITS),--units $(GATE_UNITS))
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
 MUTANT_JOBS ?= $(shell nproc)
