@@ -27,8 +27,7 @@ UNITS = [
     "arr_err",
 ]
 
-# Handshakes, interrupts, error and status strobes, by the last word of the port name.
-# Payloads beside a valid (err_event_t, status_e and the like) may stay unknown while it is low.
+# Handshakes, interrupts, error and status strobes, by the last word of the port name
 CONTROL_PORT = re.compile(r"_(valid|ready|error|busy|idle|tick|release|reset|load|loaded|zeroize|"
                           r"instantiated|failed|applied|room)$")
 CLOCK = "clk"
@@ -40,6 +39,22 @@ CELL_LINE = re.compile(r"^\s+(\w+_ASAP7_75t_[RLS]|fakeregfile_\w+)\s")
 
 class NetlistError(Exception):
     pass
+
+
+def control_outputs(outputs):
+    """Output names that must be known out of reset. A payload beside a valid may stay unknown
+    while the valid is low, and that includes a flag such as sched_host_slot_release beside
+    sched_host_slot_valid, which the name alone would take for a strobe."""
+    names = set(outputs)
+    control = []
+    for name in outputs:
+        stem, _, word = name.rpartition("_")
+        if not CONTROL_PORT.search(name):
+            continue
+        if word not in ("valid", "ready") and f"{stem}_valid" in names:
+            continue
+        control.append(name)
+    return control
 
 
 def netlist_path(syn_root, unit):

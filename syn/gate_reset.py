@@ -6,8 +6,8 @@ import shutil
 import sys
 from pathlib import Path
 
-from gate_netlists import (CELL_MODELS, CLOCK, CONTROL_PORT, MACRO_MODELS, RESETS, UNITS, NetlistError,
-                           netlist_path, read_netlist, run_measured, wait_for_memory)
+from gate_netlists import (CELL_MODELS, CLOCK, MACRO_MODELS, RESETS, UNITS, NetlistError,
+                           control_outputs, netlist_path, read_netlist, run_measured, wait_for_memory)
 
 
 def idle_value(name, width):
@@ -20,8 +20,9 @@ def idle_value(name, width):
 def testbench(unit, ports, reset_cycles, check_cycles):
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    control = [(name, width) for name, width in outputs if CONTROL_PORT.search(name)]
-    data = [(name, width) for name, width in outputs if not CONTROL_PORT.search(name)]
+    control_names = control_outputs([name for name, _ in outputs])
+    control = [(name, width) for name, width in outputs if name in control_names]
+    data = [(name, width) for name, width in outputs if name not in control_names]
     resets = [name for name, _ in inputs if name in RESETS]
 
     def declare(kind, name, width):
@@ -89,8 +90,10 @@ def check_unit(unit, args, log):
         row["result"] = "FAIL (no control outputs found)"
         return False, row
 
-    if row["cells"] > args.large_cells and not wait_for_memory(args.min_memory, args.memory_wait, log):
-        row["result"] = f"FAIL (not run, under {args.min_memory} GiB available)"
+    # iverilog took 2 GiB for the 207,000 cells of arr_sched
+    needed = max(args.min_memory, round(row["cells"] * 12e-6, 1))
+    if row["cells"] > args.large_cells and not wait_for_memory(needed, args.memory_wait, log):
+        row["result"] = f"FAIL (not run, under {needed} GiB available)"
         return False, row
 
     cell_models = sorted(CELL_MODELS.glob("*RVT*.v")) + [CELL_MODELS / "empty.v"]
@@ -132,7 +135,8 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--units", nargs="+", default=UNITS)
     parser.add_argument("--reset-cycles", type=int, default=16)
-    parser.add_argument("--check-cycles", type=int, default=64)
+    # Long enough for the clearing sweeps over the 256-entry job tables after reset
+    parser.add_argument("--check-cycles", type=int, default=300)
     parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=3600)
     parser.add_argument("--large-cells", type=int, default=100000)
