@@ -135,7 +135,8 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--units", nargs="+", default=UNITS)
     parser.add_argument("--reset-cycles", type=int, default=16)
-    # Long enough for the clearing sweeps over the 256-entry job tables after reset
+    # Several hundred cycles, so the outputs are also watched during the table scans that
+    # some units (the SA cache, for one) run after reset
     parser.add_argument("--check-cycles", type=int, default=300)
     parser.add_argument("--compile-timeout", type=int, default=3600)
     parser.add_argument("--run-timeout", type=int, default=3600)
