@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced test pka-long models elab model synth flops perf mutants gate-reset clean
+.PHONY: lint lint-default lint-reduced test pka-long models elab model synth flops perf mutants gate-reset gate-test clean
 
 # The two shipped builds lint side by side under make -j
 lint: lint-default lint-reduced
@@ -69,6 +69,11 @@ SYN_BUILD ?= $(BUILD)
 GATE_UNITS ?=
 gate-reset:
 	$(PYTHON) syn/gate_reset.py --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-reset $(if $(GATE_UNITS),--units $(GATE_UNITS))
+
+# One top-level case on arr_top with every unit from its netlist (default build parameters)
+GATE_CASE ?= top_hmac_esp.null_beside_gcm
+gate-test:
+	ARR_BUILD_JOBS=2 $(PYTHON) syn/gate_test.py --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-test --case $(GATE_CASE)
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
 MUTANT_JOBS ?= $(shell nproc)
