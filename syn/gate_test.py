@@ -63,12 +63,14 @@ def unit_parameters(unit):
     return parameters
 
 
-def gate_unit(unit, netlist, work, lowering):
+def gate_unit(unit, netlist, work, lowering, hierarchical):
     """The netlist with its cells rewritten, whose unit module declares the parameters it was
     built with, so arr_top's overrides bind, and stops the simulation when an override asks
     for others."""
     parameters = unit_parameters(unit)
-    header = [f"  parameter {name} = {value};" for name, value in parameters.items()]
+    # Verilator takes about 7 KB a cell, so each unit is verilated on its own
+    header = ["  /*verilator hier_block*/"] if hierarchical else []
+    header += [f"  parameter {name} = {value};" for name, value in parameters.items()]
     header += [f"  initial if ({name} != {value}) $fatal(1, \"{unit} netlist was built with {name} = {value}\");"
                for name, value in parameters.items()]
     path = work / f"{unit}.v"
@@ -133,6 +135,8 @@ def step_build(args):
     sys.path.insert(0, str(REPO / "dv"))
     from common import sim
 
+    if args.hierarchical:
+        sim.VERILATOR_BUILD_ARGS = sim.VERILATOR_BUILD_ARGS + ["--hierarchical"]
     sources = json.loads(Path(args.sources).read_text())
     sim.build(sim.PortsOnlyVerilator(), "arr_top", sources, Path(args.work) / BUILD_NAME)
     return 0
@@ -146,6 +150,8 @@ def step_run(args):
     # The runner hands the simulator this process's import path, as pytest would have set it
     sys.path.insert(0, str(REPO / "dv" / "tb"))
     module, testcase = args.case.split(".")
+    if args.hierarchical:
+        sim.VERILATOR_BUILD_ARGS = sim.VERILATOR_BUILD_ARGS + ["--hierarchical"]
     sources = json.loads(Path(args.sources).read_text())
     sim.run(toplevel="arr_top", file_lists=[], extra_sources=sources, test_module=module, testcase=testcase,
             build_name=BUILD_NAME, test_dir=REPO / "dv" / "tb", seed=7, parameters={},
@@ -160,6 +166,8 @@ def main():
     parser.add_argument("--case", default=DEFAULT_CASE, help="module.testcase from dv/tb")
     parser.add_argument("--rtl-units", nargs="*", default=[],
                         help="units kept in RTL, for trying the flow out; the result is then partial")
+    parser.add_argument("--flat", dest="hierarchical", action="store_false",
+                        help="one Verilator run for the whole model in place of one per unit")
     parser.add_argument("--build-timeout", type=int, default=4 * 3600)
     parser.add_argument("--run-timeout", type=int, default=4 * 3600)
     parser.add_argument("--min-memory", type=float, default=8.0)
@@ -202,7 +210,7 @@ def main():
                 raise NetlistError(f"{unit} uses cells without a usable Liberty function: {' '.join(unknown)}")
             total += sum(cells.values())
             start = time.monotonic()
-            sources.append(str(gate_unit(unit, netlist, gates, lowering)))
+            sources.append(str(gate_unit(unit, netlist, gates, lowering, args.hierarchical)))
             log(f"{unit}: {sum(cells.values())} cells from {netlist}, rewritten in {time.monotonic() - start:.0f} s")
         wrapper = wrapper_sources(set(gate_units))
         sources = wrapper + [str(path) for path in MACRO_MODELS if str(path) not in wrapper] + sources
@@ -216,6 +224,8 @@ def main():
         return fail(f"not built, under {args.min_memory} GiB available")
     command = [sys.executable, __file__, "--netlists", args.netlists, "--work", args.work,
                "--step", "build", "--sources", str(work / "sources.json")]
+    if not args.hierarchical:
+        command.append("--flat")
     code, seconds, peak = run_measured(command, work / "build.log", args.build_timeout)
     log(f"build {seconds:.0f} s, peak {peak:.1f} GiB (largest process), exit {code}")
     if code != 0:
