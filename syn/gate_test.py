@@ -68,7 +68,7 @@ def gate_unit(unit, netlist, work, lowering, hierarchical):
     built with, so arr_top's overrides bind, and stops the simulation when an override asks
     for others."""
     parameters = unit_parameters(unit)
-    # Verilator takes about 7 KB a cell, so each unit is verilated on its own
+    # Verilator takes about 7 KB a cell, so a full-size model needs one run per unit
     header = ["  /*verilator hier_block*/"] if hierarchical else []
     header += [f"  parameter {name} = {value};" for name, value in parameters.items()]
     header += [f"  initial if ({name} != {value}) $fatal(1, \"{unit} netlist was built with {name} = {value}\");"
@@ -166,8 +166,8 @@ def main():
     parser.add_argument("--case", default=DEFAULT_CASE, help="module.testcase from dv/tb")
     parser.add_argument("--rtl-units", nargs="*", default=[],
                         help="units kept in RTL, for trying the flow out; the result is then partial")
-    parser.add_argument("--flat", dest="hierarchical", action="store_false",
-                        help="one Verilator run for the whole model in place of one per unit")
+    parser.add_argument("--hierarchical", action="store_true",
+                        help="verilate each unit netlist as a block of its own, for a model too large for one run")
     parser.add_argument("--build-timeout", type=int, default=4 * 3600)
     parser.add_argument("--run-timeout", type=int, default=4 * 3600)
     parser.add_argument("--min-memory", type=float, default=8.0)
@@ -224,8 +224,8 @@ def main():
         return fail(f"not built, under {args.min_memory} GiB available")
     command = [sys.executable, __file__, "--netlists", args.netlists, "--work", args.work,
                "--step", "build", "--sources", str(work / "sources.json")]
-    if not args.hierarchical:
-        command.append("--flat")
+    if args.hierarchical:
+        command.append("--hierarchical")
     code, seconds, peak = run_measured(command, work / "build.log", args.build_timeout)
     log(f"build {seconds:.0f} s, peak {peak:.1f} GiB (largest process), exit {code}")
     if code != 0:
