@@ -1,9 +1,4 @@
-"""A synthesized netlist rewritten for Verilator, each standard cell as one statement.
-
-Verilator does not run the platform's UDP flops, and with one module per cell instance it
-needs about 10 KB per cell, which four million cells do not fit in. Each cell instance
-becomes an assign of its Liberty function, or a flop or latch of its own, with the nets it
-is connected to. Macros and the netlist's own modules stay instances."""
+"""A synthesized netlist rewritten for Verilator, each standard cell as one statement."""
 
 import gzip
 import re
@@ -116,6 +111,9 @@ def usable(cell):
     return True
 
 
+# Verilator does not run the platform's UDP flops, and with one module per cell instance it
+# needs about 10 KB a cell. Each instance becomes an assign of its Liberty function, or a flop
+# or latch of its own, on the nets it connects. Macros and the netlist's modules stay instances.
 class Lowering:
     """Rewrites the cell instances of one netlist, module by module."""
 
