@@ -70,10 +70,12 @@ GATE_UNITS ?=
 gate-reset:
 	$(PYTHON) syn/gate_reset.py --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-reset $(if $(GATE_UNITS),--units $(GATE_UNITS))
 
-# One top-level case on arr_top with every unit from its netlist (default build parameters)
+# One top-level case on arr_top with every unit from its netlist (default build parameters).
+# Each unit is verilated on its own, because one Verilator run over all four million cells
+# would need about 30 GB.
 GATE_CASE ?= top_hmac_esp.null_beside_gcm
 gate-test:
-	ARR_BUILD_JOBS=2 $(PYTHON) syn/gate_test.py --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-test --case $(GATE_CASE)
+	ARR_BUILD_JOBS=2 $(PYTHON) syn/gate_test.py --hierarchical --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-test --case $(GATE_CASE)
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
 MUTANT_JOBS ?= $(shell nproc)
