@@ -5,7 +5,7 @@ TOP_F := rtl/top/top.f
 PYTHON ?= python3
 VERILATOR_LINT := verilator --lint-only -Wall --top-module arr_top rtl/lint_waivers.vlt
 
-.PHONY: lint lint-default lint-reduced test pka-long models elab model synth pnr flops perf mutants clean
+.PHONY: lint lint-default lint-reduced test pka-long models elab model synth pnr flops perf mutants gate-reset gate-test clean
 
 # The two shipped builds lint side by side under make -j
 lint: lint-default lint-reduced
@@ -64,8 +64,14 @@ endif
 # or the named ones: make pnr PIECES="arr_err arr_host"
 PNR_JOBS ?= 2
 PIECES ?=
+# The gate-level checks read the netlists of the last plain make synth, so every one runs
+# even when a layout fails, and any failure fails the target.
 pnr:
-	TMPDIR=/tmp syn/all pnr $(BUILD)/pnr $(PNR_JOBS) $(PIECES)
+	status=0; \
+	TMPDIR=/tmp syn/all pnr $(BUILD)/pnr $(PNR_JOBS) $(PIECES) || status=1; \
+	$(MAKE) gate-reset || status=1; \
+	$(MAKE) gate-test || status=1; \
+	exit $$status
 
 # Flop bits per instance group of one unit, from elaboration: make flops UNIT=arr_host
 flops:
@@ -76,6 +82,20 @@ flops:
 
 perf:
 	$(PYTHON) -m pytest -q -s dv/tb -k "perf or target3 or target4"
+
+# Gate-level checks on the unit netlists that make synth left under SYN_BUILD, for example
+# make gate-reset SYN_BUILD=/path/to/synthesis/build. GATE_UNITS picks some of the units.
+SYN_BUILD ?= $(BUILD)
+GATE_UNITS ?=
+gate-reset:
+	$(PYTHON) syn/gate_reset.py --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-reset $(if $(GATE_UNITS),--units $(GATE_UNITS))
+
+# One top-level case on arr_top with every unit from its netlist (default build parameters).
+# Each unit is verilated on its own, because one Verilator run over all four million cells
+# would need about 30 GB.
+GATE_CASE ?= top_hmac_esp.null_beside_gcm
+gate-test:
+	ARR_BUILD_JOBS=2 $(PYTHON) syn/gate_test.py --hierarchical --netlists $(SYN_BUILD)/syn --work $(BUILD)/gate-test --case $(GATE_CASE)
 
 # Planted faults from dv/mutants/mutants.tsv, each in its own copy under build/mutants
 MUTANT_JOBS ?= $(shell nproc)
