@@ -42,7 +42,11 @@ endif
 export PRE_CTS_TCL = $(SYN_DIR)/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_hold.tcl
 
-# The hash dispatcher carries 512-bit states on its ports, so its die is sized by its pins
+# The hash dispatcher and the SA record checker carry whole states and records on their
+# ports, so their dies are sized by their pins
 ifeq ($(UNIT),arr_hash_dispatch)
 export CORE_UTILIZATION = 14
+endif
+ifeq ($(UNIT),arr_sa_record)
+export CORE_UTILIZATION = 16
 endif
