@@ -42,7 +42,7 @@ endif
 export PRE_CTS_TCL = $(SYN_DIR)/repair_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_hold.tcl
 
-# The hash dispatcher and the SA record checker carry whole states and records on their
+# The hash dispatcher and the SA record data path carry whole states and records on their
 # ports, so their dies are sized by their pins
 ifeq ($(UNIT),arr_hash_dispatch)
 export CORE_UTILIZATION = 14
