@@ -44,14 +44,15 @@ class NetlistError(Exception):
 def control_outputs(outputs):
     """Output names that must be known out of reset. A payload beside a valid may stay unknown
     while the valid is low, and that includes a flag such as sched_host_slot_release beside
-    sched_host_slot_valid, which the name alone would take for a strobe."""
+    sched_host_slot_valid, or sa_esp_state_error beside the read response sa_esp_state_rd_valid,
+    which the name alone would take for a strobe."""
     names = set(outputs)
     control = []
     for name in outputs:
         stem, _, word = name.rpartition("_")
         if not CONTROL_PORT.search(name):
             continue
-        if word not in ("valid", "ready") and f"{stem}_valid" in names:
+        if word not in ("valid", "ready") and (f"{stem}_valid" in names or f"{stem}_rd_valid" in names):
             continue
         control.append(name)
     return control
