@@ -50,3 +50,9 @@ endif
 ifeq ($(UNIT),arr_sa_record)
 export CORE_UTILIZATION = 16
 endif
+
+# The replay window's bit selects congest the global router at the default density
+ifeq ($(UNIT),arr_esp_replay)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
