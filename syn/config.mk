@@ -51,7 +51,7 @@ ifeq ($(UNIT),arr_sa_record)
 export CORE_UTILIZATION = 16
 endif
 
-# The replay window's bit selects congest the global router at the default density
+# At the default density the replay checker's layout left 461 global routing overflows
 ifeq ($(UNIT),arr_esp_replay)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
