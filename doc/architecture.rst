@@ -932,7 +932,7 @@ cluster hashes it after the ciphertext without it being sent.
 window of 2,048 entries in stream order and leaves in that order once it is done. The window
 is three RAMs indexed by the entry (the block's fields, the block as taken, and the lane
 result) and a done bit per entry. The data blocks of a CTR packet go to the HMAC port of an
-AES lane (lane 0 if it has a free input cycle, else lane 1) as they are taken, with the
+AES lane (lane 0 if its block stream is idle, else lane 1) as they are taken, with the
 counter block of RFC 3686. The port returns each result a fixed 30 cycles later with no
 handshake, and at most one block is sent per cycle, so results come back in the order they
 were sent. A 32-entry tag queue holds the window entry of every block in the lanes, and each
@@ -1151,17 +1151,20 @@ the last round.
 Only one GCM packet can be open in a lane at a time.
 
 The HMAC port takes the CTR blocks (``LANE_OP_DATA``, with the counter block) and the CBC
-decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer in cycles
-when the block stream leaves the pipeline input free. Such a block bypasses GHASH and the output FIFO and leaves on
-``lane_esp_hmac_block`` exactly 30 cycles (``HMAC_PORT_LATENCY``) after it was taken. It
-uses no output credit, so the port never changes which cycles the block stream is taken
-in, and a GCM job never waits behind an HMAC job.
+decrypt blocks (``LANE_OP_CBC_DEC``, with the chaining value) of the HMAC framer. The framer
+offers one only in a cycle in which it drives no block on the lane's stream
+(``esp_lane_valid`` low), and the lane always takes it. Both units decide this from the
+framer's stream flops, so neither has a path from an input port to an output port. A stream
+block that waits for ``lane_esp_ready`` holds the HMAC port off as well. The block bypasses
+GHASH and the output FIFO and leaves on ``lane_esp_hmac_block`` exactly 30 cycles
+(``HMAC_PORT_LATENCY``) after it was taken. It uses no output credit, so the port never
+changes which cycles the block stream is taken in, and a GCM job never waits behind an HMAC
+job.
 
 =========================  =====  ==============  =========================================
 Port                       Dir    Type            Meaning
 =========================  =====  ==============  =========================================
-``esp_lane_hmac_valid``    in     bit             a CTR or CBC decrypt block is offered
-``lane_esp_hmac_ready``    out    bit             the input cycle is free (from flops)
+``esp_lane_hmac_valid``    in     bit             a CTR or CBC decrypt block (never with ``esp_lane_valid``)
 ``esp_lane_hmac_block``    in     ``lane_in_t``   op, bytes, data, counter, key, key size
 ``lane_esp_hmac_valid``    out    bit             result of the block taken 30 cycles ago
 ``lane_esp_hmac_block``    out    ``lane_out_t``  bytes, data (the CTR or CBC result), packet

@@ -52,9 +52,10 @@ Testbench                   What it covers
                             response dropped)
 ``dv/unit/aes``             GCM at every key size against ``AESGCM``, inbound tag compare, CBC
                             blocks, back-to-back keys, random back-pressure, throughput. CTR
-                            blocks on the HMAC port, offered every cycle beside a GCM
-                            stream, against the cryptography AES with their fixed latency, and
-                            the GCM stream taken in the same cycles as without them
+                            blocks on the HMAC port, offered in every cycle that a GCM stream
+                            with gaps leaves idle, against the cryptography AES with their
+                            fixed latency, and the GCM stream taken in the same cycles as
+                            without them
 ``dv/unit/esp``             outbound and inbound GCM in tunnel and transport mode against scapy,
                             ESN, lifetimes, sequence exhaustion, ICV and padding errors, malformed
                             packets, bus errors, throughput. ``replay_tests`` checks the inbound

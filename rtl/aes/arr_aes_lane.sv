@@ -2,9 +2,9 @@
 // Every accepted block flows through the pipeline at one per cycle and never stalls, because a
 // block that makes an output beat is taken only when a FIFO entry is reserved for it. GCM tags
 // leave from the GHASH fold a fixed number of cycles after the length block, and data beats are
-// delayed by the same amount so that each tag follows its packet's last data beat. The HMAC port
-// takes CTR and CBC decrypt blocks of the HMAC framer only in cycles that the stream leaves free,
-// and returns each result a fixed HMAC_PORT_LATENCY cycles later with no handshake.
+// delayed by the same amount so that each tag follows its packet's last data beat. The HMAC
+// framer offers CTR and CBC decrypt blocks on the HMAC port only in cycles in which it drives no
+// stream block, and each result returns a fixed HMAC_PORT_LATENCY cycles later with no handshake.
 module arr_aes_lane (
     input  logic               clk,
     // The bound checkers sample rst_n in their disable clauses, which Verilator reports as a
@@ -19,7 +19,6 @@ module arr_aes_lane (
     input  logic               esp_lane_ready,
     output arr_pkg::lane_out_t lane_esp_block,
     input  logic               esp_lane_hmac_valid,
-    output logic               lane_esp_hmac_ready,
     input  arr_pkg::lane_in_t  esp_lane_hmac_block,
     output logic               lane_esp_hmac_valid,
     output arr_pkg::lane_out_t lane_esp_hmac_block
@@ -47,8 +46,7 @@ module arr_aes_lane (
   logic block_is_cbc;
 
   assign stream_accept = esp_lane_valid && lane_esp_ready;
-  assign lane_esp_hmac_ready = !stream_accept;
-  assign hmac_accept = esp_lane_hmac_valid && lane_esp_hmac_ready;
+  assign hmac_accept = esp_lane_hmac_valid;
   assign block_accept = stream_accept || hmac_accept;
 
   // The select uses only the stream handshake, so the HMAC valid stays off the wide mux

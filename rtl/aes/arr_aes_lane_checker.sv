@@ -15,7 +15,7 @@ module arr_aes_lane_checker #(
     input logic                powers_push_valid,
     input logic                powers_read,
     input logic [POWERS_W-1:0] powers_count,
-    input logic                stream_accept,
+    input logic                esp_lane_valid,
     input logic                hmac_accept,
     input logic                lane_esp_hmac_valid
 );
@@ -31,9 +31,9 @@ module arr_aes_lane_checker #(
   assert_tag_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(ghash_tag_valid && beat_delayed_valid));
 
-  // HMAC port blocks use free input cycles only and come back after a fixed time
+  // HMAC port blocks come only beside an idle stream and return after a fixed time
   assert_hmac_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) hmac_accept |-> !stream_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) hmac_accept |-> !esp_lane_valid);
 
   assert_hmac_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,7 +65,7 @@ bind arr_aes_lane arr_aes_lane_checker #(
     .powers_push_valid  (powers_push_valid),
     .powers_read        (powers_read),
     .powers_count       (powers_count),
-    .stream_accept      (stream_accept),
+    .esp_lane_valid     (esp_lane_valid),
     .hmac_accept        (hmac_accept),
     .lane_esp_hmac_valid(lane_esp_hmac_valid)
 );

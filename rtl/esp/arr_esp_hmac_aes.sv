@@ -1,10 +1,10 @@
 // AES pass of the HMAC framer, between its ingress and the HMAC stage. Blocks wait in a window
 // of DEPTH entries in stream order and leave in that order once their lane result is in. AES-CTR
-// and inbound AES-CBC blocks go to the HMAC port of a free lane as they arrive. An outbound
-// AES-CBC packet takes one of CHAINS chains (arr_esp_hmac_chains) at its first data block, and
-// the chains take turns at the lanes with one block each in flight. The port returns each result
-// a fixed 30 cycles later with no handshake, in issue order, so a queue of window addresses
-// pairs the results with their entries.
+// and inbound AES-CBC blocks go to the HMAC port of a lane whose stream is idle as they arrive.
+// An outbound AES-CBC packet takes one of CHAINS chains (arr_esp_hmac_chains) at its first data
+// block, and the chains take turns at the lanes with one block each in flight. The port returns
+// each result a fixed 30 cycles later with no handshake, in issue order, so a queue of window
+// addresses pairs the results with their entries.
 module arr_esp_hmac_aes
   import arr_pkg::*;
   import arr_esp_pkg::*;
@@ -25,7 +25,7 @@ module arr_esp_hmac_aes
     output logic                      aes_ingress_ready,
     input  lane_in_t                  ingress_aes_block,
     output logic      [NUM_LANES-1:0] esp_lane_hmac_valid,
-    input  logic      [NUM_LANES-1:0] lane_esp_hmac_ready,
+    input  logic      [NUM_LANES-1:0] esp_lane_valid,
     output lane_in_t                  esp_lane_hmac_block,
     input  logic      [NUM_LANES-1:0] lane_esp_hmac_valid,
     // Only the data of a result is used, the rest follows the block in the window
@@ -100,7 +100,7 @@ module arr_esp_hmac_aes
   assign encrypt_first = encrypt_block && !data_seen;
   assign stream_block = block_cipher && !packet_encrypt;
   assign window_room = (window_count < COUNT_W'(DEPTH - 1));
-  assign lane_free = |lane_esp_hmac_ready;
+  assign lane_free = !(&esp_lane_valid);
   assign send_fire = send_valid && lane_free;
   assign aes_ingress_ready = ingress_aes_valid && window_room &&
       (!stream_block || (lane_free && !send_fire)) && (!encrypt_first || chain_free_valid);
@@ -332,7 +332,7 @@ module arr_esp_hmac_aes
     send_block.key_size = send_key_size;
   end
 
-  // Lane issue: a chain block first, else a stream block, to the first free lane
+  // Lane issue: a chain block first, else a stream block, to the first lane whose stream is idle
   logic issue;
   logic lane_taken;
 
@@ -341,8 +341,8 @@ module arr_esp_hmac_aes
   always_comb begin
     lane_taken = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      esp_lane_hmac_valid[lane] = issue && lane_esp_hmac_ready[lane] && !lane_taken;
-      lane_taken = lane_taken || lane_esp_hmac_ready[lane];
+      esp_lane_hmac_valid[lane] = issue && !esp_lane_valid[lane] && !lane_taken;
+      lane_taken = lane_taken || !esp_lane_valid[lane];
     end
   end
 

@@ -9,7 +9,7 @@ module arr_esp_hmac_aes_checker #(
     input logic               clk,
     input logic               rst_n,
     input logic [  LANES-1:0] esp_lane_hmac_valid,
-    input logic [  LANES-1:0] lane_esp_hmac_ready,
+    input logic [  LANES-1:0] esp_lane_valid,
     input logic [  LANES-1:0] lane_esp_hmac_valid,
     input logic [COUNT_W-1:0] window_count,
     input logic [  TAG_W-1:0] tag_count,
@@ -17,13 +17,13 @@ module arr_esp_hmac_aes_checker #(
     input logic               hmac_aes_ready
 );
 
-  // One block to a free lane, one result back at a time
+  // One block to a lane whose stream is idle, one result back at a time
   assert_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(esp_lane_hmac_valid));
 
   assert_lane_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (esp_lane_hmac_valid & ~lane_esp_hmac_ready) == '0);
+      (esp_lane_hmac_valid & esp_lane_valid) == '0);
 
   assert_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_esp_hmac_valid));
@@ -68,7 +68,7 @@ bind arr_esp_hmac_aes arr_esp_hmac_aes_checker #(
     .clk                (clk),
     .rst_n              (rst_n),
     .esp_lane_hmac_valid(esp_lane_hmac_valid),
-    .lane_esp_hmac_ready(lane_esp_hmac_ready),
+    .esp_lane_valid     (esp_lane_valid),
     .lane_esp_hmac_valid(lane_esp_hmac_valid),
     .window_count       (window_count),
     .tag_count          (tag_count),

@@ -252,7 +252,6 @@ module arr_top
   logic [NUM_LANES-1:0] esp_lane_ready;
   lane_out_t [NUM_LANES-1:0] lane_esp_block;
   logic [NUM_LANES-1:0] esp_lane_hmac_valid;
-  logic [NUM_LANES-1:0] lane_esp_hmac_ready;
   lane_in_t esp_lane_hmac_block;
   logic [NUM_LANES-1:0] lane_esp_hmac_valid;
   lane_out_t [NUM_LANES-1:0] lane_esp_hmac_block;
@@ -747,7 +746,6 @@ module arr_top
       .esp_lane_ready        (esp_lane_ready),
       .lane_esp_block        (lane_esp_block),
       .esp_lane_hmac_valid   (esp_lane_hmac_valid),
-      .lane_esp_hmac_ready   (lane_esp_hmac_ready),
       .esp_lane_hmac_block   (esp_lane_hmac_block),
       .lane_esp_hmac_valid   (lane_esp_hmac_valid),
       .lane_esp_hmac_block   (lane_esp_hmac_block),
@@ -819,7 +817,6 @@ module arr_top
         .esp_lane_ready           (esp_lane_ready[lane]),
         .lane_esp_block           (lane_esp_block[lane]),
         .esp_lane_hmac_valid      (esp_lane_hmac_valid[lane]),
-        .lane_esp_hmac_ready      (lane_esp_hmac_ready[lane]),
         .esp_lane_hmac_block      (esp_lane_hmac_block),
         .lane_esp_hmac_valid      (lane_esp_hmac_valid[lane]),
         .lane_esp_hmac_block      (lane_esp_hmac_block[lane])

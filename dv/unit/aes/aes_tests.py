@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from aes_model import (
     KEY_SIZE_CODE,
@@ -305,10 +305,12 @@ def hmac_port_block(rng, index):
 
 
 async def run_with_hmac_port(dut, blocks, expected_count, seed, hmac_blocks, hmac_rate):
-    """run_stream with the HMAC port offered a block at hmac_rate of the cycles. Returns the
-    stream beats and accept cycles and the HMAC port (accept cycle, block) and (cycle, beat)."""
+    """run_stream with gaps in the stream, and the HMAC port offered a block in hmac_rate of the
+    cycles that leave the stream idle. Returns the stream beats and accept cycles and the HMAC
+    port (accept cycle, block) and (cycle, beat)."""
     rng = random.Random(seed)
     side = random.Random(seed + 1)
+    gaps = random.Random(seed + 2)
     words = [pack(LANE_IN_FIELDS, block) for block in blocks]
     received, accept_cycles, taken, results = [], [], [], []
     index, holding, cycle, offered = 0, False, 0, 0
@@ -320,31 +322,26 @@ async def run_with_hmac_port(dut, blocks, expected_count, seed, hmac_blocks, hma
         assert cycle < limit, f"stalled: {index} blocks in, {len(received)} beats out"
         if int(dut.lane_esp_hmac_valid.value):
             results.append((cycle, unpack(LANE_OUT_FIELDS, int(dut.lane_esp_hmac_block.value))))
-        if index < len(words):
-            dut.esp_lane_valid.value = 1
+        # A stream block, once offered, is held until taken
+        stream_valid = index < len(words) and (holding or gaps.random() < 0.75)
+        dut.esp_lane_valid.value = int(stream_valid)
+        if stream_valid:
             dut.esp_lane_block.value = words[index]
-            holding = True
-        else:
-            dut.esp_lane_valid.value = 0
-        stream_taken = holding and int(dut.lane_esp_ready.value)
+        stream_taken = stream_valid and int(dut.lane_esp_ready.value)
         if stream_taken:
             accept_cycles.append(cycle)
             index += 1
-            holding = False
-        offer = offered < len(hmac_blocks) and side.random() < hmac_rate
+        holding = stream_valid and not stream_taken
+        offer = not stream_valid and offered < len(hmac_blocks) and side.random() < hmac_rate
         dut.esp_lane_hmac_valid.value = int(offer)
         if offer:
             dut.esp_lane_hmac_block.value = pack(LANE_IN_FIELDS, hmac_blocks[offered])
+            taken.append((cycle, offered))
+            offered += 1
         take = rng.random() < 0.8
         dut.esp_lane_ready.value = int(take)
         if take and int(dut.lane_esp_valid.value):
             received.append(unpack(LANE_OUT_FIELDS, int(dut.lane_esp_block.value)))
-        # Ready of the HMAC port follows the inputs of this cycle
-        await Timer(100, unit="ps")
-        if offer and int(dut.lane_esp_hmac_ready.value):
-            assert not stream_taken, "HMAC port block taken in a stream cycle"
-            taken.append((cycle, offered))
-            offered += 1
     dut.esp_lane_valid.value = 0
     dut.esp_lane_hmac_valid.value = 0
     await FallingEdge(dut.clk)
@@ -358,9 +355,10 @@ async def run_with_hmac_port(dut, blocks, expected_count, seed, hmac_blocks, hma
 
 @cocotb.test()
 async def hmac_port_beside_gcm(dut):
-    """CTR and CBC decrypt blocks on the HMAC port, offered every cycle beside a GCM stream, come
-    back exactly HMAC_PORT_LATENCY cycles later with cryptography's AES result, and
-    the GCM stream is taken in the same cycles and gives the same beats as without them."""
+    """CTR and CBC decrypt blocks on the HMAC port, offered in every cycle that a GCM stream with
+    gaps leaves idle, come back exactly HMAC_PORT_LATENCY cycles later with cryptography's AES
+    result, and the GCM stream is taken in the same cycles and gives the same beats as without
+    them."""
     await start(dut)
     rng = random.Random(808)
     packets = [random_packet(rng, i, length=rng.randint(1, 900)) for i in range(12)]

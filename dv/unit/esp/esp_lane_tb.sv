@@ -67,7 +67,6 @@ module esp_lane_tb
   logic [NUM_LANES-1:0] esp_lane_ready;
   lane_out_t [NUM_LANES-1:0] lane_esp_block;
   logic [NUM_LANES-1:0] esp_lane_hmac_valid;
-  logic [NUM_LANES-1:0] lane_esp_hmac_ready;
   lane_in_t esp_lane_hmac_block;
   logic [NUM_LANES-1:0] lane_esp_hmac_valid;
   lane_out_t [NUM_LANES-1:0] lane_esp_hmac_block;
@@ -109,7 +108,6 @@ module esp_lane_tb
       .esp_lane_ready(esp_lane_ready),
       .lane_esp_block(lane_esp_block),
       .esp_lane_hmac_valid(esp_lane_hmac_valid),
-      .lane_esp_hmac_ready(lane_esp_hmac_ready),
       .esp_lane_hmac_block(esp_lane_hmac_block),
       .lane_esp_hmac_valid(lane_esp_hmac_valid),
       .lane_esp_hmac_block(lane_esp_hmac_block),
@@ -161,7 +159,6 @@ module esp_lane_tb
         .esp_lane_ready(esp_lane_ready[lane]),
         .lane_esp_block(lane_esp_block[lane]),
         .esp_lane_hmac_valid(esp_lane_hmac_valid[lane]),
-        .lane_esp_hmac_ready(lane_esp_hmac_ready[lane]),
         .esp_lane_hmac_block(esp_lane_hmac_block),
         .lane_esp_hmac_valid(lane_esp_hmac_valid[lane]),
         .lane_esp_hmac_block(lane_esp_hmac_block[lane])

@@ -257,15 +257,13 @@ class LaneModel:
 
 
 class HmacPortModel:
-    """The HMAC port of the AES lanes: a counter-mode block taken in a free input cycle comes
-    back a fixed number of cycles later with no handshake, as the lane description states."""
+    """The HMAC port of the AES lanes: a counter-mode block offered while the lane's stream is
+    idle comes back a fixed number of cycles later with no handshake, as the lane description
+    states."""
 
     LATENCY = 30
 
-    def __init__(self, rng, lanes, ready_rate=1.0):
-        self.rng = rng
-        self.ready_rate = ready_rate
-        self.ready = [0] * lanes
+    def __init__(self, lanes):
         self.results = [deque() for _ in range(lanes)]
         self.taken = 0
         self.errors = []
@@ -273,16 +271,15 @@ class HmacPortModel:
         self.decrypt_keys = {}
 
     def plan(self, cycle):
-        """Ready bits and, per lane, the result due in this cycle or None."""
-        self.ready = [int(self.rng.random() < self.ready_rate) for _ in self.results]
+        """Per lane, the result due in this cycle or None."""
         due = []
         for queue in self.results:
             due.append(queue.popleft()[1] if queue and queue[0][0] == cycle else None)
         return due
 
-    def accept(self, cycle, lane, block):
-        if not self.ready[lane]:
-            self.errors.append(f"block put into lane {lane} in a cycle without ready")
+    def accept(self, cycle, lane, block, stream_valid):
+        if stream_valid:
+            self.errors.append(f"block put into lane {lane} beside a stream block")
         if block["op"] not in (LANE_OP_DATA, LANE_OP_CBC_DEC) or not 1 <= block["bytes"] <= 16:
             self.errors.append(f"HMAC port block op {block['op']} of {block['bytes']} bytes")
         if block["op"] == LANE_OP_CBC_DEC:

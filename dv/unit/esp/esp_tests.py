@@ -158,14 +158,13 @@ class Environment:
             self.arrays["lane_esp_block"] = PortArray(dut.lane_esp_block, LANES, LANE_OUT.width)
             for name in ("lane_esp_ready", "lane_esp_valid"):
                 self.bits[name] = PortArray(getattr(dut, name), LANES, 1)
-        # The lanes' HMAC port, busy in the cycles that GCM traffic would take
+        # The lanes' HMAC port, which the engine may drive only beside an idle stream
         self.hmac_port = None
-        if hasattr(dut, "lane_esp_hmac_ready"):
-            self.hmac_port = HmacPortModel(random.Random(seed + 1), LANES, lane_ready)
+        if not LANE_RTL:
+            self.hmac_port = HmacPortModel(LANES)
             self.arrays["lane_esp_hmac_block"] = PortArray(dut.lane_esp_hmac_block, LANES,
                                                            LANE_OUT.width)
-            for name in ("lane_esp_hmac_ready", "lane_esp_hmac_valid"):
-                self.bits[name] = PortArray(getattr(dut, name), LANES, 1)
+            self.bits["lane_esp_hmac_valid"] = PortArray(dut.lane_esp_hmac_valid, LANES, 1)
         # The DRBG's random-word buffer for CBC IVs: (128-bit word, fault) pairs, taken in order
         self.rand_port = hasattr(dut, "drbg_esp_rand_valid")
         self.rand_words = []
@@ -285,7 +284,6 @@ class Environment:
             if self.hmac_port is not None:
                 due = self.hmac_port.plan(cycle)
                 for lane in range(LANES):
-                    self.bits["lane_esp_hmac_ready"].set(lane, self.hmac_port.ready[lane])
                     self.bits["lane_esp_hmac_valid"].set(lane, int(due[lane] is not None))
                     self.arrays["lane_esp_hmac_block"].set(lane, due[lane] or 0)
             if self.rand_port:
@@ -356,7 +354,8 @@ class Environment:
             if self.hmac_port is not None:
                 for lane in range(LANES):
                     if pins.field("esp_lane_hmac_valid", lane, 1):
-                        self.hmac_port.accept(cycle, lane, LANE_IN.unpack(pins["esp_lane_hmac_block"]))
+                        self.hmac_port.accept(cycle, lane, LANE_IN.unpack(pins["esp_lane_hmac_block"]),
+                                              pins.field("esp_lane_valid", lane, 1))
             if pins["esp_sched_done_valid"] and done_ready:
                 record = JOB_DONE.unpack(pins["esp_sched_done"])
                 job = self.jobs.get(record["job"])
