@@ -2634,7 +2634,9 @@ Results
 ~~~~~~~
 
 The figures below are after the floorplan repair (``make synth UNIT=<unit>``) unless
-noted, with the slack of each path group from ``syn/slack.tcl``.
+noted, with the slack of each path group from ``syn/slack.tcl``. They are the runs that
+led to the current design. The README gives the latest full-size figure of every unit
+from ``make synth``, and the layouts of ``make pnr``.
 
 =============  =========  ======  ========  ========  ========  ================================
 Unit           Cells      Macros  Internal  Inputs    Outputs   Worst path

@@ -61,7 +61,11 @@ These targets run outside CI:
 | Command | What it does |
 |---|---|
 | `make model` | builds and runs the Murphi protocol models with rumur |
-| `make synth UNIT=arr_aes_round` | one unit through the OpenROAD flow on ASAP7 up to floorplan timing (`FLOW_HOME` must point to the flow, `UNIT_F` names the file list) |
+| `make synth` | every unit at full size through the OpenROAD flow on ASAP7 up to the floorplan repair, `SYNTH_JOBS` (4) at a time, failing if any path group of any unit has negative setup slack or is not reported (`FLOW_HOME` must point to the flow; the rows are in `syn/units.tsv`, and `arr_dma` and `arr_sa` take over two hours each) |
+| `make synth UNIT=arr_aes_round` | one unit or module the same way (`UNIT_F` names the file list, `FLOW_TARGET` the last step) |
+| `make pnr` | every layout of `syn/units.tsv` through routing and its sign-off checks, `PNR_JOBS` (2) at a time, then `gate-reset` and `gate-test` on the netlists of the last `make synth`, failing if any of them fails (`PIECES` names some layouts) |
+| `make gate-reset SYN_BUILD=<build>` | each unit's synthesized netlist in Icarus from X through reset, with every control output checked for 300 cycles after release |
+| `make gate-test SYN_BUILD=<build>` | one top-level case (`top_hmac_esp.null_beside_gcm`, or `GATE_CASE`) on `arr_top` with every unit from its synthesized netlist, each verilated on its own |
 | `make flops UNIT=arr_host` | flop bits of one unit by instance group, read with Yosys |
 | `make perf` | the four target measurements alone, with each figure printed (they also run in `make test`) |
 | `ARR_PROBE=1 make perf` | the target 1 run on a model of its own with `dv/tb/arr_top_probe.sv` bound in, which prints transfer, stall and starve counts of every unit interface and AXI channel (`dv/tb/probe_report.py` turns the log into tables) |
@@ -179,29 +183,61 @@ Target 1 printed 54,998 cycles again after the Verilator port change, and again 
 
 ## Units for place and route
 
-Place and route runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`. Units too large to route whole are placed and routed as their repeated blocks. Place and route has not been run in this build.
+`make pnr` takes every `pnr` row of `syn/units.tsv` through the stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc` (the same clock and port delays as `make synth`), up to the final report with OpenRCX parasitics, and `syn/pnr_check.tcl` then fails a layout with an unrouted signal net, a violation in the detailed router's last report, or negative setup or hold slack (recovery and removal included) at the slow (WC) or fast (BC) corner. The whole block is about four million cells and every unit but `arr_err` is past 40,000, so the block is laid out unit by unit. `arr_err` is laid out whole at full size. The other units have no size parameter that brings them near 40,000 cells (`arr_sched` at 4 rings and 8 jobs still came to 84,129 cells after its clock tree), so each is represented by one of its blocks, laid out with the units' port budget. A unit's remaining logic is timed only at full size by `make synth`. Hold repair may add as many buffers as it needs (`syn/repair_hold.tcl`), because every input that reaches a flop directly needs delay at the fast corner. A few layouts set their own core utilization in `syn/config.mk`, because their pins or their routing need a larger die.
 
-| Unit | Placed and routed as |
-|---|---|
-| `arr_host` | whole unit |
-| `arr_sched` | whole unit |
-| `arr_dma` | whole unit |
-| `arr_esp` | whole unit |
-| `arr_err` | whole unit |
-| `arr_drbg` | whole unit |
-| `arr_sa` | SA cache bank (the unit is not yet split into bank modules) |
-| `arr_aes_lane` | AES round pair (`arr_aes_round`) and GHASH multiplier (`arr_aes_ghash_mul`) |
-| `arr_hash` | SHA core (`arr_hash_core`) |
-| `arr_chacha_lane` | ChaCha20 ring (`arr_chacha_core`) and Poly1305 multiplier (`arr_chacha_poly_mul`) |
-| `arr_pka` | 64x64 multiplier (`arr_pka_mul64`) and Montgomery lane (`arr_pka_mont`) |
+Each layout below ran once (`make pnr PIECES=<name>`, 2 flow threads each on a machine shared with other runs), from trees before the RAM wrapper's per-bank rows and the HMAC port change, and none was run again after them. Detailed routing took 40 to 60 minutes for 10,000 to 40,000 cells. A run marked as stopped was ended once its failure was certain, to free the machine, so its figure is the flow's own at that step.
+
+| Unit | Laid out as | Cells after layout | Result |
+|---|---|---|---|
+| `arr_err` | whole unit, full size | 19,376 (1,708 hold buffers) | pass: 0 unrouted nets, 0 DRC, setup WC +8 ps, BC +466 ps, hold WC +57 ps, BC +14 ps |
+| `arr_aes_lane` | one round (`arr_aes_round`) | 39,373 | pass: setup WC +49 ps, BC +474 ps, hold WC +57 ps, BC +16 ps |
+| `arr_chacha_lane` | one ChaCha20 step (`arr_chacha_step`) | 9,962 | pass: setup WC +125 ps, BC +516 ps, hold WC +12 ps, BC +4 ps |
+| `arr_dma` | read realigner (`arr_dma_rd_align`) | 13,969 | fail: routed with 0 DRC and hold met, setup WC −756 ps, BC −576 ps on `meta` to `meta_ready`, a combinational path between two of the block's ports inside `arr_dma` |
+| `arr_pka` | sequencer (`arr_pka_seq`) | not finished | fail: −758 ps setup after the clock tree repair on `lane_cmd_valid[0]`, an output decoded from the instruction and the lanes' readies (stopped) |
+| `arr_hash` | dispatcher (`arr_hash_dispatch`) | not finished | fail: −1,555 ps setup after the clock tree repair on `dispatch_result` (stopped) |
+| `arr_sa` | record data path (`arr_sa_record`) | not finished | fail: −952 ps setup after the clock tree repair on `table_beat_data` (stopped) |
+| `arr_esp` | anti-replay check (`arr_esp_replay`) | not finished | fail: global routing congestion at the default density (461 overflows), then at 30% utilization −819 ps setup after the clock tree repair on `result_window` (stopped) |
+| `arr_drbg` | DRBG core (`arr_drbg_core`) | not finished | fail: −567 ps setup after global routing on the output `sample_ready` (stopped) |
+| `arr_host` | ring state at 4 rings (`arr_host_rings`, `NUM_RINGS=4 NUM_JOBS=8`) | PNR_HOST_CELLS | PNR_HOST_RESULT |
+| `arr_sched` | reorder walker (`arr_sched_reorder`) | PNR_SCHED_CELLS | PNR_SCHED_RESULT |
+
+`make pnr` therefore fails. Each failing block has a combinational path to or from its ports that stays inside its unit, where the unit-level budget of 60% of the cycle outside each port does not apply, so these layouts do not show whether the unit meets timing when laid out whole, and a whole-unit layout of the units past 40,000 cells was not attempted. In every run the clock tree adds its latency to output paths, and inputs that reach flops directly need hold buffers. No layout has been run of the units' top levels or of `arr_top`.
+
+The two gate-level checks of `make pnr` read the unit netlists of `make synth`. `gate-reset` (`syn/gate_reset.py`) simulates each unit's netlist in Icarus with the ASAP7 cell models from X, holds reset 16 cycles, and fails on any unknown control output (valid, ready, error, busy and other strobes, but not a flag that goes with its own valid) in the 300 cycles after release. `gate-test` (`syn/gate_test.py`) runs `top_hmac_esp.null_beside_gcm` on `arr_top` with the unit netlists in place of their RTL, each unit verilated on its own, with the cells rewritten from their Liberty functions because Verilator does not run the platform's cell models.
+
+| Check | Netlists | Result |
+|---|---|---|
+| `gate-reset` | ten units' netlists from the full-size runs above (`arr_esp` from a run on the HMAC port branch, `arr_sa` after the store change, the rest from the trees named there) | passed for all ten, `arr_dma` (982,459 cells in the netlist) in 138 s of compile with 9.6 GiB and 191 s of simulation, `arr_esp` in 213 s with 7.5 GiB and 141 s; `arr_aes_lane` AES_GATE |
+| `gate-test` | `arr_sched`, `arr_hash`, `arr_pka` and `arr_err` from their netlists, the other units in RTL (757,072 cells in gates, 31 minutes to build, 5.5 GiB) | passed, about 12,000 cycles in 48 s |
+| `gate-test` at full size | every unit from its netlist | not run: `arr_aes_lane` had no netlist, and the per-unit Verilator build of the large units was never tried (one build of the whole design would need about 30 GB) |
 
 ## Synthesis and timing
 
-`make synth UNIT=<unit>` takes one unit through the OpenROAD flow on ASAP7 and stops after the floorplan step's timing repair (`2_1_floorplan`). It then prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget alone, and such a path is judged at the level that contains both ends. A unit's `rst_n` and `core_rst_n` carry the outputs of the reset synchronizers in `arr_top`, so they get the same input delays as the other inputs, and recovery, removal and every path that reads a reset as data are timed. The SDC's one exception is a false path from the `rst_n` pad, applied only when the design is `arr_top`, because the pad asserts every reset at once through the AND at the output of `arr_reset_sync`, while the release comes from the synchronizer's last flop, which stays timed. `syn/slack.tcl` reports the data uses of the two resets as a group of their own (`reset_data`, paths from `rst_n` and `core_rst_n` to data pins and outputs) and prints recovery and removal on separate lines. The flow first buffers the reset nets in the placement resize step (`3_4_place_resized`), so before it those two lines are marked as not meaningful.
+`make synth` takes every unit at full size through the OpenROAD flow on ASAP7 and `make synth UNIT=<unit>` one unit or module. Each run stops after the floorplan step's timing repair (`2_1_floorplan`), prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget, and no unit has one now. A run fails when any of these groups is negative or missing. A unit's `rst_n` and `core_rst_n` carry the outputs of the reset synchronizers in `arr_top`, so they get the same input delays as the other inputs, and recovery, removal and every path that reads a reset as data are timed. The SDC's one exception is a false path from the `rst_n` pad, applied only when the design is `arr_top`, because the pad asserts every reset at once through the AND at the output of `arr_reset_sync`, while the release comes from the synchronizer's last flop, which stays timed. `syn/slack.tcl` reports the data uses of the two resets as a group of their own (`reset_data`, paths from `rst_n` and `core_rst_n` to data pins and outputs) and prints recovery and removal on separate lines. The flow first buffers the reset nets in the placement resize step (`3_4_place_resized`), so before it those two lines are marked as not meaningful.
 
 ### RAM macros
 
 Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfile macros (`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` in `syn/config.mk`), tiled by depth and width inside the wrapper. The tiling and the macro chosen for each memory are given in the architecture document (Memories). The tiling is selected by the `SYNTHESIS` define, which the flow sets. Simulation keeps the flop array, because the scheduler, SA and PKA testbenches inject errors and check clearing through the wrapper's `memory` array. So the unit and top-level tests do not run the macros. `dv/unit/common` (`test_ram_wrapper`) drives `arr_ram_1r1w_tiled` with our own macro models in `rtl/common/macros`, in three shapes (one per macro), against a dictionary, including reads of the row being written and read data held between reads. Before the define was added, `dv/tb/test_top.py -k "top_esp or top_drbg"` passed in both builds (24 cases) with every large memory on the macro models. The flow no longer cuts large memories to one row, so RAM address decode and the bank read muxes are timed. Flop FIFOs (`arr_fifo`) hold their entries in a packed array, which the flow builds from flops at any size.
+
+### Full-size results
+
+Every unit of `syn/units.tsv` at full size, after the floorplan repair, at the slow corner. `arr_dma`, `arr_sched`, `arr_hash`, `arr_pka`, `arr_host`, `arr_drbg`, `arr_err` and `arr_chacha_lane` ran from trees before the RAM wrapper's per-bank rows (which change the row nets of tilings with more than one bank and more than eight macros) and the HMAC port change, and were not run again after them.
+
+| Unit | Cells | Macros | Internal | Inputs | Outputs | `reset_data` | Result (`make synth UNIT=<unit>`) |
+|---|---|---|---|---|---|---|---|
+| `arr_dma` | 934,328 | 124 | +408 ps | +101 ps | +538 ps | +757 ps | pass (2 h 8 min) |
+| `arr_esp` | ESP_CELLS | ESP_MACROS | ESP_INT | ESP_IN | ESP_OUT | ESP_RST | ESP_RESULT |
+| `arr_sa` | 572,638 | 816 | −11 ps (a tag RAM's `rdata_out` through the SECDED decode and compare to the poison RAM's `raddr_in`) | +110 ps | +430 ps | +532 ps | fail (2 h 26 min) |
+| `arr_aes_lane` | AES_CELLS | AES_MACROS | AES_INT | AES_IN | AES_OUT | AES_RST | AES_RESULT |
+| `arr_hash` | 361,947 | 90 | +120 ps | +126 ps | +161 ps | none | pass |
+| `arr_pka` | 196,842 | 72 | +434 ps | +123 ps | +471 ps | none | pass |
+| `arr_chacha_lane` | 290,977 | 18 | +491 ps | +278 ps | +715 ps | none | pass |
+| `arr_sched` | 210,147 | 24 | +379 ps | +181 ps | +115 ps | none | pass |
+| `arr_host` | 179,854 | 9 | +364 ps | +393 ps | +313 ps | +742 ps | pass |
+| `arr_drbg` | 63,055 | 0 | +809 ps | +282 ps | +373 ps | none | pass |
+| `arr_err` | 7,798 | 0 | +1,179 ps | +101 ps | +688 ps | none | pass |
+
+No unit has a port-to-port path. `arr_sa`'s old miss of 3,599 ps came from RAM row nets that reached up to 144 macros from one gate, which the flow does not buffer before placement, so deep tilings now gate the row per bank, and the SA store writes its entry installs into the parameter, index, key and HMAC state RAMs one cycle after the engine hands them over. `arr_hash`'s −2 ps at the end of synthesis is repaired at the floorplan, and `arr_pka`'s earlier −177 ps input path now ends at the front end's write register. `arr_top`'s own logic (reset synchronizers, register slices and the entropy gating) is not synthesized alone.
 
 ### Results
 
@@ -265,12 +301,14 @@ In `arr_esp` the largest groups were the HMAC egress job FIFO (43,792 bits, now 
 Features not built, targets missed and checks not run:
 
 - Outbound AES-CBC with HMAC is bound by the hash cores, which are 98% busy in the steady part of the `dv/unit/esp` rate run. Target 2 is met with 4% to spare, and the same 32 packets alone give 15.30 Gb/s over the whole unit run because of its first reads and last hashes.
-- Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. Its −917 ps port-to-port path (`ingress_aes_block` op bits to `esp_lane_hmac_valid`) continues into the lanes' stage-0 enable and must be judged at `arr_esp` or `arr_top`. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
+- Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. The HMAC port has no ready now: the AES pass offers a block to a lane only in a cycle in which the ESP engine's own lane-stream valid flop is low, and the lane takes every block offered, so neither side has a port-to-port path. A stream block held by the lane's backpressure also holds the HMAC port off in that cycle. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
-- Synthesis does not yet cover the whole block. `arr_esp` now finishes synthesis in 35 minutes (the run before its RAM changes was stopped after 97 minutes, 75 of them in ABC on the flat commit tail table), but it comes to 761,920 cells with 520 macros, and the split by module was not studied (the largest areas are the 28 chains, the AES pass's window RAMs, the dispatch stage and the HMAC framer). `arr_sa` now finishes synthesis and misses 480 MHz inside by 3,599 ps, from the SA engine's `step_q` through its sequencer to the write address of the HMAC state RAM (`store/auth_ram`), which has not been studied or fixed, `arr_aes_lane` ends synthesis with +1,038 ps on its internal paths, which include the paths into `arr_aes_ghash` that missed by 4 ps from its own ports in its last run alone, and `arr_top` was not run, so there is no full-size cell count and no sum of the units. Whole-unit runs are slow because the flow maps every instance of a module separately (each of the four `arr_pka_mul64` took about 10 minutes). Failing or unconfirmed paths: `arr_hash` −2 ps on `esp_hash_open_valid` to the chain-table macro's write enable (no attempt made), `arr_esp_hmac_aes` above, the `arr_pka` and `arr_sa` fixes described under Synthesis and timing, the DMA realigner's `rd_data_ready` (estimated at 300 to 350 ps against an 833 ps budget), and the lanes' HMAC port ready (`lane_esp_hmac_ready = !(esp_lane_valid && lane_esp_ready)`), which runs from an input port to an output port and needs a change on the ESP side of the port. `arr_host` is still 173,562 cells, because each ring keeps about 1,500 cells of state that the eligibility check reads every cycle, and the fetch's descriptor and metadata FIFOs (about 23,000 cells) are still flops.
+- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), ESP_KNOWN Eight units pass, but those runs came before the RAM wrapper's per-bank rows and were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.1 million cells).
+- `make pnr` fails (see Units for place and route). Only `arr_err` is laid out whole. Seven of the ten other units are represented by blocks whose ports carry combinational paths inside their unit, and those layouts fail the units' port budget by 567 to 1,555 ps, so they say nothing about the unit laid out whole; `arr_host_rings` and `arr_sched_reorder` are listed with their results. The blocks that pass (`arr_aes_round`, `arr_chacha_step`) are small parts of their lanes. No unit past 40,000 cells has been laid out whole or by all of its blocks, and no layout covers the units' top levels. The layouts and the gate checks ran before the RAM wrapper's per-bank rows and the HMAC port change.
+- `gate-reset` has not been run on `arr_aes_lane` AES_GATE_KNOWN, and `gate-test` has not been run at full size (see Units for place and route). Its first run flagged `arr_sa`'s `sa_esp_state_error`, which is payload of the state read response, so the check now takes a flag beside a read response's valid as payload.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
-- The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage, SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs, and place and route (`make pnr`).
+- The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage and SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs. `make pnr` runs outside CI and fails, as above.
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
 - No unit can be told to drop a timed-out job. Its slot is freed only when the unit's own done arrives, so a unit that never answers keeps the slot, and the reset of its ring waits, until a soft reset. The halt decision stays in the completion writer, and the error manager mirrors it for software.
 - A job whose key or HMAC state read is uncorrectable writes nothing, but it still reads its payload, because that read is issued before the key read. An outbound one keeps the sequence number and counts it took at dispatch, so the SA's numbers have a gap (the SA is poisoned) and its record's `info` is that number.
