@@ -75,6 +75,7 @@ pnr:
 
 # Flop bits per instance group of one unit, from elaboration: make flops UNIT=arr_host
 flops:
+	$(if $(UNIT),,$(error make flops needs UNIT=<unit>))
 	mkdir -p $(BUILD)/flops/$(UNIT)
 	$(PYTHON) -c "import sys; sys.path.insert(0, 'dv'); from common.sim import expand_file_list as e; print('\n'.join(f for f in e('$(UNIT_F)') if not f.endswith('_checker.sv')))" > $(BUILD)/flops/$(UNIT)/design.f
 	cd $(BUILD)/flops/$(UNIT) && UNIT=$(UNIT) yosys -q -l yosys.log -c $(CURDIR)/syn/flops.tcl > flops.txt
