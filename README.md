@@ -198,8 +198,8 @@ Each layout below ran once (`make pnr PIECES=<name>`, 2 flow threads each on a m
 | `arr_sa` | record data path (`arr_sa_record`) | not finished | fail: −952 ps setup after the clock tree repair on `table_beat_data` (stopped) |
 | `arr_esp` | anti-replay check (`arr_esp_replay`) | not finished | fail: global routing congestion at the default density (461 overflows), then at 30% utilization −819 ps setup after the clock tree repair on `result_window` (stopped) |
 | `arr_drbg` | DRBG core (`arr_drbg_core`) | not finished | fail: −567 ps setup after global routing on the output `sample_ready` (stopped) |
-| `arr_host` | ring state at 4 rings (`arr_host_rings`, `NUM_RINGS=4 NUM_JOBS=8`) | not finished | detailed routing still running, no result |
-| `arr_sched` | reorder walker (`arr_sched_reorder`) | not finished | detailed routing still running, no result |
+| `arr_host` | ring state at 4 rings (`arr_host_rings`, `NUM_RINGS=4 NUM_JOBS=8`) | 43,069, 4 macros | fail: routed with 0 DRC and hold met (WC +63 ps, BC +19 ps), setup WC −887 ps, BC −646 ps on `reg_read_ring` to `reg_read_data`, the register read mux between two of the block's ports |
+| `arr_sched` | reorder walker (`arr_sched_reorder`) | 36,668 | fail: routed with 0 DRC and hold met (0 ps at both corners), setup WC −944 ps, BC −668 ps on `link_read_data` to `link_read_valid`, the walker's loop through the link RAM outside the block |
 
 `make pnr` therefore fails. Each failing block has a combinational path to or from its ports that stays inside its unit, where the unit-level budget of 60% of the cycle outside each port does not apply, so these layouts do not show whether the unit meets timing when laid out whole, and a whole-unit layout of the units past 40,000 cells was not attempted. In every run the clock tree adds its latency to output paths, and inputs that reach flops directly need hold buffers. No layout has been run of the units' top levels or of `arr_top`.
 
@@ -228,7 +228,7 @@ Every unit of `syn/units.tsv` at full size, after the floorplan repair, at the s
 | `arr_dma` | 934,328 | 124 | +408 ps | +101 ps | +538 ps | +757 ps | pass (2 h 8 min) |
 | `arr_esp` | 761,920 | 520 | −709 ps at the end of synthesis (the HMAC AES pass's window `head` through the done-bit select and the chain pick to the text RAM's `raddr_in`) | | | | fail, from a run before the HMAC port change; not run to the floorplan from this tree |
 | `arr_sa` | 572,638 | 816 | −11 ps (a tag RAM's `rdata_out` through the SECDED decode and compare to the poison RAM's `raddr_in`) | +110 ps | +430 ps | +532 ps | fail (2 h 26 min) |
-| `arr_aes_lane` | 449,791 | 15 | +1,038 ps at the end of synthesis | | | | not run from this tree; the last run, before the HMAC port change, had a −731 ps port-to-port path that the change removes |
+| `arr_aes_lane` | 439,135 | 15 | +1,115 ps | +83 ps | +438 ps | none | pass (from this tree; the −731 ps port-to-port path of the run before the HMAC port change is gone) |
 | `arr_hash` | 361,947 | 90 | +120 ps | +126 ps | +161 ps | none | pass |
 | `arr_pka` | 196,842 | 72 | +434 ps | +123 ps | +471 ps | none | pass |
 | `arr_chacha_lane` | 290,977 | 18 | +491 ps | +278 ps | +715 ps | none | pass |
@@ -304,8 +304,8 @@ Features not built, targets missed and checks not run:
 - Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. The HMAC port has no ready now: the AES pass offers a block to a lane only in a cycle in which the ESP engine's own lane-stream valid flop is low, and the lane takes every block offered, so neither side has a port-to-port path. A stream block held by the lane's backpressure also holds the HMAC port off in that cycle. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
-- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), `arr_esp` misses inside by 709 ps at the end of synthesis in its last run (the HMAC AES pass's window head through the 2,048-entry done-bit select to the text RAM's read address, listed above), and `arr_aes_lane` has not been run since the HMAC port change. Eight units pass, but those runs came before the RAM wrapper's per-bank rows and were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.1 million cells).
-- `make pnr` fails (see Units for place and route). Only `arr_err` is laid out whole. Six of the ten other units are represented by blocks whose ports carry combinational paths inside their unit, and those layouts fail the units' port budget by 567 to 1,555 ps, so they say nothing about the unit laid out whole; `arr_host_rings` and `arr_sched_reorder` are listed with their results. The blocks that pass (`arr_aes_round`, `arr_chacha_step`) are small parts of their lanes. No unit past 40,000 cells has been laid out whole or by all of its blocks, and no layout covers the units' top levels. The layouts and the gate checks ran before the RAM wrapper's per-bank rows and the HMAC port change.
+- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), and `arr_esp` misses inside by 709 ps at the end of synthesis in its last run (the HMAC AES pass's window head through the 2,048-entry done-bit select to the text RAM's read address, listed above). Nine units pass, eight of them from runs before the RAM wrapper's per-bank rows that were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.1 million cells).
+- `make pnr` fails (see Units for place and route). Only `arr_err` is laid out whole. Eight of the ten other units are represented by blocks whose ports carry combinational paths inside their unit, and those layouts fail the units' port budget by 567 to 1,555 ps, so they say nothing about the unit laid out whole. Every layout that reached the end of routing (those three passes, `arr_dma_rd_align`, `arr_host_rings` and `arr_sched_reorder`) had every net routed, no DRC violation and hold met at both corners. The blocks that pass (`arr_aes_round`, `arr_chacha_step`) are small parts of their lanes. No unit past 40,000 cells has been laid out whole or by all of its blocks, and no layout covers the units' top levels. The layouts and the gate checks ran before the RAM wrapper's per-bank rows and the HMAC port change.
 - `gate-reset` has not been run on `arr_aes_lane` (no netlist from this tree) and `gate-test` has not been run at full size (see Units for place and route). Its first run flagged `arr_sa`'s `sa_esp_state_error`, which is payload of the state read response, so the check now takes a flag beside a read response's valid as payload.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage and SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs. `make pnr` runs outside CI and fails, as above.
