@@ -183,15 +183,15 @@ Target 1 printed 54,998 cycles again after the Verilator port change, and again 
 
 ## Units for place and route
 
-`make pnr` takes every `pnr` row of `syn/units.tsv` through the stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc` (the same clock and port delays as `make synth`), up to the final report with OpenRCX parasitics, and `syn/pnr_check.tcl` then fails a layout with an unrouted signal net, a violation in the detailed router's last report, or negative setup or hold slack (recovery and removal included) at the slow (WC) or fast (BC) corner. The whole block is about four million cells and every unit but `arr_err` is past 40,000, so the block is laid out unit by unit. `arr_err` is laid out whole at full size. The other units have no size parameter that brings them near 40,000 cells (`arr_sched` at 4 rings and 8 jobs still came to 84,129 cells after its clock tree), so each is represented by one of its blocks, laid out with the units' port budget. A unit's remaining logic is timed only at full size by `make synth`. Hold repair may add as many buffers as it needs (`syn/repair_hold.tcl`), because every input that reaches a flop directly needs delay at the fast corner. A few layouts set their own core utilization in `syn/config.mk`, because their pins or their routing need a larger die.
+`make pnr` takes every `pnr` row of `syn/units.tsv` through the stock OpenROAD flow on ASAP7 with `syn/config.mk` and `syn/constraint.sdc` (the same clock and port delays as `make synth`), up to the final report with OpenRCX parasitics, and `syn/pnr_check.tcl` then fails a layout with an unrouted signal net, a violation in the detailed router's last report, or negative setup or hold slack (recovery and removal included) at the slow (WC) or fast (BC) corner. The whole block is about 4.5 million cells and every unit but `arr_err` is past 40,000, so the block is laid out unit by unit. `arr_err` is laid out whole at full size. The other units have no size parameter that brings them near 40,000 cells (`arr_sched` at 4 rings and 8 jobs still came to 84,129 cells after its clock tree), so each is represented by one of its blocks, laid out with the units' port budget. A unit's remaining logic is timed only at full size by `make synth`. Hold repair may add as many buffers as it needs (`syn/repair_hold.tcl`), because every input that reaches a flop directly needs delay at the fast corner. A few layouts set their own core utilization in `syn/config.mk`, because their pins or their routing need a larger die.
 
-Each layout below ran once (`make pnr PIECES=<name>`, 2 flow threads each on a machine shared with other runs), from trees before the RAM wrapper's per-bank rows and the HMAC port change, and none was run again after them. Detailed routing took 40 to 60 minutes for 10,000 to 40,000 cells. A run marked as stopped was ended once its failure was certain, to free the machine, so its figure is the flow's own at that step.
+Each layout below ran once (`make pnr PIECES=<name>`, 2 flow threads each on a machine shared with other runs), from trees before the RAM wrapper's per-bank rows and the HMAC port change, and none was run again after them. Detailed routing took 40 to 90 minutes for 10,000 to 43,000 cells. A run marked as stopped was ended once its failure was certain, to free the machine, so its figure is the flow's own at that step.
 
 | Unit | Laid out as | Cells after layout | Result |
 |---|---|---|---|
 | `arr_err` | whole unit, full size | 19,376 (1,708 hold buffers) | pass: 0 unrouted nets, 0 DRC, setup WC +8 ps, BC +466 ps, hold WC +57 ps, BC +14 ps |
-| `arr_aes_lane` | one round (`arr_aes_round`) | 39,373 | pass: setup WC +49 ps, BC +474 ps, hold WC +57 ps, BC +16 ps |
-| `arr_chacha_lane` | one ChaCha20 step (`arr_chacha_step`) | 9,962 | pass: setup WC +125 ps, BC +516 ps, hold WC +12 ps, BC +4 ps |
+| `arr_aes_lane` | one round (`arr_aes_round`) | 39,373 | pass: 0 unrouted nets, 0 DRC, setup WC +49 ps, BC +474 ps, hold WC +57 ps, BC +16 ps |
+| `arr_chacha_lane` | one ChaCha20 step (`arr_chacha_step`) | 9,962 | pass: 0 unrouted nets, 0 DRC, setup WC +125 ps, BC +516 ps, hold WC +12 ps, BC +4 ps |
 | `arr_dma` | read realigner (`arr_dma_rd_align`) | 13,969 | fail: routed with 0 DRC and hold met, setup WC −756 ps, BC −576 ps on `meta` to `meta_ready`, a combinational path between two of the block's ports inside `arr_dma` |
 | `arr_pka` | sequencer (`arr_pka_seq`) | not finished | fail: −758 ps setup after the clock tree repair on `lane_cmd_valid[0]`, an output decoded from the instruction and the lanes' readies (stopped) |
 | `arr_hash` | dispatcher (`arr_hash_dispatch`) | not finished | fail: −1,555 ps setup after the clock tree repair on `dispatch_result` (stopped) |
@@ -304,7 +304,7 @@ Features not built, targets missed and checks not run:
 - Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. The HMAC port has no ready now: the AES pass offers a block to a lane only in a cycle in which the ESP engine's own lane-stream valid flop is low, and the lane takes every block offered, so neither side has a port-to-port path. A stream block held by the lane's backpressure also holds the HMAC port off in that cycle. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
-- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), and `arr_esp` misses inside by 709 ps at the end of synthesis in its last run (the HMAC AES pass's window head through the 2,048-entry done-bit select to the text RAM's read address, listed above). Nine units pass, eight of them from runs before the RAM wrapper's per-bank rows that were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.1 million cells).
+- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), and `arr_esp` misses inside by 709 ps at the end of synthesis in its last run (the HMAC AES pass's window head through the 2,048-entry done-bit select to the text RAM's read address, listed above). Nine units pass, eight of them from runs before the RAM wrapper's per-bank rows that were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.5 million cells at the floorplan, counting both AES lanes).
 - `make pnr` fails (see Units for place and route). Only `arr_err` is laid out whole. Eight of the ten other units are represented by blocks whose ports carry combinational paths inside their unit, and those layouts fail the units' port budget by 567 to 1,555 ps, so they say nothing about the unit laid out whole. Every layout that reached the end of routing (those three passes, `arr_dma_rd_align`, `arr_host_rings` and `arr_sched_reorder`) had every net routed, no DRC violation and hold met at both corners. The blocks that pass (`arr_aes_round`, `arr_chacha_step`) are small parts of their lanes. No unit past 40,000 cells has been laid out whole or by all of its blocks, and no layout covers the units' top levels. The layouts and the gate checks ran before the RAM wrapper's per-bank rows and the HMAC port change.
 - `gate-reset` has not been run on `arr_aes_lane` (no netlist from this tree) and `gate-test` has not been run at full size (see Units for place and route). Its first run flagged `arr_sa`'s `sa_esp_state_error`, which is payload of the state read response, so the check now takes a flag beside a read response's valid as payload.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
