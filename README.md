@@ -207,9 +207,9 @@ The two gate-level checks of `make pnr` read the unit netlists of `make synth`. 
 
 | Check | Netlists | Result |
 |---|---|---|
-| `gate-reset` | ten units' netlists from the full-size runs above (`arr_esp` from a run on the HMAC port branch, `arr_sa` after the store change, the rest from the trees named there) | passed for all ten, `arr_dma` (982,459 cells in the netlist) in 138 s of compile with 9.6 GiB and 191 s of simulation, `arr_esp` in 213 s with 7.5 GiB and 141 s; `arr_aes_lane` not run (no netlist from this tree) |
+| `gate-reset` | every unit's netlist from the full-size runs above (`arr_esp` from a run on the HMAC port branch, `arr_sa` after the store change, `arr_aes_lane` from this tree, the rest from the trees named there) | passed for all eleven, `arr_dma` (982,459 cells in the netlist) in 138 s of compile with 9.6 GiB and 191 s of simulation, `arr_esp` in 213 s with 7.5 GiB and 141 s |
 | `gate-test` | `arr_sched`, `arr_hash`, `arr_pka` and `arr_err` from their netlists, the other units in RTL (757,072 cells in gates, 31 minutes to build, 5.5 GiB) | passed, about 12,000 cycles in 48 s |
-| `gate-test` at full size | every unit from its netlist | not run: `arr_aes_lane` had no netlist, and the per-unit Verilator build of the large units was never tried (one build of the whole design would need about 30 GB) |
+| `gate-test` at full size | every unit from its netlist | not run: the per-unit Verilator build of the large units was never tried in this session (one build of the whole design would need about 30 GB) |
 
 ## Synthesis and timing
 
