@@ -306,7 +306,7 @@ Features not built, targets missed and checks not run:
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
 - `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), and `arr_esp` misses inside by 709 ps at the end of synthesis in its last run (the HMAC AES pass's window head through the 2,048-entry done-bit select to the text RAM's read address, listed above). Nine units pass, eight of them from runs before the RAM wrapper's per-bank rows that were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.5 million cells at the floorplan, counting both AES lanes).
 - `make pnr` fails (see Units for place and route). Only `arr_err` is laid out whole. Eight of the ten other units are represented by blocks whose ports carry combinational paths inside their unit, and those layouts fail the units' port budget by 567 to 1,555 ps, so they say nothing about the unit laid out whole. Every layout that reached the end of routing (those three passes, `arr_dma_rd_align`, `arr_host_rings` and `arr_sched_reorder`) had every net routed, no DRC violation and hold met at both corners. The blocks that pass (`arr_aes_round`, `arr_chacha_step`) are small parts of their lanes. No unit past 40,000 cells has been laid out whole or by all of its blocks, and no layout covers the units' top levels. The layouts and the gate checks ran before the RAM wrapper's per-bank rows and the HMAC port change.
-- `gate-reset` has not been run on `arr_aes_lane` (no netlist from this tree) and `gate-test` has not been run at full size (see Units for place and route). Its first run flagged `arr_sa`'s `sa_esp_state_error`, which is payload of the state read response, so the check now takes a flag beside a read response's valid as payload.
+- `gate-reset` passed on every unit's netlist, but the netlists come from several trees, and `gate-test` has not been run at full size (see Units for place and route). Its first run flagged `arr_sa`'s `sa_esp_state_error`, which is payload of the state read response, so the check now takes a flag beside a read response's valid as payload.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
 - The sign-off stages that come once every unit runs at the top level are not in CI yet: line and branch coverage and SymbiYosys proofs of the ordering invariants with 4 rings and 8 jobs. `make pnr` runs outside CI and fails, as above.
 - Whole ECDSA and ECDH jobs run at the top level only in the long stage (`make pka-long`), because the top-level model runs only a few thousand cycles a CPU-second (about 3,240 idle, after its ports alone were made public), nearly all of it in the Verilator model itself (the per-ring logic of `arr_host_rings`, the AES lanes, Verilator's assertion-control calls and the DMA write sides lead an idle `perf` profile), and the P-256 case `top_spec_pka.ecdsa_and_ecdh_p256` needs 5.55 million cycles, which took 3,966 s. In `make test` whole P-256 jobs run on the PKA's own testbench, and at the top level `top_pka_ecc` reaches the ECC path with jobs that end before the ladder. The P-384 case leaves out the second verify and the key generation, which only the P-256 case runs. The RSA-2048 signature runs twice, in target 3 and in `rsa_2048_and_4096`. `top_spec_pka` draws its RSA keys from the cryptography package's own random source, so they change from run to run.
