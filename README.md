@@ -213,7 +213,7 @@ The two gate-level checks of `make pnr` read the unit netlists of `make synth`. 
 
 ## Synthesis and timing
 
-`make synth` takes every unit at full size through the OpenROAD flow on ASAP7 and `make synth UNIT=<unit>` one unit or module. Each run stops after the floorplan step's timing repair (`2_1_floorplan`), prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget, and no unit has one now. A run fails when any of these groups is negative or missing. A unit's `rst_n` and `core_rst_n` carry the outputs of the reset synchronizers in `arr_top`, so they get the same input delays as the other inputs, and recovery, removal and every path that reads a reset as data are timed. The SDC's one exception is a false path from the `rst_n` pad, applied only when the design is `arr_top`, because the pad asserts every reset at once through the AND at the output of `arr_reset_sync`, while the release comes from the synchronizer's last flop, which stays timed. `syn/slack.tcl` reports the data uses of the two resets as a group of their own (`reset_data`, paths from `rst_n` and `core_rst_n` to data pins and outputs) and prints recovery and removal on separate lines. The flow first buffers the reset nets in the placement resize step (`3_4_place_resized`), so before it those two lines are marked as not meaningful.
+`make synth` takes every unit at full size through the OpenROAD flow on ASAP7 and `make synth UNIT=<unit>` one unit or module. Each run stops after the floorplan step's timing repair (`2_1_floorplan`), prints the worst setup slack at the slow corner (WC) from `syn/slack.tcl`, split into internal paths (`core_clock`, register to register and through the macros), paths from input ports, paths to output ports, and port-to-port paths. The clock is 480 MHz (2,083 ps). Every data port has a maximum input or output delay of 60% of the period and a minimum of 0, because units drive their outputs from flops. A unit whose combinational path runs from an input port to an output port therefore cannot meet this budget, and only `arr_esp` still has one (see Known issues). A run fails when any of these groups is negative or missing. A unit's `rst_n` and `core_rst_n` carry the outputs of the reset synchronizers in `arr_top`, so they get the same input delays as the other inputs, and recovery, removal and every path that reads a reset as data are timed. The SDC's one exception is a false path from the `rst_n` pad, applied only when the design is `arr_top`, because the pad asserts every reset at once through the AND at the output of `arr_reset_sync`, while the release comes from the synchronizer's last flop, which stays timed. `syn/slack.tcl` reports the data uses of the two resets as a group of their own (`reset_data`, paths from `rst_n` and `core_rst_n` to data pins and outputs) and prints recovery and removal on separate lines. The flow first buffers the reset nets in the placement resize step (`3_4_place_resized`), so before it those two lines are marked as not meaningful.
 
 ### RAM macros
 
@@ -226,7 +226,7 @@ Every unit of `syn/units.tsv` at full size, after the floorplan repair, at the s
 | Unit | Cells | Macros | Internal | Inputs | Outputs | `reset_data` | Result (`make synth UNIT=<unit>`) |
 |---|---|---|---|---|---|---|---|
 | `arr_dma` | 934,328 | 124 | +408 ps | +101 ps | +538 ps | +757 ps | pass (2 h 8 min) |
-| `arr_esp` | 761,920 | 520 | −709 ps at the end of synthesis (the HMAC AES pass's window `head` through the done-bit select and the chain pick to the text RAM's `raddr_in`) | | | | fail, from a run before the HMAC port change; not run to the floorplan from this tree |
+| `arr_esp` | 763,278 | 520 | −15 ps (`commit/done` to `commit/waiting`) | −608 ps | −608 ps | none | fail (from this tree): port-to-port −608 ps from `drbg_esp_rand_valid` to `esp_drbg_rand_ready`, because the HMAC ingress takes a random word (`ingress_drbg_rand_ready = start && iv_random`) with a `start` that depends on the word's valid |
 | `arr_sa` | 572,638 | 816 | −11 ps (a tag RAM's `rdata_out` through the SECDED decode and compare to the poison RAM's `raddr_in`) | +110 ps | +430 ps | +532 ps | fail (2 h 26 min) |
 | `arr_aes_lane` | 439,135 | 15 | +1,115 ps | +83 ps | +438 ps | none | pass (from this tree; the −731 ps port-to-port path of the run before the HMAC port change is gone) |
 | `arr_hash` | 361,947 | 90 | +120 ps | +126 ps | +161 ps | none | pass |
@@ -237,7 +237,7 @@ Every unit of `syn/units.tsv` at full size, after the floorplan repair, at the s
 | `arr_drbg` | 63,055 | 0 | +809 ps | +282 ps | +373 ps | none | pass |
 | `arr_err` | 7,798 | 0 | +1,179 ps | +101 ps | +688 ps | none | pass |
 
-No unit has a port-to-port path. `arr_sa`'s old miss of 3,599 ps came from RAM row nets that reached up to 144 macros from one gate, which the flow does not buffer before placement, so deep tilings now gate the row per bank, and the SA store writes its entry installs into the parameter, index, key and HMAC state RAMs one cycle after the engine hands them over. `arr_hash`'s −2 ps at the end of synthesis is repaired at the floorplan, and `arr_pka`'s earlier −177 ps input path now ends at the front end's write register. `arr_top`'s own logic (reset synchronizers, register slices and the entropy gating) is not synthesized alone.
+No unit but `arr_esp` has a port-to-port path. `arr_esp_hmac_aes`'s −709 ps at the end of synthesis is repaired at the floorplan in the whole-unit run. `arr_sa`'s old miss of 3,599 ps came from RAM row nets that reached up to 144 macros from one gate, which the flow does not buffer before placement, so deep tilings now gate the row per bank, and the SA store writes its entry installs into the parameter, index, key and HMAC state RAMs one cycle after the engine hands them over. `arr_hash`'s −2 ps at the end of synthesis is repaired at the floorplan, and `arr_pka`'s earlier −177 ps input path now ends at the front end's write register. `arr_top`'s own logic (reset synchronizers, register slices and the entropy gating) is not synthesized alone.
 
 ### Results
 
@@ -304,7 +304,7 @@ Features not built, targets missed and checks not run:
 - Outbound AES-CBC is chained in the HMAC framer's AES pass and sent through the lanes' HMAC port, and the lanes' 28 CBC slots per lane that the architecture first planned are deleted. The design review of this change (DR-12 to DR-15) found an entropy stall that held every HMAC-class job, keys left in the chains after zeroize, and an open point on when an `IV_DRBG` job samples the DRBG, all fixed or specified. `arr_esp_hmac_aes` misses 480 MHz when synthesized alone: −682 ps at the end of synthesis and −548 ps after the floorplan repair, from the window head through the 2,048-entry done-bit select and the chain pick to the text RAM's read address, and `tail` to the registered ready bits misses by 457 ps. Registering the read address with the pick and deciding the output a cycle ahead is the planned fix, not done. The HMAC port has no ready now: the AES pass offers a block to a lane only in a cycle in which the ESP engine's own lane-stream valid flop is low, and the lane takes every block offered, so neither side has a port-to-port path. A stream block held by the lane's backpressure also holds the HMAC port off in that cycle. Raising the chains from 24 to 28 left target 2 where it was, because the hash cores bound it. The job-level model still judges an `IV_DRBG` job's DRBG state at submission, while the specification now leaves the outcome free for a job in flight across a DRBG command, and no test reaches that window. AES keys that ride through the lanes' round-stage flops are not cleared by zeroize.
 - The HMAC class reaches 27.5 Gb/s from the eighth completion on for NULL and inbound AES-256-CBC with HMAC-SHA-256 (hash cores 98.5% busy in that part), but 23.0 to 23.2 Gb/s over a whole 32-packet run under the memory model, where the first reads and the last packets' hashes weigh in (`dv/unit/esp`). The HMAC egress still writes packets in order, so a long packet among short ones holds their output in the 1,024-beat queue, which has not been measured.
 - The public-exponent check's time grows with the one bits of e. With the check at half size on both lanes, RSA-2048 takes 351,102 core cycles for e = 65,537, 362,370 for e = 2^31 − 1 and 379,380 for e = 2^61 − 1 (`rsa_crt_2048_long_public_exponent`, which asserts 400,000 on the core). Target 3 is therefore missed for the longest one-word exponents: at the top level under the target's memory conditions an RSA-2048 private operation takes 401,787 cycles with e = 2^64 − 1 (`top_pka.target3_rsa2048_long_exponent`, a strict expected failure in `make test`), against 371,806 for e = 65,537. The prologue between products is cut from 10 to 5 cycles only for chained products, and the operand memory's clears are not overlapped with the key unwrap. The ECC, RSA-2048 and RSA-4096 long-stage cases at the top level (`make pka-long`) ran before the squaring path and the half-size check, and not since.
-- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), and `arr_esp` misses inside by 709 ps at the end of synthesis in its last run (the HMAC AES pass's window head through the 2,048-entry done-bit select to the text RAM's read address, listed above). Nine units pass, eight of them from runs before the RAM wrapper's per-bank rows that were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.5 million cells at the floorplan, counting both AES lanes).
+- `make synth` fails: `arr_sa` misses inside by 11 ps (a tag RAM's read data through the SECDED decode and the compare to the poison RAM's read address, the lookup's decision loop, not yet changed), and `arr_esp` misses inside by 15 ps (the inbound commit's `done` to `waiting`) and has a −608 ps port-to-port path from the DRBG's random-word valid to the HMAC ingress's ready, which needs the ingress to take a word without looking at its valid in the same cycle. Nine units pass, eight of them from runs before the RAM wrapper's per-bank rows that were not repeated. The flow maps every instance of a module separately, so `arr_dma` and `arr_sa` each take over two hours. `arr_top`'s own logic is not synthesized alone, so there is no full-size cell count of the block (the units sum to about 4.5 million cells at the floorplan, counting both AES lanes).
 - `make pnr` fails (see Units for place and route). Only `arr_err` is laid out whole. Eight of the ten other units are represented by blocks whose ports carry combinational paths inside their unit, and those layouts fail the units' port budget by 567 to 1,555 ps, so they say nothing about the unit laid out whole. Every layout that reached the end of routing (those three passes, `arr_dma_rd_align`, `arr_host_rings` and `arr_sched_reorder`) had every net routed, no DRC violation and hold met at both corners. The blocks that pass (`arr_aes_round`, `arr_chacha_step`) are small parts of their lanes. No unit past 40,000 cells has been laid out whole or by all of its blocks, and no layout covers the units' top levels. The layouts and the gate checks ran before the RAM wrapper's per-bank rows and the HMAC port change.
 - `gate-reset` passed on every unit's netlist, but the netlists come from several trees, and `gate-test` has not been run at full size (see Units for place and route). Its first run flagged `arr_sa`'s `sa_esp_state_error`, which is payload of the state read response, so the check now takes a flag beside a read response's valid as payload.
 - Recovery and removal have been timed only on `arr_drbg` and `arr_host`, at the placement resize step with ideal clocks, where removal passes by 8 ps and 9 ps. They have not been timed after clock tree synthesis, nor on `arr_dma` (its floorplan run shows −10,932 ps of recovery on the unbuffered core reset net, and its placement run was stopped after 40 minutes of global placement) or on any other unit. `syn/slack.tcl` prints setup alone for the `reset_data` group, not hold. `arr_host` misses by 19 ps inside at the placement resize step (fetch `size_meta` to the rings' `shared_delta_slot`), before the flow's post-placement repair, which was not run.
