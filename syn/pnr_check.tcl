@@ -39,6 +39,18 @@ if { ![file exists $drc_file] } {
   verdict router_drc $violations [expr {$violations == 0}]
 }
 
+# The router's own last count must agree, so a report in another format cannot pass as empty
+set route_log $::env(LOG_DIR)/5_2_route.log
+set logged ""
+if { [file exists $route_log] } {
+  set handle [open $route_log]
+  foreach {_ count} [regexp -all -inline -line {Number of violations = (\d+)} [read $handle]] {
+    set logged $count
+  }
+  close $handle
+}
+verdict router_log_drc [expr {$logged eq "" ? "not found" : $logged}] [expr {$logged eq "0"}]
+
 # Worst slack at each corner, recovery and removal included
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
