@@ -2132,8 +2132,8 @@ its enable is low, so the gated rows do not change what is read or written.
 The tiling is selected by ``SYNTHESIS``, which the flow defines. Simulation keeps the
 flop array in every wrapper, because the scheduler, SA and PKA testbenches inject errors
 and check key clearing through its ``memory`` array. The tiling itself is simulated in the
-common unit testbench, which drives ``arr_ram_1r1w_tiled`` directly in three shapes, one
-per macro. Each macro there has a simulation model of our own in ``rtl/common/macros``,
+common unit testbench, which drives ``arr_ram_1r1w_tiled`` directly in four shapes, one
+per macro and one (300 x 250) whose rows are gated per bank. Each macro there has a simulation model of our own in ``rtl/common/macros``,
 because the platform ships only black boxes and a register file model with a different
 port list. The models hold read data while ``ren_in`` is low and return the old word when
 one row is read and written in the same cycle, which the wrapper relies on. Synthesis

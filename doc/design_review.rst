@@ -167,9 +167,8 @@ tests whose names begin with ``finding_``).
 Further cases from the plan
 ---------------------------
 
-These cases were found by reading the revised plan. Cases A, B and C have been fixed in
-the design and are covered by the tests named. Case D is fixed for AES-CTR and inbound
-AES-CBC, and its outbound CBC part is written into the specification and the test plan.
+These cases were found by reading the revised plan. All four have been fixed in the design
+and are exercised by the tests named.
 
 .. list-table::
    :header-rows: 1
@@ -224,14 +223,16 @@ AES-CBC, and its outbound CBC part is written into the specification and the tes
        realignment state, and a dispatch class of their own, apart from GCM. The hash side
        is built: 32 interleaved contexts with their own block buffers, tested in
        ``dv/unit/hash`` (``interleaved_contexts_backpressure``). The HMAC class runs NULL,
-       AES-CTR and inbound AES-CBC. Its CTR and CBC decrypt blocks enter a lane only in
-       input cycles that GCM does not use and only when their results have room, so the lane
-       never stalls on them. Outbound CBC is not built yet.
-     - fixed for CTR and inbound CBC, specified for outbound CBC
+       AES-CTR and AES-CBC in both directions. Its CTR and CBC decrypt blocks enter a lane
+       only in input cycles that the GCM stream leaves idle, and the lane takes every one,
+       so the lane never stalls on them. Outbound CBC is chained in the HMAC framer's AES
+       pass and uses the same port (next section).
+     - fixed
      - ``hmac_port_beside_gcm`` in ``dv/unit/aes`` (the GCM stream is taken in the same
-       cycles with and without CTR blocks offered every cycle),
-       ``top_hmac_esp.ctr_every_hmac`` and ``cbc_inbound_every_hmac`` (beside GCM).
-       Target 2 waits for outbound CBC (planned)
+       cycles with and without CTR and CBC decrypt blocks offered in every cycle that it
+       leaves idle), ``top_hmac_esp.ctr_every_hmac`` and ``cbc_inbound_every_hmac``
+       (beside GCM), ``top_spec_cbc.gcm_rate_beside_hmac``, and target 2 in both
+       directions in ``dv/tb/test_perf.py`` (``test_perf_target2``)
 
 Outbound CBC through the HMAC port and the squaring path
 ---------------------------------------------------------

@@ -128,7 +128,7 @@ The throughput runs use a memory model with 200-cycle read latency and 10% ready
 | Same with 200-cycle reads and 10% ready drops on every DMA stream, outbound / inbound | 23.20 / 27.58 Gb/s (cores 82.9% busy) and 23.14 / 27.53 Gb/s (cores 82.6% busy) | `make test` (`dv/unit/esp`, `esp_hmac_tests.null_rate_memory_model`) |
 | Same conditions, inbound AES-256-CBC with HMAC-SHA-256 | 23.03 / 27.58 Gb/s, hash cores 82.2% busy | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_inbound_rate_memory_model`) |
 | Same conditions, outbound AES-256-CBC with HMAC-SHA-256 (reported, not checked here, target 2 checks it at the top level) | 15.30 / 24.93 Gb/s | `make test` (`dv/unit/esp`, `esp_hmac_tests.cbc_outbound_rate_memory_model`) |
-| AES lane HMAC port, CTR and CBC decrypt blocks offered every cycle beside a GCM stream | every block returned exactly 30 cycles after it was taken, GCM blocks taken in the same cycles as without the port traffic | `make test` (`dv/unit/aes`, `aes_tests.hmac_port_beside_gcm`) |
+| AES lane HMAC port, CTR and CBC decrypt blocks offered in every cycle that a GCM stream with gaps leaves idle | every block returned exactly 30 cycles after it was taken, GCM blocks taken in the same cycles as without the port traffic | `make test` (`dv/unit/aes`, `aes_tests.hmac_port_beside_gcm`) |
 | HMAC inner and outer states of one `sa_add` on the hash cluster's SA port, idle cluster | 101 cycles for HMAC-SHA-256, 117 for HMAC-SHA1, 137 for HMAC-SHA-384 and HMAC-SHA-512 | `make test` (`dv/unit/hash/test_hash.py::test_hash_sa`, `sa_add_states_idle_cluster`) |
 | SA key engine, request to result, HMAC SAs, with a model of the cluster's SA port answering in 5 to 120 cycles | `sa_add` 964 to 1,027 cycles (HMAC-SHA1-96), 1,025 to 1,112 (HMAC-SHA-256-128), 1,392 to 1,450 (HMAC-SHA-384-192), 1,592 to 1,638 (HMAC-SHA-512-256); fill 222 to 226 cycles with SHA-1 or SHA-256 states, 350 to 354 with SHA-384 or SHA-512 states | `make test` (`dv/unit/sa/test_sa.py::test_sa_hmac`, `sa_add_every_hmac_pair`) |
 | ChaCha20-Poly1305 lane alone, back-to-back outbound 1,400-byte packets (requirement 512) | 608.7 bits per 10 cycles (20 packets in 3,680 cycles) | `make test` (`dv/unit/chacha`, `throughput_1400`) |
@@ -217,7 +217,7 @@ The two gate-level checks of `make pnr` read the unit netlists of `make synth`. 
 
 ### RAM macros
 
-Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfile macros (`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` in `syn/config.mk`), tiled by depth and width inside the wrapper. The tiling and the macro chosen for each memory are given in the architecture document (Memories). The tiling is selected by the `SYNTHESIS` define, which the flow sets. Simulation keeps the flop array, because the scheduler, SA and PKA testbenches inject errors and check clearing through the wrapper's `memory` array. So the unit and top-level tests do not run the macros. `dv/unit/common` (`test_ram_wrapper`) drives `arr_ram_1r1w_tiled` with our own macro models in `rtl/common/macros`, in three shapes (one per macro), against a dictionary, including reads of the row being written and read data held between reads. Before the define was added, `dv/tb/test_top.py -k "top_esp or top_drbg"` passed in both builds (24 cases) with every large memory on the macro models. The flow no longer cuts large memories to one row, so RAM address decode and the bank read muxes are timed. Flop FIFOs (`arr_fifo`) hold their entries in a packed array, which the flow builds from flops at any size.
+Every `arr_ram_1r1w` instance over 4,096 bits is built from the ASAP7 fakeregfile macros (`ADDITIONAL_LEFS` and `ADDITIONAL_LIBS` in `syn/config.mk`), tiled by depth and width inside the wrapper. The tiling and the macro chosen for each memory are given in the architecture document (Memories). The tiling is selected by the `SYNTHESIS` define, which the flow sets. Simulation keeps the flop array, because the scheduler, SA and PKA testbenches inject errors and check clearing through the wrapper's `memory` array. So the unit and top-level tests do not run the macros. `dv/unit/common` (`test_ram_wrapper`) drives `arr_ram_1r1w_tiled` with our own macro models in `rtl/common/macros`, in four shapes (one per macro, and one of 300 words of 250 bits whose rows are gated per bank), against a dictionary, including reads of the row being written and read data held between reads. Before the define was added, `dv/tb/test_top.py -k "top_esp or top_drbg"` passed in both builds (24 cases) with every large memory on the macro models. The flow no longer cuts large memories to one row, so RAM address decode and the bank read muxes are timed. Flop FIFOs (`arr_fifo`) hold their entries in a packed array, which the flow builds from flops at any size.
 
 ### Full-size results
 
