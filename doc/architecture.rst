@@ -2133,11 +2133,12 @@ The tiling is selected by ``SYNTHESIS``, which the flow defines. Simulation keep
 flop array in every wrapper, because the scheduler, SA and PKA testbenches inject errors
 and check key clearing through its ``memory`` array. The tiling itself is simulated in the
 common unit testbench, which drives ``arr_ram_1r1w_tiled`` directly in four shapes, one
-per macro and one (300 x 250) whose rows are gated per bank. Each macro there has a simulation model of our own in ``rtl/common/macros``,
-because the platform ships only black boxes and a register file model with a different
-port list. The models hold read data while ``ren_in`` is low and return the old word when
-one row is read and written in the same cycle, which the wrapper relies on. Synthesis
-leaves the models out and takes the macros from the platform libraries.
+per macro and one (300 x 250) whose rows are gated per bank. Each macro there has a
+simulation model of our own in ``rtl/common/macros``, because the platform ships only
+black boxes and a register file model with a different port list. The models hold read
+data while ``ren_in`` is low and return the old word when one row is read and written in
+the same cycle, which the wrapper relies on. Synthesis leaves the models out and takes the
+macros from the platform libraries.
 
 ================================  ================  ========================  ======  ============================
 Memory                            Owner             Entries                   SECDED  Built from
